@@ -1,0 +1,388 @@
+Hamina-RX interface specification
+=================================
+
+Hamina-RX is the receive DSP of one 106.25 Gb/s PAM4 lane. Every clock it
+takes one block of ``SYMBOLS`` ADC samples and, a fixed number of cycles
+later, hands the PCS one block of ``SYMBOLS`` decided symbols. There is no
+flow control. This document gives everything that can be seen at the ports
+and registers, which is what the testbench and the reference model are built
+from. The unit documents under ``doc/units`` give the arithmetic inside.
+
+Parameters and builds
+---------------------
+
+===================  ===========  ==============  =======================================
+Parameter            Full build   Reduced build   Meaning
+===================  ===========  ==============  =======================================
+``SYMBOLS``          144          16              symbols per block and per clock
+``ADC_SLICES``       48           16              ADC slices; sample ``i`` is from slice ``i mod ADC_SLICES``
+``MLSE_BLOCK``       24           8               decided symbols per Viterbi engine
+``ACS_PER_STAGE``    1            1               trellis steps per register stage
+===================  ===========  ==============  =======================================
+
+Both builds come from the same RTL. The file lists are ``rtl/hrx_full.f``
+and ``rtl/hrx_reduced.f``.
+
+Clock
+-----
+
+There is one clock, ``clk``, divided from the recovered ADC clock. It runs at
+baud/144, which is 368.9 MHz at 53.125 GBd and 184.4 MHz in the two
+26.5625 GBd modes, and the design is constrained at 384 MHz. One clock cycle
+is always one block time of the ADC. The APB interface is in the same domain.
+
+Ports
+-----
+
+=================  =====  ========================  ==========================================================
+Port               Dir    Width                     Function
+=================  =====  ========================  ==========================================================
+``clk``            in     1                         DSP clock
+``rst_n``          in     1                         lane reset, active low, asynchronous to ``clk``
+``presetn``        in     1                         APB reset, active low, asynchronous to ``clk``
+``test_mode``      in     1                         holds clock gates open for scan, static in operation
+``adc_sample``     in     7 x ``SYMBOLS``           one block of two's-complement samples, element 0 earliest
+``adc_valid``      in     1                         the ADC is delivering blocks, sampled with the block
+``sigdet_async``   in     1                         analog signal detect, asynchronous
+``pi_code``        out    7                         phase-interpolator code, registered
+``adc_rate``       out    1                         0 for 53.125 GBd, 1 for 26.5625 GBd, registered
+``trim_offset``    out    6 x ``ADC_SLICES``        per-slice offset trim, two's complement, registered
+``trim_gain``      out    6 x ``ADC_SLICES``        per-slice gain trim, two's complement, registered
+``trim_skew``      out    6 x ``ADC_SLICES``        per-slice skew trim, two's complement, registered
+``pcs_data``       out    2 x ``SYMBOLS``           decoded bits, bit 0 first in time
+``pcs_lowconf``    out    ``SYMBOLS``               one low-confidence flag per symbol
+``pcs_marker``     out    1                         symbol 0 of this block is the timestamp-marked symbol
+``pcs_valid``      out    1                         the block carries locked data
+``paddr``          in     12                        APB4 address (byte address, word aligned)
+``psel``           in     1                         APB4 select
+``penable``        in     1                         APB4 enable
+``pwrite``         in     1                         APB4 write
+``pwdata``         in     32                        APB4 write data
+``pstrb``          in     4                         APB4 write strobes
+``pprot``          in     3                         APB4 protection, ignored
+``prdata``         out    32                        APB4 read data
+``pready``         out    1                         APB4 ready
+``pslverr``        out    1                         APB4 error
+``irq``            out    1                         level interrupt, active high, registered
+=================  =====  ========================  ==========================================================
+
+Analog timing contract
+----------------------
+
+The ADC, the phase interpolator and the trims are outside the block, and the
+testbench models them with exactly these rules.
+
+* A value of ``pi_code``, ``adc_rate`` or any trim output registered in cycle
+  ``c`` governs the samples delivered on ``adc_sample`` from cycle
+  ``c + D`` on, where ``D`` is the register field ``TS_CTRL.pi_delay``
+  (reset value 2). The RTL's own loop timing assumes ``D = 2``. The field
+  exists so the timestamp logic can follow a different ADC.
+* Sample ``k`` of the current mode is taken at ``k + P/128`` of that mode's
+  UIs, where ``P`` is the unwrapped code in effect. A larger code samples
+  later, and a step from 127 to 0 is a step of +1/128 UI. The code moves by
+  less than 64 per cycle, so the unwrapped code is always defined.
+* ``trim_offset`` code ``k`` subtracts ``k/4`` ADC LSB from that slice's
+  samples. ``trim_gain`` code ``k`` scales that slice's samples by
+  ``1 - k/256``. ``trim_skew`` code ``k`` moves that slice's sampling instant
+  earlier by ``k/1024`` UI.
+* ``adc_rate`` selects the symbol rate. The first block at a new rate is the
+  block delivered ``D`` cycles after ``adc_rate`` changes. ``adc_rate``
+  changes in the cycle after the commit that changes ``MODE``.
+
+Blocks, symbols and bits
+------------------------
+
+Symbol values are level indices 0 to 3 for the levels -3, -1, +1 and +3.
+NRZ uses the outer levels only. In PAM4 modes each symbol gives two bits on
+``pcs_data``, with ``pcs_data[2n]`` the MSB and ``pcs_data[2n+1]`` the LSB of
+symbol ``n``. With Gray coding on (``LANE_CTRL.gray``), level 0 decodes to
+00, level 1 to 01, level 2 to 11 and level 3 to 10. With it off the bits are
+the binary level index. With ``LANE_CTRL.precode`` set, the 1/(1+D) mod 4
+precoding of the transmitter is undone first, as
+``g_k = (p_k + p_{k-1}) mod 4``, continuing across block edges. In
+``nrz_26g`` the bits are packed in ``pcs_data[SYMBOLS-1:0]`` (1 for level 3)
+and the upper half is zero. Precoding applies to the PAM4 modes only.
+
+The FFE main position ``m`` (``FFE_MAIN.position``) sets the alignment of
+output blocks to input blocks. Symbol ``n`` of output block ``b`` is sample
+``n - m`` of input block ``b``, and for ``n < m`` that is sample
+``SYMBOLS + n - m`` of block ``b - 1``.
+
+Latency
+-------
+
+Output block ``b`` is on the PCS port exactly ``HRX_LANE_LAT = 60`` cycles
+after input block ``b`` was on ``adc_sample``, in every mode and detect
+setting. ``pcs_valid`` is high for a block when its input block had
+``adc_valid`` high and the sequencer reports lock at the moment the block
+leaves. ``pcs_valid`` therefore falls at once on loss of signal or loss of
+lock. While ``pcs_valid`` is low, ``pcs_data``, ``pcs_lowconf`` and
+``pcs_marker`` are zero.
+
+The read-only register ``LATENCY_UI`` holds ``k * (60 * SYMBOLS + m)``, in
+UIs of 53.125 GBd, with ``k = 1`` in pam4_53g and ``k = 2`` in the
+26.5625 GBd modes. It is the time from the sampling instant of a marked
+symbol to the cycle in which its block is on the PCS port, and it depends
+only on the mode and the main position.
+
+Modes and detectors
+-------------------
+
+=====  ============  =====================================
+MODE   Name          Symbol rate and format
+=====  ============  =====================================
+0      pam4_53g      53.125 GBd PAM4
+1      pam4_26g      26.5625 GBd PAM4
+2      nrz_26g       26.5625 GBd NRZ
+=====  ============  =====================================
+
+=======  ========  ===================================================
+DETECT   Name      Decisions on the PCS port
+=======  ========  ===================================================
+0        slicer    fixed thresholds between the four adapted levels
+1        dfe1      loop-unrolled 1-tap DFE
+2        mlse      4-state Viterbi detector, 1-tap DFE as early path
+=======  ========  ===================================================
+
+The clock recovery, the adaptation and the lock monitor always use the early
+decisions, whatever ``DETECT`` says.
+
+Resets
+------
+
+Each reset pin is synchronized in its own controller and asserts the
+domain's reset from a flop, so neither domain ever sees an asynchronous edge
+from the other's pin. The request is seen two rising edges after the pin
+falls, the domain enters reset on the third, and it leaves reset on the
+third rising edge after the pin rises. Only when both pins are low together
+are both domains cleared at once, which covers power-up without a clock.
+
+==============  ===================================================  ==============================================================
+Reset           Scope                                                What it does alone
+==============  ===================================================  ==============================================================
+``rst_n``       the lane: every unit except the APB side of the      Datapath, loops, counters and the active configuration return
+                register file, the shadow registers and the          to their reset values. Blocks on ``adc_sample`` are ignored
+                interrupt state                                      and ``pcs_valid`` is low. Lane-side registers complete with
+                                                                     PSLVERR and no effect. Lane events are not recorded in
+                                                                     IRQ_STATUS. On release the active configuration is loaded
+                                                                     from the shadow registers for the first block, as an implicit
+                                                                     commit.
+``presetn``     APB interface, shadow registers, interrupt status    The lane keeps running on its active configuration. No commit
+                and enables, pending COMMIT                          loads while the request is seen. The shadow registers return
+                                                                     to their defaults, IRQ_STATUS and IRQ_ENABLE clear, a pending
+                                                                     commit request is dropped, and an APB transfer in progress is
+                                                                     dropped. ``pready`` is low while the APB side is in reset, so
+                                                                     no transfer is accepted.
+==============  ===================================================  ==============================================================
+
+An APB access in the first cycle after ``presetn`` rises is held with
+``pready`` low until the APB side leaves reset and then completes normally.
+A lane-side access in the first cycles after ``rst_n`` rises completes with
+PSLVERR until the lane leaves reset.
+
+Register interface
+------------------
+
+The register file is an APB4 completer with 32-bit data and a 12-bit byte
+address. Every transfer has one wait state (``pready`` is high in the second
+cycle of the access phase), except the histogram data read, which may add up
+to four more. ``pprot`` is ignored. Write strobes select the bytes written.
+A command bit acts only when its byte strobe is set.
+
+* An access to an address that is not in the map completes with PSLVERR and
+  no effect.
+* A write to a read-only register completes with PSLVERR and no effect.
+* A read of a write-only register returns zero without error.
+* A write of a reserved encoding (MODE 3, DETECT 3, FFE_MAIN position above
+  23) completes with PSLVERR and leaves the register unchanged.
+* A read returns zero in the bits that are not listed.
+
+Configuration, shadows and commit
+---------------------------------
+
+Every writable configuration field has a shadow copy on the APB side and an
+active copy in the lane. Software writes the shadows and then writes COMMIT.
+At the next block boundary, if no earlier commit is still in flight, the
+active copy is loaded from the shadows and an epoch bit that travels with
+every block toggles. Each unit keeps its own copy of the fields it uses and
+reloads it when the block at its input carries the new epoch, so every block
+runs from end to end under one bank. A commit is in flight from its load
+until its epoch reaches the PCS port, which is ``HRX_LANE_LAT`` cycles.
+
+A commit that changes MODE or the FFE main position restarts the start-up
+sequence at that block, and ``pcs_valid`` stays low until lock. The same
+commit reloads the adapted targets and FFE taps from LVL_TARGET and FFE_TAP.
+Other commits keep the adapted values, except that a unit whose adaptation
+is disabled in ADAPT_CTRL follows its registers at every commit. Blocks
+already in flight finish under the old bank.
+
+Where requests meet on one resource, the outcome is fixed as follows.
+
+======================================================  ===============================================================
+Case                                                    Outcome
+======================================================  ===============================================================
+COMMIT while a commit is in flight                      The request is held (STATUS.commit_pending) and fires in the
+                                                        first cycle after the earlier commit leaves flight.
+COMMIT while a request is already held                  The two merge into one commit.
+Shadow write that completes on the edge of a load       Not part of that load. It is taken by the next commit.
+Shadow write while a commit is in flight or held        Captured by the held commit if one is held, else by the next.
+COMMIT during lane reset                                Held, and merged into the implicit commit at lane release.
+COMMIT during APB reset                                 Not accepted (``pready`` low), pending requests dropped.
+IRQ_STATUS write-one-to-clear on the cycle an event     The event wins and the bit stays set.
+sets the same bit
+TS_CAPTURE while a capture is armed                     Re-arms. One capture results.
+TS_CAPTURE during lane reset                            PSLVERR, not armed.
+Histogram read while accumulating                       The read waits for a free RAM cycle (at most four extra wait
+                                                        states) and returns the value current in that cycle.
+Histogram read during the clear sweep                   Completes at once with PSLVERR and zero data.
+======================================================  ===============================================================
+
+Interrupts
+----------
+
+``irq`` is high while any bit of IRQ_STATUS is set with its IRQ_ENABLE bit.
+Events set IRQ_STATUS bits whether or not they are enabled. Software clears a
+bit by writing one to it. IRQ_SET sets bits for a software test of the
+interrupt path.
+
+====  =============  ==========================================================
+Bit   Name           Set when
+====  =============  ==========================================================
+0     lock           the sequencer enters lock
+1     lol            loss of lock (the lock monitor failed)
+2     los            loss of signal while climbing or locked
+3     timeout        a sequencer wait or the acquisition watchdog expired
+4     commit_done    a commit left flight
+5     ts_done        a timestamp capture completed
+6     eye_done       an eye-scan dwell completed
+====  =============  ==========================================================
+
+Register map
+------------
+
+Addresses are byte offsets. Access types are RO (read-only), WO (write-only),
+RW (read-write), W1C (write one to clear) and RW-S (read-write shadow,
+reset by ``presetn``, taken by the next commit). Registers at 0x200 and above
+are lane-side and complete with PSLVERR while the lane is in reset.
+
+APB side
+~~~~~~~~
+
+======  =================  ======  ======================================================  ================
+Offset  Name               Type    Fields                                                  Reset
+======  =================  ======  ======================================================  ================
+0x000   ID                 RO      [31:0] identification                                   0x4852_5801
+0x004   BUILD              RO      [7:0] SYMBOLS, [15:8] ADC_SLICES, [23:16] MLSE_BLOCK,   build dependent
+                                   [27:24] ACS_PER_STAGE
+0x008   COMMIT             WO      [0] request a commit
+0x00C   STATUS             RO      [0] lock, [1] sigdet, [2] commit_busy,                  0
+                                   [3] commit_pending, [4] timeout, [5] lane_reset,
+                                   [6] eye_active, [7] ts_valid, [11:8] seq_state,
+                                   [12] epoch
+0x010   IRQ_STATUS         W1C     bits as in Interrupts                                   0
+0x014   IRQ_ENABLE         RW      bits as in Interrupts                                   0
+0x018   IRQ_SET            WO      [6:0] set IRQ_STATUS bits
+======  =================  ======  ======================================================  ================
+
+STATUS reads the live lane state. While the lane is in reset it reads
+``lane_reset`` = 1 and zero in the lane fields (lock, sigdet, timeout,
+eye_active, ts_valid, seq_state). ``timeout`` is sticky until the next lock.
+``seq_state`` uses the encoding of ``hrx_seq_state_e`` in ``hrx_pkg``.
+
+Shadowed configuration
+~~~~~~~~~~~~~~~~~~~~~~
+
+======  =================  ======  ======================================================  ================
+Offset  Name               Type    Fields                                                  Reset
+======  =================  ======  ======================================================  ================
+0x040   MODE               RW-S    [1:0] mode                                              0 (pam4_53g)
+0x044   DETECT             RW-S    [1:0] detect                                            1 (dfe1)
+0x048   LANE_CTRL          RW-S    [0] precode, [1] gray, [15:8] lowconf_margin            0x0802
+0x04C   FFE_MAIN           RW-S    [4:0] position, [24:16] main tap value                  0x0080_0004
+0x050   FFE_PRE1           RW-S    [8:0] first-precursor value                             0
+0x054   CDR_KP             RW-S    [4:0] proportional shift                                6
+0x058   CDR_KI             RW-S    [4:0] integral shift                                    14
+0x05C   CDR_CTRL           RW-S    [3:0] acq_gear, [11:8] slew, [23:16] min_trans          0x0008_0802
+0x060   CDR_PDMASK         RW-S    [15:0] transition pattern mask                          0x7BDE
+0x064   ADAPT_CTRL         RW-S    [0] tiadc_offset_en, [1] tiadc_gain_en,                 0x303B
+                                   [2] tiadc_skew_en, [3] lvl_en, [4] ffe_en, [5] tgt_en,
+                                   [8] ffe_sign_sign, [15:12] decim
+0x068   ADAPT_MU           RW-S    [3:0] mu_tiadc, [7:4] mu_lvl, [11:8] mu_ffe,            0x0C9A8A
+                                   [15:12] mu_tgt, [19:16] mu_skew, [23:20] leak
+0x06C   SEQ_SD             RW-S    [15:0] signal-detect debounce, blocks                   16
+0x070   SEQ_FREQ           RW-S    [19:0] frequency acquisition time, blocks               1024
+0x074   SEQ_PHASE          RW-S    [19:0] phase acquisition time, blocks                   512
+0x078   SEQ_ADAPT          RW-S    [19:0] time per adaptation step, blocks                 256
+0x07C   SEQ_WATCHDOG       RW-S    [23:0] acquisition watchdog, blocks                     16384
+0x080   LOCK_CTRL          RW-S    [3:0] window (log2 blocks), [7:4] good windows,         0x0030_0326
+                                   [11:8] fail windows, [23:16] error magnitude
+0x084   LOCK_LIMIT         RW-S    [15:0] errors allowed per window                        64
+0x088   TS_CTRL            RW-S    [2:0] pi_delay                                          2
+0x08C   EYE_PI_OFFSET      RW-S    [6:0] signed PI offset                                  0
+0x090   EYE_LVL_OFFSET     RW-S    [7:0] signed level offset, FFE output LSBs              0
+0x094   EYE_CTRL           RW-S    [0] enable, [15:8] burst, blocks, [31:16] dwell, blocks 0x0400_1000
+0x098   MON_CTRL           RW-S    [1:0] PRBS (0 off, 1 PRBS7, 2 PRBS15, 3 PRBS31),        0x80
+                                   [2] raw symbols, [7:4] SNR window (log2 blocks)
+0x100   FFE_TAP[j]         RW-S    [8:0] free tap j, j = 0..23 at 0x100 + 4j                0
+0x180   LVL_TARGET[i]      RW-S    [9:0] target t(a, p), i = 4a + p at 0x180 + 4i           see below
+======  =================  ======  ======================================================  ================
+
+The fields map one to one onto ``hrx_cfg_t`` in ``hrx_pkg``, whose
+``HRX_CFG_DEFAULT`` holds the reset values. Signed fields are read back
+sign-extended to 32 bits. The reset targets are -384, -128, +128 and +384 for
+levels 0 to 3 (quarter LSBs of the FFE output), the same for every
+previous-symbol hypothesis ``p``. FFE_TAP entries at the main position and the
+first precursor are ignored, because FFE_MAIN and FFE_PRE1 set those taps.
+The meaning of each field is given in the unit documents.
+
+Lane side
+~~~~~~~~~
+
+======  ===================  ======  ======================================================
+Offset  Name                 Type    Fields
+======  ===================  ======  ======================================================
+0x200   TS_CAPTURE           WO      [0] arm a timestamp capture
+0x204   UI_COUNT_LO          RO      captured UI count [31:0]
+0x208   UI_COUNT_HI          RO      captured UI count [63:32]
+0x20C   PI_PHASE             RO      [6:0] captured PI code
+0x210   LATENCY_UI           RO      [15:0] latency in 53.125 GBd UIs
+0x220   CDR_FREQ             RO      frequency integrator, sign-extended
+0x224   CDR_PPM              RO      frequency offset in ppm, sign-extended
+0x228   PI_CODE              RO      [6:0] live PI code, [8] sparse block flag
+0x300   FFE_TAP_LIVE[j]      RO      [8:0] tap j as applied, sign-extended, at 0x300 + 4j
+0x380   LVL_TARGET_LIVE[i]   RO      [9:0] live target i, sign-extended, at 0x380 + 4i
+0x3C0   LVL_THR_LIVE[i]      RO      [9:0] live threshold i = 3p + j, at 0x3C0 + 4i
+0x400   TRIM_LIVE[s]         RO      [5:0] offset, [13:8] gain, [21:16] skew of slice s,
+                                     at 0x400 + 4s, s < ADC_SLICES
+0x500   CNT_CTRL             WO      [0] snapshot the counters, [1] clear the counters
+0x504   PRBS_ERR_LO/HI       RO      PRBS bit errors at the last snapshot (0x504, 0x508)
+0x50C   PRBS_BITS_LO/HI      RO      bits checked at the last snapshot (0x50C, 0x510)
+0x514   LOWCONF_COUNT        RO      low-confidence symbols at the last snapshot
+0x518   SYMERR_COUNT         RO      lock-monitor errors at the last snapshot
+0x51C   PRBS_STATUS          RO      [0] PRBS checker locked
+0x520   SNR                  RO      [15:0] SNR estimate, dB in 8.8 fixed point
+0x524   EYE_ERR              RO      eye-scan errors of the last dwell
+0x528   EYE_COUNT            RO      symbols counted in the last dwell
+0x600   HIST_CTRL            RW      write [0] clears the histograms, read [0] clearing
+0x604   HIST_ADDR            RW      [7:0] bin, [9:8] level
+0x608   HIST_DATA            RO      count of the addressed bin
+======  ===================  ======  ======================================================
+
+A timestamp capture is armed by TS_CAPTURE. The next block ``B`` on
+``adc_sample`` with ``adc_valid`` high is the marked block. The marked symbol
+is sample ``SYMBOLS - m`` of block ``B`` for ``m > 0`` (it becomes symbol 0 of
+output block ``B + 1``) and sample 0 for ``m = 0``, and ``pcs_marker`` is high
+on the output block whose symbol 0 it is. UI_COUNT is the UI count of that
+sample and PI_PHASE the code in effect for block ``B``. The sampling instant
+of the marked symbol, in 53.125 GBd UIs after lane reset, is
+``UI_COUNT + PI_PHASE/128`` in pam4_53g and ``UI_COUNT + PI_PHASE/64`` in the
+26.5625 GBd modes. STATUS.ts_valid is set and IRQ_STATUS.ts_done raised when
+the capture completes, and the next TS_CAPTURE clears ts_valid.
+
+The UI counter counts 53.125 GBd UIs in every mode. It is zero for the block
+on ``adc_sample`` in the first cycle after the lane leaves reset, and it
+advances in every cycle, whether ``adc_valid`` is high or not, by
+``SYMBOLS`` at 53.125 GBd and ``2 * SYMBOLS`` at 26.5625 GBd (the rate in
+effect for the block, that is ``adc_rate`` delayed by ``TS_CTRL.pi_delay``),
+plus 1 (2 at the slow rate) when the code in effect has wrapped forward since
+the previous cycle, or minus that when it has wrapped back.

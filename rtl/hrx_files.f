@@ -1,0 +1,18 @@
+rtl/common/hrx_pkg.sv
+rtl/common/hrx_sync.sv
+rtl/common/hrx_reset_sync.sv
+rtl/common/hrx_clock_gate.sv
+rtl/common/hrx_ram_sp.sv
+rtl/common/hrx_cfg_copy.sv
+rtl/csr/hrx_csr.sv
+rtl/seq/hrx_seq.sv
+rtl/tiadc/hrx_tiadc.sv
+rtl/ffe/hrx_ffe_slice.sv
+rtl/ffe/hrx_ffe.sv
+rtl/mlse/hrx_mlse_dfe.sv
+rtl/mlse/hrx_mlse.sv
+rtl/lvl/hrx_lvl.sv
+rtl/pd/hrx_pd.sv
+rtl/lf/hrx_lf.sv
+rtl/out/hrx_out.sv
+rtl/top/hrx_top.sv
