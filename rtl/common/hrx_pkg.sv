@@ -161,11 +161,11 @@ package hrx_pkg;
   } hrx_cfg_ffe_t;
 
   typedef struct packed {
-    logic [4:0] kp;
-    logic [4:0] ki;
-    logic [3:0] acq_gear;
-    logic [3:0] slew;
-    logic [7:0] min_trans;
+    logic [4:0]  kp;
+    logic [4:0]  ki;
+    logic [3:0]  acq_gear;
+    logic [3:0]  slew;
+    logic [7:0]  min_trans;
     logic [15:0] pd_mask;
   } hrx_cfg_cdr_t;
 
@@ -193,16 +193,14 @@ package hrx_pkg;
     logic [19:0] t_phase;
     logic [19:0] t_adapt;
     logic [23:0] watchdog;
-    logic [3:0] lock_window;
-    logic [3:0] lock_good;
-    logic [3:0] lock_fail;
+    logic [3:0]  lock_window;
+    logic [3:0]  lock_good;
+    logic [3:0]  lock_fail;
     logic [15:0] lock_limit;
-    logic [7:0] lock_err_mag;
+    logic [7:0]  lock_err_mag;
   } hrx_cfg_seq_t;
 
-  typedef struct packed {
-    logic [HRX_TS_DELAY_W-1:0] ts_pi_delay;
-  } hrx_cfg_ts_t;
+  typedef struct packed {logic [HRX_TS_DELAY_W-1:0] ts_pi_delay;} hrx_cfg_ts_t;
 
   typedef struct packed {
     logic eye_en;
@@ -261,74 +259,79 @@ package hrx_pkg;
   localparam hrx_tgt_t HRX_TGT_LVL3 = 10'sd384;
 
   localparam hrx_cfg_t HRX_CFG_DEFAULT = '{
-    lane: '{
-      mode: HRX_MODE_PAM4_53G,
-      detect: HRX_DETECT_DFE1,
-      precode: 1'b0,
-      gray: 1'b1,
-      lowconf_margin: 8'd8
-    },
-    ffe: '{
-      main_pos: 5'd4,
-      main_tap: 9'sd128,
-      pre1_tap: 9'sd0,
-      tap: '0
-    },
-    cdr: '{
-      kp: 5'd6,
-      ki: 5'd14,
-      acq_gear: 4'd2,
-      slew: 4'd8,
-      min_trans: 8'd8,
-      pd_mask: 16'h7BDE
-    },
-    adapt: '{
-      tiadc_offset_en: 1'b1,
-      tiadc_gain_en: 1'b1,
-      tiadc_skew_en: 1'b0,
-      lvl_en: 1'b1,
-      ffe_en: 1'b1,
-      tgt_en: 1'b1,
-      ffe_sign_sign: 1'b0,
-      decim: 4'd3,
-      mu_tiadc: 4'd10,
-      mu_lvl: 4'd8,
-      mu_ffe: 4'd10,
-      mu_tgt: 4'd9,
-      mu_skew: 4'd12,
-      leak: 4'd0,
-      target: '{
-        HRX_TGT_LVL3, HRX_TGT_LVL3, HRX_TGT_LVL3, HRX_TGT_LVL3,
-        HRX_TGT_LVL2, HRX_TGT_LVL2, HRX_TGT_LVL2, HRX_TGT_LVL2,
-        HRX_TGT_LVL1, HRX_TGT_LVL1, HRX_TGT_LVL1, HRX_TGT_LVL1,
-        HRX_TGT_LVL0, HRX_TGT_LVL0, HRX_TGT_LVL0, HRX_TGT_LVL0
+      lane: '{
+          mode: HRX_MODE_PAM4_53G,
+          detect: HRX_DETECT_DFE1,
+          precode: 1'b0,
+          gray: 1'b1,
+          lowconf_margin: 8'd8
+      },
+      ffe: '{main_pos: 5'd4, main_tap: 9'sd128, pre1_tap: 9'sd0, tap: '0},
+      cdr: '{
+          kp: 5'd6,
+          ki: 5'd14,
+          acq_gear: 4'd2,
+          slew: 4'd8,
+          min_trans: 8'd8,
+          pd_mask: 16'h7BDE
+      },
+      adapt: '{
+          tiadc_offset_en: 1'b1,
+          tiadc_gain_en: 1'b1,
+          tiadc_skew_en: 1'b0,
+          lvl_en: 1'b1,
+          ffe_en: 1'b1,
+          tgt_en: 1'b1,
+          ffe_sign_sign: 1'b0,
+          decim: 4'd3,
+          mu_tiadc: 4'd10,
+          mu_lvl: 4'd8,
+          mu_ffe: 4'd10,
+          mu_tgt: 4'd9,
+          mu_skew: 4'd12,
+          leak: 4'd0,
+          target: '{
+              HRX_TGT_LVL3,
+              HRX_TGT_LVL3,
+              HRX_TGT_LVL3,
+              HRX_TGT_LVL3,
+              HRX_TGT_LVL2,
+              HRX_TGT_LVL2,
+              HRX_TGT_LVL2,
+              HRX_TGT_LVL2,
+              HRX_TGT_LVL1,
+              HRX_TGT_LVL1,
+              HRX_TGT_LVL1,
+              HRX_TGT_LVL1,
+              HRX_TGT_LVL0,
+              HRX_TGT_LVL0,
+              HRX_TGT_LVL0,
+              HRX_TGT_LVL0
+          }
+      },
+      seq: '{
+          sd_debounce: 16'd16,
+          t_freq: 20'd1024,
+          t_phase: 20'd512,
+          t_adapt: 20'd256,
+          watchdog: 24'd16384,
+          lock_window: 4'd6,
+          lock_good: 4'd2,
+          lock_fail: 4'd3,
+          lock_limit: 16'd64,
+          lock_err_mag: 8'd48
+      },
+      ts: '{ts_pi_delay: 3'd2},
+      mon: '{
+          eye_en: 1'b0,
+          pi_offset: 7'sd0,
+          lvl_offset: 8'sd0,
+          dwell: 16'd1024,
+          burst: 8'd16,
+          prbs: HRX_PRBS_OFF,
+          prbs_raw: 1'b0,
+          snr_window: 4'd8
       }
-    },
-    seq: '{
-      sd_debounce: 16'd16,
-      t_freq: 20'd1024,
-      t_phase: 20'd512,
-      t_adapt: 20'd256,
-      watchdog: 24'd16384,
-      lock_window: 4'd6,
-      lock_good: 4'd2,
-      lock_fail: 4'd3,
-      lock_limit: 16'd64,
-      lock_err_mag: 8'd48
-    },
-    ts: '{
-      ts_pi_delay: 3'd2
-    },
-    mon: '{
-      eye_en: 1'b0,
-      pi_offset: 7'sd0,
-      lvl_offset: 8'sd0,
-      dwell: 16'd1024,
-      burst: 8'd16,
-      prbs: HRX_PRBS_OFF,
-      prbs_raw: 1'b0,
-      snr_window: 4'd8
-    }
   };
 
   // A commit that changes the mode or the main position restarts the

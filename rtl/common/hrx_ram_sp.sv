@@ -5,11 +5,11 @@ module hrx_ram_sp #(
     parameter int DEPTH = 256,
     parameter int WIDTH = 32
 ) (
-    input  logic clk,
-    input  logic enable,
-    input  logic write,
-    input  logic [$clog2(DEPTH)-1:0] addr,
-    input  logic [WIDTH-1:0] write_data,
+    input logic clk,
+    input logic enable,
+    input logic write,
+    input logic [$clog2(DEPTH)-1:0] addr,
+    input logic [WIDTH-1:0] write_data,
     output logic [WIDTH-1:0] read_data
 );
 

@@ -35,7 +35,7 @@ module hrx_reset_sync #(
     end
   end
 
-  assign rst_req = ~req_sync | ~rst_q;
+  assign rst_req   = ~req_sync | ~rst_q;
   assign rst_n_out = rst_q;
 
 endmodule

@@ -1,0 +1,68 @@
+# Hamina-RX: lint, test, elaboration, formal and model targets
+
+BUILD ?= build
+BUILD_SIZE ?= full
+TEST ?= all
+PROP ?= all
+VERILATOR ?= verilator
+PYTHON ?= python3
+JOBS ?= 4
+SIZES := full reduced
+
+RTL_FILES := $(shell cat rtl/hrx_files.f)
+CHECKER_FILES := $(sort $(wildcard rtl/*/hrx_*_checker.sv))
+FORMAL_PROPS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+
+VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Irtl/common \
+	--x-assign unique --x-initial unique -CFLAGS -O1
+
+.PHONY: all lint test elab formal model clean FORCE
+
+all: lint test elab
+
+# Lint: Verilator -Wall and slang on each shipped build
+lint: $(addprefix lint-,$(SIZES))
+
+lint-%:
+	@mkdir -p $(BUILD)
+	$(VERILATOR) --lint-only -Wall rtl/hrx_lint.vlt -f rtl/hrx_$*.f --top-module hrx_top
+	slang -q -f rtl/hrx_$*.f --top hrx_top
+
+# Elaboration: Yosys reads the whole design and checks its structure
+elab: $(addprefix elab-,$(SIZES))
+
+elab-%:
+	@mkdir -p $(BUILD)
+	HRX_SIZE=$* yosys -q -l $(BUILD)/elab_$*.log -c syn/elab.tcl || (tail -30 $(BUILD)/elab_$*.log; exit 1)
+
+# Formal: make formal PROP=<name> runs dv/formal/<name>.sby
+ifeq ($(PROP),all)
+formal: $(addprefix formal-,$(FORMAL_PROPS))
+else
+formal: formal-$(PROP)
+endif
+
+formal-%:
+	@mkdir -p $(BUILD)/formal
+	sby -f -d $(BUILD)/formal/$* dv/formal/$*.sby
+
+# Unit tests: dv/unit/<unit>/hrx_<unit>_tb.sv at both sizes
+unit_%: FORCE
+	bash dv/run_unit.sh $* $(BUILD)
+
+ifeq ($(TEST),all)
+test:
+	bash dv/run_tests.sh $(BUILD)
+else
+test: $(TEST)
+endif
+
+model:
+	$(PYTHON) dv/model/hrx_model.py --out dv/tests/cases $(if $(CH),--channel $(CH)) $(if $(SNR),--snr $(SNR))
+
+-include dv/tb/tb.mk
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

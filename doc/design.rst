@@ -1,0 +1,114 @@
+Hamina-RX design
+================
+
+This is the lane as a new colleague should first see it: the path a block
+takes, the clock-recovery loop and how we picked the widths. The ports and
+registers are in the interface specification, and each unit's arithmetic is
+in its own document under ``doc/units``.
+
+Datapath
+--------
+
+Every clock the lane takes one block of ``SYMBOLS`` samples and moves it one
+stage on. Nothing ever stalls, so a block keeps its place in the stream from
+the ADC port to the PCS port, and a small sideband (valid, configuration
+epoch, timestamp marker, detect setting) travels beside it.
+
+::
+
+    adc_sample -> tiadc -> ffe -> mlse early DFE -> pd -> lf -> pi_code
+                    |        |          |     \-> lvl (errors, targets)
+                    |        |          \-> delay / Viterbi -> out -> pcs_*
+                  trims   taps                               seq controls gears,
+                                                             freezes and lock
+
+=====  ==============  ===============================================================
+Stage  Unit            What happens
+=====  ==============  ===============================================================
+s1     ``hrx_tiadc``   per-slice offset and gain correction, straight from the port
+s2-s3  ``hrx_ffe``     24-tap FFE, 7x9 products into one carry-save sum, round to 8 bits
+s4     ``hrx_mlse``    loop-unrolled 1-tap DFE with speculative error signs
+s5     ``hrx_pd``      Mueller-Muller terms reduced to carry-save form
+s5     ``hrx_lvl``     errors and target adaptation, the target table for s4
+s6     ``hrx_lf``      final detector addition, PI filter, frequency integrator
+s7     ``hrx_lf``      PI code generator with slew limit and wrap
+s56    ``hrx_mlse``    final decisions, 52 cycles after the early ones
+s57-60 ``hrx_out``     precode inversion, Gray decode, NRZ packing, PCS registers
+=====  ==============  ===============================================================
+
+The final decisions come 52 cycles after the early ones because that is what
+the Viterbi engines need (12 warm-up, 24 decided and 12 traceback steps at one
+add-compare-select per stage, plus the wait for the next block's look-ahead).
+In slicer and dfe1 modes the early decisions ride a delay line of the same
+length, so the PCS sees the same latency whatever the detector. That makes
+LATENCY_UI a constant of the mode and the main position.
+
+The CDR, the level adaptation and the lock monitor always work from the early
+decisions. They see a block 4 cycles after the ADC, which is what keeps the
+clock-recovery loop short.
+
+Configuration epochs
+--------------------
+
+Software writes shadow registers and then COMMIT. The register file loads the
+active bank and toggles the epoch bit on one edge, and the next block at the
+ADC port is the first of the new epoch. Every unit keeps a copy of the fields
+it uses in an ``hrx_cfg_copy`` and reloads it on the edge that captures the
+first block of the new epoch, so each block meets exactly one bank on its
+whole way through. We hold a second commit until the first has reached the
+PCS port, which is what makes the copies safe to load from one shared active
+bank.
+
+Clock-recovery loop
+-------------------
+
+The tracking target (0.06 UI peak under 0.2 UIpp jitter at 2 MHz plus
+200 ppm) is set by the loop delay, so the register stages of the loop are
+fixed.
+
+==============================================  ===============
+Segment                                         Register stages
+==============================================  ===============
+``pi_code`` to the ADC samples (analog)         2
+TI-ADC correction, straight from the port       1
+FFE                                             2
+early DFE with speculative error signs          1
+detector terms in carry-save form               1
+loop filter with the detector's final addition  1
+PI code generator                               1
+whole loop                                      9
+==============================================  ===============
+
+Three things add up to the tracking error. The PI code moves once per block,
+so at 200 ppm the phase ramps by 0.0288 UI inside every block, a sawtooth of
++/-0.0144 UI that no loop removes. PI rounding adds about 0.004 UI and loop
+dither a little more. The rest is the jitter the loop cannot follow through
+9 cycles of delay, about 0.039 UI at 45 degrees of phase margin. 200 ppm is
+3.7 codes per block and the 2 MHz jitter slope adds 0.44, so the slew limit
+must allow at least 5 codes per update in tracking. In the 26.5625 GBd modes
+the same 9 cycles last 49 ns, which alone costs about 0.06 UI, so the figure
+there is measured and reported but the loop is not built to meet 0.06 UI.
+The model's loop analysis (``doc/model.rst``) carries all three parts and
+sets the default gains.
+
+Precision
+---------
+
+Each width was chosen in the reference model by analysis, with narrow
+products summed into wider accumulators, and the results are in
+``doc/model.rst``. In short, the FFE multiplies 7-bit samples by 9-bit taps
+(1.0 is 128) and sums 24 products in a 21-bit carry-save tree, then shifts
+by 6 with round-half-up and saturates to 8 bits, so the FFE output LSB is
+half an ADC LSB. Targets and thresholds carry two more fraction bits than
+the FFE output, which keeps threshold midpoints exact. The phase detector's
+block sum fits 13 bits in carry-save form.
+
+Resets
+------
+
+Each reset pin goes through its own ``hrx_reset_sync``. A pin that falls
+alone is synchronized, the other domain stops loading from this one for a
+cycle (no commit load, no event capture), and then the domain's clear is
+driven from a flop. This keeps every reset edge on a timed path, and the
+domain that keeps running never sees an asynchronous change. Both pins low
+together clear everything at once, which is the power-up case.

@@ -1,0 +1,145 @@
+Design review
+=============
+
+The plan was reviewed before design work by readers who had no part in it
+and who worked concrete cases through it. Every fault they could show is
+listed below with its fix and the test or run that covers it. A second
+reading of the plan added the cases at the end of the table. Where the
+covering test does not exist yet, the last column says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Timestamp with main position 4. Capturing the first sample of ADC
+       block B reports a symbol that starts no output block, so the arrival
+       time is off by 4 or 140 UI.
+     - high
+     - The marked symbol is sample ``SYMBOLS - m`` of block B and becomes
+       symbol 0 of output block B + 1. UI_COUNT includes its position and
+       PI_PHASE is block B's code.
+     - ``ts_relock`` at two main positions in each mode, and the unit test
+       of ``hrx_out``
+   * - 2
+     - Tracking at 200 ppm. One PI code per block leaves a +/-0.0144 UI
+       sawtooth, and with rounding and dither a 10-cycle loop reaches 0.062
+       to 0.066 UI against 0.06 UI. A one-stage detector with a full
+       144-term sum needs about 4.4 ns.
+     - high
+     - Loop of 9 cycles. TI-ADC correction straight from the port, error
+       signs computed beside the early DFE, the detector's final addition
+       folded into the loop filter.
+     - Loop analysis of ``make model``, ``top_sj`` in pam4_53g. The timing
+       of the loop stages in ``make synth`` is not run yet.
+   * - 3
+     - Tracking in the 26.5625 GBd modes. The same 9 cycles last 49 ns, and
+       that delay alone leaves about 0.06 UI of error.
+     - medium
+     - The tracking target applies to pam4_53g. The slow modes are measured
+       and reported, and the loop is not built to meet 0.06 UI there.
+     - ``top_sj`` in each mode, figures reported
+   * - 4
+     - Commit that switches modes between blocks B and B + 1. The last
+       Viterbi window of B traces back through branch metrics of B + 1
+       under the new targets, so B is decided under two banks.
+     - medium
+     - No Viterbi window crosses an epoch edge. The last window before the
+       edge decides without look-ahead and the first after it starts from
+       equal metrics.
+     - Formal ``one_bank`` on the register file, ``mode_switch``, commits of
+       DETECT and PRECODE under traffic. The Viterbi engines are not built
+       yet, so the window rule itself has no test yet.
+   * - 5
+     - Commit of a new FFE_MAIN during acquisition. With the main tap in the
+       adaptation bank, blocks of the new epoch ran with the old main tap.
+     - medium
+     - The FFE takes the main tap and the first precursor from its own
+       epoch-tracked configuration. Adaptation owns only the free taps.
+     - Unit test of ``hrx_ffe`` (commit under traffic), ``commit_ffe_main``
+   * - 6
+     - Mode switch from pam4_53g to nrz_26g. The UI counter kept adding 144
+       per block, so the UI changed size and later timestamps were wrong.
+     - medium
+     - The counter counts 53.125 GBd UIs in every mode, 288 per block and
+       2 per wrap in the slow modes.
+     - ``ts_relock`` in each mode, ``mode_switch`` followed by a capture
+   * - 7
+     - Signal detect drops just before every wait timer expires. Each wait
+       restarts its own timer, so neither lock nor timeout ever comes.
+     - medium
+     - One acquisition watchdog bounds the whole climb, not restarted by
+       loss of signal.
+     - Formal ``seq_bound``, ``sigdet_flap``
+   * - 8
+     - Eye scan at a PI offset of 24. Data errors trip the lock monitor,
+       reacquisition cancels the offset and adaptation re-equalizes at the
+       offset phase.
+     - medium
+     - An eye-scan state masks the lock monitor and freezes adaptation while
+       the loop holds its P and I updates.
+     - Unit test of ``hrx_seq``. The eye-scan counters of ``hrx_mon`` are
+       not built yet, so there is no top-level eye-scan test yet.
+   * - 9
+     - Histogram after power-up or lane reset. The RAMs have no reset, so
+       the first update reads unknown data and old counts survive a reset.
+     - medium
+     - A clear sweep of all histogram RAMs after every lane reset and on
+       command, with reads during the sweep answered with PSLVERR.
+     - Not built yet (``hrx_mon``)
+   * - 10
+     - Viterbi at 384 MHz. One add-compare-select step takes about 2.3 ns,
+       so two per stage do not fit.
+     - medium
+     - One step per stage, which fixes the detector latency at 52 cycles
+       and the lane latency at 60.
+     - Not built yet (Viterbi engines, ``make synth``)
+   * - 11
+     - Layout of the reduced build and of the full-width FFE and MLSE.
+       The machine routes about 80,000 cells, and the estimates exceed it.
+     - high
+     - The FFE output slice and the trellis step are modules of their own
+       that can be laid out alone.
+     - Not run yet (``make synth``, ``make pnr``)
+   * - 12
+     - The signal first arrives 5,000 blocks after reset with a watchdog of
+       4,000 blocks. A watchdog started at reset has already expired, so
+       the lane either never locks or loses its bound on later climbs.
+     - medium
+     - The watchdog starts at the first signal detect after reset, loss of
+       lock or a timeout, keeps running through later drops, and clears on
+       lock and on every timeout.
+     - Formal ``seq_bound``, ``sigdet_flap`` with a late signal
+   * - 13
+     - Eye-scan dwell of 7,000 blocks with the frequency frozen 1 ppm off.
+       The phase drifts by a whole UI during the dwell and the loop can
+       close on the neighbouring symbol, slipping the PCS stream.
+     - medium
+     - The dwell is split into bursts at the offset, with the loop closed
+       at zero offset between bursts, so the drift stays bounded.
+     - Unit test of ``hrx_seq`` for the burst schedule. The top-level
+       eye-scan test waits for ``hrx_mon``.
+   * - 14
+     - ``adc_valid`` low for 1,000 cycles while locked, or a mode switch.
+       A counter that advances per valid block misses 144,000 UI, and
+       nothing tells the ADC which block is the first at the new rate.
+     - medium
+     - The UI counter advances every cycle. A registered ``adc_rate``
+       output follows the analog contract, so the first block at the new
+       rate is defined and the counter step changes there.
+     - ``ui_pause``, ``mode_switch`` followed by a capture
+   * - 15
+     - ``presetn`` falls just before the edge on which a commit loads the
+       active bank. The shadows change inside the setup window of the
+       active flops and the lane runs on a configuration nobody wrote.
+     - medium
+     - Each reset pin is synchronized and the domain's clear is driven
+       from a flop, after commit loads and event capture are blocked for a
+       cycle. Only both pins low clear at once.
+     - ``reset_apb`` and ``reset_lane`` in mid-traffic, the unit test of
+       ``hrx_csr``

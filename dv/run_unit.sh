@@ -1,0 +1,38 @@
+#!/usr/bin/env bash
+# Build and run one unit test at both block sizes; the last line must report no failure.
+set -euo pipefail
+unit=$1
+build=${2:-build}
+jobs=${JOBS:-4}
+root=$(pwd)
+rtl_root=${RTL_ROOT:-$root}
+tb=dv/unit/$unit/hrx_${unit}_tb.sv
+[ -f "$tb" ] || { echo "missing $tb"; exit 1; }
+
+sizes="144 16"
+grep -q "parameter int SYMBOLS" "$tb" || sizes="0"
+
+for size in $sizes; do
+  dir=$build/unit_${unit}_s$size
+  mkdir -p "$dir"
+  params=()
+  [ "$size" = 0 ] || params=(-GSYMBOLS="$size")
+  if ! verilator --binary --timing --assert -j "$jobs" -Wno-fatal -I"$rtl_root/rtl/common" \
+      --x-assign unique --x-initial unique -CFLAGS -O1 \
+      --top-module "hrx_${unit}_tb" "${params[@]}" -Mdir "$dir" -o Vunit \
+      $(sed "s|^|$rtl_root/|" rtl/hrx_files.f) $(ls "$rtl_root"/rtl/*/hrx_*_checker.sv 2>/dev/null) dv/unit/$unit/*.sv \
+      >"$dir/build.log" 2>&1; then
+    tail -40 "$dir/build.log"
+    echo "unit_$unit s$size: build failed"
+    exit 1
+  fi
+  (cd "$dir" && ./Vunit +verilator+rand+reset+2 +verilator+seed+1 \
+      +cases="$root/dv/tests/cases/$unit" +symbols="$size") >"$dir/run.log" 2>&1 && rc=0 || rc=$?
+  last=$(grep -E '^[A-Za-z]*:? ?[0-9]+ passed, [0-9]+ failed' "$dir/run.log" | tail -1 || true)
+  echo "unit_$unit s$size: ${last:-no result line}"
+  case "$last" in
+    "0 passed"*|*" 0 passed"*) echo "no check ran"; exit 1 ;;
+    *" 0 failed"*) [ "$rc" = 0 ] || { echo "exit code $rc"; exit 1; } ;;
+    *) tail -20 "$dir/run.log"; exit 1 ;;
+  esac
+done
