@@ -9,10 +9,13 @@ rtl/seq/hrx_seq.sv
 rtl/tiadc/hrx_tiadc.sv
 rtl/ffe/hrx_ffe_slice.sv
 rtl/ffe/hrx_ffe.sv
+rtl/mlse/hrx_mlse_slicer.sv
 rtl/mlse/hrx_mlse_dfe.sv
 rtl/mlse/hrx_mlse.sv
+rtl/lvl/hrx_lvl_adder_tree.sv
 rtl/lvl/hrx_lvl.sv
 rtl/pd/hrx_pd.sv
 rtl/lf/hrx_lf.sv
+rtl/out/hrx_out_ts.sv
 rtl/out/hrx_out.sv
 rtl/top/hrx_top.sv
