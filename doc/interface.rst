@@ -300,8 +300,8 @@ Offset  Name               Type    Fields                                       
 0x048   LANE_CTRL          RW-S    [0] precode, [1] gray, [15:8] lowconf_margin            0x0802
 0x04C   FFE_MAIN           RW-S    [4:0] position, [24:16] main tap value                  0x0080_0004
 0x050   FFE_PRE1           RW-S    [8:0] first-precursor value                             0
-0x054   CDR_KP             RW-S    [4:0] proportional shift                                6
-0x058   CDR_KI             RW-S    [4:0] integral shift                                    14
+0x054   CDR_KP             RW-S    [4:0] proportional shift                                8
+0x058   CDR_KI             RW-S    [4:0] integral shift                                    16
 0x05C   CDR_CTRL           RW-S    [3:0] acq_gear, [11:8] slew, [23:16] min_trans          0x0008_0802
 0x060   CDR_PDMASK         RW-S    [15:0] transition pattern mask                          0x7BDE
 0x064   ADAPT_CTRL         RW-S    [0] tiadc_offset_en, [1] tiadc_gain_en,                 0x303B
@@ -347,7 +347,7 @@ Offset  Name                 Type    Fields
 0x20C   PI_PHASE             RO      [6:0] captured PI code
 0x210   LATENCY_UI           RO      [15:0] latency in 53.125 GBd UIs
 0x220   CDR_FREQ             RO      frequency integrator, sign-extended
-0x224   CDR_PPM              RO      frequency offset in ppm, sign-extended
+0x224   CDR_PPM              RO      frequency offset in 1/16 ppm, sign-extended
 0x228   PI_CODE              RO      [6:0] live PI code, [8] sparse block flag
 0x300   FFE_TAP_LIVE[j]      RO      [8:0] tap j as applied, sign-extended, at 0x300 + 4j
 0x380   LVL_TARGET_LIVE[i]   RO      [9:0] live target i, sign-extended, at 0x380 + 4i

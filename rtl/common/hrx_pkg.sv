@@ -268,8 +268,8 @@ package hrx_pkg;
       },
       ffe: '{main_pos: 5'd4, main_tap: 9'sd128, pre1_tap: 9'sd0, tap: '0},
       cdr: '{
-          kp: 5'd6,
-          ki: 5'd14,
+          kp: 5'd8,
+          ki: 5'd16,
           acq_gear: 4'd2,
           slew: 4'd8,
           min_trans: 8'd8,

@@ -246,7 +246,9 @@ module hrx_top
       .pd_lf_cs_s5(pd_lf_cs_s5)
   );
 
-  hrx_lf u_lf (
+  hrx_lf #(
+      .SYMBOLS(SYMBOLS)
+  ) u_lf (
       .clk(clk),
       .rst_n(lane_rst_n),
       .pd_lf_cs_s5(pd_lf_cs_s5),

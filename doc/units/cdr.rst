@@ -1,0 +1,336 @@
+Clock recovery (hrx_pd, hrx_lf)
+===============================
+
+The lane recovers its sampling phase with a baud-rate Mueller-Muller loop.
+``hrx_pd`` forms one sign-error timing term per symbol from the early
+decisions at s4 and reduces the block's terms to carry-save form at s5.
+``hrx_lf`` finishes that addition, filters it with a proportional-integral
+filter into a phase accumulator at s6 and moves ``pi_code`` towards the
+accumulator's integer part at s7, by at most a programmed slew per cycle.
+Every cycle is one block and one loop update, so times below are in cycles
+and blocks alike.
+
+Cycle 0 is the first cycle after ``rst_n`` is released. An input seen in
+cycle ``c`` acts on the registers at the end of cycle ``c``. Every output of
+both units comes straight from a flop. Every register named here is reset
+asynchronously by ``rst_n`` to the value given.
+
+Loop timing
+-----------
+
+A code registered in cycle ``c`` governs the samples on ``adc_sample`` from
+cycle ``c + 2`` (the analog contract). That block is at s4 in cycle ``c + 6``,
+its carry-save sum at s5 in ``c + 7``, the filter has taken it into the phase
+accumulator by cycle ``c + 8`` and ``pi_code`` shows the result in cycle
+``c + 9``. The loop from ``pi_code`` to ``pi_code`` is exactly 9 cycles.
+
+=============================================  ======
+Segment                                        Cycles
+=============================================  ======
+``pi_code`` to the ADC samples                 2
+``hrx_tiadc``                                  1
+``hrx_ffe``                                    2
+early DFE in ``hrx_mlse``                      1
+``hrx_pd``                                     1
+``hrx_lf`` filter                              1
+``hrx_lf`` code generator                      1
+=============================================  ======
+
+Configuration
+-------------
+
+Both units keep their own copy of the configuration in an ``hrx_cfg_copy``,
+reset to ``HRX_CFG_DEFAULT`` with epoch 0. ``hrx_pd`` keys its copy by the
+epoch of the block at s4 and ``hrx_lf`` by the epoch of the block at s5. In a
+cycle where the two epochs differ the copy loads ``csr_lane_cfg`` at the end
+of the cycle. Within a stage, the block being computed uses the bank it
+carries. For the stage that feeds the copy's own register this is
+``csr_lane_cfg`` in a load cycle and the copy otherwise. The stage after it
+(the code generator) uses the copy as it stands, which then belongs to the
+block at s6.
+
+======================  ======  ==================================================================
+Field                   Stage   Use
+======================  ======  ==================================================================
+``cdr.pd_mask``         s4      bit ``4 * d_{k-1} + d_k`` keeps the term of that transition pattern
+``cdr.min_trans``       s5      fewest kept terms for a block to count
+``cdr.kp``              s5      proportional shift
+``cdr.ki``              s5      integral shift
+``cdr.acq_gear``        s5      integral gain raise in the acquisition gears
+``cdr.slew``            s6      largest code step per cycle (0 freezes the code)
+``mon.pi_offset``       s6      signed eye-scan offset added to the code target
+======================  ======  ==================================================================
+
+The default mask 0x7BDE drops the four patterns without a transition
+(0-0, 1-1, 2-2 and 3-3) and keeps the other twelve.
+
+Phase detector (hrx_pd)
+-----------------------
+
+=====================  ===  ===========================  ==============================================
+Port                   Dir  Type                         Use
+=====================  ===  ===========================  ==============================================
+``clk``                in   logic                        lane clock
+``rst_n``              in   logic                        lane reset, active low
+``mlse_pd_side_s4``    in   ``hrx_side_t``               sideband of the block at s4
+``mlse_pd_dec_s4``     in   ``hrx_dec_t [SYMBOLS-1:0]``  early decisions and error signs at s4
+``csr_lane_cfg``       in   ``hrx_cfg_t``                active configuration
+``pd_lf_cs_s5``        out  ``hrx_pd_cs_t``              carry-save term and count sums, registered
+=====================  ===  ===========================  ==============================================
+
+Terms
+~~~~~
+
+For symbol ``k`` of the block (``k = 0`` earliest) let ``d_k`` be its level
+index (``sym``), ``L_k = 2 d_k - 3`` its level and ``s_k`` its error sign,
+``-1`` when ``esign`` is 1 and ``+1`` otherwise. The ``lowconf`` flag is not
+used. The term is
+
+.. code-block:: text
+
+   t_k = s_k * L_{k-1} - s_{k-1} * L_k
+
+For ``k = 0``, ``d_{-1}`` and ``s_{-1}`` are the last symbol of the previous
+block, kept in three registers loaded at the end of every cycle from the
+block at s4, valid or not: ``prev_sym`` (reset 0), ``prev_esign`` (reset 0)
+and ``prev_valid`` (the block's ``valid``, reset 0).
+
+A term is kept when the block is valid, the mask bit ``4 * d_{k-1} + d_k`` is
+set and, for ``k = 0``, ``prev_valid`` is 1. Otherwise it counts as zero and
+is not counted. In NRZ the decisions are 0 and 3, so only patterns 0-3 and
+3-0 can carry a term and every term is 0 or +/-6.
+
+Terms are even and lie in -6 to +6, so we work with halves ``h_k = t_k / 2``
+in -3 to +3. The sum over a block lies in -864 to +864 at 144 symbols.
+
+Reduction to carry-save form
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each sum is reduced by a tree of 3:2 counters. To keep the operands narrow
+we bias the halves. Operand ``k`` of the term tree is ``u_k = h_k + 3`` for a
+kept term and 3 for any other, a 3-bit value in 0 to 6. After the
+``SYMBOLS`` operands comes one constant, ``(4096 - 3 * SYMBOLS) mod 4096``
+(3664 at 144 symbols, 4048 at 16). The term tree works modulo 2^12
+(``HRX_PD_W - 1`` bits). The count tree has ``SYMBOLS`` one-bit operands, 1
+for a kept term, and works modulo 2^9 (``HRX_PD_CNT_W``).
+
+Both trees follow the same rule. Operands are zero-extended to the tree
+width ``w``. While a level holds more than two operands, the next level is
+formed from it in order: each full group of three operands ``a, b, c`` taken
+from the front gives ``a ^ b ^ c`` followed by
+``((a & b | a & c | b & c) << 1) mod 2^w``, and the one or two operands left
+over at the end are passed on unchanged after all groups. The first of the
+last two operands is the sum and the second the carry. For example, a level
+of 7 operands ``x0 .. x6`` gives ``s(x0,x1,x2), c(x0,x1,x2), s(x3,x4,x5),
+c(x3,x4,x5), x6``. At 144 symbols the term tree takes 12 steps (145, 97, 65, 44, 30, 20, 14,
+10, 7, 5, 4, 3 and 2 operands) and so does the count tree (144, 96, 64, 43,
+29, 20, 14, 10, 7, 5, 4, 3, 2). At 16 symbols each takes 6 steps.
+
+The register ``pd_lf_cs_s5`` takes, at the end of the cycle:
+
+=================  ===============================================================
+Field              Value
+=================  ===============================================================
+``side``           ``mlse_pd_side_s4``
+``term_sum``       term-tree sum shifted left by one (bit 0 is 0)
+``term_carry``     term-tree carry shifted left by one (bit 0 is 0)
+``count_sum``      count-tree sum
+``count_carry``    count-tree carry
+=================  ===============================================================
+
+So ``(term_sum + term_carry) mod 2^13`` is the block's exact sum of ``t_k``
+in two's complement, and ``(count_sum + count_carry) mod 2^9`` is its number
+of kept terms. An invalid block gives a zero sum and a zero count. The
+register resets to all zeros.
+
+Loop filter and code generator (hrx_lf)
+---------------------------------------
+
+=====================  ===  ======================  ==============================================
+Port                   Dir  Type                    Use
+=====================  ===  ======================  ==============================================
+``clk``                in   logic                   lane clock
+``rst_n``              in   logic                   lane reset, active low
+``pd_lf_cs_s5``        in   ``hrx_pd_cs_t``         carry-save sums of the block at s5
+``csr_lane_cfg``       in   ``hrx_cfg_t``           active configuration
+``seq_lane_ctrl``      in   ``hrx_seq_ctrl_t``      gear, holds and ``eye_active``, used as they stand
+``pi_code``            out  ``hrx_pi_t``            phase-interpolator code, registered (s7)
+``lf_lvl_sparse``      out  logic                   sparse-block flag with hang-over, registered
+``lf_csr_status``      out  ``hrx_cdr_status_t``    code, integrator, ppm and sparse flag
+=====================  ===  ======================  ==============================================
+
+The module has one parameter, ``SYMBOLS`` (default 144), which only sets the
+ppm constant.
+
+Filter stage (s5 to s6)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The state is the phase accumulator ``phase`` (27 bits unsigned, reset 0) and
+the frequency integrator ``freq`` (24 bits signed, reset 0). The top 7 bits of
+``phase`` are whole PI codes and the 20 bits below them are fraction, so one
+LSB is 2^-20 code. ``freq`` is in the same LSBs per block.
+
+In every cycle, with the block at s5 and its bank ``cfg``:
+
+1. ``total`` is ``(term_sum + term_carry) mod 2^13`` read as signed, and
+   ``count`` is ``(count_sum + count_carry) mod 2^9`` read as unsigned.
+2. The block is sparse when ``side.valid`` is 0 or ``count < cfg.min_trans``.
+3. The detector error ``e`` is ``total``, or 0 when the block is sparse or
+   ``cdr_hold`` is high.
+4. The shifts follow the gear (below). ``p_step = e * 2^(20 - kp_eff)`` and
+   ``i_step = e * 2^(20 - ki_eff)``, exact integers.
+5. ``phase`` becomes ``(phase + freq + p_step) mod 2^27``, with the value of
+   ``freq`` before this update.
+6. ``freq`` keeps its value when ``cdr_hold``, ``cdr_freq_hold`` or the
+   sparse condition holds. Otherwise it becomes ``freq + i_step``, saturated
+   to -2^23 and 2^23 - 1.
+
+A positive ``total`` means the block was sampled early, so it raises the
+code. A sparse block or ``cdr_hold`` therefore leaves the phase advancing by
+``freq`` alone, and ``cdr_freq_hold`` alone keeps the proportional path.
+
+=========  ===========================  ===========================
+Gear       ``kp_eff``                   ``ki_eff``
+=========  ===========================  ===========================
+``FREQ``   ``min(kp, 20)``              ``min(max(ki - g, 0), 20)``
+``PHASE``  ``min(kp, 20)``              ``min(max(ki - h, 0), 20)``
+``TRACK``  ``min(kp, 20)``              ``min(ki, 20)``
+=========  ===========================  ===========================
+
+Here ``g`` is ``cfg.acq_gear`` and ``h`` is ``floor(g / 2)``. Gear value 3 is
+handled as ``TRACK``. Only the integral gain is raised in acquisition because
+the proportional gain is bounded by the 9-cycle delay in every gear (see the
+small-signal model). ``FREQ`` pulls in the frequency 2^g times faster than
+tracking and ``PHASE`` 2^h times.
+
+The stage holds one carry-propagate add of the carry-save pair, the shift
+and one add into the phase. The sum ``phase + freq`` is formed beside the
+detector addition, and the shift amounts and the sparse test are computed
+for both the incoming and the local bank and selected last, so the epoch
+compare stays off the path into the shifter.
+
+Code generator (s6 to s7)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``cfg`` the copy as it stands (the bank of the block at s6):
+
+1. ``target = (phase[26:20] + offset) mod 128``, where ``offset`` is
+   ``cfg.pi_offset`` while ``seq_lane_ctrl.eye_active`` is high and 0
+   otherwise.
+2. ``diff = (target - pi_code) mod 128``, read as signed (-64 to 63).
+3. ``step`` is ``diff`` clamped to ``-slew`` and ``+slew``.
+4. ``pi_code`` becomes ``(pi_code + step) mod 128`` (reset 0).
+
+The code always takes the shorter way round, and a wrap is an ordinary step
+(127 to 0 is +1, 0 to 126 is -2). The eye-scan offset enters and leaves
+through the same clamp, so it never moves the code by more than the slew in
+one cycle. For example, with the code at 125, a target of 3 and slew 4, the
+code goes 125, 1, 3.
+
+Sparse flag
+~~~~~~~~~~~
+
+A 4-bit hang-over counter (reset 0) loads 8 at the end of a cycle whose block
+at s5 is sparse, and otherwise counts down to 0. ``lf_lvl_sparse`` is high
+while the counter is non-zero, that is, while any of the last eight blocks to
+reach s6 (the current one included) was sparse. ``hrx_lvl`` sees the flag two
+cycles after it handled the same block at s4, so the hang-over also covers
+that delay.
+
+Status
+~~~~~~
+
+``lf_csr_status`` is registered. ``pi_code`` and ``freq`` are the two
+registers, ``sparse`` is ``lf_lvl_sparse``, and ``ppm`` is computed from
+``freq`` of the previous cycle (reset 0):
+
+.. code-block:: text
+
+   ppm = sat16((freq * M + 2^23) >> 24)        M = round(2e6 / SYMBOLS)
+
+``>>`` is an arithmetic shift (the result rounds half up) and ``sat16``
+saturates to -32768 and 32767. One LSB of ``ppm`` is 1/16 ppm and positive
+means the far-end transmitter is slower than the ADC clock. One code per block
+is ``1e6 / (128 * SYMBOLS)`` ppm (54.25 ppm at 144 symbols), so
+``freq / 2^20`` codes per block is ``freq * 1e6 / (SYMBOLS * 2^23)`` sixteenths
+of a ppm. ``M`` is 13889 at 144 symbols, against 13888.89 exact, a relative
+error of 8e-6 (0.0035 ppm at the 434 ppm end of the range). At 16 symbols it
+is 125000 and exact. ``freq`` spans +/-8 codes per block, which is +/-434 ppm
+at 144 symbols. At 16 symbols that range reaches +/-3906 ppm and the readout
+saturates above 2048 ppm.
+
+Small-signal model
+------------------
+
+Let ``Kd`` be the detector gain, the mean ``total`` per UI of phase error
+(sampling late is negative). It depends on the channel, the noise, the mask
+and the share of kept transitions, so the model measures it. Per update, with
+the phase in UI, the proportional gain is ``Kp = Kd * 2^-kp_eff / 128`` and
+the integral gain ``Ki = Kd * 2^-ki_eff / 128``, both in UI per UI of error.
+In the notation of the filter stage, with ``x`` the code in UI, ``y`` the
+input phase and ``e[n] = Kd (y[n] - x[n - 7])``:
+
+.. code-block:: text
+
+   phase[n+1] = phase[n] + freq[n] + Kp/Kd * e[n]
+   freq[n+1]  = freq[n] + Ki/Kd * e[n]
+   x[n+2]     = phase[n+1]            (no slew limit, no rounding)
+
+The open-loop gain is ``z^-9 (Kp + Ki z^-1 / (1 - z^-1)) / (1 - z^-1)``. Without the integral path the loop is stable for
+``Kp < 2 sin(pi / 34) = 0.184`` and has 45 degrees of phase margin at
+``Kp = 0.087`` (crossover 5.1 MHz at 53.125 GBd). The integral path costs
+little margin while ``ki_eff - kp_eff >= 6`` (37 degrees at ``Kp = 0.087``
+and a difference of 6, 45 degrees at 8, 8 degrees at 4).
+
+=========  =====================  ========================
+Gear       ``Kp`` per update      ``Ki`` per update
+=========  =====================  ========================
+``FREQ``   ``Kd 2^-kp / 128``     ``Kd 2^-(ki - g) / 128``
+``PHASE``  ``Kd 2^-kp / 128``     ``Kd 2^-(ki - h) / 128``
+``TRACK``  ``Kd 2^-kp / 128``     ``Kd 2^-ki / 128``
+=========  =====================  ========================
+
+``kp`` should be set so that ``Kd 2^-kp / 128`` is near 0.087 in
+``pam4_53g``. The model's detector S-curve puts ``Kd`` at about 2,800 to
+3,500 per UI on the short, mid and long channels at 24 dB SNR, which makes
+``kp`` = 8 (``Kp`` about 0.09 to 0.11) and ``ki`` = 16 the tracking values.
+With ``acq_gear`` = 2 the differences ``ki_eff - kp_eff`` are then 8, 7 and 6
+in ``TRACK``, ``PHASE`` and ``FREQ``. The register defaults (``kp`` 6, ``ki``
+14) give ``Kp`` near 0.4 on these channels, above the stability limit, so
+firmware must program ``CDR_KP`` and ``CDR_KI`` before the first commit.
+
+The slew limit adds a large-signal limit. At 200 ppm the code moves 3.7 codes
+per block and the 2 MHz jitter adds up to 0.44, so tracking needs a slew of at
+least 5. The default is 8.
+
+Checks
+------
+
+Bound checkers (``hrx_pd_checker``, ``hrx_lf_checker``) hold these
+assertions in simulation.
+
+====================  ============================================================================
+Assertion             Rule
+====================  ============================================================================
+``a_side_follows``    ``pd_lf_cs_s5.side`` is the s4 sideband of the cycle before
+``a_invalid_zero``    an invalid block at s5 has a zero sum and a zero count
+``a_mask_empty``      an all-zero mask gives a zero count
+``a_count_bound``     the count never exceeds ``SYMBOLS``
+``a_total_bound``     the sum is even and its size is at most 6 times the count
+``a_pi_slew``         ``pi_code`` moves by at most last cycle's slew, measured modulo 128
+``a_freq_hold``       a held or sparse cycle leaves ``freq`` unchanged
+``a_freq_rise``       a non-negative integral step never lowers ``freq`` (no wrap)
+``a_freq_fall``       a non-positive integral step never raises ``freq`` (no wrap)
+``a_freq_max``        an overflowing sum leaves ``freq`` at 2^23 - 1
+``a_freq_min``        an underflowing sum leaves ``freq`` at -2^23
+``a_hold_phase``      under ``cdr_hold`` the phase advances by ``freq`` alone
+``a_sparse_zero``     a sparse block adds no proportional step
+``a_sparse_flag``     a sparse block raises ``lf_lvl_sparse`` in the next cycle
+``a_sparse_rise``     ``lf_lvl_sparse`` rises only after a sparse block
+====================  ============================================================================
+
+The slew rule is also proved on ``hrx_lf`` alone with every input free,
+``rst_n`` included (``dv/formal/pi_slew.sby``, run from the repository
+root). For the proof it is written as an immediate assertion under
+``FORMAL`` inside ``hrx_lf``, and ``abc pdr`` proves it without a depth
+bound.

@@ -1,0 +1,148 @@
+// Bound assertions of the loop filter and PI code generator
+module hrx_lf_checker
+  import hrx_pkg::*;
+#(
+    parameter int PHASE_W = 27,
+    parameter int STEP_W  = 33
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic cdr_hold,
+    input logic cdr_freq_hold,
+    input hrx_pi_t pi_code,
+    input logic [3:0] pi_slew_s6,
+    input logic [PHASE_W-1:0] phase_s6,
+    input logic signed [HRX_FREQ_W-1:0] freq_s6,
+    input logic signed [STEP_W-1:0] i_step_s5,
+    input logic [PHASE_W-1:0] p_step_s5,
+    input logic freq_hold_s5,
+    input logic block_sparse_s5,
+    input logic lf_lvl_sparse
+);
+
+  localparam int WIDE_W = STEP_W + 2;
+  localparam logic signed [WIDE_W-1:0] FREQ_MAX = WIDE_W'((1 << (HRX_FREQ_W - 1)) - 1);
+  localparam logic signed [WIDE_W-1:0] FREQ_MIN = -WIDE_W'(1 << (HRX_FREQ_W - 1));
+
+  logic signed [WIDE_W-1:0] freq_wide;
+  logic signed [WIDE_W-1:0] freq_wide_next;
+  logic freq_held;
+  logic freq_step_up;
+  logic freq_step_down;
+  logic freq_over;
+  logic freq_under;
+  logic [PHASE_W-1:0] phase_free_next;
+  logic signed [HRX_PI_W-1:0] code_move;
+  logic [HRX_PI_W-1:0] code_move_size;
+
+  assign freq_held = cdr_hold || cdr_freq_hold || block_sparse_s5;
+  assign freq_wide = WIDE_W'(freq_s6);
+  assign freq_wide_next = freq_wide + WIDE_W'(i_step_s5);
+  assign freq_step_up = !freq_hold_s5 && i_step_s5 >= 0;
+  assign freq_step_down = !freq_hold_s5 && i_step_s5 <= 0;
+  assign freq_over = !freq_hold_s5 && freq_wide_next > FREQ_MAX;
+  assign freq_under = !freq_hold_s5 && freq_wide_next < FREQ_MIN;
+  assign phase_free_next = phase_s6 + PHASE_W'(freq_s6);
+
+  // Last cycle's code and slew
+  logic past_valid;
+  hrx_pi_t past_code;
+  logic [3:0] past_slew;
+  logic signed [HRX_FREQ_W-1:0] past_freq;
+  logic [PHASE_W-1:0] past_phase_free;
+  logic past_step_up;
+  logic past_step_down;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid      <= 1'b0;
+      past_code       <= '0;
+      past_slew       <= '0;
+      past_freq       <= '0;
+      past_phase_free <= '0;
+      past_step_up    <= 1'b0;
+      past_step_down  <= 1'b0;
+    end else begin
+      past_valid      <= 1'b1;
+      past_code       <= pi_code;
+      past_slew       <= pi_slew_s6;
+      past_freq       <= freq_s6;
+      past_phase_free <= phase_free_next;
+      past_step_up    <= freq_step_up;
+      past_step_down  <= freq_step_down;
+    end
+  end
+
+  assign code_move = pi_code - past_code;
+  assign code_move_size = code_move < 0 ? -code_move : code_move;
+
+  // Slew limit, wrapping modulo 128 without a skip. A move of -64 reads as
+  // 64 here because the size is taken unsigned.
+  a_pi_slew :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid |-> code_move_size <= HRX_PI_W'(past_slew))
+  else $error("lf: pi_code moved %0d -> %0d with slew %0d", past_code, pi_code, past_slew);
+
+  // Frequency integrator holds
+  a_freq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) freq_held |=> $stable(freq_s6))
+  else $error("lf: frequency integrator moved while held");
+
+  // Frequency integrator saturates and never wraps
+  a_freq_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid && past_step_up |-> freq_s6 >= past_freq)
+  else $error("lf: frequency integrator fell on a positive step");
+
+  a_freq_fall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid && past_step_down |-> freq_s6 <= past_freq)
+  else $error("lf: frequency integrator rose on a negative step");
+
+  a_freq_max :
+  assert property (@(posedge clk) disable iff (!rst_n) freq_over |=> freq_wide == FREQ_MAX)
+  else $error("lf: frequency integrator did not saturate high");
+
+  a_freq_min :
+  assert property (@(posedge clk) disable iff (!rst_n) freq_under |=> freq_wide == FREQ_MIN)
+  else $error("lf: frequency integrator did not saturate low");
+
+  // Loop hold keeps only the frequency advance
+  a_hold_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) cdr_hold |=> phase_s6 == past_phase_free)
+  else $error("lf: phase moved by more than the frequency while held");
+
+  // Sparse blocks contribute nothing and raise the flag
+  a_sparse_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) block_sparse_s5 |-> p_step_s5 == '0)
+  else $error("lf: sparse block reached the filter");
+
+  a_sparse_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) block_sparse_s5 |=> lf_lvl_sparse)
+  else $error("lf: sparse block without the flag");
+
+  a_sparse_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !block_sparse_s5 && !lf_lvl_sparse |=> !lf_lvl_sparse)
+  else $error("lf: sparse flag rose without a sparse block");
+
+endmodule
+
+bind hrx_lf hrx_lf_checker #(
+    .PHASE_W(PHASE_W),
+    .STEP_W (STEP_W)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cdr_hold(seq_lane_ctrl.cdr_hold),
+    .cdr_freq_hold(seq_lane_ctrl.cdr_freq_hold),
+    .pi_code(pi_code),
+    .pi_slew_s6(cfg_s6.cdr.slew),
+    .phase_s6(phase_s6),
+    .freq_s6(freq_s6),
+    .i_step_s5(i_step_s5),
+    .p_step_s5(p_step_s5),
+    .freq_hold_s5(freq_hold_s5),
+    .block_sparse_s5(block_sparse_s5),
+    .lf_lvl_sparse(lf_lvl_sparse)
+);
