@@ -1,0 +1,354 @@
+Start-up sequencer (hrx_seq)
+============================
+
+``hrx_seq`` brings the lane from signal detect to lock and keeps watch
+afterwards. It debounces signal detect, walks the clock recovery and the
+adaptation through a fixed climb (frequency acquisition, phase acquisition,
+levels, FFE taps, targets, detector), declares lock when the lock monitor sees
+enough clean windows, and falls back on loss of signal, loss of lock, a
+timeout or a restarting commit. Once locked it also runs the eye scan. It is
+pure control. Every cycle is one block, so all times below are in blocks and
+in clock cycles alike.
+
+Every output comes straight from a flop. An input seen in cycle ``c`` acts on
+the registers at the end of cycle ``c``, so its effect shows on the outputs in
+cycle ``c + 1``. Cycle 0 is the first cycle after ``rst_n`` is released.
+
+Ports
+-----
+
+=======================  ===  ====================  ==========================================================
+Port                     Dir  Type                  Use
+=======================  ===  ====================  ==========================================================
+``clk``                  in   logic                 lane clock
+``rst_n``                in   logic                 lane reset, active low, asynchronous assertion
+``sigdet_async``         in   logic                 analog signal detect, through ``hrx_sync``
+``adc_valid``            in   logic                 the ADC delivers the block now on ``adc_sample``
+``csr_lane_cfg``         in   ``hrx_cfg_t``         active configuration bank
+``tiadc_seq_side_s1``    in   ``hrx_side_t``        sideband of the block at s1, only its epoch is used
+``lvl_seq_errors_s5``    in   8 bits                large-error count of the block at s5
+``lvl_seq_valid_s5``     in   logic                 the block at s5 was valid
+``seq_lane_ctrl``        out  ``hrx_seq_ctrl_t``    gears, holds, adaptation enables, lock, eye scan
+``seq_csr_status``       out  ``hrx_seq_status_t``  status and one-cycle events for the register file
+=======================  ===  ====================  ==========================================================
+
+Configuration
+-------------
+
+The sequencer keeps its own copy of the fields below in an ``hrx_cfg_copy``
+keyed by ``tiadc_seq_side_s1.epoch``. The copy resets to ``HRX_CFG_DEFAULT``
+with epoch 0. In a cycle where the epoch of the block at s1 differs from the
+copy's epoch (a load cycle), the copy takes ``csr_lane_cfg`` at the end of the
+cycle. Everything in a cycle is decided with the copy as it stands in that
+cycle, written ``cfg`` below. The only things that look at the incoming bank
+are the restart and the eye-scan request, both described later, and they act
+at the end of the load cycle.
+
+===========================  ============================================================
+Field                        Use
+===========================  ============================================================
+``lane.mode``                kept only to detect a restarting commit
+``ffe.main_pos``             kept only to detect a restarting commit
+``seq.sd_debounce``          blocks signal detect must stay present (``SD``)
+``seq.t_freq``               blocks of frequency acquisition (``TF``)
+``seq.t_phase``              blocks of phase acquisition (``TP``)
+``seq.t_adapt``              blocks of each of the three adaptation steps (``TA``)
+``seq.watchdog``             acquisition watchdog, blocks (``W``)
+``seq.lock_window``          lock-monitor window of ``2^lock_window`` blocks (``LW``)
+``seq.lock_good``            consecutive good windows to lock (``LG``)
+``seq.lock_fail``            consecutive bad windows for loss of lock (``LF``)
+``seq.lock_limit``           errors a window may hold and still be good
+``mon.eye_en``               eye-scan request
+``mon.burst``                blocks per eye-scan burst and per settle gap (``B``)
+``mon.dwell``                total burst blocks of one scan (``D``)
+===========================  ============================================================
+
+A timer value of 0 behaves as 1 throughout, because every comparison below is
+of the form "count + 1 >= value". ``seq.lock_err_mag`` belongs to ``hrx_lvl``.
+
+States and controls
+-------------------
+
+The state register resets to ``RESET`` and always moves to ``WAIT_SD`` at the
+end of cycle 0. The climb is ``FREQ``, ``PHASE``, ``ADAPT_LVL``, ``ADAPT_FFE``,
+``ADAPT_TGT``, ``DETECT`` and ``LOCKED``. ``EYE`` is entered only from
+``LOCKED``. ``TIMEOUT`` lasts exactly one cycle and is followed by
+``WAIT_SD``. We call ``FREQ`` to ``DETECT`` the climbing states and ``LOCKED``
+and ``EYE`` the locked states.
+
+``seq_lane_ctrl`` is a registered decode of the next state, so in every cycle
+it matches the state register of that cycle as in this table (a dash is 0).
+
+===========  =====  ====  =========  =====  ===  ===  ===  ======  ====  ======
+State        gear   hold  freq_hold  tiadc  lvl  ffe  tgt  detect  lock  eye
+===========  =====  ====  =========  =====  ===  ===  ===  ======  ====  ======
+RESET        FREQ   1     1          \-     \-   \-   \-   \-      \-    \-
+WAIT_SD      FREQ   1     1          \-     \-   \-   \-   \-      \-    \-
+FREQ         FREQ   \-    \-         \-     \-   \-   \-   \-      \-    \-
+PHASE        PHASE  \-    \-         1      \-   \-   \-   \-      \-    \-
+ADAPT_LVL    PHASE  \-    \-         1      1    \-   \-   \-      \-    \-
+ADAPT_FFE    PHASE  \-    \-         1      1    1    \-   \-      \-    \-
+ADAPT_TGT    PHASE  \-    \-         1      1    1    1    \-      \-    \-
+DETECT       TRACK  \-    \-         1      1    1    1    1       \-    \-
+LOCKED       TRACK  \-    \-         1      1    1    1    1       1     \-
+EYE burst    TRACK  1     \-         \-     \-   \-   \-   1       1     1
+EYE settle   TRACK  \-    \-         \-     \-   \-   \-   1       1     \-
+TIMEOUT      FREQ   1     1          \-     \-   \-   \-   \-      \-    \-
+===========  =====  ====  =========  =====  ===  ===  ===  ======  ====  ======
+
+The columns are ``cdr_gear``, ``cdr_hold``, ``cdr_freq_hold``,
+``tiadc_adapt``, ``lvl_adapt``, ``ffe_adapt``, ``tgt_adapt``, ``detect_en``,
+``lock`` and ``eye_active``. In ``EYE`` the holds and ``eye_active`` follow
+the burst flag described under Eye scan.
+
+Signal detect
+-------------
+
+``sigdet_async`` passes a two-flop ``hrx_sync`` that resets to 0, so the
+synchronized level in cycle ``c`` is ``sigdet_async`` of cycle ``c - 2`` (and
+0 in cycles 0 and 1). A block counts as having signal when the synchronized
+level and ``adc_valid`` are both high in its cycle (``raw``). A 16-bit
+register ``sd_run`` holds the number of consecutive earlier cycles with
+``raw`` high, saturating at 65535. It resets to 0, becomes ``sd_run + 1`` at
+the end of a cycle with ``raw`` high and 0 at the end of any other cycle.
+
+Signal detect is present in cycle ``c`` when ``raw`` is high and
+``sd_run + 1 >= SD``, that is when ``raw`` has been high for ``SD`` cycles in a
+row including this one. It is absent as soon as ``raw`` is low, with no
+debounce on the way down. ``STATUS.sigdet`` in cycle ``c + 1`` is the present
+flag of cycle ``c``. The debounce runs in every state.
+
+For example, with ``SD = 16`` and ``sigdet_async`` and ``adc_valid`` high from
+cycle 0, ``raw`` is high from cycle 2, signal detect is present from cycle 17
+and ``STATUS.sigdet`` rises in cycle 18.
+
+Transitions
+-----------
+
+In each cycle the first rule that applies decides the next state. A rule that
+names a target also counts as a transition when the target is the current
+state (a restart in ``FREQ``).
+
+1. ``RESET`` and ``TIMEOUT`` go to ``WAIT_SD``.
+2. Timeout: the watchdog expires, or ``DETECT`` runs out of windows. Go to
+   ``TIMEOUT``.
+3. Loss of signal: in a climbing or locked state, signal detect is absent. Go
+   to ``WAIT_SD``.
+4. Restart: in a climbing or locked state, the cycle is a load cycle and the
+   incoming bank differs from the copy in ``lane.mode`` or ``ffe.main_pos``
+   (``hrx_cfg_restarts`` applied to those two fields). Go to ``FREQ``.
+5. The state's own rule:
+
+   * ``WAIT_SD``: signal detect present, go to ``FREQ``.
+   * ``FREQ``, ``PHASE``, ``ADAPT_LVL``, ``ADAPT_FFE``, ``ADAPT_TGT``: when
+     ``state_count + 1 >= TF`` (``TP``, ``TA``, ``TA``, ``TA``), go to the next
+     state of the climb. ``state_count`` is a 20-bit count of the cycles spent
+     in the state before this one, cleared by every transition and saturating.
+     Each of these states therefore lasts exactly its timer.
+   * ``DETECT``: at the end of a good window that brings the good run to
+     ``LG``, go to ``LOCKED``.
+   * ``LOCKED``: at the end of a bad window that brings the bad run to ``LF``,
+     go to ``FREQ`` (loss of lock). Otherwise, with an eye-scan request
+     pending and not cleared in this cycle, go to ``EYE``.
+   * ``EYE``: a load cycle whose incoming ``mon.eye_en`` is 0 ends the scan,
+     go to ``LOCKED``. Otherwise at the end of the last settle gap, go to
+     ``LOCKED``.
+
+``WAIT_SD`` and ``LOCKED`` are the only states without a bound of their own.
+After reset, after a timeout and after a loss of signal from the locked
+states, ``WAIT_SD`` waits for signal detect as long as it takes, because
+there is nothing to acquire yet. During a climb the watchdog bounds it.
+
+Loss of signal holds the loops (``cdr_hold`` and ``cdr_freq_hold`` high in
+``WAIT_SD``) and freezes all adaptation, and lock falls in the next cycle. A
+timeout in the same cycle wins over loss of signal, and loss of signal wins
+over a restart. A restarting commit in ``WAIT_SD``, ``RESET`` or ``TIMEOUT``
+changes nothing, because the climb starts from ``FREQ`` anyway.
+
+Acquisition watchdog
+--------------------
+
+The watchdog is a run flag and a 24-bit count, both reset to 0. It starts on
+every transition into ``FREQ`` taken while it is not running: the count
+becomes 0 and the flag 1. That is the first present signal detect after
+reset, after a timeout or after leaving the locked states, and also a loss of
+lock or a restart from the locked states. A transition into ``FREQ`` while it
+runs (a restart during the climb, or signal back after a drop) leaves it
+running. A transition into ``LOCKED`` from ``DETECT`` or into ``TIMEOUT``
+stops it and clears the count. Otherwise a running count adds 1 per cycle,
+saturating at ``2^24 - 1``. It keeps running through ``WAIT_SD`` however often
+signal detect drops.
+
+The watchdog expires in a cycle where it runs and ``count + 1 >= W``.
+
+The bound follows. If the watchdog starts at the end of cycle ``c0`` (the
+first cycle of ``FREQ`` is ``c0 + 1``, with count 0), the sequencer is in
+``LOCKED`` or ``TIMEOUT`` by cycle ``c0 + 1 + max(W, 1)`` at the latest,
+whatever signal detect, ``adc_valid`` and the error counts do, as long as no
+commit changes ``W`` meanwhile. Measured from the cycle in which signal detect
+is first present, the bound is ``max(W, 1) + 1`` blocks.
+
+While signal detect stays present, a climb ends earlier. A clean climb takes
+exactly ``TF + TP + 3 TA + LG * 2^LW`` blocks from the first ``FREQ`` cycle to
+the first ``LOCKED`` cycle, and ``DETECT`` gives up after ``16 * 2^LW``. ``W``
+must be larger than the clean climb with room for retries, or the lane can
+never lock. With the reset values a clean climb is ``1024 + 512 + 768 + 128 =
+2432`` blocks against ``W = 16384``.
+
+Lock monitor
+------------
+
+The monitor runs in ``DETECT`` and ``LOCKED``. It counts blocks in a window
+(``win_count``, 16 bits), sums the error counts of the valid blocks of the
+window (``err_sum``, 17 bits) and keeps a good run, a bad run and a count of
+finished windows in ``DETECT`` (4 bits each, saturating at 15). All of these
+are cleared by every transition and stay at 0 outside the two states.
+
+In a cycle of ``DETECT`` or ``LOCKED`` without a transition:
+
+* ``e = lvl_seq_errors_s5`` if ``lvl_seq_valid_s5`` is high, else 0.
+* ``sum = min(err_sum + e, 2^17 - 1)``.
+* The window ends when ``win_count >= 2^LW - 1``. It is bad when
+  ``sum > lock_limit`` and good otherwise.
+* At a window end, ``win_count`` and ``err_sum`` return to 0. A good window
+  adds 1 to the good run and clears the bad run, a bad window adds 1 to the
+  bad run and clears the good run, and the finished-window count adds 1.
+* Otherwise ``win_count`` adds 1 and ``err_sum`` takes ``sum``.
+
+The lock test in ``DETECT`` is a good window with ``good_run + 1 >= LG``
+(before the update). The loss-of-lock test in ``LOCKED`` is a bad window with
+``bad_run + 1 >= LF``. ``DETECT`` runs out of windows at a window end that
+does not lock while the finished-window count is already 15, which is the end
+of its 16th window. Because every transition clears the monitor, the first
+window after entering ``DETECT``, after ``EYE`` or after a restart starts
+with the first cycle of the new state. The monitor is masked in ``EYE``.
+
+The errors arrive at s5, five cycles after their block was on
+``adc_sample``. We take them as they come and do not try to line them up with
+state changes.
+
+Eye scan
+--------
+
+A commit that loads ``mon.eye_en`` = 1 over a copy that holds 0 sets an
+eye-scan request at the end of the load cycle. A load with ``mon.eye_en`` = 0
+clears the request. The request is also cleared when the scan starts. From
+``LOCKED``, a pending request that is not being cleared in the same cycle
+starts the scan (rule 5). After a scan the sequencer stays in ``LOCKED``
+until ``mon.eye_en`` is committed to 0 and then to 1 again. A request made
+during the climb waits for lock.
+
+The scan alternates bursts and settle gaps, starting with a burst and ending
+with a gap. During a burst ``eye_active`` and ``cdr_hold`` are high, so
+``hrx_lf`` applies ``mon.pi_offset`` and holds its P and I updates. During a
+gap both are low, so the loop pulls the phase back before the next burst.
+Adaptation stays frozen and ``lock`` stays high through the whole scan.
+
+Three registers run the scan: the burst flag, an 8-bit block count of the
+current burst or gap, and a 16-bit count of burst blocks done (``dwell``,
+saturating). Entering ``EYE`` sets the flag and clears both counts. Outside
+``EYE`` the flag is 0. In an ``EYE`` cycle without another transition:
+
+* In a burst, ``dwell`` adds 1. The burst ends when ``count + 1 >= B`` or the
+  new ``dwell >= D``. Then the flag clears and the count returns to 0,
+  otherwise the count adds 1.
+* In a gap, the gap ends when ``count + 1 >= B``. If ``dwell >= D`` the scan
+  is complete, so ``eye_done_event`` follows and the state returns to
+  ``LOCKED``. Otherwise the flag sets and the count returns to 0. While the
+  gap lasts the count adds 1.
+
+Every gap is as long as a full burst. With ``D`` and ``B`` fixed, a scan takes
+``max(D, 1) + n * max(B, 1)`` cycles with ``n = ceil(max(D, 1) / max(B, 1))``
+bursts. For example ``D = 3`` and ``B = 2`` give burst, burst, gap, gap,
+burst, gap, gap and then ``LOCKED``, seven cycles. A gap of ``B`` blocks is
+enough when ``B`` is at least ``|pi_offset| / slew`` plus the 9-cycle loop
+delay, so the code is back and the loop has settled. Firmware should choose
+``B`` accordingly.
+
+Loss of signal and restart end a scan as they end ``LOCKED``. A load that
+clears ``mon.eye_en`` ends it in the load cycle without ``eye_done_event``.
+
+Status and events
+-----------------
+
+``seq_csr_status`` is registered. ``lock`` and ``eye_active`` equal the same
+bits of ``seq_lane_ctrl``, ``seq_state`` is the state register and
+``sigdet`` is the present flag of the previous cycle. Each event is high for
+the single cycle in which the new state is first shown.
+
+====================  ========================================================
+Bit                   High in the first cycle of
+====================  ========================================================
+``lock_event``        ``LOCKED`` entered from ``DETECT``
+``lol_event``         ``FREQ`` entered by loss of lock
+``los_event``         ``WAIT_SD`` entered by loss of signal from any climbing
+                      or locked state
+``timeout_event``     ``TIMEOUT``
+``eye_done_event``    ``LOCKED`` entered from a completed scan
+====================  ========================================================
+
+A restart raises no event, and leaving ``EYE`` early raises none either. The
+sticky ``timeout`` flag is set in the first cycle of ``TIMEOUT``, together
+with ``timeout_event``, and clears in the first cycle of ``LOCKED`` entered
+from ``DETECT``, together with ``lock_event``.
+
+Reset
+-----
+
+All state is control state and is reset: the state register to ``RESET``,
+the controls to the ``RESET`` row of the table, the status to 0 (state
+``RESET`` encodes as 0), the synchronizer, debounce, timers, monitor, eye
+registers and the request to 0, and the configuration copy to
+``HRX_CFG_DEFAULT``.
+
+Timing example
+--------------
+
+Take ``SD = 2``, ``TF = TP = 2``, ``TA = 1``, ``LW = 1``, ``LG = 2``, a first
+load in cycle 0 that brings these values, and ``sigdet_async`` and
+``adc_valid`` high from cycle 0 with no errors. Signal detect is present in
+cycle 3, so ``FREQ`` runs in cycles 4 and 5, ``PHASE`` in 6 and 7, the three
+adaptation states in 8, 9 and 10, and ``DETECT`` in 11 to 14 (two windows of
+two blocks). ``LOCKED`` and ``lock_event`` appear in cycle 15, which is
+``TF + TP + 3 TA + LG * 2^LW = 11`` cycles after the first ``FREQ`` cycle.
+
+Verification
+------------
+
+The bound checker ``hrx_seq_checker`` asserts in simulation that lock is
+high only in the locked states, ``eye_active`` only in ``EYE`` bursts and
+always with ``cdr_hold``, each state is left within its bound (the timers
+above, ``16 * 2^LW`` for ``DETECT``, ``2 (max(D, 1) + max(B, 1))`` for
+``EYE``, ``W`` for ``WAIT_SD`` while the watchdog runs, one cycle for
+``RESET`` and ``TIMEOUT``), every climbing state runs under the watchdog, the
+watchdog bound above holds, and the events and the sticky timeout flag follow
+the table. A bound restarts at a load cycle, because a commit may change the
+timers.
+
+The unit test replays the reference model's vectors and then runs directed
+sequences whose expected states, controls and events are worked out from this
+document: the timing example extended by an eye scan, a loss of lock, a
+``DETECT`` timeout, a loss of signal, restarts in the climb and in
+``LOCKED`` and a scan ended by a commit, then an ``adc_valid`` drop every 12
+cycles (timeouts exactly ``W + 1`` cycles after signal detect), restarting
+commits every 8 cycles (the same timeout), the reset debounce with a pin
+drop, one-block windows at and just over ``lock_limit``, a window whose sum
+only the saturation keeps over the limit, and 40,000 cycles of random inputs
+and commits under the checker.
+
+The SymbiYosys proof ``seq_bound`` runs on ``hrx_seq`` with
+``sigdet_async``, ``adc_valid``, the error count and its valid, the epoch,
+``mon.eye_en``, ``lane.mode`` and ``ffe.main_pos`` free in every cycle. The
+other fields are constants (``SD = 2``, ``TF = TP = 2``, ``TA = 1``,
+``W = 24``, ``LW = 1``, ``LG = LF = 2``, ``lock_limit`` 3, ``D = 3``,
+``B = 2``), and the first cycle after reset carries a new epoch so that the
+copy holds them from cycle 1. An observer built from the outputs starts at
+each ``FREQ`` cycle that is not inside a watched climb. The proof shows that
+the state is ``LOCKED`` or ``TIMEOUT`` no later than ``W`` cycles after that
+start, that no climbing state is seen outside a watched climb, that lock is
+high exactly in the locked states and that ``eye_active`` comes only with
+``EYE`` and ``cdr_hold``. The engine is ``abc pdr``, so the proof is
+unbounded.
+
+The proof runs with ``make formal PROP=seq_bound`` and the unit test with
+``make test TEST=unit_seq``.

@@ -1,0 +1,126 @@
+# Acquisition bound of hrx_seq: lock or timeout within the watchdog time
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DFORMAL hrx_pkg.sv hrx_sync.sv hrx_cfg_copy.sv hrx_seq.sv seq_bound_top.sv --top seq_bound_top
+prep -top seq_bound_top
+async2sync
+
+[files]
+rtl/common/hrx_pkg.sv
+rtl/common/hrx_sync.sv
+rtl/common/hrx_cfg_copy.sv
+rtl/seq/hrx_seq.sv
+
+[file seq_bound_top.sv]
+// Formal harness: small constant timers, everything else free
+module seq_bound_top
+  import hrx_pkg::*;
+(
+    input logic clk,
+    input logic sigdet_async,
+    input logic adc_valid,
+    input logic block_epoch,
+    input hrx_mode_e mode,
+    input logic [HRX_FFE_POS_W-1:0] main_pos,
+    input logic eye_en,
+    input logic [7:0] errors,
+    input logic errors_valid
+);
+
+  localparam int WATCHDOG = 24;
+  localparam int COUNT_W = 6;
+
+  logic rst_n = 1'b0;
+  logic first_cycle = 1'b1;
+  hrx_cfg_t cfg;
+  hrx_side_t side;
+  hrx_seq_ctrl_t ctrl;
+  hrx_seq_status_t status;
+
+  always_ff @(posedge clk) begin
+    rst_n <= 1'b1;
+    first_cycle <= !rst_n;
+  end
+
+  always_comb begin
+    cfg = HRX_CFG_DEFAULT;
+    cfg.lane.mode = mode;
+    cfg.ffe.main_pos = main_pos;
+    cfg.seq.sd_debounce = 16'd2;
+    cfg.seq.t_freq = 20'd2;
+    cfg.seq.t_phase = 20'd2;
+    cfg.seq.t_adapt = 20'd1;
+    cfg.seq.watchdog = 24'(WATCHDOG);
+    cfg.seq.lock_window = 4'd1;
+    cfg.seq.lock_good = 4'd2;
+    cfg.seq.lock_fail = 4'd2;
+    cfg.seq.lock_limit = 16'd3;
+    cfg.mon.eye_en = eye_en;
+    cfg.mon.dwell = 16'd3;
+    cfg.mon.burst = 8'd2;
+    side = '0;
+    side.epoch = block_epoch;
+  end
+
+  hrx_seq dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sigdet_async(sigdet_async),
+      .adc_valid(adc_valid),
+      .csr_lane_cfg(cfg),
+      .tiadc_seq_side_s1(side),
+      .lvl_seq_errors_s5(errors),
+      .lvl_seq_valid_s5(errors_valid),
+      .seq_lane_ctrl(ctrl),
+      .seq_csr_status(status)
+  );
+
+  // The implicit commit at lane release brings the small timers
+  always_comb begin
+    if (first_cycle) assume (block_epoch);
+  end
+
+  // Watchdog seen from the outputs
+  hrx_seq_state_e state;
+  logic climbing;
+  logic locked;
+  logic observe_run = 1'b0;
+  logic [COUNT_W-1:0] observe_count = '0;
+
+  assign state = status.seq_state;
+  assign climbing = state inside {HRX_SEQ_FREQ, HRX_SEQ_PHASE, HRX_SEQ_ADAPT_LVL,
+                                  HRX_SEQ_ADAPT_FFE, HRX_SEQ_ADAPT_TGT, HRX_SEQ_DETECT};
+  assign locked = state inside {HRX_SEQ_LOCKED, HRX_SEQ_EYE};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == HRX_SEQ_LOCKED || state == HRX_SEQ_TIMEOUT) begin
+      observe_run <= 1'b0;
+      observe_count <= '0;
+    end else if (state == HRX_SEQ_FREQ && !observe_run) begin
+      observe_run <= 1'b1;
+      observe_count <= COUNT_W'(1);
+    end else if (observe_run && !(&observe_count)) begin
+      observe_count <= observe_count + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && !first_cycle) begin
+      // Lock or timeout within the watchdog time of the first FREQ cycle
+      assert (!(observe_run && observe_count >= COUNT_W'(WATCHDOG)) ||
+              state == HRX_SEQ_LOCKED || state == HRX_SEQ_TIMEOUT);
+      // No climbing state outside a watched climb
+      assert (!climbing || observe_run || state == HRX_SEQ_FREQ);
+      // Lock only in the locked states
+      assert (ctrl.lock == locked && status.lock == locked);
+      // Eye scan only while locked
+      assert (!ctrl.eye_active || (state == HRX_SEQ_EYE && ctrl.cdr_hold));
+    end
+  end
+
+endmodule

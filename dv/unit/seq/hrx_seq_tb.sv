@@ -1,0 +1,633 @@
+// Unit test of hrx_seq: model vectors, then directed sequences
+module hrx_seq_tb;
+  import hrx_pkg::*;
+
+  localparam int CYCLE_LIMIT = 1_000_000;
+  localparam int TOKEN_W = 1024;
+  localparam int RANDOM_CYCLES = 40_000;
+
+  logic clk;
+  logic rst_n;
+  logic sigdet_async;
+  logic adc_valid;
+  hrx_cfg_t csr_lane_cfg;
+  hrx_side_t tiadc_seq_side_s1;
+  logic [7:0] lvl_seq_errors_s5;
+  logic lvl_seq_valid_s5;
+  hrx_seq_ctrl_t seq_lane_ctrl;
+  hrx_seq_status_t seq_csr_status;
+
+  hrx_seq dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sigdet_async(sigdet_async),
+      .adc_valid(adc_valid),
+      .csr_lane_cfg(csr_lane_cfg),
+      .tiadc_seq_side_s1(tiadc_seq_side_s1),
+      .lvl_seq_errors_s5(lvl_seq_errors_s5),
+      .lvl_seq_valid_s5(lvl_seq_valid_s5),
+      .seq_lane_ctrl(seq_lane_ctrl),
+      .seq_csr_status(seq_csr_status)
+  );
+
+  int passed;
+  int failed;
+  int cycle;
+  string test_name;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // Hung-test guard
+  initial begin
+    repeat (CYCLE_LIMIT) @(posedge clk);
+    $display("cycle limit of %0d reached in %s", CYCLE_LIMIT, test_name);
+    failed++;
+    $display("%0d passed, %0d failed", passed, failed);
+    $fatal(1);
+  end
+
+  task automatic check(input logic ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 40) begin
+        $display("FAIL %s cycle %0d: %s", test_name, cycle, what);
+      end
+    end
+  endtask
+
+  // Inputs are driven and outputs read at the falling edge, so a line of a
+  // vector file is one whole cycle between two rising edges.
+  task automatic next_cycle();
+    @(negedge clk);
+    cycle++;
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    sigdet_async = 1'b0;
+    adc_valid = 1'b0;
+    csr_lane_cfg = HRX_CFG_DEFAULT;
+    tiadc_seq_side_s1 = '0;
+    lvl_seq_errors_s5 = '0;
+    lvl_seq_valid_s5 = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    cycle = 0;
+  endtask
+
+  // Model vectors
+  function automatic void split_tokens(input string line, ref string tokens[$]);
+    string token;
+    tokens.delete();
+    token = "";
+    for (int i = 0; i < line.len(); i++) begin
+      byte c;
+      c = line.getc(i);
+      if (c == " " || c == "\t" || c == "\n" || c == 8'd13) begin
+        if (token.len() > 0) tokens.push_back(token);
+        token = "";
+      end else begin
+        token = {token, string'(c)};
+      end
+    end
+    if (token.len() > 0) tokens.push_back(token);
+  endfunction
+
+  function automatic logic [TOKEN_W-1:0] hex_value(input string token);
+    logic [TOKEN_W-1:0] value;
+    value = '0;
+    void'($sscanf(token, "%h", value));
+    return value;
+  endfunction
+
+  task automatic compare_port(input string name, input string token, input logic [TOKEN_W-1:0] seen,
+                              input int width);
+    logic [TOKEN_W-1:0] expected;
+    logic [TOKEN_W-1:0] mask;
+    if (token == "-") return;
+    expected = hex_value(token);
+    mask = (TOKEN_W'(1) << width) - 1'b1;
+    if ((seen & mask) == expected) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 40) begin
+        $display("FAIL %s cycle %0d: %s expected %0h seen %0h", test_name, cycle, name, expected,
+                 seen & mask);
+      end
+    end
+  endtask
+
+  task automatic replay(input string path);
+    int fd;
+    string line;
+    string columns[$];
+    string tokens[$];
+    bit in_reset;
+    test_name = path;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      check(1'b0, "cannot open vector file");
+      return;
+    end
+    in_reset = 1'b0;
+    reset_dut();
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if (line.len() == 0) continue;
+      if (line.getc(0) == "#") begin
+        if (line.len() > 10 && line.substr(0, 9) == "# columns:") begin
+          split_tokens(line.substr(10, line.len() - 1), columns);
+        end
+        continue;
+      end
+      split_tokens(line, tokens);
+      if (tokens.size() == 0) continue;
+      if (columns.size() == 0 || tokens.size() != columns.size()) begin
+        check(1'b0, "vector line does not match its column header");
+        break;
+      end
+      foreach (columns[i]) begin
+        logic [TOKEN_W-1:0] value;
+        value = (tokens[i] == "-") ? '0 : hex_value(tokens[i]);
+        case (columns[i])
+          "sigdet_async": sigdet_async = value[0];
+          "adc_valid": adc_valid = value[0];
+          "csr_lane_cfg": csr_lane_cfg = value[$bits(hrx_cfg_t)-1:0];
+          "tiadc_seq_side_s1": tiadc_seq_side_s1 = value[$bits(hrx_side_t)-1:0];
+          "lvl_seq_errors_s5": lvl_seq_errors_s5 = value[7:0];
+          "lvl_seq_valid_s5": lvl_seq_valid_s5 = value[0];
+          "seq_lane_ctrl", "seq_csr_status": ;
+          default: begin
+            check(1'b0, {"unknown column ", columns[i]});
+            in_reset = 1'b1;
+          end
+        endcase
+      end
+      if (in_reset) break;
+      #1;
+      foreach (columns[i]) begin
+        if (columns[i] == "seq_lane_ctrl") begin
+          compare_port(columns[i], tokens[i], TOKEN_W'(seq_lane_ctrl), $bits(hrx_seq_ctrl_t));
+        end else if (columns[i] == "seq_csr_status") begin
+          compare_port(columns[i], tokens[i], TOKEN_W'(seq_csr_status), $bits(hrx_seq_status_t));
+        end
+      end
+      next_cycle();
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic replay_all(input string dir);
+    int list;
+    int count;
+    string path;
+    string list_name;
+    list_name = "seq_vectors.list";
+    void'($system({"ls ", dir, "/*.vec > ", list_name, " 2>/dev/null"}));
+    list  = $fopen(list_name, "r");
+    count = 0;
+    if (list != 0) begin
+      while ($fgets(
+          path, list
+      ) > 0) begin
+        string tokens[$];
+        split_tokens(path, tokens);
+        if (tokens.size() == 0) continue;
+        replay(tokens[0]);
+        count++;
+      end
+      $fclose(list);
+    end
+    $display("replayed %0d vector files from %s", count, dir);
+    test_name = "vectors";
+    check(count > 0, {"no vector files in ", dir});
+  endtask
+
+  // Directed sequences. The expected states, controls and events come from
+  // the unit document: its control table, transition rules and timers.
+  localparam logic [4:0] EV_NONE = 5'b00000;
+  localparam logic [4:0] EV_LOCK = 5'b10000;
+  localparam logic [4:0] EV_LOL = 5'b01000;
+  localparam logic [4:0] EV_LOS = 5'b00100;
+  localparam logic [4:0] EV_TIMEOUT = 5'b00010;
+  localparam logic [4:0] EV_EYE_DONE = 5'b00001;
+
+  function automatic hrx_seq_ctrl_t table_row(input hrx_seq_state_e state, input logic burst);
+    //                        gear            hold   fhold  tiadc  lvl    ffe    tgt    det    lock   eye
+    unique case (state)
+      HRX_SEQ_FREQ: return '{HRX_GEAR_FREQ, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
+      HRX_SEQ_PHASE: return '{HRX_GEAR_PHASE, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
+      HRX_SEQ_ADAPT_LVL:
+      return '{HRX_GEAR_PHASE, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
+      HRX_SEQ_ADAPT_FFE:
+      return '{HRX_GEAR_PHASE, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0};
+      HRX_SEQ_ADAPT_TGT:
+      return '{HRX_GEAR_PHASE, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0};
+      HRX_SEQ_DETECT:
+      return '{HRX_GEAR_TRACK, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0};
+      HRX_SEQ_LOCKED:
+      return '{HRX_GEAR_TRACK, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0};
+      HRX_SEQ_EYE: return '{HRX_GEAR_TRACK, burst, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, burst};
+      default: return '{HRX_GEAR_FREQ, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
+    endcase
+  endfunction
+
+  task automatic expect_cycle(input hrx_seq_state_e state, input logic burst,
+                              input logic [4:0] events);
+    hrx_seq_ctrl_t row;
+    logic [4:0] seen_events;
+    row = table_row(state, burst);
+    seen_events = {
+      seq_csr_status.lock_event,
+      seq_csr_status.lol_event,
+      seq_csr_status.los_event,
+      seq_csr_status.timeout_event,
+      seq_csr_status.eye_done_event
+    };
+    check(seq_csr_status.seq_state == state, $sformatf(
+          "state %s expected %s", seq_csr_status.seq_state.name(), state.name()));
+    check(seq_lane_ctrl == row, $sformatf("controls %h expected %h", seq_lane_ctrl, row));
+    check(seq_csr_status.lock == row.lock && seq_csr_status.eye_active == row.eye_active,
+          "status lock or eye_active");
+    check(seen_events == events, $sformatf("events %b expected %b", seen_events, events));
+  endtask
+
+  // Check n cycles of one state, with events only in the first
+  task automatic expect_run(input hrx_seq_state_e state, input int cycles,
+                            input logic [4:0] first_events);
+    for (int i = 0; i < cycles; i++) begin
+      expect_cycle(state, 1'b0, (i == 0) ? first_events : EV_NONE);
+      next_cycle();
+    end
+  endtask
+
+  // The climb with clean signal and no errors, from the first FREQ cycle
+  task automatic expect_clean_climb(input int freq_cycles);
+    expect_run(HRX_SEQ_FREQ, freq_cycles, EV_NONE);
+    expect_run(HRX_SEQ_PHASE, 2, EV_NONE);
+    expect_run(HRX_SEQ_ADAPT_LVL, 1, EV_NONE);
+    expect_run(HRX_SEQ_ADAPT_FFE, 1, EV_NONE);
+    expect_run(HRX_SEQ_ADAPT_TGT, 1, EV_NONE);
+    expect_run(HRX_SEQ_DETECT, 4, EV_NONE);
+  endtask
+
+  function automatic hrx_cfg_t small_cfg();
+    hrx_cfg_t cfg;
+    cfg = HRX_CFG_DEFAULT;
+    cfg.seq.sd_debounce = 16'd2;
+    cfg.seq.t_freq = 20'd2;
+    cfg.seq.t_phase = 20'd2;
+    cfg.seq.t_adapt = 20'd1;
+    cfg.seq.watchdog = 24'd60;
+    cfg.seq.lock_window = 4'd1;
+    cfg.seq.lock_good = 4'd2;
+    cfg.seq.lock_fail = 4'd2;
+    cfg.seq.lock_limit = 16'd3;
+    cfg.mon.burst = 8'd2;
+    cfg.mon.dwell = 16'd3;
+    return cfg;
+  endfunction
+
+  // A commit seen at s1 in the current cycle
+  task automatic commit(input hrx_cfg_t cfg);
+    csr_lane_cfg = cfg;
+    tiadc_seq_side_s1.epoch = !tiadc_seq_side_s1.epoch;
+  endtask
+
+  task automatic wait_until(input int target);
+    while (cycle < target) next_cycle();
+  endtask
+
+  // Climb, eye scan, loss of lock, DETECT timeout, relock, loss of signal,
+  // restarts and an eye scan ended by a commit
+  task automatic test_climb();
+    hrx_cfg_t cfg;
+    test_name = "climb";
+    reset_dut();
+    cfg = small_cfg();
+    commit(cfg);
+    sigdet_async = 1'b1;
+    adc_valid = 1'b1;
+    lvl_seq_valid_s5 = 1'b1;
+
+    // Synchronizer in cycles 0 and 1, debounce present in cycle 3
+    expect_run(HRX_SEQ_RESET, 1, EV_NONE);
+    expect_run(HRX_SEQ_WAIT_SD, 3, EV_NONE);
+    check(cycle == 4 && seq_csr_status.sigdet, "sigdet status in cycle 4");
+    expect_clean_climb(2);
+    check(cycle == 15, "lock in cycle 15");
+    expect_run(HRX_SEQ_LOCKED, 11, EV_LOCK);
+
+    // Eye scan requested by a load in cycle 26
+    cfg.mon.eye_en = 1'b1;
+    commit(cfg);
+    expect_run(HRX_SEQ_LOCKED, 2, EV_NONE);
+    expect_cycle(HRX_SEQ_EYE, 1'b1, EV_NONE);
+    next_cycle();
+    expect_cycle(HRX_SEQ_EYE, 1'b1, EV_NONE);
+    next_cycle();
+    expect_cycle(HRX_SEQ_EYE, 1'b0, EV_NONE);
+    next_cycle();
+    expect_cycle(HRX_SEQ_EYE, 1'b0, EV_NONE);
+    next_cycle();
+    expect_cycle(HRX_SEQ_EYE, 1'b1, EV_NONE);
+    next_cycle();
+    expect_cycle(HRX_SEQ_EYE, 1'b0, EV_NONE);
+    next_cycle();
+    expect_cycle(HRX_SEQ_EYE, 1'b0, EV_NONE);
+    next_cycle();
+    check(cycle == 35, "scan over in cycle 35");
+    expect_run(HRX_SEQ_LOCKED, 6, EV_EYE_DONE);
+
+    // Two bad windows from cycle 41 lose lock
+    lvl_seq_errors_s5 = 8'd10;
+    expect_run(HRX_SEQ_LOCKED, 4, EV_NONE);
+    check(cycle == 45, "loss of lock in cycle 45");
+    expect_run(HRX_SEQ_FREQ, 2, EV_LOL);
+    expect_run(HRX_SEQ_PHASE, 2, EV_NONE);
+    expect_run(HRX_SEQ_ADAPT_LVL, 1, EV_NONE);
+    expect_run(HRX_SEQ_ADAPT_FFE, 1, EV_NONE);
+    expect_run(HRX_SEQ_ADAPT_TGT, 1, EV_NONE);
+
+    // Every window stays bad, so DETECT runs out of its 16 windows
+    expect_run(HRX_SEQ_DETECT, 32, EV_NONE);
+    check(cycle == 84, "DETECT timeout in cycle 84");
+    lvl_seq_errors_s5 = 8'd0;
+    expect_cycle(HRX_SEQ_TIMEOUT, 1'b0, EV_TIMEOUT);
+    check(seq_csr_status.timeout, "timeout flag set");
+    next_cycle();
+    expect_run(HRX_SEQ_WAIT_SD, 1, EV_NONE);
+    check(seq_csr_status.timeout, "timeout flag sticky");
+    expect_clean_climb(2);
+    check(cycle == 97, "relock in cycle 97");
+    expect_cycle(HRX_SEQ_LOCKED, 1'b0, EV_LOCK);
+    check(!seq_csr_status.timeout, "timeout flag cleared by lock");
+    next_cycle();
+    expect_run(HRX_SEQ_LOCKED, 2, EV_NONE);
+
+    // One invalid block in cycle 100
+    adc_valid = 1'b0;
+    expect_run(HRX_SEQ_LOCKED, 1, EV_NONE);
+    adc_valid = 1'b1;
+    expect_cycle(HRX_SEQ_WAIT_SD, 1'b0, EV_LOS);
+    check(!seq_csr_status.sigdet, "sigdet status low after the drop");
+    next_cycle();
+    expect_run(HRX_SEQ_WAIT_SD, 1, EV_NONE);
+    check(cycle == 103 && seq_csr_status.sigdet, "sigdet status back in cycle 103");
+
+    // Restart during the climb in cycle 105, then in LOCKED in cycle 120
+    expect_run(HRX_SEQ_FREQ, 2, EV_NONE);
+    cfg.lane.mode = HRX_MODE_PAM4_26G;
+    commit(cfg);
+    expect_run(HRX_SEQ_PHASE, 1, EV_NONE);
+    expect_clean_climb(2);
+    check(cycle == 117, "relock after restart in cycle 117");
+    expect_run(HRX_SEQ_LOCKED, 3, EV_LOCK);
+    cfg.ffe.main_pos = 5'd6;
+    commit(cfg);
+    expect_run(HRX_SEQ_LOCKED, 1, EV_NONE);
+    expect_clean_climb(2);
+    expect_run(HRX_SEQ_LOCKED, 3, EV_LOCK);
+
+    // A commit that keeps mode and position changes nothing, a load of
+    // eye_en 1 over 0 starts a scan and a load of 0 ends it early
+    check(cycle == 135, "cycle 135");
+    cfg.mon.eye_en = 1'b0;
+    cfg.seq.lock_limit = 16'd5;
+    commit(cfg);
+    expect_run(HRX_SEQ_LOCKED, 2, EV_NONE);
+    cfg.mon.eye_en = 1'b1;
+    commit(cfg);
+    expect_run(HRX_SEQ_LOCKED, 2, EV_NONE);
+    expect_cycle(HRX_SEQ_EYE, 1'b1, EV_NONE);
+    next_cycle();
+    cfg.mon.eye_en = 1'b0;
+    commit(cfg);
+    expect_cycle(HRX_SEQ_EYE, 1'b1, EV_NONE);
+    next_cycle();
+    expect_run(HRX_SEQ_LOCKED, 20, EV_NONE);
+  endtask
+
+  // Signal detect that drops every 12 cycles: the climb never completes
+  // and the watchdog, started at the end of cycle 3, times out in cycle 64.
+  task automatic test_flapping();
+    hrx_cfg_t cfg;
+    int los_events;
+    int first_freq;
+    test_name = "flapping";
+    reset_dut();
+    cfg = small_cfg();
+    commit(cfg);
+    sigdet_async = 1'b1;
+    lvl_seq_valid_s5 = 1'b1;
+    los_events = 0;
+    first_freq = -1;
+    while (cycle < 140) begin
+      adc_valid = (cycle % 12) != 11;
+      if (seq_csr_status.seq_state == HRX_SEQ_FREQ && first_freq < 0) first_freq = cycle;
+      if (seq_csr_status.los_event) los_events++;
+      check(seq_csr_status.seq_state != HRX_SEQ_LOCKED, "no lock while flapping");
+      if (cycle == 64 || cycle == 126) begin
+        expect_cycle(HRX_SEQ_TIMEOUT, 1'b0, EV_TIMEOUT);
+      end else begin
+        check(seq_csr_status.seq_state != HRX_SEQ_TIMEOUT, "timeout only at the bound");
+      end
+      if (cycle == 65) check(seq_csr_status.seq_state == HRX_SEQ_WAIT_SD, "retry from WAIT_SD");
+      if (cycle == 66) check(seq_csr_status.seq_state == HRX_SEQ_FREQ, "watchdog restart");
+      next_cycle();
+    end
+    check(first_freq == 4, "first FREQ in cycle 4");
+    check(los_events == 11, $sformatf("%0d loss-of-signal events, expected 11", los_events));
+  endtask
+
+  // Restarting commits every 8 cycles keep the climb from finishing, but
+  // never restart the watchdog.
+  task automatic test_restart_flood();
+    hrx_cfg_t cfg;
+    test_name = "restart_flood";
+    reset_dut();
+    cfg = small_cfg();
+    commit(cfg);
+    sigdet_async = 1'b1;
+    adc_valid = 1'b1;
+    lvl_seq_valid_s5 = 1'b1;
+    while (cycle < 64) begin
+      if (cycle > 0 && cycle % 8 == 0) begin
+        cfg.lane.mode = (cfg.lane.mode == HRX_MODE_PAM4_53G) ? HRX_MODE_NRZ_26G : HRX_MODE_PAM4_53G;
+        commit(cfg);
+      end
+      check(!seq_csr_status.lock && seq_csr_status.seq_state != HRX_SEQ_TIMEOUT,
+            "no lock and no timeout before the bound");
+      if (cycle >= 9 && cycle % 8 == 1) begin
+        check(seq_csr_status.seq_state == HRX_SEQ_FREQ, "restart lands in FREQ");
+      end
+      next_cycle();
+    end
+    expect_cycle(HRX_SEQ_TIMEOUT, 1'b0, EV_TIMEOUT);
+  endtask
+
+  // Reset values of the configuration and the synchronizer delay
+  task automatic test_default_debounce();
+    test_name = "default_debounce";
+    reset_dut();
+    sigdet_async = 1'b1;
+    adc_valid = 1'b1;
+    expect_run(HRX_SEQ_RESET, 1, EV_NONE);
+    while (cycle < 18) begin
+      expect_cycle(HRX_SEQ_WAIT_SD, 1'b0, EV_NONE);
+      check(!seq_csr_status.sigdet, "sigdet status before cycle 18");
+      next_cycle();
+    end
+    check(seq_csr_status.sigdet, "sigdet status in cycle 18");
+    expect_run(HRX_SEQ_FREQ, 12, EV_NONE);
+
+    // A one-cycle drop of the pin in cycle 30 reaches the state in cycle 33
+    sigdet_async = 1'b0;
+    next_cycle();
+    sigdet_async = 1'b1;
+    expect_run(HRX_SEQ_FREQ, 2, EV_NONE);
+    check(cycle == 33, "cycle 33");
+    expect_run(HRX_SEQ_WAIT_SD, 16, EV_LOS);
+    expect_run(HRX_SEQ_FREQ, 2, EV_NONE);
+  endtask
+
+  // One-block windows: a window at exactly lock_limit is good, one error
+  // more is bad, and errors of invalid blocks do not count
+  task automatic test_limit();
+    hrx_cfg_t cfg;
+    test_name = "limit";
+    reset_dut();
+    cfg = small_cfg();
+    cfg.seq.lock_window = 4'd0;
+    cfg.seq.lock_good = 4'd1;
+    commit(cfg);
+    sigdet_async = 1'b1;
+    adc_valid = 1'b1;
+    lvl_seq_valid_s5 = 1'b1;
+    expect_run(HRX_SEQ_RESET, 1, EV_NONE);
+    expect_run(HRX_SEQ_WAIT_SD, 3, EV_NONE);
+    expect_run(HRX_SEQ_FREQ, 2, EV_NONE);
+    expect_run(HRX_SEQ_PHASE, 2, EV_NONE);
+    expect_run(HRX_SEQ_ADAPT_LVL, 1, EV_NONE);
+    expect_run(HRX_SEQ_ADAPT_FFE, 1, EV_NONE);
+    expect_run(HRX_SEQ_ADAPT_TGT, 1, EV_NONE);
+    lvl_seq_errors_s5 = 8'd3;
+    expect_run(HRX_SEQ_DETECT, 1, EV_NONE);
+    expect_run(HRX_SEQ_LOCKED, 20, EV_LOCK);
+    lvl_seq_errors_s5 = 8'd200;
+    lvl_seq_valid_s5  = 1'b0;
+    expect_run(HRX_SEQ_LOCKED, 10, EV_NONE);
+    lvl_seq_errors_s5 = 8'd4;
+    lvl_seq_valid_s5  = 1'b1;
+    expect_run(HRX_SEQ_LOCKED, 2, EV_NONE);
+    expect_run(HRX_SEQ_FREQ, 2, EV_LOL);
+  endtask
+
+  // A window of 1024 blocks with 128 errors each sums to 2^17, which only
+  // the saturating sum sees as over the largest limit
+  task automatic test_saturate();
+    hrx_cfg_t cfg;
+    test_name = "saturate";
+    reset_dut();
+    cfg = small_cfg();
+    cfg.seq.watchdog = 24'd4000;
+    cfg.seq.lock_window = 4'd10;
+    cfg.seq.lock_good = 4'd1;
+    cfg.seq.lock_fail = 4'd1;
+    cfg.seq.lock_limit = 16'hFFFF;
+    commit(cfg);
+    sigdet_async = 1'b1;
+    adc_valid = 1'b1;
+    lvl_seq_valid_s5 = 1'b1;
+    expect_run(HRX_SEQ_RESET, 1, EV_NONE);
+    expect_run(HRX_SEQ_WAIT_SD, 3, EV_NONE);
+    expect_run(HRX_SEQ_FREQ, 2, EV_NONE);
+    expect_run(HRX_SEQ_PHASE, 2, EV_NONE);
+    expect_run(HRX_SEQ_ADAPT_LVL, 1, EV_NONE);
+    expect_run(HRX_SEQ_ADAPT_FFE, 1, EV_NONE);
+    expect_run(HRX_SEQ_ADAPT_TGT, 1, EV_NONE);
+    expect_run(HRX_SEQ_DETECT, 1024, EV_NONE);
+    lvl_seq_errors_s5 = 8'd128;
+    expect_run(HRX_SEQ_LOCKED, 1024, EV_LOCK);
+    expect_run(HRX_SEQ_FREQ, 2, EV_LOL);
+  endtask
+
+  // Random inputs and commits with small timers, checked by the bound
+  // checker's assertions
+  task automatic test_random();
+    hrx_cfg_t cfg;
+    int commits;
+    int locks;
+    int timeouts;
+    int scans;
+    test_name = "random";
+    reset_dut();
+    cfg = small_cfg();
+    commit(cfg);
+    commits = 0;
+    locks = 0;
+    timeouts = 0;
+    scans = 0;
+    for (int i = 0; i < RANDOM_CYCLES; i++) begin
+      sigdet_async = ($urandom_range(0, 199) != 0);
+      adc_valid = ($urandom_range(0, 299) != 0);
+      lvl_seq_valid_s5 = ($urandom_range(0, 9) != 0);
+      lvl_seq_errors_s5 = ($urandom_range(0, 15) == 0) ? 8'($urandom_range(0, 255)) : 8'd0;
+      if ($urandom_range(0, 149) == 0) begin
+        cfg.seq.sd_debounce = 16'($urandom_range(0, 4));
+        cfg.seq.t_freq = 20'($urandom_range(0, 6));
+        cfg.seq.t_phase = 20'($urandom_range(0, 6));
+        cfg.seq.t_adapt = 20'($urandom_range(0, 4));
+        cfg.seq.watchdog = 24'($urandom_range(0, 120));
+        cfg.seq.lock_window = 4'($urandom_range(0, 3));
+        cfg.seq.lock_good = 4'($urandom_range(0, 4));
+        cfg.seq.lock_fail = 4'($urandom_range(0, 4));
+        cfg.seq.lock_limit = 16'($urandom_range(0, 300));
+        cfg.mon.eye_en = 1'($urandom_range(0, 1));
+        cfg.mon.burst = 8'($urandom_range(0, 4));
+        cfg.mon.dwell = 16'($urandom_range(0, 9));
+        cfg.lane.mode = ($urandom_range(0, 3) == 0) ? HRX_MODE_PAM4_26G : HRX_MODE_PAM4_53G;
+        commit(cfg);
+        commits++;
+      end
+      if (seq_csr_status.lock_event) locks++;
+      if (seq_csr_status.timeout_event) timeouts++;
+      if (seq_csr_status.eye_done_event) scans++;
+      check(!$isunknown(seq_lane_ctrl) && !$isunknown(seq_csr_status), "outputs known");
+      next_cycle();
+    end
+    $display("random: %0d commits, %0d locks, %0d timeouts, %0d scans", commits, locks, timeouts,
+             scans);
+    check(locks > 10 && timeouts > 10 && scans > 2, "random run reaches lock, timeout and scans");
+  endtask
+
+  initial begin
+    string cases_dir;
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    test_name = "start";
+    rst_n = 1'b0;
+    if (!$value$plusargs("cases=%s", cases_dir)) cases_dir = "dv/tests/cases/seq";
+    replay_all(cases_dir);
+    test_climb();
+    test_flapping();
+    test_restart_flood();
+    test_default_debounce();
+    test_limit();
+    test_saturate();
+    test_random();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule

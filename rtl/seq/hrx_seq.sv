@@ -1,0 +1,530 @@
+// Start-up sequencer and lock supervisor of the lane.
+// We debounce signal detect, walk the clock recovery and the adaptation
+// through a fixed climb to lock, and then watch the error rate in windows.
+// One acquisition watchdog bounds every climb however often signal detect
+// comes and goes, and the locked state hosts the eye scan.
+module hrx_seq
+  import hrx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic sigdet_async,
+    input logic adc_valid,
+    input hrx_cfg_t csr_lane_cfg,
+    // Only the epoch of the s1 block is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hrx_side_t tiadc_seq_side_s1,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [7:0] lvl_seq_errors_s5,
+    input logic lvl_seq_valid_s5,
+    output hrx_seq_ctrl_t seq_lane_ctrl,
+    output hrx_seq_status_t seq_csr_status
+);
+
+  localparam int SD_RUN_W = 16;
+  localparam int STATE_COUNT_W = 20;
+  localparam int WATCHDOG_W = 24;
+  localparam int WINDOW_W = 16;
+  localparam int ERR_SUM_W = 17;
+  localparam int RUN_W = 4;
+  localparam int EYE_COUNT_W = 8;
+  localparam int DWELL_W = 16;
+  localparam logic [RUN_W-1:0] DETECT_LAST_WINDOW = 4'd15;
+
+  // Fields kept from the active bank
+  typedef struct packed {
+    hrx_mode_e mode;
+    logic [HRX_FFE_POS_W-1:0] main_pos;
+    hrx_cfg_seq_t seq;
+    logic eye_en;
+    logic [15:0] dwell;
+    logic [7:0] burst;
+  } seq_cfg_t;
+
+  function automatic hrx_seq_ctrl_t ctrl_decode(input hrx_seq_state_e state, input logic burst);
+    hrx_seq_ctrl_t ctrl;
+    ctrl = '0;
+    ctrl.cdr_gear = HRX_GEAR_FREQ;
+    unique case (state)
+      HRX_SEQ_FREQ: begin
+      end
+      HRX_SEQ_PHASE: begin
+        ctrl.cdr_gear = HRX_GEAR_PHASE;
+        ctrl.tiadc_adapt = 1'b1;
+      end
+      HRX_SEQ_ADAPT_LVL: begin
+        ctrl.cdr_gear = HRX_GEAR_PHASE;
+        ctrl.tiadc_adapt = 1'b1;
+        ctrl.lvl_adapt = 1'b1;
+      end
+      HRX_SEQ_ADAPT_FFE: begin
+        ctrl.cdr_gear = HRX_GEAR_PHASE;
+        ctrl.tiadc_adapt = 1'b1;
+        ctrl.lvl_adapt = 1'b1;
+        ctrl.ffe_adapt = 1'b1;
+      end
+      HRX_SEQ_ADAPT_TGT: begin
+        ctrl.cdr_gear = HRX_GEAR_PHASE;
+        ctrl.tiadc_adapt = 1'b1;
+        ctrl.lvl_adapt = 1'b1;
+        ctrl.ffe_adapt = 1'b1;
+        ctrl.tgt_adapt = 1'b1;
+      end
+      HRX_SEQ_DETECT, HRX_SEQ_LOCKED: begin
+        ctrl.cdr_gear = HRX_GEAR_TRACK;
+        ctrl.tiadc_adapt = 1'b1;
+        ctrl.lvl_adapt = 1'b1;
+        ctrl.ffe_adapt = 1'b1;
+        ctrl.tgt_adapt = 1'b1;
+        ctrl.detect_en = 1'b1;
+        ctrl.lock = state == HRX_SEQ_LOCKED;
+      end
+      HRX_SEQ_EYE: begin
+        ctrl.cdr_gear = HRX_GEAR_TRACK;
+        ctrl.cdr_hold = burst;
+        ctrl.detect_en = 1'b1;
+        ctrl.lock = 1'b1;
+        ctrl.eye_active = burst;
+      end
+      default: begin
+        ctrl.cdr_hold = 1'b1;
+        ctrl.cdr_freq_hold = 1'b1;
+      end
+    endcase
+    return ctrl;
+  endfunction
+
+  localparam seq_cfg_t SEQ_CFG_RESET = '{
+      mode: HRX_CFG_DEFAULT.lane.mode,
+      main_pos: HRX_CFG_DEFAULT.ffe.main_pos,
+      seq: HRX_CFG_DEFAULT.seq,
+      eye_en: HRX_CFG_DEFAULT.mon.eye_en,
+      dwell: HRX_CFG_DEFAULT.mon.dwell,
+      burst: HRX_CFG_DEFAULT.mon.burst
+  };
+
+  // Configuration copy
+  seq_cfg_t cfg_incoming;
+  seq_cfg_t cfg_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic cfg_epoch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  hrx_cfg_t restart_old;
+  hrx_cfg_t restart_new;
+  logic cfg_load;
+  logic cfg_restart;
+  logic eye_request_set;
+  logic eye_request_clear;
+
+  assign cfg_incoming = '{
+          mode: csr_lane_cfg.lane.mode,
+          main_pos: csr_lane_cfg.ffe.main_pos,
+          seq: csr_lane_cfg.seq,
+          eye_en: csr_lane_cfg.mon.eye_en,
+          dwell: csr_lane_cfg.mon.dwell,
+          burst: csr_lane_cfg.mon.burst
+      };
+
+  hrx_cfg_copy #(
+      .CFG_T(seq_cfg_t),
+      .RESET_VALUE(SEQ_CFG_RESET)
+  ) u_cfg_copy (
+      .clk(clk),
+      .rst_n(rst_n),
+      .block_epoch(tiadc_seq_side_s1.epoch),
+      .cfg_active(cfg_incoming),
+      .cfg_local(cfg_q),
+      .cfg_epoch(cfg_epoch),
+      .cfg_load(cfg_load)
+  );
+
+  // Only mode and main position survive in the copy, so both sides of the
+  // restart test are reduced to those two fields before the comparison.
+  always_comb begin
+    restart_old = '0;
+    restart_old.lane.mode = cfg_q.mode;
+    restart_old.ffe.main_pos = cfg_q.main_pos;
+    restart_new = '0;
+    restart_new.lane.mode = cfg_incoming.mode;
+    restart_new.ffe.main_pos = cfg_incoming.main_pos;
+  end
+
+  assign cfg_restart = cfg_load && hrx_cfg_restarts(restart_old, restart_new);
+  assign eye_request_set = cfg_load && cfg_incoming.eye_en && !cfg_q.eye_en;
+  assign eye_request_clear = cfg_load && !cfg_incoming.eye_en;
+
+  // Signal detect
+  logic sigdet_sync;
+  logic sigdet_raw;
+  logic sigdet_present;
+  logic [SD_RUN_W-1:0] sd_run_q;
+  logic [SD_RUN_W-1:0] sd_run_next;
+
+  hrx_sync #(
+      .STAGES(2),
+      .RESET_VALUE(1'b0)
+  ) u_sigdet_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .async_in(sigdet_async),
+      .sync_out(sigdet_sync)
+  );
+
+  assign sigdet_raw = sigdet_sync && adc_valid;
+  assign sigdet_present = sigdet_raw &&
+      (({1'b0, sd_run_q} + 1'b1) >= {1'b0, cfg_q.seq.sd_debounce});
+
+  always_comb begin
+    sd_run_next = '0;
+    if (sigdet_raw) begin
+      sd_run_next = (&sd_run_q) ? sd_run_q : sd_run_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sd_run_q <= '0;
+    end else begin
+      sd_run_q <= sd_run_next;
+    end
+  end
+
+  // Registers of the climb
+  hrx_seq_state_e state_q;
+  hrx_seq_state_e state_next;
+  logic state_change;
+  logic [STATE_COUNT_W-1:0] state_count_q;
+  logic [STATE_COUNT_W-1:0] state_count_next;
+  logic [STATE_COUNT_W-1:0] state_timer;
+  logic state_timer_done;
+  logic climbing;
+  logic locked;
+
+  // Watchdog
+  logic watchdog_run_q;
+  logic watchdog_run_next;
+  logic [WATCHDOG_W-1:0] watchdog_count_q;
+  logic [WATCHDOG_W-1:0] watchdog_count_next;
+  logic watchdog_expired;
+
+  // Lock monitor
+  logic [WINDOW_W-1:0] window_count_q;
+  logic [WINDOW_W-1:0] window_count_next;
+  logic [WINDOW_W-1:0] window_last;
+  logic [ERR_SUM_W-1:0] err_sum_q;
+  logic [ERR_SUM_W-1:0] err_sum_next;
+  logic [ERR_SUM_W-1:0] err_sum_block;
+  logic [ERR_SUM_W:0] err_sum_total;
+  logic [7:0] block_errors;
+  logic [RUN_W-1:0] good_run_q;
+  logic [RUN_W-1:0] good_run_next;
+  logic [RUN_W-1:0] bad_run_q;
+  logic [RUN_W-1:0] bad_run_next;
+  logic [RUN_W-1:0] detect_windows_q;
+  logic [RUN_W-1:0] detect_windows_next;
+  logic monitor_active;
+  logic window_end;
+  logic window_bad;
+  logic lock_found;
+  logic lock_lost;
+  logic detect_expired;
+
+  // Eye scan
+  logic eye_pending_q;
+  logic eye_pending_next;
+  logic eye_burst_q;
+  logic eye_burst_next;
+  logic [EYE_COUNT_W-1:0] eye_count_q;
+  logic [EYE_COUNT_W-1:0] eye_count_next;
+  logic [DWELL_W-1:0] eye_dwell_q;
+  logic [DWELL_W-1:0] eye_dwell_next;
+  logic [DWELL_W-1:0] eye_dwell_step;
+  logic eye_part_end;
+  logic eye_burst_end;
+  logic eye_scan_done;
+
+  // Events
+  logic lock_entry;
+  logic lol_entry;
+  logic los_entry;
+  logic timeout_entry;
+  logic eye_done_entry;
+
+  assign climbing = state_q inside {HRX_SEQ_FREQ, HRX_SEQ_PHASE, HRX_SEQ_ADAPT_LVL,
+                                    HRX_SEQ_ADAPT_FFE, HRX_SEQ_ADAPT_TGT, HRX_SEQ_DETECT};
+  assign locked = state_q inside {HRX_SEQ_LOCKED, HRX_SEQ_EYE};
+
+  // Timers of the fixed-length steps
+  always_comb begin
+    unique case (state_q)
+      HRX_SEQ_FREQ: state_timer = cfg_q.seq.t_freq;
+      HRX_SEQ_PHASE: state_timer = cfg_q.seq.t_phase;
+      default: state_timer = cfg_q.seq.t_adapt;
+    endcase
+  end
+
+  assign state_timer_done = ({1'b0, state_count_q} + 1'b1) >= {1'b0, state_timer};
+  assign watchdog_expired = watchdog_run_q &&
+      (({1'b0, watchdog_count_q} + 1'b1) >= {1'b0, cfg_q.seq.watchdog});
+
+  // Window sums
+  assign monitor_active = state_q inside {HRX_SEQ_DETECT, HRX_SEQ_LOCKED};
+  assign block_errors = lvl_seq_valid_s5 ? lvl_seq_errors_s5 : '0;
+  assign err_sum_total = {1'b0, err_sum_q} + (ERR_SUM_W + 1)'(block_errors);
+  assign err_sum_block = err_sum_total[ERR_SUM_W] ? '1 : err_sum_total[ERR_SUM_W-1:0];
+  assign window_last = (WINDOW_W'(1) << cfg_q.seq.lock_window) - 1'b1;
+  assign window_end = window_count_q >= window_last;
+  assign window_bad = err_sum_block > (ERR_SUM_W)'(cfg_q.seq.lock_limit);
+  assign lock_found = (state_q == HRX_SEQ_DETECT) && window_end && !window_bad &&
+      (({1'b0, good_run_q} + 1'b1) >= {1'b0, cfg_q.seq.lock_good});
+  assign lock_lost = (state_q == HRX_SEQ_LOCKED) && window_end && window_bad &&
+      (({1'b0, bad_run_q} + 1'b1) >= {1'b0, cfg_q.seq.lock_fail});
+  assign detect_expired = (state_q == HRX_SEQ_DETECT) && window_end && !lock_found &&
+      (detect_windows_q == DETECT_LAST_WINDOW);
+
+  // Burst and gap ends
+  assign eye_dwell_step = (&eye_dwell_q) ? eye_dwell_q : eye_dwell_q + 1'b1;
+  assign eye_part_end = ({1'b0, eye_count_q} + 1'b1) >= {1'b0, cfg_q.burst};
+  assign eye_burst_end = eye_part_end || (eye_dwell_step >= cfg_q.dwell);
+  assign eye_scan_done = !eye_burst_q && eye_part_end && (eye_dwell_q >= cfg_q.dwell);
+
+  // Next state, in priority order
+  always_comb begin
+    state_next = state_q;
+    state_change = 1'b0;
+    lock_entry = 1'b0;
+    lol_entry = 1'b0;
+    los_entry = 1'b0;
+    timeout_entry = 1'b0;
+    eye_done_entry = 1'b0;
+
+    if (state_q == HRX_SEQ_RESET || state_q == HRX_SEQ_TIMEOUT) begin
+      state_next   = HRX_SEQ_WAIT_SD;
+      state_change = 1'b1;
+    end else if (watchdog_expired || detect_expired) begin
+      state_next = HRX_SEQ_TIMEOUT;
+      state_change = 1'b1;
+      timeout_entry = 1'b1;
+    end else if ((climbing || locked) && !sigdet_present) begin
+      state_next = HRX_SEQ_WAIT_SD;
+      state_change = 1'b1;
+      los_entry = 1'b1;
+    end else if ((climbing || locked) && cfg_restart) begin
+      state_next   = HRX_SEQ_FREQ;
+      state_change = 1'b1;
+    end else begin
+      unique case (state_q)
+        HRX_SEQ_WAIT_SD: begin
+          if (sigdet_present) begin
+            state_next   = HRX_SEQ_FREQ;
+            state_change = 1'b1;
+          end
+        end
+        HRX_SEQ_FREQ: begin
+          if (state_timer_done) begin
+            state_next   = HRX_SEQ_PHASE;
+            state_change = 1'b1;
+          end
+        end
+        HRX_SEQ_PHASE: begin
+          if (state_timer_done) begin
+            state_next   = HRX_SEQ_ADAPT_LVL;
+            state_change = 1'b1;
+          end
+        end
+        HRX_SEQ_ADAPT_LVL: begin
+          if (state_timer_done) begin
+            state_next   = HRX_SEQ_ADAPT_FFE;
+            state_change = 1'b1;
+          end
+        end
+        HRX_SEQ_ADAPT_FFE: begin
+          if (state_timer_done) begin
+            state_next   = HRX_SEQ_ADAPT_TGT;
+            state_change = 1'b1;
+          end
+        end
+        HRX_SEQ_ADAPT_TGT: begin
+          if (state_timer_done) begin
+            state_next   = HRX_SEQ_DETECT;
+            state_change = 1'b1;
+          end
+        end
+        HRX_SEQ_DETECT: begin
+          if (lock_found) begin
+            state_next   = HRX_SEQ_LOCKED;
+            state_change = 1'b1;
+            lock_entry   = 1'b1;
+          end
+        end
+        HRX_SEQ_LOCKED: begin
+          if (lock_lost) begin
+            state_next = HRX_SEQ_FREQ;
+            state_change = 1'b1;
+            lol_entry = 1'b1;
+          end else if (eye_pending_q && !eye_request_clear) begin
+            state_next   = HRX_SEQ_EYE;
+            state_change = 1'b1;
+          end
+        end
+        HRX_SEQ_EYE: begin
+          if (eye_request_clear) begin
+            state_next   = HRX_SEQ_LOCKED;
+            state_change = 1'b1;
+          end else if (eye_scan_done) begin
+            state_next = HRX_SEQ_LOCKED;
+            state_change = 1'b1;
+            eye_done_entry = 1'b1;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Step timer and watchdog
+  always_comb begin
+    state_count_next = (&state_count_q) ? state_count_q : state_count_q + 1'b1;
+    if (state_change) begin
+      state_count_next = '0;
+    end
+
+    watchdog_run_next   = watchdog_run_q;
+    watchdog_count_next = watchdog_count_q;
+    if (timeout_entry || lock_entry) begin
+      watchdog_run_next   = 1'b0;
+      watchdog_count_next = '0;
+    end else if (state_change && state_next == HRX_SEQ_FREQ && !watchdog_run_q) begin
+      watchdog_run_next   = 1'b1;
+      watchdog_count_next = '0;
+    end else if (watchdog_run_q && !(&watchdog_count_q)) begin
+      watchdog_count_next = watchdog_count_q + 1'b1;
+    end
+  end
+
+  // Lock monitor
+  always_comb begin
+    window_count_next = window_count_q;
+    err_sum_next = err_sum_q;
+    good_run_next = good_run_q;
+    bad_run_next = bad_run_q;
+    detect_windows_next = detect_windows_q;
+    if (state_change) begin
+      window_count_next = '0;
+      err_sum_next = '0;
+      good_run_next = '0;
+      bad_run_next = '0;
+      detect_windows_next = '0;
+    end else if (monitor_active) begin
+      if (window_end) begin
+        window_count_next = '0;
+        err_sum_next = '0;
+        if (window_bad) begin
+          good_run_next = '0;
+          bad_run_next  = (&bad_run_q) ? bad_run_q : bad_run_q + 1'b1;
+        end else begin
+          good_run_next = (&good_run_q) ? good_run_q : good_run_q + 1'b1;
+          bad_run_next  = '0;
+        end
+        detect_windows_next = (&detect_windows_q) ? detect_windows_q : detect_windows_q + 1'b1;
+      end else begin
+        window_count_next = window_count_q + 1'b1;
+        err_sum_next = err_sum_block;
+      end
+    end
+  end
+
+  // Eye-scan request, bursts and gaps
+  always_comb begin
+    eye_pending_next = eye_pending_q;
+    if (eye_request_clear) begin
+      eye_pending_next = 1'b0;
+    end else if (eye_request_set) begin
+      eye_pending_next = 1'b1;
+    end else if (state_change && state_next == HRX_SEQ_EYE) begin
+      eye_pending_next = 1'b0;
+    end
+
+    eye_burst_next = eye_burst_q;
+    eye_count_next = eye_count_q;
+    eye_dwell_next = eye_dwell_q;
+    if (state_change) begin
+      eye_burst_next = state_next == HRX_SEQ_EYE;
+      eye_count_next = '0;
+      eye_dwell_next = '0;
+    end else if (state_q == HRX_SEQ_EYE) begin
+      if (eye_burst_q) begin
+        eye_dwell_next = eye_dwell_step;
+        if (eye_burst_end) begin
+          eye_burst_next = 1'b0;
+          eye_count_next = '0;
+        end else begin
+          eye_count_next = eye_count_q + 1'b1;
+        end
+      end else if (eye_part_end) begin
+        eye_burst_next = 1'b1;
+        eye_count_next = '0;
+      end else begin
+        eye_count_next = eye_count_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= HRX_SEQ_RESET;
+      state_count_q <= '0;
+      watchdog_run_q <= 1'b0;
+      watchdog_count_q <= '0;
+      window_count_q <= '0;
+      err_sum_q <= '0;
+      good_run_q <= '0;
+      bad_run_q <= '0;
+      detect_windows_q <= '0;
+      eye_pending_q <= 1'b0;
+      eye_burst_q <= 1'b0;
+      eye_count_q <= '0;
+      eye_dwell_q <= '0;
+    end else begin
+      state_q <= state_next;
+      state_count_q <= state_count_next;
+      watchdog_run_q <= watchdog_run_next;
+      watchdog_count_q <= watchdog_count_next;
+      window_count_q <= window_count_next;
+      err_sum_q <= err_sum_next;
+      good_run_q <= good_run_next;
+      bad_run_q <= bad_run_next;
+      detect_windows_q <= detect_windows_next;
+      eye_pending_q <= eye_pending_next;
+      eye_burst_q <= eye_burst_next;
+      eye_count_q <= eye_count_next;
+      eye_dwell_q <= eye_dwell_next;
+    end
+  end
+
+  // Registered controls and status
+  hrx_seq_ctrl_t ctrl_next;
+
+  assign ctrl_next = ctrl_decode(state_next, eye_burst_next);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_lane_ctrl  <= ctrl_decode(HRX_SEQ_RESET, 1'b0);
+      seq_csr_status <= '0;
+    end else begin
+      seq_lane_ctrl <= ctrl_next;
+      seq_csr_status.lock <= ctrl_next.lock;
+      seq_csr_status.sigdet <= sigdet_present;
+      seq_csr_status.timeout <= timeout_entry || (seq_csr_status.timeout && !lock_entry);
+      seq_csr_status.eye_active <= ctrl_next.eye_active;
+      seq_csr_status.seq_state <= state_next;
+      seq_csr_status.lock_event <= lock_entry;
+      seq_csr_status.lol_event <= lol_entry;
+      seq_csr_status.los_event <= los_entry;
+      seq_csr_status.timeout_event <= timeout_entry;
+      seq_csr_status.eye_done_event <= eye_done_entry;
+    end
+  end
+
+endmodule

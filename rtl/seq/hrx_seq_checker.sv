@@ -1,0 +1,238 @@
+// Bound checker of the start-up sequencer
+module hrx_seq_checker
+  import hrx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input hrx_seq_state_e state_q,
+    input hrx_seq_ctrl_t seq_lane_ctrl,
+    input hrx_seq_status_t seq_csr_status,
+    input hrx_cfg_seq_t cfg_seq,
+    input logic [15:0] cfg_dwell,
+    input logic [7:0] cfg_burst,
+    input logic cfg_load,
+    input logic sigdet_present,
+    input logic watchdog_run_q,
+    input logic [23:0] watchdog_count_q
+);
+
+  localparam int COUNT_W = 26;
+
+  logic climbing;
+  logic locked;
+
+  assign climbing = state_q inside {HRX_SEQ_FREQ, HRX_SEQ_PHASE, HRX_SEQ_ADAPT_LVL,
+                                    HRX_SEQ_ADAPT_FFE, HRX_SEQ_ADAPT_TGT, HRX_SEQ_DETECT};
+  assign locked = state_q inside {HRX_SEQ_LOCKED, HRX_SEQ_EYE};
+
+  function automatic logic [COUNT_W-1:0] at_least_one(input logic [COUNT_W-1:0] value);
+    return (value == '0) ? COUNT_W'(1) : value;
+  endfunction
+
+  // Cycles in the current state since entry or since the last load
+  hrx_seq_state_e state_seen_q;
+  logic load_seen_q;
+  logic [COUNT_W-1:0] state_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_seen_q <= HRX_SEQ_RESET;
+      load_seen_q  <= 1'b0;
+      state_age_q  <= '0;
+    end else begin
+      state_seen_q <= state_q;
+      load_seen_q  <= cfg_load;
+      if (state_q != state_seen_q || load_seen_q) begin
+        state_age_q <= COUNT_W'(1);
+      end else if (!(&state_age_q)) begin
+        state_age_q <= state_age_q + 1'b1;
+      end
+    end
+  end
+
+  logic [COUNT_W-1:0] state_age;
+  logic [COUNT_W-1:0] state_bound;
+  logic state_bounded;
+
+  assign state_age = (state_q != state_seen_q || load_seen_q) ? '0 : state_age_q;
+
+  always_comb begin
+    state_bounded = 1'b1;
+    state_bound   = '1;
+    unique case (state_q)
+      HRX_SEQ_RESET, HRX_SEQ_TIMEOUT: state_bound = COUNT_W'(1);
+      HRX_SEQ_FREQ: state_bound = at_least_one(COUNT_W'(cfg_seq.t_freq));
+      HRX_SEQ_PHASE: state_bound = at_least_one(COUNT_W'(cfg_seq.t_phase));
+      HRX_SEQ_ADAPT_LVL, HRX_SEQ_ADAPT_FFE, HRX_SEQ_ADAPT_TGT:
+      state_bound = at_least_one(COUNT_W'(cfg_seq.t_adapt));
+      HRX_SEQ_DETECT: state_bound = COUNT_W'(16) << cfg_seq.lock_window;
+      HRX_SEQ_EYE:
+      state_bound = 2 * (at_least_one(COUNT_W'(cfg_dwell)) + at_least_one(COUNT_W'(cfg_burst)));
+      HRX_SEQ_WAIT_SD: begin
+        state_bounded = watchdog_run_q;
+        state_bound   = at_least_one(COUNT_W'(cfg_seq.watchdog));
+      end
+      default: state_bounded = 1'b0;
+    endcase
+  end
+
+  // Watchdog seen from the outputs: it starts at the first FREQ cycle of a
+  // climb and must see LOCKED or TIMEOUT within the watchdog time.
+  logic observe_run_q;
+  logic observe_load_q;
+  logic [COUNT_W-1:0] observe_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      observe_run_q   <= 1'b0;
+      observe_load_q  <= 1'b0;
+      observe_count_q <= '0;
+    end else if (state_q inside {HRX_SEQ_LOCKED, HRX_SEQ_TIMEOUT}) begin
+      observe_run_q   <= 1'b0;
+      observe_load_q  <= 1'b0;
+      observe_count_q <= '0;
+    end else if (state_q == HRX_SEQ_FREQ && !observe_run_q) begin
+      observe_run_q   <= 1'b1;
+      observe_load_q  <= cfg_load;
+      observe_count_q <= COUNT_W'(1);
+    end else if (observe_run_q) begin
+      observe_load_q <= observe_load_q || cfg_load;
+      if (!(&observe_count_q)) begin
+        observe_count_q <= observe_count_q + 1'b1;
+      end
+    end
+  end
+
+  // Control and status
+  a_lock_state :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_lane_ctrl.lock == locked);
+
+  a_eye_burst_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_lane_ctrl.eye_active |-> state_q == HRX_SEQ_EYE && seq_lane_ctrl.cdr_hold);
+
+  a_status_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_csr_status.lock == seq_lane_ctrl.lock &&
+    seq_csr_status.eye_active == seq_lane_ctrl.eye_active &&
+    seq_csr_status.seq_state == state_q);
+
+  a_sigdet_status :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> seq_csr_status.sigdet == $past(
+      sigdet_present
+  ));
+
+  a_adapt_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!seq_lane_ctrl.tgt_adapt || seq_lane_ctrl.ffe_adapt) &&
+    (!seq_lane_ctrl.ffe_adapt || seq_lane_ctrl.lvl_adapt) &&
+    (!seq_lane_ctrl.lvl_adapt || seq_lane_ctrl.tiadc_adapt));
+
+  a_no_unknown :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      seq_lane_ctrl
+  ) && !$isunknown(
+      seq_csr_status
+  ) && !$isunknown(
+      state_q
+  ));
+
+  // Every state is left within its bound
+  a_state_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) state_bounded |-> state_age < state_bound);
+
+  // Signal loss
+  a_los_exit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (climbing || locked) && !sigdet_present |=> state_q inside {HRX_SEQ_WAIT_SD, HRX_SEQ_TIMEOUT});
+
+  a_wait_sd_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == HRX_SEQ_WAIT_SD |-> seq_lane_ctrl.cdr_hold && seq_lane_ctrl.cdr_freq_hold &&
+    !seq_lane_ctrl.tiadc_adapt && !seq_lane_ctrl.lock);
+
+  // Watchdog rule
+  a_climb_watched :
+  assert property (@(posedge clk) disable iff (!rst_n) climbing |-> watchdog_run_q);
+
+  a_locked_unwatched :
+  assert property (@(posedge clk) disable iff (!rst_n) locked |-> !watchdog_run_q);
+
+  a_watchdog_starts_at_freq :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      watchdog_run_q
+  ) |-> state_q == HRX_SEQ_FREQ && watchdog_count_q == '0);
+
+  a_watchdog_keeps_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    watchdog_run_q |=> watchdog_run_q || state_q inside {HRX_SEQ_LOCKED, HRX_SEQ_TIMEOUT});
+
+  a_watchdog_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    observe_run_q && !observe_load_q &&
+    observe_count_q >= at_least_one(
+      COUNT_W'(cfg_seq.watchdog)
+  ) |-> state_q inside {HRX_SEQ_LOCKED, HRX_SEQ_TIMEOUT});
+
+  a_climb_from_freq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    climbing |-> observe_run_q || state_q == HRX_SEQ_FREQ);
+
+  // Events
+  a_lock_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    1'b1 |=> seq_csr_status.lock_event ==
+    (state_q == HRX_SEQ_LOCKED && $past(
+      state_q
+  ) == HRX_SEQ_DETECT));
+
+  a_lol_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_csr_status.lol_event |-> state_q == HRX_SEQ_FREQ && $past(
+      state_q
+  ) == HRX_SEQ_LOCKED);
+
+  a_los_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_csr_status.los_event |->
+    state_q == HRX_SEQ_WAIT_SD && $past(
+      climbing || locked
+  ) && !$past(
+      sigdet_present
+  ));
+
+  a_timeout_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_csr_status.timeout_event == (state_q == HRX_SEQ_TIMEOUT));
+
+  a_eye_done_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_csr_status.eye_done_event |-> state_q == HRX_SEQ_LOCKED && $past(
+      state_q
+  ) == HRX_SEQ_EYE);
+
+  a_timeout_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> seq_csr_status.timeout == $past(
+      seq_csr_status.timeout
+  ) || seq_csr_status.timeout_event || seq_csr_status.lock_event);
+
+  a_timeout_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_csr_status.timeout_event |-> seq_csr_status.timeout);
+
+endmodule
+
+bind hrx_seq hrx_seq_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .state_q(state_q),
+    .seq_lane_ctrl(seq_lane_ctrl),
+    .seq_csr_status(seq_csr_status),
+    .cfg_seq(cfg_q.seq),
+    .cfg_dwell(cfg_q.dwell),
+    .cfg_burst(cfg_q.burst),
+    .cfg_load(cfg_load),
+    .sigdet_present(sigdet_present),
+    .watchdog_run_q(watchdog_run_q),
+    .watchdog_count_q(watchdog_count_q)
+);
