@@ -1,10 +1,10 @@
-# Elaboration check: no unintended latch, logic loop, undriven or multiply driven net
-yosys -import
+# Elaboration check: no latch, logic loop, undriven or multiply driven net
 set size $::env(HRX_SIZE)
-read_slang -f rtl/hrx_${size}.f --top hrx_top
-hierarchy -check -top hrx_top
+yosys read_slang -f rtl/hrx_${size}.f --top hrx_top
+yosys hierarchy -check -top hrx_top
 yosys proc
-opt_clean
-# The clock-gate wrapper holds the one intended latch
-select -assert-none {*/t:$dlatch */t:$adlatch */t:$dlatchsr} hrx_clock_gate/* %d
-check -assert
+yosys opt_clean
+# No unit instantiates the clock-gate wrapper yet, so every latch is a fault.
+# read_slang flattens the design, so once the gate is used this check counts its latches.
+yosys select -assert-none t:\$dlatch t:\$adlatch %u t:\$dlatchsr %u
+yosys check -assert
