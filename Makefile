@@ -16,12 +16,15 @@ FORMAL_PROPS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Irtl/common \
 	--x-assign unique --x-initial unique -CFLAGS -O1
 
-.PHONY: all lint test elab formal model clean FORCE
+.PHONY: all lint lint-header test elab formal model clean FORCE
 
 all: lint test elab
 
 # Lint: Verilator -Wall and slang on each shipped build
-lint: $(addprefix lint-,$(SIZES))
+lint: $(addprefix lint-,$(SIZES)) lint-header
+
+lint-header:
+	gcc -fsyntax-only -std=c11 -Wall -Wextra -pedantic -Werror -Isw dv/unit/csr/hrx_regs_check.c
 
 lint-%:
 	@mkdir -p $(BUILD)

@@ -114,8 +114,8 @@ Latency
 Output block ``b`` is on the PCS port exactly ``HRX_LANE_LAT = 60`` cycles
 after input block ``b`` was on ``adc_sample``, in every mode and detect
 setting. ``pcs_valid`` is high for a block when its input block had
-``adc_valid`` high and the sequencer reports lock at the moment the block
-leaves. ``pcs_valid`` therefore falls at once on loss of signal or loss of
+``adc_valid`` high and the sequencer reported lock in the cycle before the
+block appears on the port. ``pcs_valid`` therefore falls at once on loss of signal or loss of
 lock. While ``pcs_valid`` is low, ``pcs_data``, ``pcs_lowconf`` and
 ``pcs_marker`` are zero.
 
@@ -164,9 +164,8 @@ Reset           Scope                                                What it doe
                 register file, the shadow registers and the          to their reset values. Blocks on ``adc_sample`` are ignored
                 interrupt state                                      and ``pcs_valid`` is low. Lane-side registers complete with
                                                                      PSLVERR and no effect. Lane events are not recorded in
-                                                                     IRQ_STATUS. On release the active configuration is loaded
-                                                                     from the shadow registers for the first block, as an implicit
-                                                                     commit.
+                                                                     IRQ_STATUS. On release the shadow registers are loaded into
+                                                                     the active configuration as an implicit commit (see below).
 ``presetn``     APB interface, shadow registers, interrupt status    The lane keeps running on its active configuration. No commit
                 and enables, pending COMMIT                          loads while the request is seen. The shadow registers return
                                                                      to their defaults, IRQ_STATUS and IRQ_ENABLE clear, a pending
@@ -177,8 +176,17 @@ Reset           Scope                                                What it doe
 
 An APB access in the first cycle after ``presetn`` rises is held with
 ``pready`` low until the APB side leaves reset and then completes normally.
-A lane-side access in the first cycles after ``rst_n`` rises completes with
-PSLVERR until the lane leaves reset.
+For register accesses the lane counts as in reset from the cycle its reset
+request is seen, one cycle before the lane reset asserts, until it leaves
+reset. STATUS.lane_reset shows the same window, so a lane-side access in the
+first cycles after ``rst_n`` rises completes with PSLVERR until then.
+
+The implicit commit loads on the edge that ends the first cycle out of lane
+reset. The block on ``adc_sample`` in that cycle still runs under
+``HRX_CFG_DEFAULT``, and the next block is the first of the new epoch. If the
+APB reset request is seen at that point, the implicit commit waits until
+neither reset request is seen. It is in flight like any other commit and
+raises IRQ_STATUS.commit_done when it leaves flight.
 
 Register interface
 ------------------
@@ -196,6 +204,16 @@ A command bit acts only when its byte strobe is set.
 * A write of a reserved encoding (MODE 3, DETECT 3, FFE_MAIN position above
   23) completes with PSLVERR and leaves the register unchanged.
 * A read returns zero in the bits that are not listed.
+* An access with ``paddr[1:0]`` not zero completes with PSLVERR and no effect.
+* A reserved encoding is checked on the value after the byte strobes, so a
+  write that leaves the field's byte unstrobed is not an error.
+
+Write effects take place on the edge that completes the transfer, and read
+data is sampled in the first cycle of the access phase. No new transfer is
+accepted while the APB reset request is seen. An access held in the access
+phase after ``pready`` is not answered again until ``penable`` falls. ``irq``
+changes in the same cycle as the IRQ_STATUS bit that causes it. A
+TS_CAPTURE write arms the capture in the cycle after the transfer completes.
 
 Configuration, shadows and commit
 ---------------------------------
@@ -224,6 +242,7 @@ Case                                                    Outcome
 COMMIT while a commit is in flight                      The request is held (STATUS.commit_pending) and fires in the
                                                         first cycle after the earlier commit leaves flight.
 COMMIT while a request is already held                  The two merge into one commit.
+COMMIT that completes on the edge of a load             Not merged into that load. It is held for the next commit.
 Shadow write that completes on the edge of a load       Not part of that load. It is taken by the next commit.
 Shadow write while a commit is in flight or held        Captured by the held commit if one is held, else by the next.
 COMMIT during lane reset                                Held, and merged into the implicit commit at lane release.
@@ -286,7 +305,7 @@ Offset  Name               Type    Fields                                       
 
 STATUS reads the live lane state. While the lane is in reset it reads
 ``lane_reset`` = 1 and zero in the lane fields (lock, sigdet, timeout,
-eye_active, ts_valid, seq_state). ``timeout`` is sticky until the next lock.
+eye_active, ts_valid, seq_state, commit_busy, epoch). ``timeout`` is sticky until the next lock.
 ``seq_state`` uses the encoding of ``hrx_seq_state_e`` in ``hrx_pkg``.
 
 Shadowed configuration
@@ -328,8 +347,9 @@ Offset  Name               Type    Fields                                       
 ======  =================  ======  ======================================================  ================
 
 The fields map one to one onto ``hrx_cfg_t`` in ``hrx_pkg``, whose
-``HRX_CFG_DEFAULT`` holds the reset values. Signed fields are read back
-sign-extended to 32 bits. The reset targets are -384, -128, +128 and +384 for
+``HRX_CFG_DEFAULT`` holds the reset values. A signed field alone in its
+register is read back sign-extended to 32 bits, and FFE_MAIN reads back its
+main tap value sign-extended in bits 31:25. The reset targets are -384, -128, +128 and +384 for
 levels 0 to 3 (quarter LSBs of the FFE output), the same for every
 previous-symbol hypothesis ``p``. FFE_TAP entries at the main position and the
 first precursor are ignored, because FFE_MAIN and FFE_PRE1 set those taps.
@@ -351,9 +371,9 @@ Offset  Name                 Type    Fields
 0x228   PI_CODE              RO      [6:0] live PI code, [8] sparse block flag
 0x300   FFE_TAP_LIVE[j]      RO      [8:0] tap j as applied, sign-extended, at 0x300 + 4j
 0x380   LVL_TARGET_LIVE[i]   RO      [9:0] live target i, sign-extended, at 0x380 + 4i
-0x3C0   LVL_THR_LIVE[i]      RO      [9:0] live threshold i = 3p + j, at 0x3C0 + 4i
+0x3C0   LVL_THR_LIVE[i]      RO      [9:0] live threshold i = 3p + j, sign-extended, at 0x3C0 + 4i
 0x400   TRIM_LIVE[s]         RO      [5:0] offset, [13:8] gain, [21:16] skew of slice s,
-                                     at 0x400 + 4s, s < ADC_SLICES
+                                     at 0x400 + 4s, s < ADC_SLICES, not sign-extended
 0x500   CNT_CTRL             WO      [0] snapshot the counters, [1] clear the counters
 0x504   PRBS_ERR_LO/HI       RO      PRBS bit errors at the last snapshot (0x504, 0x508)
 0x50C   PRBS_BITS_LO/HI      RO      bits checked at the last snapshot (0x50C, 0x510)

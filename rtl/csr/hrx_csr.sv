@@ -1,0 +1,625 @@
+// Register file of the lane, with the APB4 completer, the shadow and active
+// configuration banks, the commit and the interrupts.
+// Software writes the shadows and then requests a commit. The active bank
+// loads from the shadows on one edge, and the epoch toggles on the same edge,
+// once no earlier commit is still on its way to the PCS port and neither
+// domain is about to enter reset. The APB side and the lane side reset
+// separately.
+module hrx_csr
+  import hrx_pkg::*;
+#(
+    parameter int SYMBOLS = 144,
+    parameter int ADC_SLICES = 48,
+    parameter int MLSE_BLOCK = 24,
+    parameter int ACS_PER_STAGE = 1
+) (
+    input logic clk,
+    input logic apb_rst_n,
+    input logic apb_rst_req,
+    input logic lane_rst_n,
+    input logic lane_rst_req,
+
+    // APB4 completer
+    input  logic [HRX_APB_AW-1:0] paddr,
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [HRX_APB_DW-1:0] pwdata,
+    input  logic [           3:0] pstrb,
+    // pprot is ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [           2:0] pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [HRX_APB_DW-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+    output logic                  irq,
+
+    // Lane configuration and status
+    output hrx_cfg_t                           csr_lane_cfg,
+    output logic                               csr_lane_epoch,
+    output logic                               csr_out_ts_arm,
+    input  logic                               out_csr_epoch,
+    input  hrx_seq_status_t                    seq_csr_status,
+    input  hrx_cdr_status_t                    lf_csr_status,
+    input  hrx_ts_status_t                     out_csr_ts,
+    input  hrx_tap_t        [HRX_FFE_TAPS-1:0] ffe_csr_taps,
+    input  hrx_lvl_tbl_t                       lvl_csr_tbl,
+    input  hrx_trim_t       [  ADC_SLICES-1:0] tiadc_csr_trim
+);
+
+  localparam int IRQ_BITS = 7;
+  localparam logic [31:0] CSR_ID = 32'h4852_5801;
+
+  // APB-side register addresses
+  localparam logic [HRX_APB_AW-1:0] ADDR_ID = 12'h000;
+  localparam logic [HRX_APB_AW-1:0] ADDR_BUILD = 12'h004;
+  localparam logic [HRX_APB_AW-1:0] ADDR_COMMIT = 12'h008;
+  localparam logic [HRX_APB_AW-1:0] ADDR_STATUS = 12'h00C;
+  localparam logic [HRX_APB_AW-1:0] ADDR_IRQ_STATUS = 12'h010;
+  localparam logic [HRX_APB_AW-1:0] ADDR_IRQ_ENABLE = 12'h014;
+  localparam logic [HRX_APB_AW-1:0] ADDR_IRQ_SET = 12'h018;
+
+  // Shadowed configuration
+  localparam logic [HRX_APB_AW-1:0] ADDR_MODE = 12'h040;
+  localparam logic [HRX_APB_AW-1:0] ADDR_DETECT = 12'h044;
+  localparam logic [HRX_APB_AW-1:0] ADDR_LANE_CTRL = 12'h048;
+  localparam logic [HRX_APB_AW-1:0] ADDR_FFE_MAIN = 12'h04C;
+  localparam logic [HRX_APB_AW-1:0] ADDR_FFE_PRE1 = 12'h050;
+  localparam logic [HRX_APB_AW-1:0] ADDR_CDR_KP = 12'h054;
+  localparam logic [HRX_APB_AW-1:0] ADDR_CDR_KI = 12'h058;
+  localparam logic [HRX_APB_AW-1:0] ADDR_CDR_CTRL = 12'h05C;
+  localparam logic [HRX_APB_AW-1:0] ADDR_CDR_PDMASK = 12'h060;
+  localparam logic [HRX_APB_AW-1:0] ADDR_ADAPT_CTRL = 12'h064;
+  localparam logic [HRX_APB_AW-1:0] ADDR_ADAPT_MU = 12'h068;
+  localparam logic [HRX_APB_AW-1:0] ADDR_SEQ_SD = 12'h06C;
+  localparam logic [HRX_APB_AW-1:0] ADDR_SEQ_FREQ = 12'h070;
+  localparam logic [HRX_APB_AW-1:0] ADDR_SEQ_PHASE = 12'h074;
+  localparam logic [HRX_APB_AW-1:0] ADDR_SEQ_ADAPT = 12'h078;
+  localparam logic [HRX_APB_AW-1:0] ADDR_SEQ_WATCHDOG = 12'h07C;
+  localparam logic [HRX_APB_AW-1:0] ADDR_LOCK_CTRL = 12'h080;
+  localparam logic [HRX_APB_AW-1:0] ADDR_LOCK_LIMIT = 12'h084;
+  localparam logic [HRX_APB_AW-1:0] ADDR_TS_CTRL = 12'h088;
+  localparam logic [HRX_APB_AW-1:0] ADDR_EYE_PI_OFFSET = 12'h08C;
+  localparam logic [HRX_APB_AW-1:0] ADDR_EYE_LVL_OFFSET = 12'h090;
+  localparam logic [HRX_APB_AW-1:0] ADDR_EYE_CTRL = 12'h094;
+  localparam logic [HRX_APB_AW-1:0] ADDR_MON_CTRL = 12'h098;
+  localparam logic [HRX_APB_AW-1:0] ADDR_FFE_TAP = 12'h100;
+  localparam logic [HRX_APB_AW-1:0] ADDR_LVL_TARGET = 12'h180;
+
+  // Lane-side registers
+  localparam logic [HRX_APB_AW-1:0] ADDR_LANE_BASE = 12'h200;
+  localparam logic [HRX_APB_AW-1:0] ADDR_TS_CAPTURE = 12'h200;
+  localparam logic [HRX_APB_AW-1:0] ADDR_UI_COUNT_LO = 12'h204;
+  localparam logic [HRX_APB_AW-1:0] ADDR_UI_COUNT_HI = 12'h208;
+  localparam logic [HRX_APB_AW-1:0] ADDR_PI_PHASE = 12'h20C;
+  localparam logic [HRX_APB_AW-1:0] ADDR_LATENCY_UI = 12'h210;
+  localparam logic [HRX_APB_AW-1:0] ADDR_CDR_FREQ = 12'h220;
+  localparam logic [HRX_APB_AW-1:0] ADDR_CDR_PPM = 12'h224;
+  localparam logic [HRX_APB_AW-1:0] ADDR_PI_CODE = 12'h228;
+  localparam logic [HRX_APB_AW-1:0] ADDR_FFE_TAP_LIVE = 12'h300;
+  localparam logic [HRX_APB_AW-1:0] ADDR_LVL_TARGET_LIVE = 12'h380;
+  localparam logic [HRX_APB_AW-1:0] ADDR_LVL_THR_LIVE = 12'h3C0;
+  localparam logic [HRX_APB_AW-1:0] ADDR_TRIM_LIVE = 12'h400;
+
+  localparam logic [31:0] BUILD_WORD = {
+    4'd0, 4'(ACS_PER_STAGE), 8'(MLSE_BLOCK), 8'(ADC_SLICES), 8'(SYMBOLS)
+  };
+
+  typedef enum logic [1:0] {
+    APB_IDLE,
+    APB_RESP,
+    APB_DONE
+  } apb_state_e;
+
+  // Sign extension of register fields
+  function automatic logic [31:0] sext(input logic [31:0] value, input int width);
+    logic [31:0] result;
+    for (int b = 0; b < 32; b++) begin
+      result[b] = (b < width) ? value[b] : value[width-1];
+    end
+    return result;
+  endfunction
+
+  // Register image of a shadow address
+  function automatic logic [31:0] shadow_image(input hrx_cfg_t cfg,
+                                               input logic [HRX_APB_AW-1:0] addr);
+    logic [31:0] image;
+    image = '0;
+    unique case (addr)
+      ADDR_MODE: image[1:0] = cfg.lane.mode;
+      ADDR_DETECT: image[1:0] = cfg.lane.detect;
+      ADDR_LANE_CTRL: begin
+        image[0] = cfg.lane.precode;
+        image[1] = cfg.lane.gray;
+        image[15:8] = cfg.lane.lowconf_margin;
+      end
+      ADDR_FFE_MAIN: begin
+        image = sext(32'(cfg.ffe.main_tap), HRX_TAP_W) << 16;
+        image[4:0] = cfg.ffe.main_pos;
+      end
+      ADDR_FFE_PRE1: image = sext(32'(cfg.ffe.pre1_tap), HRX_TAP_W);
+      ADDR_CDR_KP: image[4:0] = cfg.cdr.kp;
+      ADDR_CDR_KI: image[4:0] = cfg.cdr.ki;
+      ADDR_CDR_CTRL: begin
+        image[3:0]   = cfg.cdr.acq_gear;
+        image[11:8]  = cfg.cdr.slew;
+        image[23:16] = cfg.cdr.min_trans;
+      end
+      ADDR_CDR_PDMASK: image[15:0] = cfg.cdr.pd_mask;
+      ADDR_ADAPT_CTRL: begin
+        image[0] = cfg.adapt.tiadc_offset_en;
+        image[1] = cfg.adapt.tiadc_gain_en;
+        image[2] = cfg.adapt.tiadc_skew_en;
+        image[3] = cfg.adapt.lvl_en;
+        image[4] = cfg.adapt.ffe_en;
+        image[5] = cfg.adapt.tgt_en;
+        image[8] = cfg.adapt.ffe_sign_sign;
+        image[15:12] = cfg.adapt.decim;
+      end
+      ADDR_ADAPT_MU: begin
+        image[3:0]   = cfg.adapt.mu_tiadc;
+        image[7:4]   = cfg.adapt.mu_lvl;
+        image[11:8]  = cfg.adapt.mu_ffe;
+        image[15:12] = cfg.adapt.mu_tgt;
+        image[19:16] = cfg.adapt.mu_skew;
+        image[23:20] = cfg.adapt.leak;
+      end
+      ADDR_SEQ_SD: image[15:0] = cfg.seq.sd_debounce;
+      ADDR_SEQ_FREQ: image[19:0] = cfg.seq.t_freq;
+      ADDR_SEQ_PHASE: image[19:0] = cfg.seq.t_phase;
+      ADDR_SEQ_ADAPT: image[19:0] = cfg.seq.t_adapt;
+      ADDR_SEQ_WATCHDOG: image[23:0] = cfg.seq.watchdog;
+      ADDR_LOCK_CTRL: begin
+        image[3:0]   = cfg.seq.lock_window;
+        image[7:4]   = cfg.seq.lock_good;
+        image[11:8]  = cfg.seq.lock_fail;
+        image[23:16] = cfg.seq.lock_err_mag;
+      end
+      ADDR_LOCK_LIMIT: image[15:0] = cfg.seq.lock_limit;
+      ADDR_TS_CTRL: image[HRX_TS_DELAY_W-1:0] = cfg.ts.ts_pi_delay;
+      ADDR_EYE_PI_OFFSET: image = sext(32'(cfg.mon.pi_offset), HRX_PI_W);
+      ADDR_EYE_LVL_OFFSET: image = sext(32'(cfg.mon.lvl_offset), HRX_Y_W);
+      ADDR_EYE_CTRL: begin
+        image[0] = cfg.mon.eye_en;
+        image[15:8] = cfg.mon.burst;
+        image[31:16] = cfg.mon.dwell;
+      end
+      ADDR_MON_CTRL: begin
+        image[1:0] = cfg.mon.prbs;
+        image[2]   = cfg.mon.prbs_raw;
+        image[7:4] = cfg.mon.snr_window;
+      end
+      default: begin
+        if (addr[11:7] == ADDR_FFE_TAP[11:7] && int'(addr[6:2]) < HRX_FFE_TAPS) begin
+          image = sext(32'(cfg.ffe.tap[addr[6:2]]), HRX_TAP_W);
+        end else if (addr[11:6] == ADDR_LVL_TARGET[11:6]) begin
+          image = sext(32'(cfg.adapt.target[addr[5:2]]), HRX_TGT_W);
+        end
+      end
+    endcase
+    return image;
+  endfunction
+
+  // Shadow bank with one register image written back
+  function automatic hrx_cfg_t shadow_update(input hrx_cfg_t cfg, input logic [HRX_APB_AW-1:0] addr,
+                                             input logic [31:0] image);
+    hrx_cfg_t result;
+    result = cfg;
+    unique case (addr)
+      ADDR_MODE: result.lane.mode = hrx_mode_e'(image[1:0]);
+      ADDR_DETECT: result.lane.detect = hrx_detect_e'(image[1:0]);
+      ADDR_LANE_CTRL: begin
+        result.lane.precode = image[0];
+        result.lane.gray = image[1];
+        result.lane.lowconf_margin = image[15:8];
+      end
+      ADDR_FFE_MAIN: begin
+        result.ffe.main_pos = image[4:0];
+        result.ffe.main_tap = image[24:16];
+      end
+      ADDR_FFE_PRE1: result.ffe.pre1_tap = image[HRX_TAP_W-1:0];
+      ADDR_CDR_KP: result.cdr.kp = image[4:0];
+      ADDR_CDR_KI: result.cdr.ki = image[4:0];
+      ADDR_CDR_CTRL: begin
+        result.cdr.acq_gear = image[3:0];
+        result.cdr.slew = image[11:8];
+        result.cdr.min_trans = image[23:16];
+      end
+      ADDR_CDR_PDMASK: result.cdr.pd_mask = image[15:0];
+      ADDR_ADAPT_CTRL: begin
+        result.adapt.tiadc_offset_en = image[0];
+        result.adapt.tiadc_gain_en = image[1];
+        result.adapt.tiadc_skew_en = image[2];
+        result.adapt.lvl_en = image[3];
+        result.adapt.ffe_en = image[4];
+        result.adapt.tgt_en = image[5];
+        result.adapt.ffe_sign_sign = image[8];
+        result.adapt.decim = image[15:12];
+      end
+      ADDR_ADAPT_MU: begin
+        result.adapt.mu_tiadc = image[3:0];
+        result.adapt.mu_lvl = image[7:4];
+        result.adapt.mu_ffe = image[11:8];
+        result.adapt.mu_tgt = image[15:12];
+        result.adapt.mu_skew = image[19:16];
+        result.adapt.leak = image[23:20];
+      end
+      ADDR_SEQ_SD: result.seq.sd_debounce = image[15:0];
+      ADDR_SEQ_FREQ: result.seq.t_freq = image[19:0];
+      ADDR_SEQ_PHASE: result.seq.t_phase = image[19:0];
+      ADDR_SEQ_ADAPT: result.seq.t_adapt = image[19:0];
+      ADDR_SEQ_WATCHDOG: result.seq.watchdog = image[23:0];
+      ADDR_LOCK_CTRL: begin
+        result.seq.lock_window = image[3:0];
+        result.seq.lock_good = image[7:4];
+        result.seq.lock_fail = image[11:8];
+        result.seq.lock_err_mag = image[23:16];
+      end
+      ADDR_LOCK_LIMIT: result.seq.lock_limit = image[15:0];
+      ADDR_TS_CTRL: result.ts.ts_pi_delay = image[HRX_TS_DELAY_W-1:0];
+      ADDR_EYE_PI_OFFSET: result.mon.pi_offset = image[HRX_PI_W-1:0];
+      ADDR_EYE_LVL_OFFSET: result.mon.lvl_offset = image[HRX_Y_W-1:0];
+      ADDR_EYE_CTRL: begin
+        result.mon.eye_en = image[0];
+        result.mon.burst  = image[15:8];
+        result.mon.dwell  = image[31:16];
+      end
+      ADDR_MON_CTRL: begin
+        result.mon.prbs = hrx_prbs_e'(image[1:0]);
+        result.mon.prbs_raw = image[2];
+        result.mon.snr_window = image[7:4];
+      end
+      default: begin
+        if (addr[11:7] == ADDR_FFE_TAP[11:7] && int'(addr[6:2]) < HRX_FFE_TAPS) begin
+          result.ffe.tap[addr[6:2]] = image[HRX_TAP_W-1:0];
+        end else if (addr[11:6] == ADDR_LVL_TARGET[11:6]) begin
+          result.adapt.target[addr[5:2]] = image[HRX_TGT_W-1:0];
+        end
+      end
+    endcase
+    return result;
+  endfunction
+
+  // APB state and response
+  apb_state_e apb_state_q;
+  logic apb_access;
+  logic apb_accept;
+  logic apb_complete;
+  logic [HRX_APB_AW-1:0] apb_addr_q;
+  logic [31:0] apb_wdata_q;
+  logic [3:0] apb_strb_q;
+  logic [31:0] apb_wmask;
+  logic apb_write_q;
+  logic apb_write_en;
+
+  // Address decode
+  logic decode_aligned;
+  logic decode_shadow;
+  logic decode_apb_reg;
+  logic decode_lane_reg;
+  logic decode_read_only;
+  logic decode_reserved;
+  logic decode_error;
+  logic [31:0] decode_rdata;
+  logic [31:0] decode_shadow_image;
+  logic [4:0] decode_merged_low;
+  logic [31:0] decode_status;
+  logic [31:0] decode_lane_rdata;
+
+  // Shadow bank, interrupts and held commit
+  hrx_cfg_t shadow_cfg_q;
+  logic shadow_we;
+  logic [IRQ_BITS-1:0] irq_status_q;
+  logic [IRQ_BITS-1:0] irq_status_d;
+  logic [IRQ_BITS-1:0] irq_enable_q;
+  logic [IRQ_BITS-1:0] irq_enable_d;
+  logic [IRQ_BITS-1:0] irq_clear;
+  logic [IRQ_BITS-1:0] irq_set;
+  logic [IRQ_BITS-1:0] irq_events;
+  logic commit_write;
+  logic commit_pending_q;
+
+  // Lane side
+  logic lane_in_flight;
+  logic lane_in_flight_q;
+  logic lane_implicit_q;
+  logic lane_commit_load;
+  logic lane_commit_done;
+  logic ts_capture_write;
+
+  // APB handshake
+  // A transfer is taken in its first access cycle and answered with pready in
+  // the next. The DONE state waits for penable to drop, so a master that holds
+  // the access phase cannot have it answered twice.
+  assign apb_access   = psel & penable;
+  assign apb_accept   = (apb_state_q == APB_IDLE) & apb_access & ~apb_rst_req;
+  assign apb_complete = (apb_state_q == APB_RESP) & apb_access;
+  assign apb_write_en = apb_complete & apb_write_q;
+
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      apb_state_q <= APB_IDLE;
+    end else begin
+      unique case (apb_state_q)
+        APB_IDLE: if (apb_accept) apb_state_q <= APB_RESP;
+        APB_RESP: apb_state_q <= apb_access ? APB_DONE : APB_IDLE;
+        APB_DONE: if (!apb_access) apb_state_q <= APB_IDLE;
+        default:  apb_state_q <= APB_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      pready  <= 1'b0;
+      pslverr <= 1'b0;
+      prdata  <= '0;
+    end else if (apb_accept) begin
+      pready  <= 1'b1;
+      pslverr <= decode_error;
+      prdata  <= (pwrite || decode_error) ? '0 : decode_rdata;
+    end else if (pready) begin
+      pready  <= 1'b0;
+      pslverr <= 1'b0;
+      prdata  <= '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      apb_addr_q  <= '0;
+      apb_wdata_q <= '0;
+      apb_strb_q  <= '0;
+      apb_write_q <= 1'b0;
+    end else if (apb_accept) begin
+      apb_addr_q  <= paddr;
+      apb_wdata_q <= pwdata;
+      apb_strb_q  <= pstrb;
+      apb_write_q <= pwrite & ~decode_error;
+    end
+  end
+
+  // Byte strobes of the held transfer
+  for (genvar byte_index = 0; byte_index < 4; byte_index++) begin : g_apb_wmask
+    assign apb_wmask[8*byte_index+:8] = {8{apb_strb_q[byte_index]}};
+  end
+
+  // Address decode
+  assign decode_aligned = paddr[1:0] == 2'b00;
+  assign decode_shadow_image = shadow_image(shadow_cfg_q, paddr);
+  assign decode_merged_low = pstrb[0] ? pwdata[4:0] : decode_shadow_image[4:0];
+
+  always_comb begin
+    decode_shadow = 1'b0;
+    unique case (paddr)
+      ADDR_MODE, ADDR_DETECT, ADDR_LANE_CTRL, ADDR_FFE_MAIN, ADDR_FFE_PRE1, ADDR_CDR_KP,
+          ADDR_CDR_KI, ADDR_CDR_CTRL, ADDR_CDR_PDMASK, ADDR_ADAPT_CTRL, ADDR_ADAPT_MU,
+          ADDR_SEQ_SD, ADDR_SEQ_FREQ, ADDR_SEQ_PHASE, ADDR_SEQ_ADAPT, ADDR_SEQ_WATCHDOG,
+          ADDR_LOCK_CTRL, ADDR_LOCK_LIMIT, ADDR_TS_CTRL, ADDR_EYE_PI_OFFSET,
+          ADDR_EYE_LVL_OFFSET, ADDR_EYE_CTRL, ADDR_MON_CTRL:
+      decode_shadow = 1'b1;
+      default: begin
+        decode_shadow = (paddr[11:7] == ADDR_FFE_TAP[11:7] && int'(paddr[6:2]) < HRX_FFE_TAPS &&
+                         decode_aligned) ||
+            (paddr[11:6] == ADDR_LVL_TARGET[11:6] && decode_aligned);
+      end
+    endcase
+  end
+
+  always_comb begin
+    decode_reserved = 1'b0;
+    unique case (paddr)
+      ADDR_MODE: decode_reserved = decode_merged_low[1:0] == 2'd3;
+      ADDR_DETECT: decode_reserved = decode_merged_low[1:0] == 2'd3;
+      ADDR_FFE_MAIN: decode_reserved = int'(decode_merged_low) >= HRX_FFE_TAPS;
+      default: decode_reserved = 1'b0;
+    endcase
+  end
+
+  // STATUS shows zero in the lane fields from the cycle the lane reset is
+  // requested, the same window in which lane-side registers answer PSLVERR.
+  assign decode_status = {
+    19'd0,
+    csr_lane_epoch,
+    lane_rst_req ? 4'd0 : 4'(seq_csr_status.seq_state),
+    out_csr_ts.valid & ~lane_rst_req,
+    seq_csr_status.eye_active & ~lane_rst_req,
+    lane_rst_req,
+    seq_csr_status.timeout & ~lane_rst_req,
+    commit_pending_q,
+    lane_in_flight,
+    seq_csr_status.sigdet & ~lane_rst_req,
+    seq_csr_status.lock & ~lane_rst_req
+  };
+
+  always_comb begin
+    decode_apb_reg = 1'b1;
+    decode_read_only = 1'b0;
+    decode_rdata = '0;
+    unique case (paddr)
+      ADDR_ID: begin
+        decode_read_only = 1'b1;
+        decode_rdata = CSR_ID;
+      end
+      ADDR_BUILD: begin
+        decode_read_only = 1'b1;
+        decode_rdata = BUILD_WORD;
+      end
+      ADDR_COMMIT, ADDR_IRQ_SET: decode_rdata = '0;
+      ADDR_STATUS: begin
+        decode_read_only = 1'b1;
+        decode_rdata = decode_status;
+      end
+      ADDR_IRQ_STATUS: decode_rdata = 32'(irq_status_q);
+      ADDR_IRQ_ENABLE: decode_rdata = 32'(irq_enable_q);
+      default: begin
+        decode_apb_reg = 1'b0;
+        decode_rdata   = decode_shadow ? decode_shadow_image : decode_lane_rdata;
+      end
+    endcase
+  end
+
+  // Lane-side read values, every one of them read-only except TS_CAPTURE
+  always_comb begin
+    decode_lane_reg   = 1'b1;
+    decode_lane_rdata = '0;
+    unique case (paddr)
+      ADDR_TS_CAPTURE: decode_lane_rdata = '0;
+      ADDR_UI_COUNT_LO: decode_lane_rdata = out_csr_ts.ui_count[31:0];
+      ADDR_UI_COUNT_HI: decode_lane_rdata = out_csr_ts.ui_count[63:32];
+      ADDR_PI_PHASE: decode_lane_rdata = 32'(out_csr_ts.pi_phase);
+      ADDR_LATENCY_UI: decode_lane_rdata = 32'(out_csr_ts.latency_ui);
+      ADDR_CDR_FREQ: decode_lane_rdata = sext(32'(lf_csr_status.freq), HRX_FREQ_W);
+      ADDR_CDR_PPM: decode_lane_rdata = sext(32'(lf_csr_status.ppm), HRX_PPM_W);
+      ADDR_PI_CODE: decode_lane_rdata = {23'd0, lf_csr_status.sparse, 1'b0, lf_csr_status.pi_code};
+      default: begin
+        decode_lane_reg = 1'b0;
+        if (paddr[11:7] == ADDR_FFE_TAP_LIVE[11:7] && int'(paddr[6:2]) < HRX_FFE_TAPS) begin
+          decode_lane_reg   = 1'b1;
+          decode_lane_rdata = sext(32'(ffe_csr_taps[paddr[6:2]]), HRX_TAP_W);
+        end else if (paddr[11:6] == ADDR_LVL_TARGET_LIVE[11:6]) begin
+          decode_lane_reg   = 1'b1;
+          decode_lane_rdata = sext(32'(lvl_csr_tbl.target[paddr[5:2]]), HRX_TGT_W);
+        end else if (paddr[11:6] == ADDR_LVL_THR_LIVE[11:6] && int'(paddr[5:2]) < HRX_THRESHOLDS) begin
+          decode_lane_reg   = 1'b1;
+          decode_lane_rdata = sext(32'(lvl_csr_tbl.thr[paddr[5:2]]), HRX_TGT_W);
+        end else if (paddr[11:8] == ADDR_TRIM_LIVE[11:8] && int'(paddr[7:2]) < ADC_SLICES) begin
+          decode_lane_reg = 1'b1;
+          decode_lane_rdata[5:0] = tiadc_csr_trim[paddr[7:2]].offset;
+          decode_lane_rdata[13:8] = tiadc_csr_trim[paddr[7:2]].gain;
+          decode_lane_rdata[21:16] = tiadc_csr_trim[paddr[7:2]].skew;
+        end
+      end
+    endcase
+  end
+
+  // The monitor block (0x500 to 0x608) is not built, so its addresses fall
+  // into the unmapped range and answer PSLVERR.
+  always_comb begin
+    decode_error = 1'b0;
+    if (!decode_aligned) begin
+      decode_error = 1'b1;
+    end else if (decode_apb_reg) begin
+      decode_error = pwrite & decode_read_only;
+    end else if (decode_shadow) begin
+      decode_error = pwrite & decode_reserved;
+    end else if (decode_lane_reg) begin
+      decode_error = lane_rst_req | (pwrite & (paddr != ADDR_TS_CAPTURE));
+    end else begin
+      decode_error = 1'b1;
+    end
+  end
+
+  // Write effects, all on the edge that completes the transfer
+  assign shadow_we = apb_write_en && apb_addr_q >= ADDR_MODE && apb_addr_q < ADDR_LANE_BASE;
+  assign commit_write = apb_write_en && apb_addr_q == ADDR_COMMIT && apb_wmask[0] && apb_wdata_q[0];
+  assign ts_capture_write = apb_write_en && apb_addr_q == ADDR_TS_CAPTURE && apb_wmask[0] &&
+      apb_wdata_q[0];
+  assign irq_clear = (apb_write_en && apb_addr_q == ADDR_IRQ_STATUS) ?
+      apb_wdata_q[IRQ_BITS-1:0] & apb_wmask[IRQ_BITS-1:0] : '0;
+  assign irq_set = (apb_write_en && apb_addr_q == ADDR_IRQ_SET) ?
+      apb_wdata_q[IRQ_BITS-1:0] & apb_wmask[IRQ_BITS-1:0] : '0;
+  assign irq_enable_d = (apb_write_en && apb_addr_q == ADDR_IRQ_ENABLE) ?
+      (irq_enable_q & ~apb_wmask[IRQ_BITS-1:0]) |
+      (apb_wdata_q[IRQ_BITS-1:0] & apb_wmask[IRQ_BITS-1:0]) : irq_enable_q;
+
+  // Shadow bank
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      shadow_cfg_q <= HRX_CFG_DEFAULT;
+    end else if (shadow_we) begin
+      shadow_cfg_q <= shadow_update(
+          shadow_cfg_q,
+          apb_addr_q,
+          (shadow_image(
+              shadow_cfg_q, apb_addr_q) & ~apb_wmask) | (apb_wdata_q & apb_wmask)
+      );
+    end
+  end
+
+  // Held commit request
+  // A COMMIT that completes on the edge of a load is not merged into it and
+  // stays held, like a shadow write on that edge.
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      commit_pending_q <= 1'b0;
+    end else if (commit_write || lane_commit_load) begin
+      commit_pending_q <= commit_write;
+    end
+  end
+
+  // Commit and flight tracking
+  // A commit is in flight while the block at the PCS port carries an older
+  // epoch than the one at the ADC port. The lane reset leaves an implicit
+  // request behind, which loads in the first cycle out of reset.
+  assign lane_in_flight = csr_lane_epoch != out_csr_epoch;
+  assign lane_commit_load = (commit_pending_q | lane_implicit_q) & ~lane_in_flight &
+      ~apb_rst_req & ~lane_rst_req;
+  assign lane_commit_done = lane_in_flight_q & ~lane_in_flight;
+
+  always_ff @(posedge clk or negedge lane_rst_n) begin
+    if (!lane_rst_n) begin
+      csr_lane_cfg   <= HRX_CFG_DEFAULT;
+      csr_lane_epoch <= 1'b0;
+    end else if (lane_commit_load) begin
+      csr_lane_cfg   <= shadow_cfg_q;
+      csr_lane_epoch <= ~csr_lane_epoch;
+    end
+  end
+
+  always_ff @(posedge clk or negedge lane_rst_n) begin
+    if (!lane_rst_n) begin
+      lane_implicit_q <= 1'b1;
+    end else if (lane_commit_load) begin
+      lane_implicit_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge lane_rst_n) begin
+    if (!lane_rst_n) begin
+      lane_in_flight_q <= 1'b0;
+    end else begin
+      lane_in_flight_q <= lane_in_flight;
+    end
+  end
+
+  // The arm pulse needs no gate on lane_rst_req. A TS_CAPTURE accepted while
+  // the request is seen answers PSLVERR, and one that completes as the request
+  // rises is cleared by the lane reset on the same edge.
+  always_ff @(posedge clk or negedge lane_rst_n) begin
+    if (!lane_rst_n) begin
+      csr_out_ts_arm <= 1'b0;
+    end else begin
+      csr_out_ts_arm <= ts_capture_write;
+    end
+  end
+
+  // Interrupts
+  // Lane events are dropped while the lane reset is requested. An event beats
+  // a write-one-to-clear of the same bit.
+  assign irq_events = {
+    seq_csr_status.eye_done_event,
+    out_csr_ts.done_event,
+    lane_commit_done,
+    seq_csr_status.timeout_event,
+    seq_csr_status.los_event,
+    seq_csr_status.lol_event,
+    seq_csr_status.lock_event
+  } & {IRQ_BITS{~lane_rst_req}};
+
+  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set | irq_events;
+
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      irq <= 1'b0;
+    end else begin
+      irq_status_q <= irq_status_d;
+      irq_enable_q <= irq_enable_d;
+      irq <= |(irq_status_d & irq_enable_d);
+    end
+  end
+
+endmodule

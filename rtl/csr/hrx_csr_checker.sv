@@ -1,0 +1,130 @@
+// Assertions on the register file's APB handshake, commit and interrupts
+module hrx_csr_checker
+  import hrx_pkg::*;
+(
+    input logic clk,
+    input logic apb_rst_n,
+    input logic apb_rst_req,
+    input logic lane_rst_n,
+    input logic lane_rst_req,
+    input logic psel,
+    input logic penable,
+    input logic pready,
+    input logic pslverr,
+    input logic [HRX_APB_DW-1:0] prdata,
+    input logic irq,
+    input logic [6:0] irq_status_q,
+    input logic [6:0] irq_enable_q,
+    input logic apb_write_en,
+    input hrx_cfg_t shadow_cfg_q,
+    input logic commit_pending_q,
+    input hrx_cfg_t csr_lane_cfg,
+    input logic csr_lane_epoch,
+    input logic csr_out_ts_arm,
+    input logic lane_in_flight,
+    input logic lane_commit_load
+);
+
+  logic apb_access;
+  logic apb_completed_q;
+
+  assign apb_access = psel & penable;
+
+  // Access phase that has already been answered
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      apb_completed_q <= 1'b0;
+    end else if (pready && apb_access) begin
+      apb_completed_q <= 1'b1;
+    end else if (!apb_access) begin
+      apb_completed_q <= 1'b0;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // APB response
+  a_pslverr_with_pready :
+  assert property (disable iff (!apb_rst_n) pslverr |-> pready);
+
+  a_prdata_with_pready :
+  assert property (disable iff (!apb_rst_n) !pready |-> prdata == '0);
+
+  a_pready_one_cycle :
+  assert property (disable iff (!apb_rst_n) pready |=> !pready);
+
+  a_pready_after_wait :
+  assert property (disable iff (!apb_rst_n) pready |-> $past(apb_access && !pready));
+
+  a_one_response_per_access :
+  assert property (disable iff (!apb_rst_n) pready |-> !apb_completed_q);
+
+  a_no_accept_in_reset_request :
+  assert property (disable iff (!apb_rst_n) $rose(pready) |-> !$past(apb_rst_req));
+
+  // Commit
+  a_no_load_in_flight :
+  assert property (lane_commit_load |-> !lane_in_flight);
+
+  a_no_load_in_reset_request :
+  assert property (lane_commit_load |-> !apb_rst_req && !lane_rst_req);
+
+  a_epoch_toggles_on_load :
+  assert property (disable iff (!lane_rst_n) $changed(csr_lane_epoch) |-> $past(lane_commit_load));
+
+  a_cfg_stable_between_loads :
+  assert property (disable iff (!lane_rst_n) $changed(csr_lane_cfg) |-> $past(lane_commit_load));
+
+  a_cfg_stable_in_flight :
+  assert property (disable iff (!lane_rst_n) lane_in_flight |=> $stable(csr_lane_cfg));
+
+  a_epoch_stable_in_flight :
+  assert property (disable iff (!lane_rst_n) lane_in_flight |=> $stable(csr_lane_epoch));
+
+  a_load_takes_shadows :
+  assert property (disable iff (!lane_rst_n) lane_commit_load |=> csr_lane_cfg == $past(
+      shadow_cfg_q
+  ));
+
+  a_pending_held :
+  assert property (disable iff (!apb_rst_n) commit_pending_q && !lane_commit_load |=> commit_pending_q);
+
+  a_shadow_changes_on_write :
+  assert property (disable iff (!apb_rst_n) $changed(shadow_cfg_q) |-> $past(apb_write_en));
+
+  // Timestamp arm and interrupt
+  a_ts_arm_pulse :
+  assert property (disable iff (!lane_rst_n) csr_out_ts_arm |=> !csr_out_ts_arm);
+
+  a_ts_arm_outside_lane_reset :
+  assert property (disable iff (!lane_rst_n) csr_out_ts_arm |-> !$past(lane_rst_req));
+
+  a_irq_level :
+  assert property (disable iff (!apb_rst_n) irq == |(irq_status_q & irq_enable_q));
+
+endmodule
+
+bind hrx_csr hrx_csr_checker u_checker (
+    .clk(clk),
+    .apb_rst_n(apb_rst_n),
+    .apb_rst_req(apb_rst_req),
+    .lane_rst_n(lane_rst_n),
+    .lane_rst_req(lane_rst_req),
+    .psel(psel),
+    .penable(penable),
+    .pready(pready),
+    .pslverr(pslverr),
+    .prdata(prdata),
+    .irq(irq),
+    .irq_status_q(irq_status_q),
+    .irq_enable_q(irq_enable_q),
+    .apb_write_en(apb_write_en),
+    .shadow_cfg_q(shadow_cfg_q),
+    .commit_pending_q(commit_pending_q),
+    .csr_lane_cfg(csr_lane_cfg),
+    .csr_lane_epoch(csr_lane_epoch),
+    .csr_out_ts_arm(csr_out_ts_arm),
+    .lane_in_flight(lane_in_flight),
+    .lane_commit_load(lane_commit_load)
+);
