@@ -156,9 +156,13 @@ def run(args):
             lines = handle.readlines()
         index = int(row["line"]) - 1
         if index >= len(lines) or lines[index].strip() != row["old"]:
-            print(f"{row['id']} {row['file']}:{row['line']}: line changed, row needs review")
-            errors += 1
-            continue
+            # The line may have moved; a unique exact match elsewhere still counts as the line
+            matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+            if len(matches) != 1:
+                print(f"{row['id']} {row['file']}:{row['line']}: line gone or ambiguous, row needs review")
+                errors += 1
+                continue
+            index = matches[0]
         indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + row["new"] + "\n"
         with open(path, "w") as handle:

@@ -1,0 +1,155 @@
+"""Stimulus and vectors for hrx_pd and hrx_lf."""
+
+import numpy as np
+
+import harness
+import pkg
+import stim
+from cdr import Lf, Pd
+
+
+def pd_ports(symbols):
+    inputs = [("mlse_pd_side_s4", pkg.SIDE),
+              ("mlse_pd_dec_s4", pkg.Array(pkg.DEC, symbols)),
+              ("csr_lane_cfg", pkg.CFG)]
+    outputs = [("pd_lf_cs_s5", pkg.PD_CS)]
+    return inputs, outputs
+
+
+def lf_ports():
+    inputs = [("pd_lf_cs_s5", pkg.PD_CS), ("csr_lane_cfg", pkg.CFG),
+              ("seq_lane_ctrl", pkg.SEQ_CTRL)]
+    outputs = [("pi_code", pkg.PI_W), ("lf_lvl_sparse", 1),
+               ("lf_csr_status", pkg.CDR_STATUS)]
+    return inputs, outputs
+
+
+def random_decisions(rng, symbols, nrz=False, run=False):
+    syms = rng.integers(0, 4, symbols)
+    if nrz:
+        syms = 3 * (syms >> 1)
+    if run:
+        syms[:] = syms[0]
+    signs = rng.integers(0, 2, symbols)
+    low = rng.integers(0, 2, symbols)
+    return [dict(sym=int(a), esign=int(b), lowconf=int(c)) for a, b, c in zip(syms, signs, low)]
+
+
+def pd_build(symbols, cycles, seed, commits, invalid=(), nrz_from=None, runs=()):
+    rng = np.random.default_rng(seed)
+    schedule = stim.Schedule(commits, 1)
+    sides = stim.sidebands(cycles, seed, invalid=invalid)
+    out = []
+    for t in range(cycles):
+        cfg, _, epoch = schedule.at(t)
+        nrz = nrz_from is not None and t >= nrz_from
+        dec = random_decisions(rng, symbols, nrz=nrz, run=t in runs)
+        out.append(dict(mlse_pd_side_s4=dict(sides[t], epoch=epoch),
+                        mlse_pd_dec_s4=dec, csr_lane_cfg=cfg))
+    return out
+
+
+def pd_cases(symbols):
+    return {
+        "default": pd_build(symbols, 60, 41, {}, invalid=[(20, 22)]),
+        "masks": pd_build(symbols, 100, 42,
+                          {10: dict(cdr=dict(pd_mask=0xFFFF)),
+                           30: dict(cdr=dict(pd_mask=0x0000)),
+                           50: dict(cdr=dict(pd_mask=0x1248)),
+                           70: dict(cdr=dict(pd_mask=0x8421))},
+                          invalid=[(31, 33), (60, 61)], runs={5, 6, 80}),
+        "nrz": pd_build(symbols, 60, 43, {5: dict(lane=dict(mode=pkg.MODE_NRZ_26G),
+                                                  cdr=dict(pd_mask=0x1008))},
+                        nrz_from=5, invalid=[(40, 41)]),
+    }
+
+
+def cs_value(rng, total, count, side):
+    mask13 = (1 << pkg.PD_W) - 1
+    part = int(rng.integers(0, 1 << pkg.PD_W)) & ~1
+    carry = (total - part) & mask13
+    cpart = int(rng.integers(0, 1 << pkg.PD_CNT_W))
+    ccarry = (count - cpart) & ((1 << pkg.PD_CNT_W) - 1)
+    return dict(side=side, term_sum=part, term_carry=carry,
+                count_sum=cpart, count_carry=ccarry)
+
+
+def lf_build(symbols, cycles, seed, commits, ctrl, totals, counts, invalid=()):
+    rng = np.random.default_rng(seed)
+    schedule = stim.Schedule(commits, 1)
+    sides = stim.sidebands(cycles, seed, invalid=invalid)
+    out = []
+    for t in range(cycles):
+        cfg, _, epoch = schedule.at(t)
+        side = dict(sides[t], epoch=epoch)
+        out.append(dict(pd_lf_cs_s5=cs_value(rng, totals(t, rng), counts(t, rng), side),
+                        csr_lane_cfg=cfg, seq_lane_ctrl=ctrl(t)))
+    return out
+
+
+def lf_cases(symbols):
+    top = 6 * symbols
+    result = {}
+    result["track"] = lf_build(
+        symbols, 200, 51, {},
+        lambda t: pkg.seq_ctrl(cdr_gear=pkg.GEAR_TRACK),
+        lambda t, rng: 2 * int(rng.integers(-40, 60)),
+        lambda t, rng: int(rng.integers(0, symbols)) if t % 17 == 3 else symbols // 2,
+        invalid=[(30, 33)])
+
+    # Acquisition gears, holds and fast gains drive the code round the wrap
+    def gears(t):
+        if t < 40:
+            return pkg.seq_ctrl(cdr_gear=pkg.GEAR_FREQ, cdr_hold=int(t < 5), cdr_freq_hold=int(t < 5))
+        if t < 80:
+            return pkg.seq_ctrl(cdr_gear=pkg.GEAR_PHASE, cdr_freq_hold=int(60 <= t < 64))
+        if t < 120:
+            return pkg.seq_ctrl(cdr_gear=3)
+        return pkg.seq_ctrl(cdr_gear=pkg.GEAR_TRACK, cdr_hold=int(150 <= t < 155))
+    result["gears"] = lf_build(
+        symbols, 200, 52,
+        {2: dict(cdr=dict(kp=2, ki=6, acq_gear=4, slew=5)),
+         100: dict(cdr=dict(kp=0, ki=25, acq_gear=15, slew=15, min_trans=255)),
+         130: dict(cdr=dict(kp=31, ki=3, acq_gear=1, slew=1, min_trans=0))},
+        gears,
+        lambda t, rng: 2 * int(rng.integers(-top // 2, top // 2 + 1)),
+        lambda t, rng: int(rng.integers(0, 2 * symbols)))
+
+    # Frequency integrator saturation both ways, slew 0, ppm readout limits
+    result["saturate"] = lf_build(
+        symbols, 160, 53,
+        {1: dict(cdr=dict(kp=20, ki=0, acq_gear=0, slew=15, min_trans=1)),
+         90: dict(cdr=dict(slew=0)), 110: dict(cdr=dict(slew=7))},
+        lambda t: pkg.seq_ctrl(cdr_gear=pkg.GEAR_TRACK),
+        lambda t, rng: (2 * (top // 2) if t < 45 else -2 * (top // 2)),
+        lambda t, rng: symbols)
+
+    # Eye-scan offset in and out through the slew clamp
+    def eye(t):
+        return pkg.seq_ctrl(cdr_gear=pkg.GEAR_TRACK, eye_active=int(20 <= t < 40 or 70 <= t < 75),
+                            cdr_hold=int(20 <= t < 40 or 70 <= t < 75))
+    result["eye"] = lf_build(
+        symbols, 120, 54,
+        {2: dict(mon=dict(pi_offset=-40), cdr=dict(slew=6)),
+         60: dict(mon=dict(pi_offset=63)), 90: dict(mon=dict(pi_offset=-64), cdr=dict(slew=3))},
+        eye,
+        lambda t, rng: 2 * int(rng.integers(-20, 30)),
+        lambda t, rng: 40)
+    return result
+
+
+def write(out, symbols):
+    paths = []
+    inputs, outputs = pd_ports(symbols)
+    for name, stimulus in pd_cases(symbols).items():
+        path = harness.case_path(out, "pd", name, symbols)
+        harness.run(Pd(symbols), stimulus, inputs, outputs, path,
+                    notes=[f"hrx_pd case {name}, SYMBOLS = {symbols}"])
+        paths.append(path)
+    inputs, outputs = lf_ports()
+    for name, stimulus in lf_cases(symbols).items():
+        path = harness.case_path(out, "lf", name, symbols)
+        harness.run(Lf(symbols), stimulus, inputs, outputs, path,
+                    notes=[f"hrx_lf case {name}, SYMBOLS = {symbols}"])
+        paths.append(path)
+    return paths

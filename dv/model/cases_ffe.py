@@ -1,0 +1,95 @@
+"""Stimulus and vectors for hrx_ffe."""
+
+import numpy as np
+
+import channel
+import harness
+import pkg
+import stim
+from ffe import Ffe
+
+
+def ports(symbols):
+    taps = pkg.Array(pkg.TAP_W, pkg.FFE_TAPS)
+    inputs = [("tiadc_ffe_sample_s1", pkg.Array(pkg.ADC_W, symbols)),
+              ("tiadc_ffe_side_s1", pkg.SIDE), ("csr_lane_cfg", pkg.CFG),
+              ("adapt_ffe_bank", taps), ("adapt_ffe_swap", 1)]
+    outputs = [("ffe_mlse_y_s3", pkg.Array(pkg.Y_W, symbols)),
+               ("ffe_mlse_side_s3", pkg.SIDE), ("ffe_csr_taps", taps)]
+    return inputs, outputs
+
+
+def channel_taps(ch, main):
+    taps, _ = ch.taps(main)
+    return dict(main_pos=main, main_tap=int(taps[main]),
+                pre1_tap=int(taps[main - 1]) if main > 0 else 0,
+                tap=[int(v) for v in taps])
+
+
+def build(symbols, cycles, seed, channel_name, commits, lag=2, swaps=(),
+          samples=None, invalid=(), detect_changes=None):
+    rng = np.random.default_rng(seed)
+    if samples is None:
+        ch, samples, _ = stim.traffic(channel_name, cycles, symbols, 25.0, seed)
+    schedule = stim.Schedule(commits, lag)
+    sides = stim.sidebands(cycles, seed + 1, invalid=invalid, marker_rate=0.2)
+    out = []
+    for t in range(cycles):
+        cfg, _, epoch = schedule.at(t)
+        side = dict(sides[t], epoch=epoch)
+        if detect_changes:
+            side["detect"] = detect_changes(t)
+        swap = 1 if t in swaps else 0
+        bank = [int(v) for v in rng.integers(-40, 40, pkg.FFE_TAPS)] if swap else [0] * pkg.FFE_TAPS
+        out.append(dict(tiadc_ffe_sample_s1=[int(v) for v in samples[t]],
+                        tiadc_ffe_side_s1=side, csr_lane_cfg=cfg,
+                        adapt_ffe_bank=bank, adapt_ffe_swap=swap))
+    return out
+
+
+def cases(symbols):
+    mid = channel.get("mid")
+    long = channel.get("long")
+    short = channel.get("short")
+    result = {}
+    result["default"] = build(symbols, 80, 21, "mid",
+                              {3: dict(ffe=channel_taps(mid, 4))})
+    result["main_pos"] = build(
+        symbols, 160, 22, "long",
+        {2: dict(ffe=channel_taps(long, 4)),
+         30: dict(ffe=channel_taps(long, 0)),
+         60: dict(ffe=channel_taps(long, 23)),
+         90: dict(ffe=channel_taps(long, 1)),
+         120: dict(ffe=channel_taps(short, 9))},
+        lag=3, invalid=[(40, 45)],
+        detect_changes=lambda t: (t // 37) % 3)
+    result["swap"] = build(
+        symbols, 120, 23, "short",
+        {2: dict(ffe=channel_taps(short, 6)), 50: dict(ffe=dict(pre1_tap=-17)),
+         90: dict(ffe=channel_taps(short, 2))},
+        lag=4, swaps={20, 21, 30, 52, 53, 54, 70, 71, 92, 93, 94, 100})
+
+    # Saturation corner: full-scale samples against extreme taps
+    rng = np.random.default_rng(24)
+    cycles = 60
+    samples = rng.choice([-64, 63, -63, 62, 0, 1, -1], size=(cycles, symbols))
+    samples[20:30] = -64
+    samples[30:35] = 63
+    extreme = dict(main_pos=12, main_tap=255, pre1_tap=-256,
+                   tap=[int(v) for v in rng.choice([-256, 255], pkg.FFE_TAPS)])
+    result["saturate"] = build(
+        symbols, cycles, 24, "mid",
+        {5: dict(ffe=extreme), 40: dict(ffe=dict(main_tap=-256, pre1_tap=255, main_pos=0))},
+        samples=samples, swaps={10, 11, 45})
+    return result
+
+
+def write(out, symbols):
+    inputs, outputs = ports(symbols)
+    paths = []
+    for name, stimulus in cases(symbols).items():
+        path = harness.case_path(out, "ffe", name, symbols)
+        harness.run(Ffe(symbols), stimulus, inputs, outputs, path,
+                    notes=[f"hrx_ffe case {name}, SYMBOLS = {symbols}"])
+        paths.append(path)
+    return paths

@@ -1,0 +1,91 @@
+"""Stimulus and vectors for hrx_lvl, with decisions from the early DFE model."""
+
+import numpy as np
+
+import cases_mlse
+import harness
+import pkg
+import stim
+from lvl import Lvl
+from mlse import Mlse
+
+
+def ports(symbols):
+    inputs = [("mlse_pd_side_s4", pkg.SIDE),
+              ("mlse_pd_dec_s4", pkg.Array(pkg.DEC, symbols)),
+              ("mlse_lvl_y_s4", pkg.Array(pkg.Y_W, symbols)),
+              ("csr_lane_cfg", pkg.CFG), ("seq_lane_ctrl", pkg.SEQ_CTRL),
+              ("lf_lvl_sparse", 1)]
+    outputs = [("lvl_mlse_tbl", pkg.LVL_TBL), ("lvl_seq_errors_s5", 8),
+               ("lvl_seq_valid_s5", 1)]
+    return inputs, outputs
+
+
+def build(symbols, cycles, seed, y, commits, ctrl, sparse, invalid=()):
+    """Closed loop of the early DFE and hrx_lvl; returns hrx_lvl's stimulus."""
+    schedule = stim.Schedule(commits, 1)
+    sides = stim.sidebands(cycles, seed, invalid=invalid)
+    det = Mlse(symbols)
+    lvl = Lvl(symbols)
+    out = []
+    zero_dec = [dict(sym=0, esign=0, lowconf=0)] * symbols
+    for t in range(cycles):
+        cfg, _, epoch = schedule.at(t)
+        s4 = det.step(dict(test_mode=0, ffe_mlse_y_s3=[int(v) for v in y[t]],
+                           ffe_mlse_side_s3=dict(sides[t], epoch=epoch),
+                           csr_lane_cfg=cfg, lvl_mlse_tbl=lvl.table,
+                           seq_lane_ctrl=ctrl(t)))
+        inp = dict(mlse_pd_side_s4=s4["mlse_pd_side_s4"],
+                   mlse_pd_dec_s4=s4["mlse_pd_dec_s4"] or zero_dec,
+                   mlse_lvl_y_s4=s4["mlse_lvl_y_s4"] or [0] * symbols,
+                   csr_lane_cfg=cfg, seq_lane_ctrl=ctrl(t), lf_lvl_sparse=sparse(t))
+        lvl.step(inp)
+        out.append(inp)
+    return out
+
+
+def cases(symbols):
+    result = {}
+    rng = np.random.default_rng(61)
+    y = cases_mlse.synthetic_y(rng, 160, symbols, main=31, post=10, noise=4.0)
+    result["default"] = build(
+        symbols, 160, 61, y, {2: dict(adapt=dict(mu_lvl=5, mu_tgt=6))},
+        lambda t: pkg.seq_ctrl(lvl_adapt=int(t >= 10), tgt_adapt=int(t >= 60)),
+        lambda t: int(100 <= t < 108), invalid=[(40, 43)])
+
+    rng = np.random.default_rng(62)
+    y = np.concatenate([cases_mlse.synthetic_y(rng, 100, symbols, main=33, post=6, noise=3.0),
+                        cases_mlse.synthetic_y(rng, 100, symbols, main=30, post=0, noise=3.0,
+                                               nrz=True)])
+    shifted = [pkg.TGT_LVL[i // 4] + 8 * (i % 4) - 12 for i in range(16)]
+    result["commits"] = build(
+        symbols, 200, 62, y,
+        {5: dict(adapt=dict(mu_lvl=4, mu_tgt=5), seq=dict(lock_err_mag=10)),
+         30: dict(lane=dict(detect=pkg.DETECT_SLICER)),
+         55: dict(adapt=dict(lvl_en=0, tgt_en=0, target=shifted)),
+         75: dict(adapt=dict(lvl_en=1, tgt_en=1), lane=dict(detect=pkg.DETECT_DFE1),
+                  seq=dict(lock_err_mag=0)),
+         100: dict(lane=dict(mode=pkg.MODE_NRZ_26G)),
+         150: dict(ffe=dict(main_pos=7), seq=dict(lock_err_mag=255))},
+        lambda t: pkg.seq_ctrl(lvl_adapt=1, tgt_adapt=1, eye_active=int(120 <= t < 125)),
+        lambda t: int(t % 37 == 0), invalid=[(90, 92)])
+
+    rng = np.random.default_rng(63)
+    y = rng.choice([-128, 127], size=(120, symbols))
+    y[60:] = rng.choice([-128, -127, 127, 126], size=(60, symbols))
+    result["saturate"] = build(
+        symbols, 120, 63, y,
+        {2: dict(adapt=dict(mu_lvl=0, mu_tgt=0))},
+        lambda t: pkg.seq_ctrl(lvl_adapt=1, tgt_adapt=1), lambda t: 0)
+    return result
+
+
+def write(out, symbols):
+    inputs, outputs = ports(symbols)
+    paths = []
+    for name, stimulus in cases(symbols).items():
+        path = harness.case_path(out, "lvl", name, symbols)
+        harness.run(Lvl(symbols), stimulus, inputs, outputs, path,
+                    notes=[f"hrx_lvl case {name}, SYMBOLS = {symbols}"])
+        paths.append(path)
+    return paths

@@ -1,0 +1,160 @@
+"""hrx_pd (sign-error Mueller-Muller terms) and hrx_lf (loop filter, PI code)."""
+
+import pkg
+
+PHASE_W = 27
+FRAC_W = 20
+
+
+def csa_tree(operands, width):
+    """3:2 counter tree in the documented order; returns (sum, carry)."""
+    mask = (1 << width) - 1
+    level = [v & mask for v in operands]
+    while len(level) > 2:
+        groups = len(level) // 3
+        nxt = []
+        for g in range(groups):
+            a, b, c = level[3 * g:3 * g + 3]
+            nxt.append(a ^ b ^ c)
+            nxt.append(((a & b | a & c | b & c) << 1) & mask)
+        nxt += level[3 * groups:]
+        level = nxt
+    while len(level) < 2:
+        level.append(0)
+    return level[0], level[1]
+
+
+class Pd:
+    def __init__(self, symbols):
+        self.symbols = symbols
+        self.reset()
+
+    def reset(self):
+        self.mask = pkg.cfg_default()["cdr"]["pd_mask"]
+        self.cfg_epoch = 0
+        self.prev_sym = 0
+        self.prev_esign = 0
+        self.prev_valid = 0
+        self.reg = dict(side=pkg.side(0, 0, 0, 0), term_sum=0, term_carry=0,
+                        count_sum=0, count_carry=0)
+        self.last_total = 0
+        self.last_count = 0
+
+    def terms(self, side, dec, mask):
+        halves = []
+        kept = []
+        prev_sym, prev_sign = self.prev_sym, -1 if self.prev_esign else 1
+        for k, d in enumerate(dec):
+            sym = d["sym"]
+            sign = -1 if d["esign"] else 1
+            term = sign * (2 * prev_sym - 3) - prev_sign * (2 * sym - 3)
+            keep = side["valid"] and (mask >> (4 * prev_sym + sym)) & 1
+            if k == 0 and not self.prev_valid:
+                keep = 0
+            halves.append(term // 2 if keep else 0)
+            kept.append(1 if keep else 0)
+            prev_sym, prev_sign = sym, sign
+        return halves, kept
+
+    def step(self, inp):
+        outputs = dict(pd_lf_cs_s5=dict(self.reg))
+        side = inp["mlse_pd_side_s4"]
+        dec = inp["mlse_pd_dec_s4"]
+        if side["epoch"] != self.cfg_epoch:
+            mask = inp["csr_lane_cfg"]["cdr"]["pd_mask"]
+            self.mask = mask
+            self.cfg_epoch = side["epoch"]
+        else:
+            mask = self.mask
+        halves, kept = self.terms(side, dec, mask)
+        operands = [h + 3 for h in halves]
+        operands.append((4096 - 3 * self.symbols) % 4096)
+        term_sum, term_carry = csa_tree(operands, pkg.PD_W - 1)
+        count_sum, count_carry = csa_tree(kept, pkg.PD_CNT_W)
+        self.reg = dict(side=dict(side), term_sum=term_sum << 1, term_carry=term_carry << 1,
+                        count_sum=count_sum, count_carry=count_carry)
+        self.last_total = 2 * sum(halves)
+        self.last_count = sum(kept)
+        last = dec[-1]
+        self.prev_sym = last["sym"]
+        self.prev_esign = last["esign"]
+        self.prev_valid = side["valid"]
+        return outputs
+
+
+def gear_shifts(cfg_cdr, gear):
+    kp = cfg_cdr["kp"]
+    ki = cfg_cdr["ki"]
+    g = cfg_cdr["acq_gear"]
+    kp_eff = min(kp, 20)
+    if gear == pkg.GEAR_FREQ:
+        ki_eff = min(max(ki - g, 0), 20)
+    elif gear == pkg.GEAR_PHASE:
+        ki_eff = min(max(ki - g // 2, 0), 20)
+    else:
+        ki_eff = min(ki, 20)
+    return kp_eff, ki_eff
+
+
+class Lf:
+    def __init__(self, symbols):
+        self.symbols = symbols
+        self.ppm_mult = int(round(2e6 / symbols))
+        self.reset()
+
+    def reset(self):
+        default = pkg.cfg_default()
+        self.cfg = dict(cdr=dict(default["cdr"]), mon=dict(default["mon"]))
+        self.cfg_epoch = 0
+        self.phase = 0
+        self.freq = 0
+        self.pi_code = 0
+        self.hang = 0
+        self.ppm = 0
+
+    def step(self, inp):
+        sparse_out = int(self.hang != 0)
+        outputs = dict(pi_code=self.pi_code, lf_lvl_sparse=sparse_out,
+                       lf_csr_status=dict(pi_code=self.pi_code, freq=self.freq,
+                                          ppm=self.ppm, sparse=sparse_out))
+        cs = inp["pd_lf_cs_s5"]
+        ctrl = inp["seq_lane_ctrl"]
+        live = inp["csr_lane_cfg"]
+
+        # Code generator uses the copy as it stands
+        generator_cfg = self.cfg
+        offset = pkg.signed(generator_cfg["mon"]["pi_offset"], pkg.PI_W) if ctrl["eye_active"] else 0
+        target = ((self.phase >> FRAC_W) + offset) % 128
+        diff = pkg.signed((target - self.pi_code) % 128, 7)
+        slew = generator_cfg["cdr"]["slew"]
+        step = max(-slew, min(slew, diff))
+        next_code = (self.pi_code + step) % 128
+
+        # Filter stage with the block's bank
+        if cs["side"]["epoch"] != self.cfg_epoch:
+            block_cfg = dict(cdr=dict(live["cdr"]), mon=dict(live["mon"]))
+            self.cfg = block_cfg
+            self.cfg_epoch = cs["side"]["epoch"]
+        else:
+            block_cfg = self.cfg
+        total = pkg.signed((cs["term_sum"] + cs["term_carry"]) % (1 << pkg.PD_W), pkg.PD_W)
+        count = (cs["count_sum"] + cs["count_carry"]) % (1 << pkg.PD_CNT_W)
+        sparse = (not cs["side"]["valid"]) or count < block_cfg["cdr"]["min_trans"]
+        error = 0 if (sparse or ctrl["cdr_hold"]) else total
+        gear = ctrl["cdr_gear"]
+        kp_eff, ki_eff = gear_shifts(block_cfg["cdr"], gear)
+        p_step = error * (1 << (FRAC_W - kp_eff))
+        i_step = error * (1 << (FRAC_W - ki_eff))
+        next_phase = (self.phase + self.freq + p_step) % (1 << PHASE_W)
+        if ctrl["cdr_hold"] or ctrl["cdr_freq_hold"] or sparse:
+            next_freq = self.freq
+        else:
+            next_freq = max(-(1 << 23), min((1 << 23) - 1, self.freq + i_step))
+
+        ppm = (self.freq * self.ppm_mult + (1 << 23)) >> 24
+        self.ppm = max(-32768, min(32767, ppm))
+        self.hang = 8 if sparse else max(self.hang - 1, 0)
+        self.phase = next_phase
+        self.freq = next_freq
+        self.pi_code = next_code
+        return outputs

@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+"""Hamina-RX reference model: channels, ADC vectors and unit vectors."""
+
+import argparse
+import os
+import sys
+import time
+
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import adc  # noqa: E402
+import cases_cdr  # noqa: E402
+import cases_ffe  # noqa: E402
+import cases_lvl  # noqa: E402
+import cases_mlse  # noqa: E402
+import cases_out  # noqa: E402
+import cases_seq  # noqa: E402
+import cases_tiadc  # noqa: E402
+import channel  # noqa: E402
+import loop  # noqa: E402
+import precision  # noqa: E402
+import twin  # noqa: E402
+from vecfile import pack_rows, write_text  # noqa: E402
+
+SCRIPT = "dv/model/hrx_model.py"
+
+
+def write_channels(out):
+    channels = {}
+    for name in channel.CHANNELS:
+        for suffix, baud in (("", channel.BAUD), ("_26g", channel.BAUD / 2)):
+            ch = channel.get(name, baud)
+            channels[name + suffix] = ch
+            write_channel(out, name + suffix, ch)
+    return channels
+
+
+def write_channel(out, file_name, ch):
+    cfg = channel.CHANNELS[ch.name]
+    levels = " ".join(f"{v:.4f}" for v in ch.levels)
+    lines = [
+        "# format hrx_pulse 1",
+        f"# channel {ch.name}",
+        f"# baud {ch.baud:.6g}",
+        f"# loss_db {cfg['loss_db']:.1f}",
+        f"# ui_steps {channel.UI_STEPS}",
+        f"# samples {ch.pulse.size}",
+        f"# cursor {ch.cursor}",
+        f"# levels {levels}",
+        f"# signal_power {ch.signal_power:.3f}",
+    ]
+    lines += [f"{v:.6f}" for v in ch.pulse]
+    write_text(os.path.join(out, "channel", f"{file_name}.txt"), SCRIPT, lines)
+
+    rows = ["# fields: main tap0 .. tap23",
+            "# tap[main] is FFE_MAIN, tap[main-1] is FFE_PRE1"]
+    for main in range(24):
+        taps, _ = ch.taps(main)
+        rows.append(f"{main} " + " ".join(str(t) for t in taps))
+    write_text(os.path.join(out, "channel", f"{file_name}_taps.txt"), SCRIPT, rows)
+
+
+def write_adc(out, name, snr_db):
+    ch = channel.get(name)
+    for symbols in (144, 16):
+        slices = 48 if symbols == 144 else 16
+        blocks = 200 if symbols == 144 else 400
+        samples, syms = adc.adc_blocks(ch, blocks, symbols, snr_db, seed=5, slices=slices,
+                                       warmup=4 * slices)
+        lines = [f"# channel {name}, SNR {snr_db:g} dB, cursor phase, slice mismatch on",
+                 f"# SYMBOLS = {symbols}, ADC_SLICES = {slices}",
+                 "# columns: adc_sample symbols"]
+        for sample_word, symbol_word in zip(pack_rows(samples, 7), pack_rows(syms, 2)):
+            lines.append(f"{sample_word:x} {symbol_word:x}")
+        tag = f"{snr_db:g}".replace(".", "p")
+        write_text(os.path.join(out, "adc", f"{name}_snr{tag}_s{symbols}.vec"), SCRIPT, lines)
+
+
+UNITS = [cases_ffe, cases_mlse, cases_cdr, cases_out, cases_tiadc, cases_lvl, cases_seq]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", default="dv/tests/cases")
+    parser.add_argument("--channel", choices=list(channel.CHANNELS))
+    parser.add_argument("--snr", type=float, default=25.0)
+    args = parser.parse_args()
+
+    start = time.time()
+    write_channels(args.out)
+    names = [args.channel] if args.channel else list(channel.CHANNELS)
+    for name in names:
+        write_adc(args.out, name, args.snr)
+    count = 0
+    for unit in UNITS:
+        for symbols in (144, 16):
+            count += len(unit.write(args.out, symbols))
+    print(f"model: {count} unit vector files")
+
+    # Float twin, stage precision and loop analysis
+    lines = twin.report(names, args.snr)
+    lines += precision.report()
+    lines += loop.report()
+    for line in lines:
+        print(line)
+    write_text(os.path.join(args.out, "model_report.txt"), SCRIPT, lines)
+    print(f"model: done in {time.time() - start:.1f} s")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,133 @@
+"""hrx_lvl: adaptive branch targets, thresholds and the s5 error count."""
+
+import pkg
+
+INT_W = 22
+INT_FRAC = 12
+
+
+def make_table(integrators, lane):
+    upper = [v >> INT_FRAC for v in integrators]
+    if lane["detect"] == pkg.DETECT_SLICER:
+        target = []
+        for a in range(4):
+            level = sum(upper[4 * a:4 * a + 4]) // 4
+            target += [level] * 4
+    else:
+        target = list(upper)
+    thr = []
+    for p in range(4):
+        for j in range(3):
+            if lane["mode"] == pkg.MODE_NRZ_26G:
+                thr.append((target[p] + target[12 + p]) // 2)
+            else:
+                thr.append((target[4 * j + p] + target[4 * (j + 1) + p]) // 2)
+    return dict(target=target, thr=thr)
+
+
+class Lvl:
+    def __init__(self, symbols):
+        self.symbols = symbols
+        self.reset()
+
+    def reset(self):
+        self.cfg = pkg.cfg_default()
+        self.cfg_epoch = 0
+        self.integ = [pkg.signed(v, pkg.TGT_W) << INT_FRAC for v in self.cfg["adapt"]["target"]]
+        self.table = make_table(self.integ, self.cfg["lane"])
+        self.prev = 0
+        self.s5 = None
+        self.s6 = None
+        self.errors = 0
+        self.err_valid = 0
+
+    def step(self, inp):
+        outputs = dict(lvl_mlse_tbl=dict(target=list(self.table["target"]),
+                                         thr=list(self.table["thr"])),
+                       lvl_seq_errors_s5=self.errors, lvl_seq_valid_s5=self.err_valid)
+        side = inp["mlse_pd_side_s4"]
+        live = inp["csr_lane_cfg"]
+        ctrl = inp["seq_lane_ctrl"]
+        copy_cfg = self.cfg
+
+        # Table from the integrators and the s5 block's configuration
+        next_table = make_table(self.integ, copy_cfg["lane"])
+
+        # Integrators: a reload marked on the s5 block, else the s6 update
+        if self.s5 is not None and self.s5["reload"]:
+            next_integ = [pkg.signed(v, pkg.TGT_W) << INT_FRAC
+                          for v in copy_cfg["adapt"]["target"]]
+        elif self.s6 is not None:
+            next_integ = self.update(self.s6)
+        else:
+            next_integ = list(self.integ)
+
+        # Sums and enables of the s5 block, registered into s6
+        next_s6 = None
+        if self.s5 is not None:
+            next_s6 = self.sums(self.s5, copy_cfg, ctrl, inp["lf_lvl_sparse"])
+
+        # Errors of the block at s4 against the current table
+        load = side["epoch"] != self.cfg_epoch
+        block_cfg = live if load else copy_cfg
+        reload = load and (pkg.cfg_restarts(copy_cfg, live)
+                           or (not live["adapt"]["lvl_en"] and not live["adapt"]["tgt_en"]))
+        magnitude = 4 * block_cfg["seq"]["lock_err_mag"]
+        target = [pkg.signed(v, pkg.TGT_W) for v in self.table["target"]]
+        dec = inp["mlse_pd_dec_s4"]
+        ys = inp["mlse_lvl_y_s4"]
+        errors = []
+        decided = []
+        previous = self.prev
+        count = 0
+        for k in range(self.symbols):
+            d = dec[k]["sym"]
+            e = 4 * pkg.signed(ys[k], pkg.Y_W) - target[4 * d + previous]
+            errors.append(e)
+            decided.append((d, previous))
+            if e > magnitude or e < -magnitude:
+                count += 1
+            previous = d
+        self.prev = dec[self.symbols - 1]["sym"]
+        self.errors = count
+        self.err_valid = side["valid"]
+
+        if load:
+            self.cfg = {k: (dict(v) if isinstance(v, dict) else v) for k, v in live.items()}
+            self.cfg_epoch = side["epoch"]
+        self.s6 = next_s6
+        self.s5 = dict(valid=side["valid"], errors=errors, decided=decided, reload=reload)
+        self.integ = next_integ
+        self.table = next_table
+        return outputs
+
+    def sums(self, block, cfg, ctrl, sparse):
+        adapt = cfg["adapt"]
+        freeze = sparse or ctrl["eye_active"] or not block["valid"]
+        counts = [0] * 16
+        for e, (a, p) in zip(block["errors"], block["decided"]):
+            counts[4 * a + p] += (e > 0) - (e < 0)
+        return dict(
+            counts=counts,
+            level_on=bool(ctrl["lvl_adapt"] and adapt["lvl_en"] and not freeze),
+            branch_on=bool(ctrl["tgt_adapt"] and adapt["tgt_en"] and not freeze
+                           and cfg["lane"]["detect"] != pkg.DETECT_SLICER),
+            mu_lvl=adapt["mu_lvl"], mu_tgt=adapt["mu_tgt"])
+
+    def update(self, s6):
+        counts = s6["counts"]
+        rows = [sum(counts[4 * a:4 * a + 4]) for a in range(4)]
+        low, high = -(1 << (INT_W - 1)), (1 << (INT_W - 1)) - 1
+        result = []
+        for i in range(16):
+            delta = 0
+            if s6["level_on"]:
+                delta += shift(rows[i // 4], 16 - s6["mu_lvl"])
+            if s6["branch_on"]:
+                delta += shift(counts[i], 16 - s6["mu_tgt"])
+            result.append(max(low, min(high, self.integ[i] + delta)))
+        return result
+
+
+def shift(value, exponent):
+    return value << exponent if exponent >= 0 else value >> (-exponent)

@@ -1,0 +1,205 @@
+"""hrx_seq: start-up climb, lock monitor, watchdog and eye scan."""
+
+import copy
+
+import pkg
+
+S = pkg.SEQ_STATES
+CLIMB = [S["FREQ"], S["PHASE"], S["ADAPT_LVL"], S["ADAPT_FFE"], S["ADAPT_TGT"], S["DETECT"]]
+LOCKED_STATES = [S["LOCKED"], S["EYE"]]
+
+
+def ctrl_of(state, burst):
+    row = dict(cdr_gear=pkg.GEAR_FREQ, cdr_hold=0, cdr_freq_hold=0, tiadc_adapt=0,
+               lvl_adapt=0, ffe_adapt=0, tgt_adapt=0, detect_en=0, lock=0, eye_active=0)
+    if state in (S["RESET"], S["WAIT_SD"], S["TIMEOUT"]):
+        row.update(cdr_hold=1, cdr_freq_hold=1)
+    elif state == S["FREQ"]:
+        pass
+    elif state in (S["PHASE"], S["ADAPT_LVL"], S["ADAPT_FFE"], S["ADAPT_TGT"]):
+        row.update(cdr_gear=pkg.GEAR_PHASE, tiadc_adapt=1,
+                   lvl_adapt=int(state >= S["ADAPT_LVL"]),
+                   ffe_adapt=int(state >= S["ADAPT_FFE"]),
+                   tgt_adapt=int(state >= S["ADAPT_TGT"]))
+    elif state in (S["DETECT"], S["LOCKED"]):
+        row.update(cdr_gear=pkg.GEAR_TRACK, tiadc_adapt=1, lvl_adapt=1, ffe_adapt=1,
+                   tgt_adapt=1, detect_en=1, lock=int(state == S["LOCKED"]))
+    elif state == S["EYE"]:
+        row.update(cdr_gear=pkg.GEAR_TRACK, cdr_hold=burst, detect_en=1, lock=1,
+                   eye_active=burst)
+    return row
+
+
+class Seq:
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.cfg = pkg.cfg_default()
+        self.cfg_epoch = 0
+        self.state = S["RESET"]
+        self.sync = [0, 0]
+        self.sd_run = 0
+        self.present_prev = 0
+        self.state_count = 0
+        self.wd_run = 0
+        self.wd_count = 0
+        self.win_count = 0
+        self.err_sum = 0
+        self.good_run = 0
+        self.bad_run = 0
+        self.windows = 0
+        self.burst = 0
+        self.eye_count = 0
+        self.dwell = 0
+        self.request = 0
+        self.timeout_flag = 0
+        self.events = dict(lock_event=0, lol_event=0, los_event=0, timeout_event=0,
+                           eye_done_event=0)
+
+    def outputs(self):
+        ctrl = ctrl_of(self.state, self.burst)
+        status = dict(lock=ctrl["lock"], sigdet=self.present_prev, timeout=self.timeout_flag,
+                      eye_active=ctrl["eye_active"], seq_state=self.state, **self.events)
+        return dict(seq_lane_ctrl=ctrl, seq_csr_status=status)
+
+    def step(self, inp):
+        outputs = self.outputs()
+        cfg = self.cfg["seq"]
+        mon = self.cfg["mon"]
+        incoming = inp["csr_lane_cfg"]
+        load = inp["tiadc_seq_side_s1"]["epoch"] != self.cfg_epoch
+        state = self.state
+
+        # Signal detect
+        synced = self.sync[1]
+        raw = synced and inp["adc_valid"]
+        present = bool(raw and self.sd_run + 1 >= cfg["sd_debounce"])
+
+        # Lock monitor evaluation
+        monitoring = state in (S["DETECT"], S["LOCKED"])
+        window_end = False
+        good = False
+        total = 0
+        if monitoring:
+            e = inp["lvl_seq_errors_s5"] if inp["lvl_seq_valid_s5"] else 0
+            total = min(self.err_sum + e, (1 << 17) - 1)
+            window_end = self.win_count >= (1 << cfg["lock_window"]) - 1
+            good = total <= cfg["lock_limit"]
+
+        # Eye scan evaluation
+        scan_done = False
+        if state == S["EYE"] and not self.burst:
+            scan_done = self.eye_count + 1 >= mon["burst"] and self.dwell >= mon["dwell"]
+
+        climbing = state in CLIMB
+        locked = state in LOCKED_STATES
+        watchdog_expired = self.wd_run and self.wd_count + 1 >= cfg["watchdog"]
+        detect_out = (state == S["DETECT"] and window_end
+                      and not (good and self.good_run + 1 >= cfg["lock_good"])
+                      and self.windows == 15)
+        restart = (climbing or locked) and load and pkg.cfg_restarts(self.cfg, incoming)
+        clearing = load and not incoming["mon"]["eye_en"]
+
+        nxt = None
+        cause = None
+        if state in (S["RESET"], S["TIMEOUT"]):
+            nxt = S["WAIT_SD"]
+        elif watchdog_expired or detect_out:
+            nxt, cause = S["TIMEOUT"], "timeout"
+        elif (climbing or locked) and not present:
+            nxt, cause = S["WAIT_SD"], "los"
+        elif restart:
+            nxt = S["FREQ"]
+        elif state == S["WAIT_SD"]:
+            if present:
+                nxt = S["FREQ"]
+        elif state in (S["FREQ"], S["PHASE"], S["ADAPT_LVL"], S["ADAPT_FFE"], S["ADAPT_TGT"]):
+            timer = dict([(S["FREQ"], cfg["t_freq"]), (S["PHASE"], cfg["t_phase"])]).get(
+                state, cfg["t_adapt"])
+            if self.state_count + 1 >= timer:
+                nxt = state + 1
+        elif state == S["DETECT"]:
+            if window_end and good and self.good_run + 1 >= cfg["lock_good"]:
+                nxt, cause = S["LOCKED"], "lock"
+        elif state == S["LOCKED"]:
+            if window_end and not good and self.bad_run + 1 >= cfg["lock_fail"]:
+                nxt, cause = S["FREQ"], "lol"
+            elif self.request and not clearing:
+                nxt = S["EYE"]
+        elif state == S["EYE"]:
+            if clearing:
+                nxt = S["LOCKED"]
+            elif scan_done:
+                nxt, cause = S["LOCKED"], "eye_done"
+        transition = nxt is not None
+        new_state = nxt if transition else state
+
+        # Watchdog
+        if transition and nxt == S["FREQ"] and not self.wd_run:
+            self.wd_run, self.wd_count = 1, 0
+        elif transition and ((nxt == S["LOCKED"] and state == S["DETECT"]) or nxt == S["TIMEOUT"]):
+            self.wd_run, self.wd_count = 0, 0
+        elif self.wd_run:
+            self.wd_count = min(self.wd_count + 1, (1 << 24) - 1)
+
+        # Lock monitor registers
+        if transition or not monitoring:
+            self.win_count = self.err_sum = self.good_run = self.bad_run = self.windows = 0
+        elif window_end:
+            self.win_count = 0
+            self.err_sum = 0
+            if good:
+                self.good_run = min(self.good_run + 1, 15)
+                self.bad_run = 0
+            else:
+                self.bad_run = min(self.bad_run + 1, 15)
+                self.good_run = 0
+            self.windows = min(self.windows + 1, 15)
+        else:
+            self.win_count = min(self.win_count + 1, (1 << 16) - 1)
+            self.err_sum = total
+
+        # Eye-scan registers
+        if transition and nxt == S["EYE"]:
+            self.burst, self.eye_count, self.dwell = 1, 0, 0
+        elif new_state != S["EYE"]:
+            self.burst = 0
+        else:
+            if self.burst:
+                self.dwell = min(self.dwell + 1, 65535)
+                if self.eye_count + 1 >= mon["burst"] or self.dwell >= mon["dwell"]:
+                    self.burst, self.eye_count = 0, 0
+                else:
+                    self.eye_count += 1
+            else:
+                if self.eye_count + 1 >= mon["burst"]:
+                    self.burst, self.eye_count = 1, 0
+                else:
+                    self.eye_count += 1
+            self.eye_count &= 0xFF
+
+        # Eye-scan request
+        if load and incoming["mon"]["eye_en"] and not self.cfg["mon"]["eye_en"]:
+            self.request = 1
+        elif clearing or (transition and nxt == S["EYE"]):
+            self.request = 0
+
+        # State count, status and events
+        self.state_count = 0 if transition else min(self.state_count + 1, (1 << 20) - 1)
+        self.events = dict(
+            lock_event=int(cause == "lock"), lol_event=int(cause == "lol"),
+            los_event=int(cause == "los"), timeout_event=int(cause == "timeout"),
+            eye_done_event=int(cause == "eye_done"))
+        if cause == "timeout":
+            self.timeout_flag = 1
+        elif cause == "lock":
+            self.timeout_flag = 0
+        self.state = new_state
+        self.present_prev = int(present)
+        self.sd_run = min(self.sd_run + 1, 65535) if raw else 0
+        self.sync = [inp["sigdet_async"], self.sync[0]]
+        if load:
+            self.cfg = copy.deepcopy(incoming)
+            self.cfg_epoch = inp["tiadc_seq_side_s1"]["epoch"]
+        return outputs
