@@ -84,7 +84,7 @@ testbench models them with exactly these rules.
 * ``trim_offset`` code ``k`` subtracts ``k/4`` ADC LSB from that slice's
   samples. ``trim_gain`` code ``k`` scales that slice's samples by
   ``1 - k/256``. ``trim_skew`` code ``k`` moves that slice's sampling instant
-  earlier by ``k/1024`` UI.
+  earlier by ``k/1024`` UI. Gain is applied before offset.
 * ``adc_rate`` selects the symbol rate. The first block at a new rate is the
   block delivered ``D`` cycles after ``adc_rate`` changes. ``adc_rate``
   changes in the cycle after the commit that changes ``MODE``.

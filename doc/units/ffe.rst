@@ -1,0 +1,143 @@
+hrx_ffe: feed-forward equalizer
+===============================
+
+``hrx_ffe`` is a 24-tap FFE that produces ``SYMBOLS`` outputs per clock.
+Every output symbol has its own slice (``hrx_ffe_slice``) that forms 24
+products of a 7-bit sample and a 9-bit tap, reduces them in one carry-save
+tree, and rounds and saturates the sum to 8 bits. The tree is split over two
+register stages, s2 and s3. The main tap and the first precursor come from
+the configuration, and the other 22 taps come from a coefficient bank.
+
+Cycle ``t = 0`` is the first cycle after ``rst_n`` is released. Every
+register, the data registers included, is reset asynchronously by ``rst_n``.
+
+Ports
+-----
+
+=======================  =====  ==================================  ===================================================
+Port                     Dir    Type                                Use
+=======================  =====  ==================================  ===================================================
+``clk``                  in     logic                               lane clock
+``rst_n``                in     logic                               lane reset, active low
+``tiadc_ffe_sample_s1``  in     ``hrx_sample_t [SYMBOLS-1:0]``      block at s1, element 0 earliest
+``tiadc_ffe_side_s1``    in     ``hrx_side_t``                      sideband of the block at s1
+``csr_lane_cfg``         in     ``hrx_cfg_t``                       active configuration, only ``ffe`` is used
+``adapt_ffe_bank``       in     ``hrx_tap_t [HRX_FFE_TAPS-1:0]``    new free taps, valid with ``adapt_ffe_swap``
+``adapt_ffe_swap``       in     logic                               load ``adapt_ffe_bank`` and swap it in
+``ffe_mlse_y_s3``        out    ``hrx_y_t [SYMBOLS-1:0]``           equalized block, registered
+``ffe_mlse_side_s3``     out    ``hrx_side_t``                      sideband of the output block, registered
+``ffe_csr_taps``         out    ``hrx_tap_t [HRX_FFE_TAPS-1:0]``    taps as applied, for FFE_TAP_LIVE, registered
+=======================  =====  ==================================  ===================================================
+
+Arithmetic
+----------
+
+Let ``x[k]`` be the stream of s1 samples, with ``k = 0 .. SYMBOLS-1`` the
+samples of the block now at s1 and negative ``k`` the samples of earlier
+blocks (``x[-1]`` is the last sample of the previous block). Output symbol
+``n`` of the block is::
+
+    s[n] = c[0] * x[n] + c[1] * x[n-1] + ... + c[23] * x[n-23] + 32
+    y[n] = clip(s[n] >> 6, -128, 127)          # >> is arithmetic (floor)
+
+Tap ``j`` multiplies the sample ``j`` UIs older than the newest sample of the
+window, and ``c[j] / 128`` is the coefficient. The sum is exact: a product
+fits 16 bits signed and the sum of 24 of them plus the rounding constant fits
+the 21 bits of ``HRX_FFE_SUM_W``. ``y`` is therefore the sum divided by 64,
+rounded half up and saturated. With a single main tap of 128 the output is
+twice the input sample.
+
+The 23 samples before the current block are kept in a history register that
+is updated every cycle, whatever ``valid`` says, and is 0 after reset. In
+the reduced build (16 symbols) the window reaches two blocks back.
+
+With main position ``m``, the tap at ``j = m`` is the main cursor, so output
+symbol ``n`` is the equalized value of sample ``n - m``. The first ``m``
+output symbols belong to the last ``m`` samples of the previous block, and
+no extra cycle is spent because that block is already in the history.
+
+Taps
+----
+
+The taps applied to a block are::
+
+    c[m]     = ffe.main_tap
+    c[m - 1] = ffe.pre1_tap            # only when m > 0
+    c[j]     = active bank entry j     # every other j
+
+``m``, ``main_tap`` and ``pre1_tap`` are the block's configuration (see
+Configuration). The bank entries at ``m`` and ``m - 1`` are ignored.
+
+The bank has an active and a staged copy of 24 taps. Both reset to
+``HRX_CFG_DEFAULT.ffe.tap`` (all zero).
+
+* In a cycle in which the block at s1 starts a new epoch, the block uses
+  ``csr_lane_cfg.ffe.tap`` as its bank. At the end of that cycle the active
+  and the staged copies load ``csr_lane_cfg.ffe.tap``, and a swap that is
+  pending or requested in that cycle is dropped.
+* Otherwise, ``adapt_ffe_swap`` high in cycle ``t`` loads ``adapt_ffe_bank``
+  into the staged copy at the end of cycle ``t``. The active copy takes the
+  staged copy at the end of cycle ``t + 1``, so the block at s1 in cycle
+  ``t + 2`` is the first to use it. A second swap in cycle ``t + 1`` is
+  staged as usual and lands one cycle later.
+
+While the adaptation engine is tied off at the top, the bank is written from
+the registers at every epoch, so FFE_TAP takes effect with each commit.
+
+``ffe_csr_taps`` in cycle ``t + 1`` holds the 24 taps ``c[j]`` that were
+applied to the block at s1 in cycle ``t``, that is the block now at s2. After
+reset it holds the taps of ``HRX_CFG_DEFAULT`` (128 at position 4, zero
+elsewhere).
+
+Timing and sideband
+-------------------
+
+The block at s1 in cycle ``t`` gives its output on ``ffe_mlse_y_s3`` in cycle
+``t + 2``. The sideband goes with it, so ``ffe_mlse_side_s3`` in cycle
+``t + 2`` is ``tiadc_ffe_side_s1`` of cycle ``t`` with one change: for
+``m > 0`` the marker is the one of the block at s1 in cycle ``t - 1``,
+because the marked sample (sample ``SYMBOLS - m`` of that block) becomes
+symbol 0 of the next output block. For ``m = 0`` the marker stays with its
+block. The previous marker is 0 in cycle 0. Valid, epoch and detect are
+those of the block at s1 in cycle ``t``.
+
+Configuration
+-------------
+
+We keep a copy of ``main_pos``, ``main_tap`` and ``pre1_tap`` in an
+``hrx_cfg_copy`` keyed by ``tiadc_ffe_side_s1.epoch``. The copy starts at
+``HRX_CFG_DEFAULT.ffe`` with epoch 0. In a cycle in which the block at s1
+carries an epoch different from the copy's, that block's configuration is
+``csr_lane_cfg.ffe`` of that same cycle, and the copy loads it at the end of
+the cycle. Otherwise the block's configuration is the copy. A block and its
+taps therefore always belong to one epoch.
+
+========================  ======================================================
+Field                     Use
+========================  ======================================================
+``ffe.main_pos``          main position ``m``, 0 to 23
+``ffe.main_tap``          tap value at ``m``
+``ffe.pre1_tap``          tap value at ``m - 1``, unused for ``m = 0``
+``ffe.tap``               bank loaded at every epoch
+========================  ======================================================
+
+The register file refuses a ``main_pos`` above 23. Should one arrive anyway,
+the rules above still hold as written, so no tap takes ``main_tap`` and only
+``m = 24`` puts ``pre1_tap`` at tap 23.
+
+Slice structure
+---------------
+
+``hrx_ffe_slice`` computes one output symbol and contains both register
+stages, so one slice can be synthesized and laid out alone. Stage s2 forms
+the 24 products and reduces them, with the rounding constant, to a
+carry-save pair of ``HRX_FFE_SUM_W`` bits in a tree of 3:2 compressors.
+Stage s3 adds the pair, takes bits 20 to 6 and saturates. The sum is kept
+modulo ``2**21``, which is exact because the true sum fits.
+
+Unit test vectors
+-----------------
+
+Row ``t`` of a vector file holds the inputs during cycle ``t`` and the
+outputs seen in that cycle, with row 0 the first cycle after reset release.
+Every output is registered, so row 0 holds the reset values.

@@ -1,0 +1,209 @@
+hrx_tiadc: TI-ADC correction
+============================
+
+``hrx_tiadc`` takes the block on ``adc_sample`` straight from the port,
+corrects every sample for the offset and gain of its slice and registers the
+result at s1. Beside the data path we gather per-slice statistics over
+windows of blocks and run three slow integrators per slice (offset, gain and
+skew). The integer part of each integrator drives the slice's analog trim,
+and what the trim cannot carry is applied digitally by the correction.
+
+Cycle ``t = 0`` is the first cycle after ``rst_n`` is released. Every
+register, the data registers included, is reset asynchronously by ``rst_n``.
+
+Ports
+-----
+
+=======================  ===  ====================================  ============================================
+Port                     Dir  Type                                  Use
+=======================  ===  ====================================  ============================================
+``clk``                  in   logic                                 lane clock
+``rst_n``                in   logic                                 lane reset, active low
+``adc_sample``           in   ``hrx_sample_t [SYMBOLS-1:0]``        block at s0, element 0 earliest
+``top_tiadc_side_s0``    in   ``hrx_side_t``                        sideband of the block at s0
+``csr_lane_cfg``         in   ``hrx_cfg_t``                         active configuration, only ``adapt`` is used
+``seq_lane_ctrl``        in   ``hrx_seq_ctrl_t``                    only ``tiadc_adapt`` is used
+``tiadc_ffe_sample_s1``  out  ``hrx_sample_t [SYMBOLS-1:0]``        corrected block, registered
+``tiadc_ffe_side_s1``    out  ``hrx_side_t``                        sideband, registered
+``trim_offset``          out  ``hrx_trim_code_t [ADC_SLICES-1:0]``  analog offset trims, registered
+``trim_gain``            out  ``hrx_trim_code_t [ADC_SLICES-1:0]``  analog gain trims, registered
+``trim_skew``            out  ``hrx_trim_code_t [ADC_SLICES-1:0]``  analog skew trims, registered
+``tiadc_csr_trim``       out  ``hrx_trim_t [ADC_SLICES-1:0]``       the same trims for TRIM_LIVE
+=======================  ===  ====================================  ============================================
+
+``SYMBOLS`` must be a multiple of ``ADC_SLICES``. Sample ``i`` of a block
+belongs to slice ``s = i mod ADC_SLICES``, and each slice has
+``N = SYMBOLS / ADC_SLICES`` samples per block (3 in the full build, 1 in the
+reduced one).
+
+Analog trims
+------------
+
+The trims act on the ADC as follows, and the testbench's ADC model applies
+exactly this.
+
+===============  ===========================================================
+Output           Effect of code ``k`` on its slice
+===============  ===========================================================
+``trim_offset``  ``k/4`` ADC LSB is subtracted from the slice's samples
+``trim_gain``    the slice's samples are scaled by ``1 - k/256``
+``trim_skew``    the slice's sampling instant moves earlier by ``k/1024`` UI
+===============  ===========================================================
+
+The gain is applied before the offset. A trim registered in cycle ``c``
+governs the samples delivered from cycle ``c + D`` on, as for ``pi_code``.
+Codes are 6-bit two's complement, so each trim spans -32 to +31 steps.
+
+Integrators
+-----------
+
+Each slice ``s`` has three integrators ``O[s]``, ``G[s]`` and ``K[s]``, all in
+the same format. An integrator is 19 bits signed with 12 fraction bits, and
+its value ``I / 4096`` counts trim steps (quarter LSB for offset, 1/256 for
+gain and 1/1024 UI for skew). It spans -64.0 to +63.99976 steps and
+saturates at ``-2**18`` and ``2**18 - 1``. It never wraps. All integrators
+reset to 0.
+
+The trim is the integer part of the integrator, clipped to the code range::
+
+    trim = clip(I >> 12, -32, 31)          # >> is arithmetic (floor)
+
+The digital residual is what the trim leaves over, in sixteenths of a step::
+
+    res = (I - trim * 4096) >> 8           # floor, range -512 .. 527
+
+While the integrator stays inside the trim range the residual is its
+fraction (0 to 15). Note that a fraction alone moves a 7-bit sample by less
+than half an LSB, so it never changes the rounded output. The digital path
+matters once the integrator runs past the analog range. An offset integrator
+at +40.0 steps, for example, drives ``trim_offset = 31`` and leaves
+``res = 144`` (nine steps, 2.25 LSB), which the correction subtracts.
+
+The trim outputs, ``tiadc_csr_trim`` and the residuals used by the correction
+are registered and always equal the functions above of the current
+integrators. They change on the same edge as the integrators.
+
+Correction (s0 to s1)
+---------------------
+
+For sample ``x`` of slice ``s`` (7-bit signed), with ``rg = res(G[s])`` and
+``ro = res(O[s])`` current in that cycle::
+
+    acc = x * 4096 - x * rg - ro * 64 + 2048
+    y   = clip(acc >> 12, -64, 63)
+
+``acc`` is exact (it fits 21 bits signed), and ``>>`` is the arithmetic
+shift, so ``y`` is the corrected value rounded half up and saturated. The
+gain residual scales by ``1 - rg/4096`` and the offset residual subtracts
+``ro/64`` LSB, which matches the trim contract one step at a time. The block
+on ``adc_sample`` in cycle ``t`` is on ``tiadc_ffe_sample_s1`` in cycle
+``t + 1``.
+
+The s1 sideband is ``top_tiadc_side_s0`` of the previous cycle, unchanged.
+The sideband and the samples are registered every cycle, whatever ``valid``
+says, and read 0 in cycle 0.
+
+Statistics
+----------
+
+Statistics are taken on the corrected samples ``y`` at s1. For a block at s1
+and each slice ``s``, over the ``N`` samples ``i`` of that slice:
+
+============  ==============================================================
+Sum           Definition
+============  ==============================================================
+``a[s]``      sum of ``y[i]``
+``m[s]``      sum of ``abs(y[i])``
+``c[s]``      sum of ``y[i-1] * y[i]``
+============  ==============================================================
+
+For ``i = 0`` the neighbour ``y[-1]`` is sample ``SYMBOLS - 1`` of the block
+that was at s1 in the previous cycle (whatever its ``valid``), and 0 in
+cycle 0. ``c[s]`` is therefore the correlation between slice ``s - 1`` and
+slice ``s`` (slice ``ADC_SLICES - 1`` and slice 0 for ``s = 0``).
+
+A window is 16 blocks that are valid at s1. Blocks with ``valid`` low are
+skipped, neither summed nor counted. The window sums are ``A[s]``, ``M[s]``
+and ``C[s]``, and the window counter and the sums restart at 0 after every
+window and after reset.
+
+Updates
+-------
+
+When a window closes, the errors are::
+
+    eo[s] = A[s]
+    eg[s] = ADC_SLICES * M[s] - (M[0] + ... + M[ADC_SLICES-1])
+    ek[s] = C[(s + 1) mod ADC_SLICES] - C[s]
+
+A positive ``eo`` means the slice reads high. A positive ``eg`` means its
+magnitude is above the average of all slices. A positive ``ek`` means the
+slice correlates better with its later neighbour than with its earlier one,
+so it samples late. In each case the integrator goes up, and the trim then
+subtracts, scales down or samples earlier. ``eg`` and ``ek`` sum to zero
+over the slices, so the common gain and the common phase are left to the
+FFE and the clock recovery.
+
+The increments, with ``mu = ADAPT_MU.mu_tiadc`` and ``mus = ADAPT_MU.mu_skew``
+and ``L = ceil(log2(ADC_SLICES))`` (6 in the full build, 4 in the reduced
+one), are::
+
+    dO[s] = floor(eo[s] * 2**(12 - 4 - mu))
+    dG[s] = floor(eg[s] * 2**(12 - 2 - L - mu))
+    dK[s] = floor(ek[s] * 2**(12 - 8 - mus))
+
+computed exactly (a left shift when the exponent is positive, an arithmetic
+right shift otherwise). Each integrator then takes
+``clip(I + dI, -2**18, 2**18 - 1)``. Because the sums grow with the window,
+the gain per sample is the same in both builds, and the full build converges
+in a third of the blocks.
+
+An integrator is frozen (its increment is forced to 0) unless its enable is
+set: ``tiadc_offset_en`` for ``O``, ``tiadc_gain_en`` for ``G`` and
+``tiadc_skew_en`` for ``K``, each together with
+``seq_lane_ctrl.tiadc_adapt``. Windows run on while frozen. Commits never
+reload the integrators, only ``rst_n`` clears them.
+
+Timing of an update
+~~~~~~~~~~~~~~~~~~~
+
+Let the last block of a window be at s1 in cycle ``t``. The enables and the
+step sizes are those of that cycle: ``seq_lane_ctrl.tiadc_adapt`` as seen in
+cycle ``t``, and ``mu_tiadc``, ``mu_skew`` and the three enable bits from the
+configuration of that block (see below). The integrators, trims and residuals
+take their new values at the edge that ends cycle ``t + 3``. They are seen on
+the outputs in cycle ``t + 4``, and the block on ``adc_sample`` in cycle
+``t + 4`` is the first corrected with the new residuals. Windows are at least
+16 cycles apart, so updates never overlap.
+
+Inside, the statistics run in a four-stage pipeline beside the data path:
+block sums, window accumulation, errors, and the integrator update. Only the
+correction itself sits between the port and s1.
+
+Configuration
+-------------
+
+We keep a copy of the ``adapt`` fields we use in an ``hrx_cfg_copy`` keyed by
+``tiadc_ffe_side_s1.epoch``. The copy starts at ``HRX_CFG_DEFAULT`` with epoch
+0. In a cycle in which the block at s1 carries an epoch different from the
+copy's, that block's configuration is ``csr_lane_cfg`` of that same cycle,
+and the copy loads it at the end of the cycle. Otherwise the block's
+configuration is the copy.
+
+================================  ==============================================
+Field                             Use
+================================  ==============================================
+``adapt.tiadc_offset_en``         enables the offset integrators
+``adapt.tiadc_gain_en``           enables the gain integrators
+``adapt.tiadc_skew_en``           enables the skew integrators
+``adapt.mu_tiadc``                step-size shift of offset and gain
+``adapt.mu_skew``                 step-size shift of skew
+================================  ==============================================
+
+Unit test vectors
+-----------------
+
+Row ``t`` of a vector file holds the inputs during cycle ``t`` and the
+outputs seen in that cycle, with row 0 the first cycle after reset release.
+Every output is registered, so row 0 holds the reset values and row ``t``
+reflects the inputs of rows ``0`` to ``t - 1``.

@@ -1,0 +1,328 @@
+// Replays the reference model's hrx_ffe vectors and compares every output bit
+module hrx_ffe_tb;
+  import hrx_pkg::*;
+
+  parameter int SYMBOLS = 144;
+
+  localparam int WordW = 4096;
+  localparam int WatchdogCycles = 200000;
+  localparam int MaxReports = 20;
+
+  typedef logic [WordW-1:0] word_t;
+
+  logic clk;
+  logic rst_n;
+  hrx_sample_t [SYMBOLS-1:0] tiadc_ffe_sample_s1;
+  hrx_side_t tiadc_ffe_side_s1;
+  hrx_cfg_t csr_lane_cfg;
+  hrx_tap_t [HRX_FFE_TAPS-1:0] adapt_ffe_bank;
+  logic adapt_ffe_swap;
+  hrx_y_t [SYMBOLS-1:0] ffe_mlse_y_s3;
+  hrx_side_t ffe_mlse_side_s3;
+  hrx_tap_t [HRX_FFE_TAPS-1:0] ffe_csr_taps;
+
+  hrx_ffe #(
+      .SYMBOLS(SYMBOLS)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tiadc_ffe_sample_s1(tiadc_ffe_sample_s1),
+      .tiadc_ffe_side_s1(tiadc_ffe_side_s1),
+      .csr_lane_cfg(csr_lane_cfg),
+      .adapt_ffe_bank(adapt_ffe_bank),
+      .adapt_ffe_swap(adapt_ffe_swap),
+      .ffe_mlse_y_s3(ffe_mlse_y_s3),
+      .ffe_mlse_side_s3(ffe_mlse_side_s3),
+      .ffe_csr_taps(ffe_csr_taps)
+  );
+
+  // A lone slice for the exhaustive product sweep
+  hrx_sample_t [HRX_FFE_TAPS-1:0] sweep_window;
+  hrx_tap_t [HRX_FFE_TAPS-1:0] sweep_taps;
+  hrx_y_t sweep_y;
+
+  hrx_ffe_slice u_sweep_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ffe_slice_window_s1(sweep_window),
+      .ffe_slice_tap_s1(sweep_taps),
+      .slice_ffe_y_s3(sweep_y)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int passed;
+  int failed;
+  int cycles;
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("watchdog: no result after %0d cycles", WatchdogCycles);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1);
+  end
+
+  // Port access by column name
+  function automatic int port_width(input string name);
+    case (name)
+      "tiadc_ffe_sample_s1": return $bits(tiadc_ffe_sample_s1);
+      "tiadc_ffe_side_s1": return $bits(tiadc_ffe_side_s1);
+      "csr_lane_cfg": return $bits(csr_lane_cfg);
+      "adapt_ffe_bank": return $bits(adapt_ffe_bank);
+      "adapt_ffe_swap": return $bits(adapt_ffe_swap);
+      "ffe_mlse_y_s3": return $bits(ffe_mlse_y_s3);
+      "ffe_mlse_side_s3": return $bits(ffe_mlse_side_s3);
+      "ffe_csr_taps": return $bits(ffe_csr_taps);
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic bit is_output(input string name);
+    return name == "ffe_mlse_y_s3" || name == "ffe_mlse_side_s3" || name == "ffe_csr_taps";
+  endfunction
+
+  task automatic drive(input string name, input word_t value);
+    case (name)
+      "tiadc_ffe_sample_s1": tiadc_ffe_sample_s1 = value[$bits(tiadc_ffe_sample_s1)-1:0];
+      "tiadc_ffe_side_s1": tiadc_ffe_side_s1 = value[$bits(tiadc_ffe_side_s1)-1:0];
+      "csr_lane_cfg": csr_lane_cfg = value[$bits(csr_lane_cfg)-1:0];
+      "adapt_ffe_bank": adapt_ffe_bank = value[$bits(adapt_ffe_bank)-1:0];
+      "adapt_ffe_swap": adapt_ffe_swap = value[0];
+      default: ;
+    endcase
+  endtask
+
+  function automatic word_t observe(input string name);
+    case (name)
+      "ffe_mlse_y_s3": return word_t'(ffe_mlse_y_s3);
+      "ffe_mlse_side_s3": return word_t'(ffe_mlse_side_s3);
+      "ffe_csr_taps": return word_t'(ffe_csr_taps);
+      default: return '0;
+    endcase
+  endfunction
+
+  task automatic drive_idle();
+    tiadc_ffe_sample_s1 = '0;
+    tiadc_ffe_side_s1 = '0;
+    csr_lane_cfg = HRX_CFG_DEFAULT;
+    adapt_ffe_bank = '0;
+    adapt_ffe_swap = 1'b0;
+  endtask
+
+  // Whitespace tokenizer
+  function automatic void split(input string line, ref string tokens[$]);
+    string token;
+    tokens.delete();
+    token = "";
+    for (int i = 0; i < line.len(); i++) begin
+      byte c;
+      c = line.getc(i);
+      if (c == " " || c == "\t" || c == "\n" || c == "\r") begin
+        if (token.len() > 0) tokens.push_back(token);
+        token = "";
+      end else begin
+        token = {token, string'(c)};
+      end
+    end
+    if (token.len() > 0) tokens.push_back(token);
+  endfunction
+
+  task automatic run_file(input string path);
+    int fd;
+    string line;
+    string tokens[$];
+    string columns[$];
+    int widths[$];
+    int row;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("cannot open %s", path);
+      failed++;
+      return;
+    end
+
+    drive_idle();
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    row   = 0;
+
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      split(line, tokens);
+      if (tokens.size() == 0) continue;
+      if (tokens[0] == "#") begin
+        if (tokens.size() > 1 && tokens[1] == "columns:") begin
+          columns.delete();
+          for (int i = 2; i < tokens.size(); i++) begin
+            columns.push_back(tokens[i]);
+            if (port_width(tokens[i]) < 0) begin
+              $display("%s: unknown column %s", path, tokens[i]);
+              failed++;
+            end
+          end
+        end else if (tokens.size() > 1 && tokens[1] == "widths:") begin
+          widths.delete();
+          for (int i = 2; i < tokens.size(); i++) widths.push_back(tokens[i].atoi());
+        end
+        continue;
+      end
+      if (tokens[0].getc(0) == "#") continue;
+
+      if (tokens.size() != columns.size()) begin
+        $display("%s row %0d: %0d tokens for %0d columns", path, row, tokens.size(),
+                 columns.size());
+        failed++;
+        break;
+      end
+
+      if (row == 0) begin
+        for (int i = 0; i < columns.size() && i < widths.size(); i++) begin
+          if (widths[i] != port_width(columns[i])) begin
+            $display("%s: column %s is %0d bits, port is %0d", path, columns[i], widths[i],
+                     port_width(columns[i]));
+            failed++;
+          end
+        end
+      end
+
+      for (int i = 0; i < columns.size(); i++) begin
+        word_t value;
+        if (is_output(columns[i]) || tokens[i] == "-") continue;
+        void'($sscanf(tokens[i], "%h", value));
+        drive(columns[i], value);
+      end
+
+      #1;
+      for (int i = 0; i < columns.size(); i++) begin
+        word_t expected;
+        word_t seen;
+        if (!is_output(columns[i]) || tokens[i] == "-") continue;
+        void'($sscanf(tokens[i], "%h", expected));
+        seen = observe(columns[i]);
+        if (seen === expected) begin
+          passed++;
+        end else begin
+          failed++;
+          if (failed <= MaxReports) begin
+            $display("%s row %0d %s: expected %0h", path, row, columns[i], expected);
+            $display("%s row %0d %s: seen     %0h", path, row, columns[i], seen);
+          end
+        end
+      end
+
+      row++;
+      cycles++;
+      @(negedge clk);
+    end
+    $fclose(fd);
+    $display("%s: %0d rows", path, row);
+    if (row == 0) begin
+      $display("%s: no rows", path);
+      failed++;
+    end
+  endtask
+
+  // Every sample and tap pair passes through the slice once, followed by
+  // random windows heavy in full-scale values. The expected value is a plain
+  // sum.
+  localparam int SweepPairs = 1 << (HRX_ADC_W + HRX_TAP_W);
+  localparam int SweepCycles = SweepPairs / HRX_FFE_TAPS + 1;
+  localparam int RandomCycles = 2000;
+
+  task automatic sweep_slice();
+    int expected[$];
+    int cycle;
+    rst_n = 1'b0;
+    sweep_window = '0;
+    sweep_taps = '0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    for (cycle = 0; cycle < SweepCycles + RandomCycles + 2; cycle++) begin
+      int total;
+      total = 32;
+      for (int j = 0; j < HRX_FFE_TAPS; j++) begin
+        int pair;
+        int sample;
+        int tap;
+        if (cycle < SweepCycles) begin
+          pair = (cycle * HRX_FFE_TAPS + j) % SweepPairs;
+          sample = pair % (1 << HRX_ADC_W) - (1 << (HRX_ADC_W - 1));
+          tap = pair / (1 << HRX_ADC_W) - (1 << (HRX_TAP_W - 1));
+        end else begin
+          sample = ($urandom % 4 == 0) ? -64 : int'($urandom % 128) - 64;
+          tap = ($urandom % 3 == 0) ? ((cycle % 2 == 0) ? -256 : 255) : int'($urandom % 512) - 256;
+        end
+        sweep_window[j] = hrx_sample_t'(sample);
+        sweep_taps[j]   = hrx_tap_t'(tap);
+        total += sample * tap;
+      end
+      total = total >>> HRX_FFE_SHIFT;
+      if (total > 127) total = 127;
+      if (total < -128) total = -128;
+      expected.push_back(total);
+
+      #1;
+      if (cycle >= 2) begin
+        int want;
+        want = expected.pop_front();
+        if (int'(sweep_y) == want) begin
+          passed++;
+        end else begin
+          failed++;
+          if (failed <= MaxReports) begin
+            $display("slice sweep cycle %0d: expected %0d, seen %0d", cycle, want, sweep_y);
+          end
+        end
+      end
+      @(negedge clk);
+    end
+    $display("slice sweep: %0d cycles", cycle);
+  endtask
+
+  initial begin
+    string dir;
+    string list_path;
+    string path;
+    int list_fd;
+    int files;
+
+    passed = 0;
+    failed = 0;
+    cycles = 0;
+    files  = 0;
+    drive_idle();
+    rst_n = 1'b0;
+    sweep_slice();
+
+    if (!$value$plusargs("cases=%s", dir)) dir = "dv/tests/cases/ffe";
+    list_path = "ffe_cases.txt";
+    void'($system($sformatf("ls -1 %s/*_s%0d.vec > %s 2>/dev/null", dir, SYMBOLS, list_path)));
+    list_fd = $fopen(list_path, "r");
+    if (list_fd != 0) begin
+      while ($fgets(
+          path, list_fd
+      ) > 0) begin
+        string tokens[$];
+        split(path, tokens);
+        if (tokens.size() == 0) continue;
+        run_file(tokens[0]);
+        files++;
+      end
+      $fclose(list_fd);
+    end
+
+    if (files == 0) begin
+      $display("no vector files %s/*_s%0d.vec", dir, SYMBOLS);
+      failed++;
+    end
+    $display("%0d files, %0d cycles", files, cycles);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0 || passed == 0) $fatal(1);
+    $finish;
+  end
+
+endmodule
