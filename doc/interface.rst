@@ -119,11 +119,12 @@ block appears on the port. ``pcs_valid`` therefore falls at once on loss of sign
 lock. While ``pcs_valid`` is low, ``pcs_data``, ``pcs_lowconf`` and
 ``pcs_marker`` are zero.
 
-The read-only register ``LATENCY_UI`` holds ``k * (60 * SYMBOLS + m)``, in
-UIs of 53.125 GBd, with ``k = 1`` in pam4_53g and ``k = 2`` in the
+A timestamp capture sets the read-only register ``LATENCY_UI`` to
+``k * (60 * SYMBOLS + m)`` for the marked block, in UIs of 53.125 GBd, with ``k = 1`` in pam4_53g and ``k = 2`` in the
 26.5625 GBd modes. It is the time from the sampling instant of a marked
 symbol to the cycle in which its block is on the PCS port, and it depends
-only on the mode and the main position.
+only on the mode and the main position. It reads zero until the first
+capture after lane reset.
 
 Modes and detectors
 -------------------
@@ -365,7 +366,7 @@ Offset  Name                 Type    Fields
 0x204   UI_COUNT_LO          RO      captured UI count [31:0]
 0x208   UI_COUNT_HI          RO      captured UI count [63:32]
 0x20C   PI_PHASE             RO      [6:0] captured PI code
-0x210   LATENCY_UI           RO      [15:0] latency in 53.125 GBd UIs
+0x210   LATENCY_UI           RO      [15:0] captured latency in 53.125 GBd UIs
 0x220   CDR_FREQ             RO      frequency integrator, sign-extended
 0x224   CDR_PPM              RO      frequency offset in 1/16 ppm, sign-extended
 0x228   PI_CODE              RO      [6:0] live PI code, [8] sparse block flag

@@ -1,0 +1,383 @@
+// DPI-C entry points, scoreboard and measurements of the top-level testbench
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <string>
+#include <vector>
+
+#include "hrx_tb_model.h"
+#include "svdpi.h"
+#include "verilated.h"
+
+using hrx_tb::lane;
+
+namespace {
+
+constexpr int kLaneLatency = 60;
+constexpr int kAlignSearch = 12;
+
+struct Bank {
+  int mode = 0;
+  int gray = 1;
+  int precode = 0;
+  int main = 4;
+};
+
+struct Scoreboard {
+  Bank bank[2];
+  bool alternate = false;
+  bool aligned = false;
+  int offset = 0;
+  double mean_phase = 0.0;
+  int last_offset = 0;
+
+  uint64_t bits = 0;
+  uint64_t errors = 0;
+  uint64_t blocks = 0;
+  uint64_t bad_blocks = 0;
+  uint64_t idle_errors = 0;
+  uint64_t unaligned = 0;
+  uint64_t lowconf = 0;
+  uint64_t alignments = 0;
+  int64_t switch_cycle = -1;
+  int64_t first_error_cycle = -1;
+  uint64_t position_errors[hrx_tb::kMaxSymbols] = {};
+};
+
+Scoreboard board;
+hrx_tb::Controls pending_controls;
+std::vector<double> phase_errors;
+int tap_values[24];
+
+int get_bit(const svBitVecVal *vector, int index) {
+  return (vector[index >> 5] >> (index & 31)) & 1;
+}
+
+double wrap_half(double x) { return x - std::floor(x + 0.5); }
+
+// Expected bits of one output symbol under a bank, or -1 if not known
+int expected_symbol(const Bank &bank, int64_t sample_index, int offset, double mean_phase) {
+  const hrx_tb::SampleTruth *truth = lane().sample(sample_index);
+  if (!truth || truth->segment < 0) return -1;
+  const hrx_tb::Segment &seg = lane().segment(truth->segment);
+  int64_t n = int64_t(std::floor(truth->coordinate - mean_phase + 0.5)) + offset;
+  if (n < 1 || n >= int64_t(seg.level.size())) return -1;
+  bool nrz = bank.mode == hrx_tb::kNrzSlow;
+  if (nrz != (seg.mode == hrx_tb::kNrzSlow)) return -1;
+  int level = seg.level[n];
+  if (nrz) return level == 3 ? 1 : 0;
+  int symbol = bank.precode ? ((level + seg.level[n - 1]) & 3) : level;
+  static const int gray_bits[4] = {0, 1, 3, 2};
+  return bank.gray ? gray_bits[symbol] : symbol;
+}
+
+int count_errors(const Bank &bank, int64_t cycle, const svBitVecVal *data, int offset,
+                 double mean_phase, int *checked) {
+  int symbols = lane().symbols;
+  int64_t block = cycle - kLaneLatency;
+  int errors = 0;
+  *checked = 0;
+  for (int n = 0; n < symbols; n++) {
+    int64_t index = block * symbols + n - bank.main;
+    int expected = expected_symbol(bank, index, offset, mean_phase);
+    if (bank.mode == hrx_tb::kNrzSlow) {
+      int seen = get_bit(data, n);
+      *checked += 1;
+      errors += expected < 0 ? 1 : (seen != expected);
+      errors += get_bit(data, symbols + n);
+    } else {
+      int seen = (get_bit(data, 2 * n) << 1) | get_bit(data, 2 * n + 1);
+      *checked += 2;
+      if (expected < 0) {
+        errors += 2;
+      } else {
+        errors += ((seen ^ expected) >> 1) & 1;
+        errors += (seen ^ expected) & 1;
+      }
+    }
+  }
+  return errors;
+}
+
+double block_mean_phase(const Bank &bank, int64_t cycle) {
+  int symbols = lane().symbols;
+  int64_t block = cycle - kLaneLatency;
+  double sum_cos = 0.0;
+  double sum_sin = 0.0;
+  for (int n = 0; n < symbols; n++) {
+    const hrx_tb::SampleTruth *truth = lane().sample(block * symbols + n - bank.main);
+    if (!truth || truth->segment < 0) continue;
+    double angle = 2.0 * M_PI * truth->coordinate;
+    sum_cos += std::cos(angle);
+    sum_sin += std::sin(angle);
+  }
+  return std::atan2(sum_sin, sum_cos) / (2.0 * M_PI);
+}
+
+}  // namespace
+
+extern "C" {
+
+void hrx_tb_init(int symbols, int slices, int seed) {
+  lane().init(symbols, slices, uint32_t(seed));
+  board = Scoreboard{};
+  phase_errors.clear();
+  Verilated::threadContextp()->errorLimit(1000000);
+}
+
+int hrx_tb_load_channel(const char *path, int slow) {
+  return lane().load_channel(path, slow != 0) ? 1 : 0;
+}
+
+void hrx_tb_set(const char *name, double value) { lane().set_real(name, value); }
+
+const char *hrx_tb_channel_name() { return lane().channel_name.c_str(); }
+
+// Taps from the model's file where it has them, else from our own solver
+int hrx_tb_prepare_taps(const char *path, int mode, int main_position) {
+  if (lane().load_taps(path, main_position, tap_values)) return 1;
+  lane().solve_taps(mode, main_position, tap_values);
+  return 0;
+}
+
+int hrx_tb_tap(int index) { return tap_values[index]; }
+
+void hrx_tb_segment(int mode, int gray, int precode, int prbs) {
+  lane().start_segment(mode, gray != 0, precode != 0, prbs);
+}
+
+void hrx_tb_trim(int slice, int offset, int gain, int skew) {
+  pending_controls.offset[slice] = int8_t(offset);
+  pending_controls.gain[slice] = int8_t(gain);
+  pending_controls.skew[slice] = int8_t(skew);
+}
+
+void hrx_tb_controls(long long cycle, int pi, int rate) {
+  pending_controls.pi = pi;
+  pending_controls.rate = rate;
+  lane().push_controls(cycle, pending_controls);
+}
+
+void hrx_tb_block(long long cycle, svBitVecVal *samples) {
+  int8_t values[hrx_tb::kMaxSymbols];
+  lane().make_block(cycle, values);
+  for (int w = 0; w < (hrx_tb::kMaxSymbols * 7 + 31) / 32; w++) samples[w] = 0;
+  for (int i = 0; i < lane().symbols; i++) {
+    uint32_t code = uint32_t(values[i]) & 0x7f;
+    for (int b = 0; b < 7; b++) {
+      int bit = i * 7 + b;
+      if ((code >> b) & 1) samples[bit >> 5] |= 1u << (bit & 31);
+    }
+  }
+}
+
+// Banks the scoreboard decodes with: slot 0 is current, slot 1 the one a
+// pending commit will switch to
+void hrx_sb_bank(int slot, int mode, int gray, int precode, int main_position) {
+  board.bank[slot] = Bank{mode, gray, precode, main_position};
+  if (slot == 1) board.alternate = true;
+  if (slot == 0) board.alternate = false;
+}
+
+void hrx_sb_unalign() { board.aligned = false; }
+
+int hrx_sb_block(long long cycle, int valid, int marker, const svBitVecVal *data,
+                 const svBitVecVal *low) {
+  int symbols = lane().symbols;
+  if (!valid) {
+    int dirty = marker;
+    for (int b = 0; b < 2 * symbols; b++) dirty |= get_bit(data, b);
+    for (int b = 0; b < symbols; b++) dirty |= get_bit(low, b);
+    board.idle_errors += dirty;
+    board.aligned = false;
+    return dirty;
+  }
+
+  board.blocks++;
+  for (int b = 0; b < symbols; b++) board.lowconf += get_bit(low, b);
+
+  // Alignment once per lock, by correlation over the integer offset
+  if (!board.aligned) {
+    const Bank &bank = board.bank[0];
+    double mean_phase = block_mean_phase(bank, cycle);
+    int best_offset = 0;
+    int best_errors = -1;
+    int checked = 0;
+    for (int offset = -kAlignSearch; offset <= kAlignSearch; offset++) {
+      int errors = count_errors(bank, cycle, data, offset, mean_phase, &checked);
+      if (best_errors < 0 || errors < best_errors) {
+        best_errors = errors;
+        best_offset = offset;
+      }
+    }
+    if (best_errors * 4 > checked) {
+      board.unaligned++;
+      board.errors += checked;
+      board.bits += checked;
+      board.bad_blocks++;
+      if (board.first_error_cycle < 0) board.first_error_cycle = cycle;
+      return checked;
+    }
+    board.aligned = true;
+    board.offset = best_offset;
+    board.mean_phase = mean_phase;
+    board.alignments++;
+    board.last_offset = best_offset;
+  }
+
+  int checked = 0;
+  int errors = count_errors(board.bank[0], cycle, data, board.offset, board.mean_phase, &checked);
+  if (errors && board.alternate) {
+    int other = count_errors(board.bank[1], cycle, data, board.offset, board.mean_phase, &checked);
+    if (other == 0) {
+      board.bank[0] = board.bank[1];
+      board.alternate = false;
+      board.switch_cycle = cycle;
+      errors = 0;
+    }
+  }
+  board.bits += checked;
+  board.errors += errors;
+  if (errors) {
+    for (int n = 0; n < symbols; n++) {
+      // Per-position errors, one symbol at a time, for the error report
+      int64_t index = (cycle - kLaneLatency) * symbols + n - board.bank[0].main;
+      int expected = expected_symbol(board.bank[0], index, board.offset, board.mean_phase);
+      int seen = board.bank[0].mode == hrx_tb::kNrzSlow
+                     ? get_bit(data, n)
+                     : (get_bit(data, 2 * n) << 1) | get_bit(data, 2 * n + 1);
+      if (expected != seen) board.position_errors[n]++;
+    }
+    board.bad_blocks++;
+    if (board.first_error_cycle < 0) board.first_error_cycle = cycle;
+  }
+  return errors;
+}
+
+double hrx_sb_stat(const char *name) {
+  std::string key(name);
+  if (key == "bits") return double(board.bits);
+  if (key == "errors") return double(board.errors);
+  if (key == "blocks") return double(board.blocks);
+  if (key == "bad_blocks") return double(board.bad_blocks);
+  if (key == "idle_errors") return double(board.idle_errors);
+  if (key == "unaligned") return double(board.unaligned);
+  if (key == "lowconf") return double(board.lowconf);
+  if (key == "alignments") return double(board.alignments);
+  if (key == "offset") return double(board.last_offset);
+  if (key == "switch_cycle") return double(board.switch_cycle);
+  if (key == "first_error_cycle") return double(board.first_error_cycle);
+  if (key == "alternate") return board.alternate ? 1.0 : 0.0;
+  return NAN;
+}
+
+// Output positions with the most symbol errors
+void hrx_sb_report() {
+  int symbols = lane().symbols;
+  uint64_t total = 0;
+  for (int n = 0; n < symbols; n++) total += board.position_errors[n];
+  if (total == 0) return;
+  std::printf("NOTE symbol errors by output position:");
+  for (int n = 0; n < symbols; n++) {
+    if (board.position_errors[n] * symbols >= 2 * total) {
+      std::printf(" %d:%llu", n, (unsigned long long)board.position_errors[n]);
+    }
+  }
+  std::printf(" (positions with twice the mean, of %llu)\n", (unsigned long long)total);
+}
+
+void hrx_sb_clear() {
+  Bank keep[2] = {board.bank[0], board.bank[1]};
+  bool alternate = board.alternate;
+  board = Scoreboard{};
+  board.bank[0] = keep[0];
+  board.bank[1] = keep[1];
+  board.alternate = alternate;
+}
+
+// Sampling phase of every sample of a block, in UIs of the live segment
+void hrx_ph_block(long long cycle) {
+  int symbols = lane().symbols;
+  for (int i = 0; i < symbols; i++) {
+    const hrx_tb::SampleTruth *truth = lane().sample(cycle * symbols + i);
+    if (truth && truth->segment >= 0) phase_errors.push_back(truth->coordinate);
+  }
+}
+
+void hrx_ph_clear() { phase_errors.clear(); }
+
+// Data-relative sampling phase of a block, circular mean in symbol periods
+double hrx_tb_block_phase(long long cycle) {
+  int symbols = lane().symbols;
+  double sum_cos = 0.0;
+  double sum_sin = 0.0;
+  for (int i = 0; i < symbols; i++) {
+    const hrx_tb::SampleTruth *truth = lane().sample(cycle * symbols + i);
+    if (!truth || truth->segment < 0) continue;
+    sum_cos += std::cos(2.0 * M_PI * truth->coordinate);
+    sum_sin += std::sin(2.0 * M_PI * truth->coordinate);
+  }
+  return std::atan2(sum_sin, sum_cos) / (2.0 * M_PI);
+}
+
+// Peak error after the mean offset of the lock point is removed
+double hrx_ph_result(const char *name) {
+  std::string key(name);
+  if (phase_errors.empty()) return NAN;
+  double sum_cos = 0.0;
+  double sum_sin = 0.0;
+  for (double x : phase_errors) {
+    sum_cos += std::cos(2.0 * M_PI * x);
+    sum_sin += std::sin(2.0 * M_PI * x);
+  }
+  double center = std::atan2(sum_sin, sum_cos) / (2.0 * M_PI);
+  double mean = 0.0;
+  for (double x : phase_errors) mean += wrap_half(x - center);
+  mean /= double(phase_errors.size());
+  double peak = 0.0;
+  double power = 0.0;
+  for (double x : phase_errors) {
+    double error = wrap_half(x - center) - mean;
+    peak = std::max(peak, std::fabs(error));
+    power += error * error;
+  }
+  if (key == "peak") return peak;
+  if (key == "rms") return std::sqrt(power / double(phase_errors.size()));
+  if (key == "center") return wrap_half(center + mean);
+  if (key == "count") return double(phase_errors.size());
+  return NAN;
+}
+
+// Timestamp truth: sampling instant of a sample after the UI count origin,
+// in 53.125 GBd UIs. The origin is kept when it passes because the block
+// history does not reach back across many relocks.
+static double origin_count = NAN;
+
+void hrx_ts_origin(long long cycle) {
+  const hrx_tb::BlockTruth *start = lane().block(cycle);
+  origin_count = start ? start->count : NAN;
+}
+
+double hrx_ts_truth(long long cycle, int position) {
+  return lane().instant(cycle, position) - origin_count;
+}
+
+int hrx_tb_block_pi(long long cycle) {
+  const hrx_tb::BlockTruth *truth = lane().block(cycle);
+  return truth ? truth->pi : -1;
+}
+
+int hrx_tb_block_rate(long long cycle) {
+  const hrx_tb::BlockTruth *truth = lane().block(cycle);
+  return truth ? truth->rate : -1;
+}
+
+int hrx_tb_assert_errors() { return int(Verilated::threadContextp()->errorCount()); }
+
+void hrx_tb_exit(int code) {
+  std::fflush(stdout);
+  std::fflush(stderr);
+  std::_Exit(code);
+}
+
+}  // extern "C"

@@ -1,0 +1,217 @@
+// Reset, bring-up, lock and data tasks of the top-level testbench
+
+int rx_mode;
+int rx_main;
+int rx_precode;
+int rx_gray;
+int rx_detect;
+int programmed_taps[24];
+
+// Taps as applied, against the programmed ones when FFE adaptation is off,
+// because then the adapted state must follow the registers
+task automatic check_live_taps(input string name);
+  logic [31:0] value;
+  int live[24];
+  int mismatches;
+  string text;
+  mismatches = 0;
+  text = "";
+  for (int j = 0; j < 24; j++) begin
+    apb_read(AddrFfeTapLive + 12'(4 * j), value);
+    live[j] = $signed(value);
+    text = {text, $sformatf(" %0d", live[j])};
+    if (live[j] != programmed_taps[j]) mismatches++;
+  end
+  note($sformatf("FFE_TAP_LIVE%s", text));
+  if (adapt_ctrl >= 0 && adapt_ctrl[4] == 1'b0) begin
+    check(mismatches == 0, {name, "_live_taps"}, $sformatf(
+          "%0d of 24 live taps differ from the programmed taps with FFE adaptation off", mismatches
+          ));
+  end
+endtask
+
+function automatic int ui_per_symbol(input int mode);
+  return mode == int'(HRX_MODE_PAM4_53G) ? 1 : 2;
+endfunction
+
+function automatic longint expected_latency_ui(input int mode, input int main);
+  return longint'(ui_per_symbol(mode)) * (HRX_LANE_LAT * SYMBOLS + main);
+endfunction
+
+task automatic wait_cycles(input int count);
+  repeat (count) @(negedge clk);
+endtask
+
+// Both pins low together clear both domains at once
+task automatic power_up();
+  rst_n = 1'b0;
+  presetn = 1'b0;
+  adc_valid = 1'b1;
+  wait_cycles(8);
+  rst_n = 1'b1;
+  presetn = 1'b1;
+  origin_cycle = cycle + 3;
+  wait_cycles(6);
+  idle_check_on = 1'b1;
+endtask
+
+// The transmitter starts, then signal detect follows
+task automatic signal_on();
+  hrx_tb_set("signal", 1.0);
+  wait_cycles(4);
+  sigdet_async = 1'b1;
+  sigdet_cycle = cycle;
+endtask
+
+task automatic signal_off();
+  sigdet_async = 1'b0;
+  hrx_tb_set("signal", 0.0);
+endtask
+
+// Firmware bring-up: mode, detector, precoding, FFE, loop gains, commit
+task automatic bring_up(input int mode, input int detector, input int main, input bit use_precode);
+  int from_file;
+  int taps[24];
+  logic [31:0] value;
+  from_file = hrx_tb_prepare_taps(
+      {
+        "dv/tests/cases/channel/",
+        channel_name,
+        mode == int'(HRX_MODE_PAM4_53G) ? "_taps.txt" : "_26g_taps.txt"
+      },
+      mode,
+      main
+  );
+  for (int j = 0; j < 24; j++) taps[j] = hrx_tb_tap(j);
+  note($sformatf(
+       "FFE taps for main %0d from %s: main %0d pre1 %0d",
+       main,
+       from_file ? "the channel's taps file" : "the testbench solver",
+       taps[main],
+       main > 0 ? taps[main-1] : 0
+       ));
+
+  apb_write(AddrMode, 32'(mode));
+  apb_write(AddrDetect, 32'(detector));
+  apb_write(AddrLaneCtrl, {16'h0, 8'd8, 6'h0, 1'(gray), 1'(use_precode)});
+  for (int j = 0; j < 24; j++) begin
+    if (j != main && j != main - 1) apb_write(AddrFfeTap + 12'(4 * j), 32'(taps[j]) & 32'h1FF);
+  end
+  apb_write(AddrFfeMain, {7'h0, 9'(taps[main]), 11'h0, 5'(main)});
+  apb_write(AddrFfePre1, main > 0 ? (32'(taps[main-1]) & 32'h1FF) : 32'h0);
+  if (cdr_kp >= 0) apb_write(AddrCdrKp, 32'(cdr_kp));
+  if (cdr_ki >= 0) apb_write(AddrCdrKi, 32'(cdr_ki));
+  if (fast_timers != 0) begin
+    apb_write(AddrSeqFreq, 32'd512);
+    apb_write(AddrSeqPhase, 32'd256);
+    apb_write(AddrSeqAdapt, 32'd128);
+  end
+  if (adapt_ctrl >= 0) apb_write(AddrAdaptCtrl, 32'(adapt_ctrl));
+  apb_write(AddrIrqStatus, 32'h7F);
+  apb_write(AddrIrqEnable, 32'h1 << IrqLock);
+  apb_write(AddrCommit, 32'h1);
+  for (int j = 0; j < 24; j++) programmed_taps[j] = taps[j];
+
+  rx_mode = mode;
+  rx_main = main;
+  rx_precode = mode == int'(HRX_MODE_NRZ_26G) ? 0 : int'(use_precode);
+  rx_gray = gray;
+  rx_detect = detector;
+  hrx_sb_bank(0, rx_mode, rx_gray, rx_precode, rx_main);
+  apb_read(AddrStatus, value);
+endtask
+
+// Waits for the lock interrupt, then confirms lock in STATUS and clears it
+task automatic wait_lock(input int limit, output bit locked, output longint lock_cycle);
+  logic [31:0] value;
+  longint start;
+  start = cycle;
+  locked = 1'b0;
+  lock_cycle = -1;
+  while (cycle - start < limit) begin
+    @(negedge clk);
+    if (irq === 1'b1) begin
+      lock_cycle = cycle;
+      break;
+    end
+    if (verbose > 0 && (cycle - start) % (verbose > 1 ? 50 : 500) == 0) begin
+      apb_read(AddrStatus, value);
+      note($sformatf(
+           "cycle %0d STATUS 0x%08h seq_state %0d pi_code %0d data phase %0.3f UI",
+           cycle,
+           value,
+           value[11:8],
+           pi_code,
+           hrx_tb_block_phase(
+               cycle - 1
+           )
+           ));
+    end
+  end
+  if (lock_cycle < 0) return;
+  apb_read(AddrStatus, value);
+  locked = value[0];
+  apb_write(AddrIrqStatus, 32'h1 << IrqLock);
+endtask
+
+// Checked traffic: every valid block against the transmitter, no valid drop
+task automatic run_data(input int count, input string name);
+  real errors_before;
+  real bits_before;
+  int  falls_before;
+  errors_before = hrx_sb_stat("errors");
+  bits_before   = hrx_sb_stat("bits");
+  falls_before  = pcs_falls;
+  wait_cycles(count);
+  check(hrx_sb_stat("errors") == errors_before && hrx_sb_stat("bits") > bits_before, {name, "_data"
+        }, $sformatf(
+        "%0.0f bits checked, %0.0f errors, alignment offset %0.0f",
+        hrx_sb_stat(
+            "bits"
+        ) - bits_before,
+        hrx_sb_stat(
+            "errors"
+        ) - errors_before,
+        hrx_sb_stat(
+            "offset"
+        )
+        ));
+  check(pcs_falls == falls_before && pcs_valid === 1'b1, {name, "_valid"}, $sformatf(
+        "pcs_valid fell %0d times", pcs_falls - falls_before));
+endtask
+
+// Brings the lane to lock from power-up with the signal arriving after
+// configuration; returns the lock time in symbols of the mode
+task automatic acquire(input int mode, input int main, input string name, output bit locked,
+                       output longint lock_symbols);
+  longint lock_cycle;
+  bring_up(mode, detect, main, precode);
+  wait_cycles(16);
+  scoreboard_on = 1'b1;
+  signal_on();
+  wait_lock(int'(watchdog_cycles), locked, lock_cycle);
+  lock_symbols = (lock_cycle - sigdet_cycle) * SYMBOLS;
+  check(locked, {name, "_lock"}, $sformatf(
+        "lock after %0d UI (%0d cycles) from signal detect, data phase %0.3f UI from the cursor",
+        lock_symbols,
+        lock_cycle - sigdet_cycle,
+        hrx_tb_block_phase(
+            cycle - 1
+        )
+        ));
+endtask
+
+// Waits for the lock interrupt after a disturbance and reports the time
+task automatic relock(input string name, input int limit, output bit locked);
+  longint lock_cycle;
+  longint start;
+  start = cycle;
+  wait_lock(limit, locked, lock_cycle);
+  check(locked, {name, "_relock"}, $sformatf(
+        "relocked after %0d cycles, data phase %0.3f UI from the cursor",
+        lock_cycle - start,
+        hrx_tb_block_phase(
+            cycle - 1
+        )
+        ));
+endtask

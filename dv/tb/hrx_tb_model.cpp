@@ -1,0 +1,487 @@
+// Transmitter, channel, phase interpolator and TI-ADC model
+#include "hrx_tb_model.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <sstream>
+
+namespace hrx_tb {
+
+namespace {
+
+constexpr double kBaudFast = 53.125e9;
+constexpr double kPi = 3.14159265358979323846;
+constexpr int kFfeTaps = 24;
+constexpr int kTapMin = -256;
+constexpr int kTapMax = 255;
+
+// FFE output LSBs per unit level (the targets are +/-128 and +/-384 in
+// quarter LSBs) divided by the FFE gain of 2 at a main tap of 128
+constexpr double kUnitLevelAtInput = 16.0;
+
+int ui_steps(int mode) { return mode == kPam4Fast ? 1 : 2; }
+
+}  // namespace
+
+Lane &lane() {
+  static Lane instance;
+  return instance;
+}
+
+// PRBS generators, Fibonacci form with the standard taps
+void Prbs::select(int kind, uint32_t seed) {
+  order = kind == 1 ? 7 : kind == 2 ? 15 : kind == 3 ? 31 : 0;
+  uint32_t mask = order ? uint32_t((uint64_t(1) << order) - 1) : 0;
+  state = order ? (seed & mask) : 0;
+  if (order && state == 0) state = 1;
+}
+
+int Prbs::next_bit() {
+  int tap = order == 7 ? 6 : order == 15 ? 14 : 28;
+  int bit = ((state >> (order - 1)) ^ (state >> (tap - 1))) & 1;
+  state = ((state << 1) | bit) & uint32_t((uint64_t(1) << order) - 1);
+  return bit;
+}
+
+double Pulse::at(double time) const {
+  double position = time * kPiSteps;
+  if (position < 0.0) return 0.0;
+  size_t index = size_t(position);
+  if (index + 1 >= table.size()) return 0.0;
+  double fraction = position - double(index);
+  return table[index] * (1.0 - fraction) + table[index + 1] * fraction;
+}
+
+void Lane::init(int symbol_count, int slice_count, uint32_t seed) {
+  symbols = symbol_count;
+  slices = slice_count;
+  rng_.seed(seed * 0x9E3779B97F4A7C15ull + 1);
+  samples_.assign(size_t(kHistoryBlocks) * symbols, SampleTruth{0.0, -1});
+  blocks_.assign(kHistoryBlocks, BlockTruth{});
+  controls_.assign(kControlHistory, Controls{});
+  control_cycle_.assign(kControlHistory, -1);
+  segments_.clear();
+  started_ = false;
+  base_ = 0.0;
+  wraps_ = 0.0;
+  if (fast_pulse_.table.empty()) builtin_channel();
+}
+
+// Mild ISI on a smooth band-limited pulse, used until the model's channels exist
+void Lane::builtin_channel() {
+  const double cursors[] = {0.0, -1.0, 16.0, 5.0, 1.5, 0.5, 0.2};
+  const int first = -2;
+  const int span = 40;
+  const int pre = 8;
+  fast_pulse_.table.assign(span * kPiSteps, 0.0);
+  fast_pulse_.cursor = pre * kPiSteps;
+  for (int step = 0; step < span * kPiSteps; step++) {
+    double time = double(step) / kPiSteps - pre;
+    double value = 0.0;
+    for (int k = 0; k < 7; k++) {
+      double x = time - (first + k);
+      double sinc = std::fabs(x) < 1e-9 ? 1.0 : std::sin(kPi * x) / (kPi * x);
+      value += cursors[k] * sinc;
+    }
+    double edge = std::min(double(step), double(span * kPiSteps - 1 - step)) / (4.0 * kPiSteps);
+    double window = edge >= 1.0 ? 1.0 : 0.5 - 0.5 * std::cos(kPi * edge);
+    fast_pulse_.table[step] = value * window;
+  }
+  compression = 0.03;
+  file_levels = false;
+  channel_name = "builtin";
+  derive_slow_pulse();
+}
+
+// A 26.5625 GBd symbol holds for two fast UIs, so its pulse is the fast
+// pulse plus itself one fast UI later
+void Lane::derive_slow_pulse() {
+  slow_pulse_.table.assign(fast_pulse_.table.size() + kPiSteps, 0.0);
+  for (size_t step = 0; step < slow_pulse_.table.size(); step++) {
+    double value = 0.0;
+    if (step < fast_pulse_.table.size()) value += fast_pulse_.table[step];
+    if (step >= size_t(kPiSteps)) value += fast_pulse_.table[step - kPiSteps];
+    slow_pulse_.table[step] = value;
+  }
+  slow_pulse_.cursor = fast_pulse_.cursor + kPiSteps / 2;
+}
+
+// Channel file: '#' header lines "key value ...", then one value per line.
+// Slow-rate files count in 26.5625 GBd UIs and are resampled onto the
+// 53.125 GBd grid of the tables.
+bool Lane::load_channel(const std::string &path, bool slow) {
+  std::ifstream file(path);
+  if (!file) return false;
+  std::vector<double> values;
+  int cursor = -1;
+  int steps = 0;
+  double file_level[4] = {0.0, 0.0, 0.0, 0.0};
+  bool have_levels = false;
+  std::string line;
+  while (std::getline(file, line)) {
+    if (line.empty()) continue;
+    if (line[0] == '#') {
+      std::istringstream words(line.substr(1));
+      std::string key;
+      words >> key;
+      if (key == "cursor") words >> cursor;
+      if (key == "ui_steps") words >> steps;
+      if (key == "levels") {
+        have_levels = true;
+        for (double &level : file_level) {
+          if (!(words >> level)) have_levels = false;
+        }
+      }
+      continue;
+    }
+    values.push_back(std::strtod(line.c_str(), nullptr));
+  }
+  if (values.empty() || cursor < 0 || steps != kPiSteps) {
+    std::printf("channel file %s: cursor %d, %d steps per UI, %zu values, not usable\n",
+                path.c_str(), cursor, steps, values.size());
+    return false;
+  }
+  if (have_levels) {
+    for (int a = 0; a < 4; a++) levels[a] = file_level[a];
+    file_levels = true;
+  }
+  if (!slow) {
+    fast_pulse_.table = values;
+    fast_pulse_.cursor = cursor;
+    derive_slow_pulse();
+    size_t slash = path.find_last_of('/');
+    channel_name = path.substr(slash == std::string::npos ? 0 : slash + 1);
+  } else {
+    slow_pulse_.table.assign(values.size() * 2, 0.0);
+    for (size_t step = 0; step < slow_pulse_.table.size(); step++) {
+      size_t index = step / 2;
+      double value = values[index];
+      if ((step & 1) && index + 1 < values.size()) value = 0.5 * (value + values[index + 1]);
+      slow_pulse_.table[step] = value;
+    }
+    slow_pulse_.cursor = cursor * 2;
+  }
+  return true;
+}
+
+// Taps file: lines "main <m>" then 24 integers, or "<m> t0 .. t23" per line
+bool Lane::load_taps(const std::string &path, int main_position, int *taps) {
+  std::ifstream file(path);
+  if (!file) return false;
+  std::string line;
+  while (std::getline(file, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream words(line);
+    std::vector<long> numbers;
+    std::string word;
+    while (words >> word) {
+      char *end = nullptr;
+      long number = std::strtol(word.c_str(), &end, 10);
+      if (end != word.c_str()) numbers.push_back(number);
+    }
+    if (numbers.size() == kFfeTaps + 1 && numbers[0] == main_position) {
+      for (int j = 0; j < kFfeTaps; j++) taps[j] = int(numbers[j + 1]);
+      return true;
+    }
+  }
+  return false;
+}
+
+const Pulse &Lane::pulse_for(int mode) const {
+  return mode == kPam4Fast ? fast_pulse_ : slow_pulse_;
+}
+
+// Regularized least squares for a full-response FFE with main tap at m
+void Lane::solve_taps(int mode, int main_position, int *taps) const {
+  const Pulse &pulse = pulse_for(mode);
+  int stride = kPiSteps * ui_steps(mode);
+  std::vector<double> h;
+  int cursor_index = 0;
+  for (int step = pulse.cursor % stride; step < int(pulse.table.size()); step += stride) {
+    if (step == pulse.cursor) cursor_index = int(h.size());
+    h.push_back(pulse.table[step]);
+  }
+  int length = int(h.size()) + kFfeTaps - 1;
+  std::vector<double> gram(kFfeTaps * kFfeTaps, 0.0);
+  std::vector<double> right(kFfeTaps, 0.0);
+  int target = cursor_index + main_position;
+  double regular = 0.5;
+  for (int d = 0; d < length; d++) {
+    std::vector<double> row(kFfeTaps, 0.0);
+    for (int j = 0; j < kFfeTaps; j++) {
+      int k = d - j;
+      if (k >= 0 && k < int(h.size())) row[j] = h[k];
+    }
+    double desired = d == target ? kUnitLevelAtInput : 0.0;
+    for (int a = 0; a < kFfeTaps; a++) {
+      right[a] += row[a] * desired;
+      for (int b = 0; b < kFfeTaps; b++) gram[a * kFfeTaps + b] += row[a] * row[b];
+    }
+  }
+  for (int a = 0; a < kFfeTaps; a++) gram[a * kFfeTaps + a] += regular;
+
+  // Gaussian elimination with partial pivoting
+  for (int col = 0; col < kFfeTaps; col++) {
+    int pivot = col;
+    for (int r = col + 1; r < kFfeTaps; r++) {
+      if (std::fabs(gram[r * kFfeTaps + col]) > std::fabs(gram[pivot * kFfeTaps + col])) pivot = r;
+    }
+    for (int c = 0; c < kFfeTaps; c++) std::swap(gram[col * kFfeTaps + c], gram[pivot * kFfeTaps + c]);
+    std::swap(right[col], right[pivot]);
+    for (int r = col + 1; r < kFfeTaps; r++) {
+      double factor = gram[r * kFfeTaps + col] / gram[col * kFfeTaps + col];
+      for (int c = col; c < kFfeTaps; c++) gram[r * kFfeTaps + c] -= factor * gram[col * kFfeTaps + c];
+      right[r] -= factor * right[col];
+    }
+  }
+  std::vector<double> coef(kFfeTaps, 0.0);
+  for (int r = kFfeTaps - 1; r >= 0; r--) {
+    double sum = right[r];
+    for (int c = r + 1; c < kFfeTaps; c++) sum -= gram[r * kFfeTaps + c] * coef[c];
+    coef[r] = sum / gram[r * kFfeTaps + r];
+  }
+
+  for (int j = 0; j < kFfeTaps; j++) {
+    long value = std::lround(coef[j] * 128.0);
+    taps[j] = int(std::min<long>(kTapMax, std::max<long>(kTapMin, value)));
+  }
+}
+
+void Lane::set_real(const std::string &name, double value) {
+  if (name == "ppm") ppm = value;
+  else if (name == "sj_uipp") sj_uipp = value;
+  else if (name == "sj_mhz") sj_mhz = value;
+  else if (name == "rj_ui") rj_ui = value;
+  else if (name == "snr_db") snr_db = value;
+  else if (name == "signal") signal_on = value != 0.0;
+  else if (name == "pi_delay") pi_delay = int(value);
+  else if (name == "pi_sign") pi_sign = value < 0.0 ? -1 : 1;
+  else if (name == "offset_spread") offset_spread = value;
+  else if (name == "gain_spread") gain_spread = value;
+  else if (name == "skew_spread") skew_spread = value;
+  else if (name == "compression") compression = value;
+  else if (name == "ppm_live") {
+    // New transmitter frequency, continuing the live segment's symbol phase
+    ppm = value;
+    if (!segments_.empty()) {
+      Segment &seg = segments_.back();
+      double now = base_ + wraps_;
+      double coordinate = (now - seg.start) / seg.period;
+      seg.period = ui_steps(seg.mode) / (1.0 + ppm * 1e-6);
+      seg.start = now - coordinate * seg.period;
+    }
+  }
+  else if (name == "mismatch") {
+    std::uniform_real_distribution<double> uniform(-1.0, 1.0);
+    for (int s = 0; s < kMaxSlices; s++) {
+      slice_offset_[s] = offset_spread * uniform(rng_);
+      slice_gain_[s] = gain_spread * uniform(rng_);
+      slice_skew_[s] = skew_spread * uniform(rng_);
+    }
+  } else if (name == "hold_level") {
+    // A run of one level, forced on the next symbols of the live segment
+    if (!segments_.empty()) {
+      Segment &seg = segments_.back();
+      int count = int(value) >> 2;
+      int level = int(value) & 3;
+      for (int i = 0; i < count; i++) {
+        seg.level.push_back(uint8_t(seg.mode == kNrzSlow ? (level ? 3 : 0) : level));
+        seg.bits.push_back(0);
+      }
+      last_level_ = seg.level.back();
+    }
+  } else {
+    std::printf("model: unknown setting %s\n", name.c_str());
+  }
+}
+
+// A new transmitter segment starts at the current sampling time
+void Lane::start_segment(int mode, bool gray, bool precode, int prbs) {
+  Segment seg;
+  seg.mode = mode;
+  seg.gray = gray;
+  seg.precode = precode && mode != kNrzSlow;
+  seg.period = ui_steps(mode) / (1.0 + ppm * 1e-6);
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  if (segments_.empty()) {
+    seg.start = -2000.0 - uniform(rng_) * ui_steps(mode);
+  } else {
+    Segment &old = segments_.back();
+    double now = base_ + wraps_ + symbols * 2.0;
+    seg.start = now + uniform(rng_) * ui_steps(mode);
+    old.end = int64_t(std::ceil((seg.start - old.start) / old.period));
+  }
+  prbs_kind_ = prbs;
+  prbs_.select(prbs, uint32_t(rng_()));
+  last_level_ = 0;
+  segments_.push_back(seg);
+}
+
+uint8_t Lane::next_level(Segment &seg) {
+  auto bit = [&]() { return prbs_kind_ ? prbs_.next_bit() : int(rng_() & 1); };
+  if (seg.mode == kNrzSlow) {
+    int b = bit();
+    seg.bits.push_back(uint8_t(b));
+    return uint8_t(b ? 3 : 0);
+  }
+  int msb = bit();
+  int lsb = bit();
+  int data = (msb << 1) | lsb;
+  static const uint8_t gray_level[4] = {0, 1, 3, 2};
+  int symbol = seg.gray ? gray_level[data] : data;
+  int level = seg.precode ? ((symbol - last_level_) & 3) : symbol;
+  last_level_ = uint8_t(level);
+  seg.bits.push_back(uint8_t(data));
+  return uint8_t(level);
+}
+
+void Lane::fill(Segment &seg, int64_t count) {
+  while (int64_t(seg.level.size()) < count) seg.level.push_back(next_level(seg));
+}
+
+double Lane::level_value(int mode, int level) const {
+  (void)mode;
+  if (file_levels) return levels[level & 3];
+  double value = levels[level & 3];
+  if (level == 0 || level == 3) value *= 1.0 - compression;
+  return value;
+}
+
+double Lane::noise_sigma() const {
+  if (segments_.empty()) return 0.0;
+  int mode = segments_.back().mode;
+  const Pulse &pulse = pulse_for(mode);
+  int stride = kPiSteps * ui_steps(mode);
+  double energy = 0.0;
+  for (int step = pulse.cursor % stride; step < int(pulse.table.size()); step += stride) {
+    energy += pulse.table[step] * pulse.table[step];
+  }
+  double level_power = 0.0;
+  for (int a = 0; a < 4; a++) level_power += level_value(mode, a) * level_value(mode, a) / 4.0;
+  if (mode == kNrzSlow) level_power = level_value(mode, 3) * level_value(mode, 3);
+  double power = energy * level_power;
+  return std::sqrt(power / std::pow(10.0, snr_db / 10.0));
+}
+
+double Lane::waveform(double time) {
+  double sum = 0.0;
+  for (Segment &seg : segments_) {
+    const Pulse &pulse = pulse_for(seg.mode);
+    double length = double(pulse.table.size()) / kPiSteps;
+    double relative = time - seg.start;
+    int64_t first = int64_t(std::ceil((relative - length) / seg.period));
+    int64_t last = int64_t(std::floor(relative / seg.period));
+    first = std::max<int64_t>(first, 0);
+    last = std::min<int64_t>(last, seg.end - 1);
+    if (last < first) continue;
+    fill(seg, last + 1);
+    for (int64_t n = first; n <= last; n++) {
+      sum += level_value(seg.mode, seg.level[n]) * pulse.at(relative - n * seg.period);
+    }
+  }
+  return sum;
+}
+
+void Lane::push_controls(int64_t cycle, const Controls &controls) {
+  int slot = int(cycle % kControlHistory);
+  controls_[slot] = controls;
+  control_cycle_[slot] = cycle;
+}
+
+// Sampling instant of a sample, without jitter, in 53.125 GBd UIs
+double Lane::instant(int64_t cycle, int position) const {
+  const BlockTruth *truth = block(cycle);
+  if (!truth) return NAN;
+  int step = truth->rate ? 2 : 1;
+  return truth->count + position * step + double(truth->pi) * step / kPiSteps;
+}
+
+void Lane::make_block(int64_t cycle, int8_t *samples) {
+  Controls effective;
+  int64_t source = cycle - pi_delay;
+  if (source >= 0 && control_cycle_[source % kControlHistory] == source) {
+    effective = controls_[source % kControlHistory];
+  }
+  int step = effective.rate ? 2 : 1;
+
+  // A negative sign turns the interpolator around, for diagnosing a loop
+  // that settles on the wrong side of the eye
+  if (pi_sign < 0) effective.pi = (kPiSteps - effective.pi) & (kPiSteps - 1);
+
+  // Block time and PI wraps, following the analog timing contract
+  if (!started_) {
+    started_ = true;
+    base_ = 0.0;
+    wraps_ = 0.0;
+  } else {
+    base_ += symbols * (last_rate_ ? 2.0 : 1.0);
+    int delta = effective.pi - last_pi_;
+    if (delta < -64) wraps_ += step;
+    if (delta > 64) wraps_ -= step;
+  }
+  last_pi_ = effective.pi;
+  last_rate_ = effective.rate;
+
+  BlockTruth &truth = blocks_[cycle % kHistoryBlocks];
+  truth.cycle = cycle;
+  truth.count = base_ + wraps_;
+  truth.pi = effective.pi;
+  truth.rate = effective.rate;
+  truth.signal = signal_on;
+
+  double sigma = noise_sigma();
+  double sj_amplitude = 0.0;
+  int active = int(segments_.size()) - 1;
+  if (active >= 0) sj_amplitude = sj_uipp * ui_steps(segments_[active].mode) / 2.0;
+  double sj_rate = 2.0 * kPi * sj_mhz * 1e6 / kBaudFast;
+
+  for (int i = 0; i < symbols; i++) {
+    int slice = i % slices;
+    double nominal = truth.count + i * step + double(effective.pi) * step / kPiSteps;
+    double time = nominal + (slice_skew_[slice] - effective.skew[slice] / 1024.0) * step;
+    if (rj_ui > 0.0) time += rj_ui * step * normal_(rng_);
+    double data_time = time - sj_amplitude * std::sin(sj_rate * nominal);
+
+    double analog = signal_on ? waveform(data_time) : 0.0;
+    if (sigma > 0.0) analog += sigma * normal_(rng_);
+    double value = analog * (1.0 + slice_gain_[slice]) * (1.0 - effective.gain[slice] / 256.0) +
+                   slice_offset_[slice] - effective.offset[slice] / 4.0;
+    long code = std::lround(value);
+    samples[i] = int8_t(std::min<long>(63, std::max<long>(-64, code)));
+
+    // Truth: which symbol this sample's main cursor belongs to
+    SampleTruth &record = samples_[size_t(cycle % kHistoryBlocks) * symbols + i];
+    record.segment = -1;
+    record.coordinate = 0.0;
+    for (int s = active; s >= 0; s--) {
+      const Segment &seg = segments_[s];
+      double coordinate =
+          (nominal - sj_amplitude * std::sin(sj_rate * nominal) - seg.start -
+           pulse_for(seg.mode).cursor_time()) / seg.period;
+      if (coordinate >= 0.0 && coordinate < double(seg.end)) {
+        record.segment = s;
+        record.coordinate = coordinate;
+        break;
+      }
+    }
+  }
+}
+
+const SampleTruth *Lane::sample(int64_t index) const {
+  if (index < 0) return nullptr;
+  int64_t cycle = index / symbols;
+  const BlockTruth &truth = blocks_[cycle % kHistoryBlocks];
+  if (truth.cycle != cycle) return nullptr;
+  return &samples_[size_t(cycle % kHistoryBlocks) * symbols + index % symbols];
+}
+
+const BlockTruth *Lane::block(int64_t cycle) const {
+  if (cycle < 0) return nullptr;
+  const BlockTruth &truth = blocks_[cycle % kHistoryBlocks];
+  return truth.cycle == cycle ? &truth : nullptr;
+}
+
+}  // namespace hrx_tb

@@ -1,0 +1,686 @@
+// Top-level tests, selected by +TEST=
+
+localparam int LossReactionCycles = 8;
+localparam int CommitFlightCycles = HRX_LANE_LAT;
+
+int wraps_forward;
+int wraps_back;
+int last_pi = -1;
+longint latency_seen[3][24];
+real ts_worst;
+int ts_count;
+
+// PI wrap counting on the code as it leaves the lane
+always @(negedge clk) begin
+  if (last_pi >= 0 && pi_code !== 'x) begin
+    if (int'(pi_code) - last_pi < -64) wraps_forward++;
+    if (int'(pi_code) - last_pi > 64) wraps_back++;
+  end
+  last_pi = int'(pi_code);
+end
+
+function automatic string mode_name(input int mode);
+  case (mode)
+    0: return "pam4_53g";
+    1: return "pam4_26g";
+    2: return "nrz_26g";
+    default: return "unknown";
+  endcase
+endfunction
+
+// Timestamp capture against the ADC model's sampling instant of the marked
+// symbol, with the marker position and LATENCY_UI
+task automatic ts_check(input string name);
+  int markers_before;
+  longint arm_cycle;
+  longint count;
+  logic [31:0] phase;
+  logic [31:0] latency;
+  logic [31:0] status;
+  longint block;
+  int position;
+  int step;
+  real truth;
+  real reported;
+  real error_steps;
+  markers_before = marker_count;
+  apb_write(AddrTsCapture, 32'h1);
+  arm_cycle = apb_done_cycle;
+  for (int i = 0; i < 4 * HRX_LANE_LAT && marker_count == markers_before; i++) @(negedge clk);
+  wait_cycles(4);
+  check(marker_count == markers_before + 1, {name, "_marker"}, $sformatf(
+        "%0d markers on valid blocks after TS_CAPTURE", marker_count - markers_before));
+  if (marker_count == markers_before) return;
+
+  apb_read_ui_count(count);
+  apb_read(AddrPiPhase, phase);
+  apb_read(AddrLatencyUi, latency);
+  apb_read(AddrStatus, status);
+  check(status[7], {name, "_ts_valid"}, $sformatf("STATUS 0x%08h", status));
+
+  block = marker_cycle - HRX_LANE_LAT - (rx_main > 0 ? 1 : 0);
+  position = rx_main > 0 ? SYMBOLS - rx_main : 0;
+  step = hrx_tb_block_rate(block) == 1 ? 2 : 1;
+  truth = hrx_ts_truth(block, position);
+  reported = real'(count) + real'(phase[6:0]) * step / 128.0;
+  error_steps = (reported - truth) * 128.0 / step;
+  ts_count++;
+  if ((error_steps < 0 ? -error_steps : error_steps) > ts_worst) begin
+    ts_worst = error_steps < 0 ? -error_steps : error_steps;
+  end
+  check(error_steps <= 2.0 && error_steps >= -2.0, {name, "_arrival"}, $sformatf(
+        "UI_COUNT %0d PI_PHASE %0d reported %0.4f truth %0.4f UI, error %0.2f PI steps",
+        count,
+        phase[6:0],
+        reported,
+        truth,
+        error_steps
+        ));
+  check(int'(phase[6:0]) == hrx_tb_block_pi(block), {name, "_pi_phase"}, $sformatf(
+        "PI_PHASE %0d, code in effect for block %0d was %0d",
+        phase[6:0],
+        block,
+        hrx_tb_block_pi(
+            block
+        )
+        ));
+  check(block - arm_cycle >= 1 && block - arm_cycle <= 4, {name, "_marked_block"}, $sformatf(
+        "marked block %0d cycles after the TS_CAPTURE write", block - arm_cycle));
+  check(longint'(latency[15:0]) == expected_latency_ui(rx_mode, rx_main), {name, "_latency_ui"},
+        $sformatf(
+        "LATENCY_UI %0d, expected %0d", latency[15:0], expected_latency_ui(rx_mode, rx_main)));
+  if (latency_seen[rx_mode][rx_main] < 0) latency_seen[rx_mode][rx_main] = longint'(latency[15:0]);
+  check(latency_seen[rx_mode][rx_main] == longint'(latency[15:0]), {name, "_latency_constant"},
+        $sformatf("LATENCY_UI %0d, first seen %0d", latency[15:0], latency_seen[rx_mode][rx_main]));
+endtask
+
+// Signal loss and return, then lock again
+task automatic loss_and_relock(input string name, input int gap, output bit locked);
+  signal_off();
+  wait_cycles(gap);
+  signal_on();
+  relock(name, int'(watchdog_cycles), locked);
+endtask
+
+// Switches transmitter and receiver to a mode and main position
+task automatic reconfigure(input int mode, input int main, input string name, output bit locked);
+  hrx_tb_segment(mode, gray, precode, prbs);
+  hrx_sb_unalign();
+  bring_up(mode, detect, main, precode);
+  relock(name, int'(watchdog_cycles), locked);
+endtask
+
+task automatic test_top_acquire();
+  bit locked;
+  longint lock_symbols;
+  logic [31:0] value;
+  acquire(tx_mode, main_position, "acquire", locked, lock_symbols);
+  if (!locked) return;
+  if (tx_mode == int'(HRX_MODE_PAM4_53G) && SYMBOLS == 144) begin
+    check(lock_symbols <= 400000, "acquire_target", $sformatf(
+          "%0d UI from signal detect to lock, target 400000", lock_symbols));
+  end else begin
+    note($sformatf(
+         "acquisition took %0d UI of %s at %0d symbols per block",
+         lock_symbols,
+         mode_name(
+             tx_mode
+         ),
+         SYMBOLS
+         ));
+  end
+  run_data(data_cycles, "acquire");
+  check_live_taps("acquire");
+
+  // CDR_PPM counts 1/16 ppm, positive for a transmitter slower than the ADC
+  // clock, while the model's offset is positive for a faster transmitter
+  apb_read(AddrCdrPpm, value);
+  check($signed(value) / 16.0 + ppm <= 5.0 + 0.05 * (ppm < 0 ? -ppm : ppm) && $signed(value
+        ) / 16.0 + ppm >= -5.0 - 0.05 * (ppm < 0 ? -ppm : ppm), "acquire_ppm_readout", $sformatf(
+        "CDR_PPM %0d (%0.2f ppm) with the transmitter %0.1f ppm fast",
+        $signed(
+            value
+        ),
+        $signed(
+            value
+        ) / 16.0,
+        ppm
+        ));
+  // LATENCY_UI is set by a capture and reads zero before the first one
+  apb_read(AddrLatencyUi, value);
+  check(value == 32'h0, "acquire_latency_ui_before_capture",
+        $sformatf("LATENCY_UI %0d before any capture, expected 0", value[15:0]));
+  ts_check("acquire_ts");
+  $display("RESULT lock_ui=%0d errors=%0.0f bits=%0.0f ber=%0.2e", lock_symbols, hrx_sb_stat(
+           "errors"), hrx_sb_stat("bits"), hrx_sb_stat("errors") / hrx_sb_stat("bits"));
+endtask
+
+task automatic test_top_sj();
+  bit locked;
+  longint lock_symbols;
+  int period_cycles;
+  int measure_cycles;
+  real peak;
+  acquire(tx_mode, main_position, "sj", locked, lock_symbols);
+  if (!locked) return;
+  period_cycles  = int'(53.125e9 / (sj_mhz * 1e6) / (SYMBOLS * ui_per_symbol(tx_mode)));
+  measure_cycles = data_cycles > 3 * period_cycles ? data_cycles : 3 * period_cycles;
+  wait_cycles(200);
+  hrx_ph_clear();
+  phase_on = 1'b1;
+  run_data(measure_cycles, "sj");
+  phase_on = 1'b0;
+  peak = hrx_ph_result("peak");
+  $display(
+      "RESULT phase_peak_ui=%0.4f rms=%0.4f samples=%0.0f mode=%s sj=%0.3fUIpp@%0.2fMHz ppm=%0.1f",
+      peak, hrx_ph_result("rms"), hrx_ph_result("count"), mode_name(tx_mode), sj_uipp, sj_mhz, ppm);
+  if (tx_mode == int'(HRX_MODE_PAM4_53G)) begin
+    check(peak <= 0.06, "sj_phase_error", $sformatf(
+          "peak sampling-phase error %0.4f UI, limit 0.06", peak));
+  end else begin
+    note($sformatf(
+         "peak sampling-phase error %0.4f UI in %s, reported only", peak, mode_name(tx_mode)));
+  end
+endtask
+
+task automatic test_pi_wrap();
+  bit locked;
+  longint lock_symbols;
+  int forward;
+  int back;
+  acquire(tx_mode, main_position, "pi_wrap", locked, lock_symbols);
+  if (!locked) return;
+  forward = wraps_forward;
+  back = wraps_back;
+  run_data(data_cycles, "pi_wrap_up");
+  hrx_tb_set("ppm_live", -ppm);
+  wait_cycles(100);
+  run_data(data_cycles, "pi_wrap_down");
+  check(wraps_forward > forward && wraps_back > back, "pi_wrap_both", $sformatf(
+        "%0d forward and %0d backward wraps of pi_code", wraps_forward - forward, wraps_back - back
+        ));
+endtask
+
+task automatic test_single_level();
+  bit locked;
+  longint lock_symbols;
+  logic [31:0] freq_before;
+  logic [31:0] freq_after;
+  real errors_start;
+  acquire(tx_mode, main_position, "single_level", locked, lock_symbols);
+  if (!locked) return;
+  run_data(100, "single_level_before");
+  for (int level = 0; level < 4; level++) begin
+    if (tx_mode == int'(HRX_MODE_NRZ_26G) && (level == 1 || level == 2)) continue;
+    apb_read(AddrCdrFreq, freq_before);
+    errors_start = hrx_sb_stat("errors");
+    hrx_tb_set("hold_level", real'(2000 * 4 + level));
+    wait_cycles(2000 / SYMBOLS + 2);
+    apb_read(AddrCdrFreq, freq_after);
+    note($sformatf(
+         "level %0d run: CDR_FREQ %0d before, %0d after",
+         level,
+         $signed(
+             freq_before
+         ),
+         $signed(
+             freq_after
+         )
+         ));
+    wait_cycles(HRX_LANE_LAT + 8);
+    note($sformatf(
+         "level %0d run: %0.0f bit errors while the run passed the lane",
+         level,
+         hrx_sb_stat(
+             "errors"
+         ) - errors_start
+         ));
+    run_data(150, $sformatf("single_level_after_%0d", level));
+  end
+endtask
+
+task automatic test_los_relock();
+  bit locked;
+  longint lock_symbols;
+  longint event_cycle;
+  acquire(tx_mode, main_position, "los", locked, lock_symbols);
+  if (!locked) return;
+  run_data(200, "los_before");
+
+  // Signal detect and the signal go away together
+  pcs_fall_cycle = -1;
+  event_cycle = cycle;
+  signal_off();
+  wait_cycles(40);
+  check(pcs_fall_cycle >= 0 && pcs_fall_cycle - event_cycle <= LossReactionCycles,
+        "los_sigdet_fall", $sformatf(
+        "pcs_valid fell %0d cycles after signal detect dropped", pcs_fall_cycle - event_cycle));
+  wait_cycles(60);
+  signal_on();
+  relock("los_sigdet", int'(watchdog_cycles), locked);
+  if (!locked) return;
+  run_data(200, "los_sigdet_after");
+
+  // The ADC stops delivering blocks
+  pcs_fall_cycle = -1;
+  event_cycle = cycle;
+  adc_valid = 1'b0;
+  wait_cycles(100);
+  check(pcs_fall_cycle >= 0 && pcs_fall_cycle - event_cycle <= LossReactionCycles,
+        "los_adc_valid_fall", $sformatf(
+        "pcs_valid fell %0d cycles after adc_valid dropped", pcs_fall_cycle - event_cycle));
+  adc_valid = 1'b1;
+  relock("los_adc_valid", int'(watchdog_cycles), locked);
+  if (!locked) return;
+  run_data(200, "los_adc_valid_after");
+endtask
+
+task automatic test_sigdet_flap();
+  bit locked;
+  longint start;
+  longint lock_cycle;
+  logic [31:0] value;
+  int watchdog_blocks;
+  int gap;
+  if (!$value$plusargs("SEQ_WATCHDOG=%d", watchdog_blocks)) watchdog_blocks = 3000;
+
+  // Signal first arrives long after reset, beyond the acquisition watchdog
+  apb_write(AddrSeqWatchdog, 32'(watchdog_blocks));
+  bring_up(tx_mode, detect, main_position, precode);
+  apb_write(AddrIrqEnable, (32'h1 << IrqLock) | (32'h1 << IrqTimeout));
+  scoreboard_on = 1'b1;
+  wait_cycles(watchdog_blocks + 500);
+  apb_read(AddrIrqStatus, value);
+  note($sformatf("IRQ_STATUS 0x%02h after %0d cycles without signal", value, watchdog_blocks + 500
+       ));
+  apb_write(AddrIrqStatus, 32'h7F);
+  signal_on();
+  wait_lock(int'(watchdog_cycles), locked, lock_cycle);
+  apb_read(AddrIrqStatus, value);
+  check(locked, "flap_late_signal", $sformatf(
+        "lock %0d cycles after a signal that came %0d cycles after reset",
+        lock_cycle - sigdet_cycle,
+        sigdet_cycle - origin_cycle
+        ));
+  if (!locked) return;
+  run_data(200, "flap_late_signal");
+
+  // Signal detect flapping faster than any wait timer but slower than its
+  // debounce, so each return restarts the climb: lock or timeout must come
+  // within the watchdog, counted from the first debounced detect
+  apb_write(AddrIrqEnable, 32'h1 << IrqTimeout);
+  apb_write(AddrIrqStatus, 32'h7F);
+  start = cycle;
+  irq_rise_cycle = -1;
+  while (cycle - start < watchdog_blocks + 400 && irq_rise_cycle < 0) begin
+    sigdet_async = 1'b0;
+    wait_cycles(2 + $urandom_range(0, 8));
+    sigdet_async = 1'b1;
+    gap = 24 + $urandom_range(0, 300);
+    for (int i = 0; i < gap && irq_rise_cycle < 0; i++) @(negedge clk);
+  end
+  apb_read(AddrIrqStatus, value);
+  check(value[IrqTimeout] || value[IrqLock], "flap_bounded", $sformatf(
+        "IRQ_STATUS 0x%02h, first event %0d cycles after flapping began (watchdog %0d blocks)",
+        value,
+        irq_rise_cycle - start,
+        watchdog_blocks
+        ));
+  check(irq_rise_cycle >= 0 && irq_rise_cycle - start <= watchdog_blocks + 40, "flap_within_bound",
+        $sformatf(
+        "event %0d cycles after the first detect, bound %0d",
+        irq_rise_cycle - start,
+        watchdog_blocks + 40
+        ));
+  apb_write(AddrIrqEnable, 32'h1 << IrqLock);
+  apb_write(AddrIrqStatus, 32'h7F);
+  hrx_tb_set("signal", 1.0);
+  sigdet_async = 1'b1;
+  sigdet_cycle = cycle;
+  wait_lock(int'(watchdog_cycles), locked, lock_cycle);
+  check(locked, "flap_recover", $sformatf(
+        "lock %0d cycles after signal detect settled", lock_cycle - sigdet_cycle));
+  if (!locked) return;
+  run_data(200, "flap_after");
+endtask
+
+// Lane reset alone in mid-traffic
+task automatic test_reset_lane();
+  bit locked;
+  longint lock_symbols;
+  logic [31:0] value;
+  logic [31:0] mode_before;
+  logic [31:0] main_before;
+  bit error;
+  int low_cycles;
+  acquire(tx_mode, main_position, "reset_lane", locked, lock_symbols);
+  if (!locked) return;
+  run_data(200, "reset_lane_before");
+  apb_read(AddrMode, mode_before);
+  apb_read(AddrFfeMain, main_before);
+
+  @(negedge clk);
+  rst_n = 1'b0;
+  wait_cycles(4);
+  low_cycles = 0;
+  for (int i = 0; i < 12; i++) begin
+    @(negedge clk);
+    if (pcs_valid !== 1'b0) low_cycles++;
+  end
+  check(low_cycles == 0, "reset_lane_pcs_low", $sformatf(
+        "pcs_valid high in %0d reset cycles", low_cycles));
+  apb_transfer(1'b0, AddrLatencyUi, 32'h0, 4'h0, value, error);
+  check(error, "reset_lane_pslverr", "lane-side read during lane reset");
+  apb_transfer(1'b1, AddrTsCapture, 32'h1, 4'hF, value, error);
+  check(error, "reset_lane_ts_pslverr", "TS_CAPTURE during lane reset");
+  apb_read(AddrStatus, value);
+  check(value[5] && value[0] == 1'b0 && value[11:8] == 4'h0, "reset_lane_status", $sformatf(
+        "STATUS 0x%08h during lane reset", value));
+  apb_read(AddrMode, value);
+  check(value == mode_before, "reset_lane_shadow_mode", $sformatf("MODE 0x%08h", value));
+  apb_read(AddrFfeMain, value);
+  check(value == main_before, "reset_lane_shadow_ffe_main", $sformatf("FFE_MAIN 0x%08h", value));
+
+  // Release, with a lane-side access in the first cycle after it
+  @(negedge clk);
+  rst_n = 1'b1;
+  origin_cycle = cycle + 3;
+  hrx_sb_unalign();
+  apb_transfer(1'b0, AddrLatencyUi, 32'h0, 4'h0, value, error, 1'b1);
+  note($sformatf(
+       "lane-side read started with the rst_n release: PSLVERR %0d, %0d wait states",
+       error,
+       apb_waits
+       ));
+  wait_cycles(4);
+  apb_transfer(1'b0, AddrLatencyUi, 32'h0, 4'h0, value, error);
+  check(!error, "reset_lane_after_access", $sformatf(
+        "LATENCY_UI read after the lane left reset, PSLVERR %0d", error));
+
+  relock("reset_lane", int'(watchdog_cycles), locked);
+  if (!locked) return;
+  run_data(200, "reset_lane_after");
+  ts_check("reset_lane_ts");
+endtask
+
+// APB reset alone in mid-traffic
+task automatic test_reset_apb();
+  bit locked;
+  longint lock_symbols;
+  logic [31:0] value;
+  bit error;
+  real errors_before;
+  int falls_before;
+  acquire(tx_mode, main_position, "reset_apb", locked, lock_symbols);
+  if (!locked) return;
+  run_data(100, "reset_apb_before");
+  apb_write(AddrIrqEnable, 32'h7F);
+  apb_write(AddrIrqSet, 32'h40);
+  wait_cycles(2);
+  check(irq === 1'b1, "reset_apb_irq_set", "irq after IRQ_SET");
+
+  errors_before = hrx_sb_stat("errors");
+  falls_before  = pcs_falls;
+  @(negedge clk);
+  presetn = 1'b0;
+  wait_cycles(10);
+
+  // Release, with an access in the first cycle after it
+  @(negedge clk);
+  presetn = 1'b1;
+  apb_transfer(1'b0, AddrId, 32'h0, 4'h0, value, error, 1'b1);
+  check(!error && value == 32'h4852_5801, "reset_apb_first_access", $sformatf(
+        "ID 0x%08h, PSLVERR %0d, %0d wait states", value, error, apb_waits));
+  check(irq === 1'b0, "reset_apb_irq_clear", "irq after APB reset");
+  apb_read(AddrIrqStatus, value);
+  check(value == 0, "reset_apb_irq_status", $sformatf("IRQ_STATUS 0x%08h", value));
+  apb_read(AddrIrqEnable, value);
+  check(value == 0, "reset_apb_irq_enable", $sformatf("IRQ_ENABLE 0x%08h", value));
+  apb_read(AddrMode, value);
+  check(value == 0, "reset_apb_mode_default", $sformatf("MODE 0x%08h", value));
+  apb_read(AddrDetect, value);
+  check(value == 1, "reset_apb_detect_default", $sformatf("DETECT 0x%08h", value));
+  apb_read(AddrLaneCtrl, value);
+  check(value == 32'h0802, "reset_apb_lane_ctrl_default", $sformatf("LANE_CTRL 0x%08h", value));
+  apb_read(AddrFfeMain, value);
+  check(value == 32'h0080_0004, "reset_apb_ffe_main_default", $sformatf("FFE_MAIN 0x%08h", value));
+  apb_read(AddrCdrKp, value);
+  check(value == 8, "reset_apb_kp_default", $sformatf("CDR_KP 0x%08h", value));
+  apb_read(AddrStatus, value);
+  check(value[0], "reset_apb_lock_kept", $sformatf("STATUS 0x%08h", value));
+  wait_cycles(200);
+  check(hrx_sb_stat("errors") == errors_before && pcs_falls == falls_before && pcs_valid === 1'b1,
+        "reset_apb_traffic", $sformatf(
+        "%0.0f errors, %0d pcs_valid falls across the APB reset",
+        hrx_sb_stat(
+            "errors"
+        ) - errors_before,
+        pcs_falls - falls_before
+        ));
+endtask
+
+// COMMIT twice back to back with no change: the second is held, then fires
+task automatic test_commit_back2back();
+  bit locked;
+  longint lock_symbols;
+  logic [31:0] status;
+  logic [31:0] first;
+  logic [31:0] value;
+  acquire(tx_mode, main_position, "commit", locked, lock_symbols);
+  if (!locked) return;
+  run_data(100, "commit_before");
+  apb_read(AddrStatus, first);
+  apb_write(AddrCommit, 32'h1);
+  apb_write(AddrCommit, 32'h1);
+  apb_write(AddrCommit, 32'h1);
+  apb_read(AddrStatus, status);
+  check(status[2] && status[3], "commit_held", $sformatf("STATUS 0x%08h after three COMMITs", status
+        ));
+  check(status[12] != first[12], "commit_epoch_first", $sformatf(
+        "epoch %0d then %0d", first[12], status[12]));
+  wait_cycles(CommitFlightCycles + 4);
+  apb_read(AddrStatus, value);
+  check(value[2] && !value[3] && value[12] == first[12], "commit_second_fires", $sformatf(
+        "STATUS 0x%08h one flight later", value));
+  wait_cycles(CommitFlightCycles + 4);
+  apb_read(AddrStatus, value);
+  check(!value[2] && !value[3] && value[12] == first[12], "commit_merged", $sformatf(
+        "STATUS 0x%08h two flights later, the held requests merged into one", value));
+  run_data(200, "commit_after");
+endtask
+
+// A shadow write and COMMIT while a commit is in flight: the held commit
+// carries the write
+task automatic test_commit_inflight();
+  bit locked;
+  longint lock_symbols;
+  longint write_cycle;
+  real switch_cycle;
+  acquire(tx_mode, main_position, "commit_inflight", locked, lock_symbols);
+  if (!locked) return;
+  run_data(100, "commit_inflight_before");
+  apb_write(AddrCommit, 32'h1);
+  write_cycle = apb_done_cycle;
+  apb_write(AddrLaneCtrl, {16'h0, 8'd8, 6'h0, 1'(rx_gray), 1'(!rx_precode)});
+  apb_write(AddrCommit, 32'h1);
+  hrx_sb_bank(1, rx_mode, rx_gray, !rx_precode, rx_main);
+  rx_precode = !rx_precode;
+  wait_cycles(3 * CommitFlightCycles);
+  switch_cycle = hrx_sb_stat("switch_cycle");
+  check(switch_cycle > 0 && hrx_sb_stat("alternate") == 0, "commit_inflight_switch", $sformatf(
+        "decoding switched to the new bank at output cycle %0.0f, %0.0f cycles after the first COMMIT",
+        switch_cycle,
+        switch_cycle - write_cycle
+        ));
+  check(switch_cycle - write_cycle >= 2 * CommitFlightCycles, "commit_inflight_held", $sformatf(
+        "the held commit loaded %0.0f cycles after the first",
+        switch_cycle - write_cycle - CommitFlightCycles
+        ));
+  run_data(200, "commit_inflight_after");
+endtask
+
+// Commit of one field under traffic, with each output block checked against
+// the bank of its epoch
+task automatic commit_field(input string name, input logic [11:0] addr, input logic [31:0] data,
+                            input int new_precode);
+  longint write_cycle;
+  real switch_cycle;
+  apb_write(addr, data);
+  if (new_precode != rx_precode) hrx_sb_bank(1, rx_mode, rx_gray, new_precode, rx_main);
+  apb_write(AddrCommit, 32'h1);
+  write_cycle = apb_done_cycle;
+  wait_cycles(2 * CommitFlightCycles);
+  if (new_precode != rx_precode) begin
+    switch_cycle = hrx_sb_stat("switch_cycle");
+    check(switch_cycle > write_cycle && hrx_sb_stat("alternate") == 0, {name, "_switch"}, $sformatf(
+          "new bank from output cycle %0.0f, %0.0f cycles after the COMMIT write",
+          switch_cycle,
+          switch_cycle - write_cycle
+          ));
+    check(
+        switch_cycle - write_cycle >= HRX_LANE_LAT && switch_cycle - write_cycle <= HRX_LANE_LAT + 4,
+        {name, "_epoch_edge"}, $sformatf(
+        "first new-bank block %0.0f cycles after COMMIT", switch_cycle - write_cycle));
+    rx_precode = new_precode;
+  end
+  run_data(150, name);
+endtask
+
+task automatic test_commit_detect();
+  bit locked;
+  longint lock_symbols;
+  acquire(tx_mode, main_position, "commit_detect", locked, lock_symbols);
+  if (!locked) return;
+  run_data(100, "commit_detect_before");
+  commit_field("commit_detect_slicer", AddrDetect, 32'(HRX_DETECT_SLICER), rx_precode);
+  commit_field("commit_detect_dfe1", AddrDetect, 32'(HRX_DETECT_DFE1), rx_precode);
+endtask
+
+task automatic test_commit_precode();
+  bit locked;
+  longint lock_symbols;
+  acquire(tx_mode, main_position, "commit_precode", locked, lock_symbols);
+  if (!locked) return;
+  run_data(100, "commit_precode_before");
+  commit_field("commit_precode_flip", AddrLaneCtrl, {16'h0, 8'd8, 6'h0, 1'(rx_gray), 1'(!rx_precode)
+               }, !rx_precode);
+  commit_field("commit_precode_back", AddrLaneCtrl, {16'h0, 8'd8, 6'h0, 1'(rx_gray), 1'(!rx_precode)
+               }, !rx_precode);
+endtask
+
+// A new main position restarts the start-up sequence
+task automatic test_commit_ffe_main();
+  bit locked;
+  longint lock_symbols;
+  int next_main;
+  logic [31:0] value;
+  acquire(tx_mode, main_position, "commit_ffe_main", locked, lock_symbols);
+  if (!locked) return;
+  run_data(100, "commit_ffe_main_before");
+  next_main = main_position == 4 ? 7 : 4;
+  pcs_fall_cycle = -1;
+  hrx_sb_unalign();
+  bring_up(tx_mode, detect, next_main, precode);
+  wait_cycles(HRX_LANE_LAT + 8);
+  check(pcs_fall_cycle >= 0, "commit_ffe_main_restart", "pcs_valid fell after the FFE_MAIN commit");
+  relock("commit_ffe_main", int'(watchdog_cycles), locked);
+  if (!locked) return;
+  run_data(200, "commit_ffe_main_after");
+  ts_check("commit_ffe_main_ts");
+endtask
+
+task automatic test_mode_switch();
+  bit locked;
+  longint lock_symbols;
+  acquire(tx_mode, main_position, "mode_switch", locked, lock_symbols);
+  if (!locked) return;
+  run_data(200, "mode_switch_before");
+  pcs_fall_cycle = -1;
+  reconfigure(to_mode, main_position, "mode_switch", locked);
+  check(pcs_fall_cycle >= 0, "mode_switch_restart", "pcs_valid fell for the restart");
+  if (!locked) return;
+  run_data(data_cycles, "mode_switch_after");
+  ts_check("mode_switch_ts");
+endtask
+
+// Timestamps over relocks, in each mode and at two main positions
+task automatic test_ts_relock();
+  bit locked;
+  longint lock_symbols;
+  string modes;
+  int mode_list[$];
+  int main_list[$];
+  int first;
+  int second;
+  if (!$value$plusargs("TS_MODES=%s", modes)) modes = "all";
+  if (modes == "all") mode_list = '{0, 1, 2};
+  else mode_list.push_back(mode_code(modes));
+  if (!$value$plusargs("MAIN2=%d", second)) second = 9;
+  main_list = '{main_position, second};
+
+  first = 1;
+  foreach (mode_list[i]) begin
+    foreach (main_list[j]) begin
+      if (first) begin
+        if (mode_list[i] != tx_mode) hrx_tb_segment(mode_list[i], gray, precode, prbs);
+        acquire(mode_list[i], main_list[j], "ts", locked, lock_symbols);
+        first = 0;
+      end else begin
+        reconfigure(mode_list[i], main_list[j], "ts", locked);
+      end
+      if (!locked) return;
+      wait_cycles(20);
+      ts_check($sformatf("ts_%s_m%0d_lock", mode_name(mode_list[i]), main_list[j]));
+      for (int r = 0; r < relocks; r++) begin
+        loss_and_relock($sformatf("ts_%s_m%0d_%0d", mode_name(mode_list[i]), main_list[j], r), 60,
+                        locked);
+        if (!locked) return;
+        wait_cycles(20);
+        ts_check($sformatf("ts_%s_m%0d_%0d", mode_name(mode_list[i]), main_list[j], r));
+      end
+      run_data(100, $sformatf("ts_%s_m%0d", mode_name(mode_list[i]), main_list[j]));
+    end
+  end
+  $display("RESULT timestamps=%0d worst_error_pi_steps=%0.2f", ts_count, ts_worst);
+endtask
+
+// The ADC pauses while locked; the UI counter keeps running
+task automatic test_ui_pause();
+  bit locked;
+  longint lock_symbols;
+  acquire(tx_mode, main_position, "ui_pause", locked, lock_symbols);
+  if (!locked) return;
+  ts_check("ui_pause_before");
+  adc_valid = 1'b0;
+  wait_cycles(1000);
+  adc_valid = 1'b1;
+  relock("ui_pause", int'(watchdog_cycles), locked);
+  if (!locked) return;
+  wait_cycles(20);
+  ts_check("ui_pause_after");
+  run_data(200, "ui_pause_after");
+endtask
+
+task automatic run_test();
+  for (int m = 0; m < 24; m++) for (int k = 0; k < 3; k++) latency_seen[k][m] = -1;
+  power_up();
+  case (test_name)
+    "top_acquire": test_top_acquire();
+    "top_sj": test_top_sj();
+    "pi_wrap": test_pi_wrap();
+    "single_level": test_single_level();
+    "los_relock": test_los_relock();
+    "sigdet_flap": test_sigdet_flap();
+    "reset_lane": test_reset_lane();
+    "reset_apb": test_reset_apb();
+    "commit_back2back": test_commit_back2back();
+    "commit_inflight": test_commit_inflight();
+    "commit_detect": test_commit_detect();
+    "commit_precode": test_commit_precode();
+    "commit_ffe_main": test_commit_ffe_main();
+    "mode_switch": test_mode_switch();
+    "ts_relock": test_ts_relock();
+    "ui_pause": test_ui_pause();
+    default: check(1'b0, "setup", {"unknown test ", test_name});
+  endcase
+endtask
