@@ -1,0 +1,235 @@
+hrx_lvl: levels and branch targets
+==================================
+
+``hrx_lvl`` keeps the 16 branch targets ``t(a, p)``, the expected FFE output
+for symbol ``a`` after symbol ``p``. Adapted per branch, they carry the level
+nonlinearity of the transmitter and the first post-cursor that the FFE leaves
+behind. From them we derive the per-hypothesis thresholds of the early DFE
+and hand both to ``hrx_mlse`` as one registered table. The unit also
+computes the error of every early decision against its target, one stage
+after the decisions (s5), and counts the large ones for the sequencer's lock
+monitor.
+
+All targets, thresholds and errors are in quarter LSBs of the FFE output
+(``HRX_TGT_FRAC = 2``). Cycle ``t = 0`` below is the first cycle after the
+lane reset (``rst_n``) is released, and every register of the unit is reset.
+
+Ports
+-----
+
+======================  =====  ============================  ==================================================
+Port                    Dir    Type                          Use
+======================  =====  ============================  ==================================================
+``clk``                 in     logic                         lane clock
+``rst_n``               in     logic                         lane reset, active low
+``mlse_pd_side_s4``     in     ``hrx_side_t``                sideband of the block at s4
+``mlse_pd_dec_s4``      in     ``hrx_dec_t [SYMBOLS-1:0]``   early decisions, only ``sym`` is used
+``mlse_lvl_y_s4``       in     ``hrx_y_t [SYMBOLS-1:0]``     FFE output of the block at s4
+``csr_lane_cfg``        in     ``hrx_cfg_t``                 active configuration
+``seq_lane_ctrl``       in     ``hrx_seq_ctrl_t``            ``lvl_adapt``, ``tgt_adapt`` and ``eye_active`` used
+``lf_lvl_sparse``       in     logic                         too few transitions, freezes adaptation
+``lvl_mlse_tbl``        out    ``hrx_lvl_tbl_t``             targets and thresholds, registered
+``lvl_seq_errors_s5``   out    8 bits                        large errors of the block at s5, registered
+``lvl_seq_valid_s5``    out    logic                         the block at s5 was valid, registered
+======================  =====  ============================  ==================================================
+
+``SYMBOLS`` must not exceed 255, so the error count fits its 8 bits.
+
+Configuration
+-------------
+
+We keep a copy of the whole ``hrx_cfg_t`` in an ``hrx_cfg_copy`` keyed by
+``mlse_pd_side_s4.epoch``, starting at ``HRX_CFG_DEFAULT`` with epoch 0. It
+loads on the edge that moves the first block of a new epoch from s4 to s5.
+Below, the configuration of the block at s4 is ``csr_lane_cfg`` of the same
+cycle when that block's epoch differs from the copy's epoch and the copy
+otherwise. The configuration of the block at s5 is always the copy.
+
+==========================  ==========================================================
+Field                       Use
+==========================  ==========================================================
+``lane.mode``               nrz_26g thresholds, and reload on change
+``lane.detect``             slicer table form, and no per-branch adaptation in slicer
+``ffe.main_pos``            reload on change
+``adapt.lvl_en``            enables level adaptation, and reload when off with tgt_en
+``adapt.tgt_en``            enables per-branch adaptation
+``adapt.mu_lvl``            level step
+``adapt.mu_tgt``            per-branch step
+``adapt.target``            reset and reload values of the 16 targets
+``seq.lock_err_mag``        error magnitude for the lock monitor, FFE output LSBs
+==========================  ==========================================================
+
+Errors at s5
+------------
+
+For the block at s4 in cycle ``t``, with decisions ``d_k`` (``sym`` of
+``mlse_pd_dec_s4[k]``) and samples ``y_k``:
+
+* the previous decision is ``q_0 = Q`` for ``k = 0`` and ``q_k = d_{k-1}``
+  otherwise, where ``Q`` is a 2-bit register that takes ``d_{SYMBOLS-1}`` on
+  every edge, valid block or not, and resets to 0,
+* the error is ``e_k = 4 * y_k - target[4 d_k + q_k]`` (11-bit signed,
+  ``HRX_ERR_W``, never overflows), with the table register's value in
+  cycle ``t``,
+* the symbol is a large error when ``e_k > 4 * lock_err_mag`` or
+  ``e_k < -4 * lock_err_mag``, with ``lock_err_mag`` of the block's
+  configuration at s4.
+
+In cycle ``t + 1`` ``lvl_seq_errors_s5`` is the number of large errors in the
+block and ``lvl_seq_valid_s5`` the block's ``valid``. The count is given for
+invalid blocks too. Both are 0 in cycle 0.
+
+Note that the table used here is one cycle newer than the one that made the
+decisions. The difference is at most one adaptation step.
+
+Adaptation
+----------
+
+Each target has an integrator ``I(a, p)``, 22-bit signed, that holds the
+target with 12 more fraction bits. The target is its upper part,
+``U(a, p) = floor(I(a, p) / 2^12)``. We adapt by sign-error LMS, so each
+symbol moves its branch by a fixed step in the direction of its error. Using
+the sign rather than the value keeps the 16 per-branch sums to 2-bit terms
+instead of 11-bit ones, which makes their adder trees several times smaller.
+In steady state the targets settle where errors of either sign are equally
+frequent, the median of each branch, which for symmetric noise is the mean.
+
+The block that is at s4 in cycle ``t`` is at s5 in cycle ``t + 1``, and in
+that cycle we form its sums and enables:
+
+* ``g_k = +1`` if ``e_k > 0``, ``-1`` if ``e_k < 0``, and 0 if ``e_k = 0``,
+* ``N(a, p)`` is the sum of ``g_k`` over the symbols with ``d_k = a`` and
+  ``q_k = p``, and ``R(a) = N(a, 0) + N(a, 1) + N(a, 2) + N(a, 3)``,
+* level adaptation is on when the block is valid, ``seq_lane_ctrl.lvl_adapt``
+  and ``adapt.lvl_en`` are set, and neither ``lf_lvl_sparse`` nor
+  ``seq_lane_ctrl.eye_active`` is,
+* branch adaptation is on under the same conditions with ``tgt_adapt`` and
+  ``adapt.tgt_en`` in place of the level enables, and ``lane.detect`` not
+  slicer.
+
+``seq_lane_ctrl`` and ``lf_lvl_sparse`` are taken in cycle ``t + 1`` and the
+configuration (enables, ``mu_lvl``, ``mu_tgt``) is that of the block at s5.
+The two steps of every target (the terms of the sum below) are registered at
+the end of cycle ``t + 1``, so the block is at s6 in cycle ``t + 2``. On the
+edge at the end of cycle ``t + 2`` every integrator takes
+
+.. code-block:: text
+
+   I(a, p) = sat( I(a, p) + [level on]  * R(a)    * 2^(16 - mu_lvl)
+                          + [branch on] * N(a, p) * 2^(16 - mu_tgt) )
+
+where the sum is exact and ``sat`` clamps it to -2^21 .. 2^21 - 1, so the
+targets stop at -512 and 511 and never wrap. One symbol moves its branch by
+``2^(4 - mu)`` quarter LSBs. At the reset values (``mu_lvl = 8``,
+``mu_tgt = 9``) that is 1/16 and 1/32 of a quarter LSB.
+
+Level adaptation moves the four targets of a level together, by the net
+error sign of all symbols decided at that level, so it tracks the level
+while keeping the per-branch differences. Branch adaptation moves each target
+by its own errors. With both on, the two steps add. In nrz_26g no symbol is
+decided at levels 1 and 2, so only the outer levels move.
+
+The sequencer's adaptation order (levels first, then FFE taps, then branch
+targets) comes through ``lvl_adapt`` and ``tgt_adapt``. It keeps both low in
+its eye-scan state. ``eye_active`` is a second freeze for the bursts.
+
+Reset and reload
+~~~~~~~~~~~~~~~~
+
+At reset ``I(a, p) = target[4a + p] * 2^12`` of ``HRX_CFG_DEFAULT.adapt``.
+
+A commit can mark the first block of its epoch for a reload. In the cycle
+``t`` in which that block is at s4 (its epoch differs from the copy's), the
+mark is set when
+
+* ``hrx_cfg_restarts`` of the copy and ``csr_lane_cfg`` is true (MODE or the
+  FFE main position changed), or
+* ``csr_lane_cfg.adapt.lvl_en`` and ``csr_lane_cfg.adapt.tgt_en`` are both 0.
+
+The mark is registered with the block. On the edge at the end of cycle
+``t + 1``, while the block is at s5 and the copy holds its configuration,
+the integrators take ``adapt.target[4a + p] * 2^12`` of the copy instead of
+the update of the block at s6, which is the last block of the old epoch.
+That update is dropped. The marked block itself updates the reloaded values
+one cycle later, in the normal way. With adaptation off in the configuration
+the targets therefore follow LVL_TARGET at every commit.
+
+Table
+-----
+
+In cycle ``u`` the table register takes, on the edge at the end of the
+cycle, a value computed from the integrators in cycle ``u`` and the
+configuration of the block at s5 in cycle ``u``:
+
+* targets: ``target[4a + p] = U(a, p)``. In slicer mode (``lane.detect`` is
+  slicer) every ``p`` gets the level instead,
+  ``target[4a + p] = floor((U(a, 0) + U(a, 1) + U(a, 2) + U(a, 3)) / 4)``.
+* thresholds, from the targets just computed:
+  ``thr[3p + j] = floor((target[4j + p] + target[4(j + 1) + p]) / 2)``
+  for ``j = 0, 1, 2``. In nrz_26g all three are the outer midpoint
+  ``floor((target[p] + target[12 + p]) / 2)``.
+
+The table resets to this function of the reset integrators and
+``HRX_CFG_DEFAULT``: targets -384, -128, 128 and 384 for every ``p`` and
+thresholds -256, 0 and 256.
+
+A block at s4 in cycle ``t`` moves the integrators at the end of cycle
+``t + 2`` and the table at the end of cycle ``t + 3``, so the early DFE slices
+with it from cycle ``t + 4``. Only the table register feeds ``hrx_mlse``, and
+it changes only on a clock edge, so every block is sliced with one table.
+
+A commit that changes ``detect`` or ``mode`` changes the table's form when its
+first block reaches s5. The first three blocks of the new epoch are
+therefore sliced at s3 with a table of the old form. A MODE change restarts
+the sequencer anyway. For a DETECT change between slicer and dfe1 both forms
+are working detectors.
+
+Timing
+------
+
+===========  ======================================================================
+Register     Work before it
+===========  ======================================================================
+s5           16:1 target select, error, large-error compare and count
+s6           per-branch sign sums (balanced trees of 2-bit terms), level sums, shifts
+integrators  three-input 29-bit add, saturation
+table        target rows, midpoints
+===========  ======================================================================
+
+The sums and the integrator update sit in separate stages because together
+they do not fit the 2,604 ps cycle. A trial synthesis of the 16-symbol build
+with the single-stage update, mapped with Yosys to the ASAP7 RVT slow-corner
+library, placed and buffered in OpenROAD without timing repair, missed by
+966 ps on that path. With the split, the same flow with timing repair meets
+the cycle at 16 symbols, and its worst path is now the s5 stage. The
+144-symbol build, whose trees are four levels deeper, has not been timed.
+
+Tap adaptation
+--------------
+
+``hrx_adapt`` will need the error of every symbol. We would add one output
+port, ``lvl_adapt_err_s5`` of type
+``logic signed [HRX_ERR_W-1:0] [SYMBOLS-1:0]``, holding ``e_k`` of the block
+at s5 registered beside ``lvl_seq_errors_s5``. The decisions it needs are
+already on ``mlse_pd_dec_s4``.
+
+Checker
+-------
+
+``hrx_lvl_checker`` is bound into every ``hrx_lvl`` in simulation. It
+asserts:
+
+* ``lvl_seq_valid_s5`` is the previous cycle's ``valid`` at s4 and the count
+  never exceeds ``SYMBOLS``,
+* the table changes only after the integrators or the table form changed,
+* thresholds are the midpoints of the table's own targets (outer midpoint in
+  nrz_26g), and slicer targets do not depend on ``p``,
+* an integrator never moves against the sign of its applied step, so it
+  saturates instead of wrapping, and holds when nothing is enabled,
+* the outputs are never unknown after reset.
+
+Tests
+-----
+
+``dv/unit/lvl/hrx_lvl_tb.sv`` replays ``dv/tests/cases/lvl/*_s<SYMBOLS>.vec``
+and compares every output bit that a vector line gives.

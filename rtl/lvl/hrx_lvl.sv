@@ -1,0 +1,346 @@
+// Levels, branch targets and the early DFE's table.
+// At s5 we take the error of every early decision against its branch target
+// and count the large ones for the lock monitor. The error signs of each
+// branch are summed into s6, and from there a sign-error LMS moves 16 wide,
+// saturating integrators, row by row for the levels and one by one for the
+// branch targets. The table register then gives the targets, or the level
+// means in slicer mode, with the thresholds halfway between them.
+module hrx_lvl
+  import hrx_pkg::*;
+#(
+    parameter int SYMBOLS = 144
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  hrx_side_t                   mlse_pd_side_s4,
+    input  hrx_dec_t      [SYMBOLS-1:0] mlse_pd_dec_s4,
+    input  hrx_y_t        [SYMBOLS-1:0] mlse_lvl_y_s4,
+    input  hrx_cfg_t                    csr_lane_cfg,
+    input  hrx_seq_ctrl_t               seq_lane_ctrl,
+    input  logic                        lf_lvl_sparse,
+    output hrx_lvl_tbl_t                lvl_mlse_tbl,
+    output logic          [        7:0] lvl_seq_errors_s5,
+    output logic                        lvl_seq_valid_s5
+);
+
+  localparam int HYPOTHESES = 1 << HRX_SYM_W;
+  localparam int LEVEL_THRESHOLDS = HRX_THRESHOLDS / HYPOTHESES;
+  localparam int INT_FRAC = 12;
+  localparam int INT_W = HRX_TGT_W + INT_FRAC;
+  localparam int MU_BASE = 16;
+  localparam int COUNT_W = $clog2(SYMBOLS + 1) + 1;
+  localparam int ROW_W = COUNT_W + 2;
+  localparam int STEP_W = ROW_W + MU_BASE;
+  localparam int SUM_W = ((STEP_W > INT_W) ? STEP_W : INT_W) + 2;
+
+  if (SYMBOLS > 255) begin : g_count_check
+    $error("the large-error count of a block must fit in 8 bits");
+  end
+
+  typedef logic signed [INT_W-1:0] lvl_int_t;
+  typedef lvl_int_t [HRX_TARGETS-1:0] lvl_int_array_t;
+  typedef logic signed [HRX_ERR_W-1:0] lvl_err_t;
+  typedef logic signed [SUM_W-1:0] lvl_sum_t;
+  typedef logic signed [COUNT_W-1:0] lvl_count_t;
+  typedef logic signed [ROW_W-1:0] lvl_row_t;
+
+  localparam lvl_int_t INT_MAX = {1'b0, {(INT_W - 1) {1'b1}}};
+  localparam lvl_int_t INT_MIN = {1'b1, {(INT_W - 1) {1'b0}}};
+
+  function automatic lvl_int_array_t lvl_int_from_targets(input hrx_tgt_t [HRX_TARGETS-1:0] target);
+    lvl_int_array_t integrator;
+    for (int i = 0; i < HRX_TARGETS; i++) begin
+      integrator[i] = {target[i], {INT_FRAC{1'b0}}};
+    end
+    return integrator;
+  endfunction
+
+  // Table form: level means in slicer mode, outer midpoints in NRZ
+  function automatic hrx_lvl_tbl_t lvl_table(input lvl_int_array_t integrator,
+                                             input hrx_mode_e mode, input hrx_detect_e detect);
+    hrx_lvl_tbl_t tbl;
+    hrx_tgt_t [HRX_TARGETS-1:0] upper;
+    logic signed [HRX_TGT_W+1:0] row_sum;
+    logic signed [HRX_TGT_W:0] pair_sum;
+    int low;
+    int high;
+
+    for (int i = 0; i < HRX_TARGETS; i++) begin
+      upper[i] = integrator[i][INT_W-1:INT_FRAC];
+    end
+
+    for (int a = 0; a < HYPOTHESES; a++) begin
+      row_sum = '0;
+      for (int p = 0; p < HYPOTHESES; p++) begin
+        row_sum = row_sum + (HRX_TGT_W + 2)'(upper[HYPOTHESES*a+p]);
+      end
+      for (int p = 0; p < HYPOTHESES; p++) begin
+        if (detect == HRX_DETECT_SLICER) begin
+          tbl.target[HYPOTHESES*a+p] = row_sum[HRX_TGT_W+1:2];
+        end else begin
+          tbl.target[HYPOTHESES*a+p] = upper[HYPOTHESES*a+p];
+        end
+      end
+    end
+
+    for (int p = 0; p < HYPOTHESES; p++) begin
+      for (int j = 0; j < LEVEL_THRESHOLDS; j++) begin
+        if (mode == HRX_MODE_NRZ_26G) begin
+          low  = p;
+          high = HYPOTHESES * (HYPOTHESES - 1) + p;
+        end else begin
+          low  = HYPOTHESES * j + p;
+          high = HYPOTHESES * (j + 1) + p;
+        end
+        pair_sum = (HRX_TGT_W + 1)'(tbl.target[low]) + (HRX_TGT_W + 1)'(tbl.target[high]);
+        tbl.thr[LEVEL_THRESHOLDS*p+j] = HRX_TGT_W'(pair_sum >>> 1);
+      end
+    end
+    return tbl;
+  endfunction
+
+  localparam lvl_int_array_t INT_RESET = lvl_int_from_targets(HRX_CFG_DEFAULT.adapt.target);
+  localparam hrx_lvl_tbl_t TBL_RESET = lvl_table(
+      INT_RESET, HRX_CFG_DEFAULT.lane.mode, HRX_CFG_DEFAULT.lane.detect
+  );
+
+  // Configuration copy
+  hrx_cfg_t lvl_cfg_copy;
+  logic [7:0] lvl_err_mag_cfg_s4;
+  logic lvl_cfg_epoch;
+  logic lvl_cfg_load;
+
+  // Errors of the block at s4
+  logic [SYMBOLS-1:0][HRX_SYM_W-1:0] lvl_prev_s4;
+  lvl_err_t [SYMBOLS-1:0] lvl_err_s4;
+  lvl_err_t lvl_err_mag_s4;
+  logic [SYMBOLS-1:0][1:0] lvl_large_s4;
+  logic [SYMBOLS-1:0][1:0] lvl_sign_s4;
+  lvl_count_t lvl_large_count_s4;
+  logic [HRX_SYM_W-1:0] lvl_last_sym;
+
+  // Stage s5
+  logic [SYMBOLS-1:0][HRX_SYM_W-1:0] lvl_sym_s5;
+  logic [HRX_SYM_W-1:0] lvl_prev_s5;
+  logic [SYMBOLS-1:0][1:0] lvl_sign_s5;
+  logic [SYMBOLS-1:0][HRX_TARGETS-1:0] lvl_branch_s5;
+  lvl_count_t [HRX_TARGETS-1:0] lvl_branch_sum_s5;
+  lvl_row_t [HYPOTHESES-1:0] lvl_row_sum_s5;
+  lvl_sum_t [HYPOTHESES-1:0] lvl_row_step_s5;
+  lvl_sum_t [HRX_TARGETS-1:0] lvl_branch_step_s5;
+  logic lvl_level_on_s5;
+  logic lvl_branch_on_s5;
+  logic lvl_reload_s5;
+
+  // Stage s6
+  lvl_sum_t [HYPOTHESES-1:0] lvl_row_step_s6;
+  lvl_sum_t [HRX_TARGETS-1:0] lvl_branch_step_s6;
+  logic lvl_update_s6;
+
+  // Integrators
+  lvl_int_array_t lvl_integrator;
+  lvl_int_array_t lvl_integrator_next;
+  logic lvl_update;
+  logic lvl_reload;
+
+  // Fields this unit does not need, and the sign bit of the count
+  logic unused_inputs;
+
+  assign unused_inputs = ^{
+          mlse_pd_side_s4.marker,
+          mlse_pd_side_s4.detect,
+          mlse_pd_dec_s4,
+          csr_lane_cfg,
+          seq_lane_ctrl,
+          lvl_cfg_copy,
+          lvl_cfg_epoch,
+          lvl_large_count_s4
+      };
+
+  hrx_cfg_copy #(
+      .CFG_T(hrx_cfg_t),
+      .RESET_VALUE(HRX_CFG_DEFAULT)
+  ) u_cfg_copy (
+      .clk(clk),
+      .rst_n(rst_n),
+      .block_epoch(mlse_pd_side_s4.epoch),
+      .cfg_active(csr_lane_cfg),
+      .cfg_local(lvl_cfg_copy),
+      .cfg_epoch(lvl_cfg_epoch),
+      .cfg_load(lvl_cfg_load)
+  );
+
+  // The first block of an epoch at s4 brings its own configuration
+  assign lvl_err_mag_cfg_s4 = lvl_cfg_load ? csr_lane_cfg.seq.lock_err_mag :
+      lvl_cfg_copy.seq.lock_err_mag;
+
+  // Error against the branch target
+  assign lvl_err_mag_s4 = HRX_ERR_W'({lvl_err_mag_cfg_s4, {HRX_TGT_FRAC{1'b0}}});
+
+  always_comb begin
+    for (int k = 0; k < SYMBOLS; k++) begin
+      lvl_prev_s4[k] = (k == 0) ? lvl_last_sym : mlse_pd_dec_s4[k-1].sym;
+      lvl_err_s4[k] = HRX_ERR_W'(hrx_tgt_t'({mlse_lvl_y_s4[k], {HRX_TGT_FRAC{1'b0}}})) -
+          HRX_ERR_W'(lvl_mlse_tbl.target[{mlse_pd_dec_s4[k].sym, lvl_prev_s4[k]}]);
+      lvl_large_s4[k] = {
+        1'b0, (lvl_err_s4[k] > lvl_err_mag_s4) || (lvl_err_s4[k] < -lvl_err_mag_s4)
+      };
+      if (lvl_err_s4[k] > 0) begin
+        lvl_sign_s4[k] = 2'b01;
+      end else if (lvl_err_s4[k] < 0) begin
+        lvl_sign_s4[k] = 2'b11;
+      end else begin
+        lvl_sign_s4[k] = 2'b00;
+      end
+    end
+  end
+
+  hrx_lvl_adder_tree #(
+      .TERMS (SYMBOLS),
+      .TERM_W(2),
+      .SUM_W (COUNT_W)
+  ) u_large_count (
+      .term(lvl_large_s4),
+      .sum (lvl_large_count_s4)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lvl_last_sym <= '0;
+      lvl_sym_s5 <= '0;
+      lvl_prev_s5 <= '0;
+      lvl_sign_s5 <= '0;
+      lvl_seq_errors_s5 <= '0;
+      lvl_seq_valid_s5 <= 1'b0;
+    end else begin
+      lvl_last_sym <= mlse_pd_dec_s4[SYMBOLS-1].sym;
+      for (int k = 0; k < SYMBOLS; k++) begin
+        lvl_sym_s5[k] <= mlse_pd_dec_s4[k].sym;
+      end
+      lvl_prev_s5 <= lvl_last_sym;
+      lvl_sign_s5 <= lvl_sign_s4;
+      lvl_seq_errors_s5 <= 8'(lvl_large_count_s4);
+      lvl_seq_valid_s5 <= mlse_pd_side_s4.valid;
+    end
+  end
+
+  // Error signs summed per branch
+  always_comb begin
+    for (int k = 0; k < SYMBOLS; k++) begin
+      lvl_branch_s5[k] = '0;
+      lvl_branch_s5[k][{lvl_sym_s5[k], (k==0)?lvl_prev_s5 : lvl_sym_s5[k-1]}] = 1'b1;
+    end
+  end
+
+  for (genvar b = 0; b < HRX_TARGETS; b++) begin : g_branch
+    logic [SYMBOLS-1:0][1:0] branch_sign;
+
+    always_comb begin
+      for (int k = 0; k < SYMBOLS; k++) begin
+        branch_sign[k] = lvl_branch_s5[k][b] ? lvl_sign_s5[k] : 2'b00;
+      end
+    end
+
+    hrx_lvl_adder_tree #(
+        .TERMS (SYMBOLS),
+        .TERM_W(2),
+        .SUM_W (COUNT_W)
+    ) u_sign_sum (
+        .term(branch_sign),
+        .sum (lvl_branch_sum_s5[b])
+    );
+  end
+
+  // Enables and freezes of the block at s5
+  assign lvl_level_on_s5 = lvl_seq_valid_s5 && seq_lane_ctrl.lvl_adapt &&
+      lvl_cfg_copy.adapt.lvl_en && !lf_lvl_sparse && !seq_lane_ctrl.eye_active;
+  assign lvl_branch_on_s5 = lvl_seq_valid_s5 && seq_lane_ctrl.tgt_adapt &&
+      lvl_cfg_copy.adapt.tgt_en && (lvl_cfg_copy.lane.detect != HRX_DETECT_SLICER) &&
+      !lf_lvl_sparse && !seq_lane_ctrl.eye_active;
+
+  // A restarting commit, or any commit with adaptation off, marks its first
+  // block for a reload of the targets when that block reaches s5.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lvl_reload_s5 <= 1'b0;
+    end else begin
+      lvl_reload_s5 <= lvl_cfg_load && (hrx_cfg_restarts(lvl_cfg_copy, csr_lane_cfg) ||
+                                        !(csr_lane_cfg.adapt.lvl_en || csr_lane_cfg.adapt.tgt_en));
+    end
+  end
+
+  // Steps of the block at s5, zero where its adaptation is off
+  always_comb begin
+    for (int a = 0; a < HYPOTHESES; a++) begin
+      lvl_row_sum_s5[a] = '0;
+      for (int p = 0; p < HYPOTHESES; p++) begin
+        lvl_row_sum_s5[a] = lvl_row_sum_s5[a] + ROW_W'(lvl_branch_sum_s5[HYPOTHESES*a+p]);
+      end
+      lvl_row_step_s5[a] = '0;
+      if (lvl_level_on_s5) begin
+        lvl_row_step_s5[a] = SUM_W'(lvl_row_sum_s5[a]) <<<
+            (MU_BASE - int'(lvl_cfg_copy.adapt.mu_lvl));
+      end
+    end
+    for (int b = 0; b < HRX_TARGETS; b++) begin
+      lvl_branch_step_s5[b] = '0;
+      if (lvl_branch_on_s5) begin
+        lvl_branch_step_s5[b] = SUM_W'(lvl_branch_sum_s5[b]) <<<
+            (MU_BASE - int'(lvl_cfg_copy.adapt.mu_tgt));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lvl_row_step_s6 <= '0;
+      lvl_branch_step_s6 <= '0;
+      lvl_update_s6 <= 1'b0;
+    end else begin
+      lvl_row_step_s6 <= lvl_row_step_s5;
+      lvl_branch_step_s6 <= lvl_branch_step_s5;
+      lvl_update_s6 <= lvl_level_on_s5 || lvl_branch_on_s5;
+    end
+  end
+
+  // Sign-error LMS update with saturation, one three-input add per target
+  always_comb begin
+    lvl_sum_t total;
+    for (int b = 0; b < HRX_TARGETS; b++) begin
+      total = SUM_W'(lvl_integrator[b]) + lvl_row_step_s6[b/HYPOTHESES] + lvl_branch_step_s6[b];
+      if (total > SUM_W'(INT_MAX)) begin
+        lvl_integrator_next[b] = INT_MAX;
+      end else if (total < SUM_W'(INT_MIN)) begin
+        lvl_integrator_next[b] = INT_MIN;
+      end else begin
+        lvl_integrator_next[b] = INT_W'(total);
+      end
+    end
+  end
+
+  assign lvl_update = lvl_update_s6;
+  assign lvl_reload = lvl_reload_s5;
+
+  // The reload takes the targets of the first block of the new epoch, which
+  // is at s5 and therefore in the copy. It replaces the update of the last
+  // block of the old epoch, which is at s6.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lvl_integrator <= INT_RESET;
+    end else if (lvl_reload) begin
+      lvl_integrator <= lvl_int_from_targets(lvl_cfg_copy.adapt.target);
+    end else if (lvl_update) begin
+      lvl_integrator <= lvl_integrator_next;
+    end
+  end
+
+  // Table register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lvl_mlse_tbl <= TBL_RESET;
+    end else begin
+      lvl_mlse_tbl <= lvl_table(lvl_integrator, lvl_cfg_copy.lane.mode, lvl_cfg_copy.lane.detect);
+    end
+  end
+
+endmodule

@@ -1,0 +1,190 @@
+// Assertions on the target integrators, the table and the error count
+module hrx_lvl_checker
+  import hrx_pkg::*;
+#(
+    parameter int SYMBOLS = 144,
+    parameter int INT_W = 22,
+    parameter int INT_FRAC = 12,
+    parameter int SUM_W = 29,
+    parameter int HYPOTHESES = 4
+) (
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      mlse_pd_valid_s4,
+    input hrx_tgt_t     [HRX_TARGETS-1:0]            lvl_copy_target,
+    input hrx_lvl_tbl_t                              lvl_mlse_tbl,
+    input logic         [            7:0]            lvl_seq_errors_s5,
+    input logic                                      lvl_seq_valid_s5,
+    input hrx_mode_e                                 lvl_copy_mode,
+    input hrx_detect_e                               lvl_copy_detect,
+    input logic         [HRX_TARGETS-1:0][INT_W-1:0] lvl_integrator,
+    input logic         [ HYPOTHESES-1:0][SUM_W-1:0] lvl_row_step_s6,
+    input logic         [HRX_TARGETS-1:0][SUM_W-1:0] lvl_branch_step_s6,
+    input logic                                      lvl_update,
+    input logic                                      lvl_reload
+);
+
+  localparam int LEVEL_THRESHOLDS = HRX_THRESHOLDS / HYPOTHESES;
+  localparam int WIDE_W = SUM_W + 2;
+
+  logic started;
+  hrx_mode_e mode_q;
+  hrx_detect_e detect_q;
+  logic table_consistent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started  <= 1'b0;
+      mode_q   <= HRX_CFG_DEFAULT.lane.mode;
+      detect_q <= HRX_CFG_DEFAULT.lane.detect;
+    end else begin
+      started  <= 1'b1;
+      mode_q   <= lvl_copy_mode;
+      detect_q <= lvl_copy_detect;
+    end
+  end
+
+  // The table must hold its own midpoints, in the form it was loaded with
+  always_comb begin
+    logic signed [HRX_TGT_W:0] pair;
+    logic signed [HRX_TGT_W:0] expected;
+    table_consistent = 1'b1;
+    for (int p = 0; p < HYPOTHESES; p++) begin
+      for (int j = 0; j < LEVEL_THRESHOLDS; j++) begin
+        if (mode_q == HRX_MODE_NRZ_26G) begin
+          pair = (HRX_TGT_W + 1)'(lvl_mlse_tbl.target[p]) +
+              (HRX_TGT_W + 1)'(lvl_mlse_tbl.target[HYPOTHESES*(HYPOTHESES-1)+p]);
+        end else begin
+          pair = (HRX_TGT_W + 1)'(lvl_mlse_tbl.target[HYPOTHESES*j+p]) +
+              (HRX_TGT_W + 1)'(lvl_mlse_tbl.target[HYPOTHESES*(j+1)+p]);
+        end
+        expected = pair >>> 1;
+        if ((HRX_TGT_W + 1)'(lvl_mlse_tbl.thr[LEVEL_THRESHOLDS*p+j]) != expected) begin
+          table_consistent = 1'b0;
+        end
+      end
+    end
+    if (detect_q == HRX_DETECT_SLICER) begin
+      for (int a = 0; a < HYPOTHESES; a++) begin
+        for (int p = 1; p < HYPOTHESES; p++) begin
+          if (lvl_mlse_tbl.target[HYPOTHESES*a+p] != lvl_mlse_tbl.target[HYPOTHESES*a]) begin
+            table_consistent = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  lvl_valid_s5 :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> lvl_seq_valid_s5 == $past(
+      mlse_pd_valid_s4
+  ));
+
+  lvl_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) lvl_seq_errors_s5 <= 8'(SYMBOLS));
+
+  lvl_table_form :
+  assert property (@(posedge clk) disable iff (!rst_n) table_consistent)
+  else $error("thresholds are not the midpoints of the table's targets");
+
+  lvl_table_only_on_change :
+  assert property (@(posedge clk) disable iff (!rst_n) started && $stable(
+      lvl_integrator
+  ) && $stable(
+      lvl_copy_mode
+  ) && $stable(
+      lvl_copy_detect
+  ) |=> $stable(
+      lvl_mlse_tbl
+  ));
+
+  lvl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !lvl_update && !lvl_reload |=> $stable(
+      lvl_integrator
+  ));
+
+  // Saturated sums computed from scratch, without the unit's clamp, and
+  // registered for comparison with the integrators after the edge
+  logic [HRX_TARGETS-1:0][INT_W-1:0] clamped;
+  logic [HRX_TARGETS-1:0][INT_W-1:0] clamped_q;
+  logic [HRX_TARGETS-1:0][INT_W-1:0] reload_q;
+  logic [HRX_TARGETS-1:0][INT_W-1:0] integrator_q;
+  logic [HRX_TARGETS-1:0] rising;
+  logic [HRX_TARGETS-1:0] rising_q;
+  logic [HRX_TARGETS-1:0] not_below;
+
+  always_comb begin
+    logic signed [WIDE_W-1:0] wide_sum;
+    logic signed [WIDE_W-1:0] increment;
+    for (int b = 0; b < HRX_TARGETS; b++) begin
+      increment = WIDE_W'($signed(lvl_row_step_s6[b/HYPOTHESES])) +
+          WIDE_W'($signed(lvl_branch_step_s6[b]));
+      wide_sum = WIDE_W'($signed(lvl_integrator[b])) + increment;
+      if (wide_sum > WIDE_W'((1 <<< (INT_W - 1)) - 1)) begin
+        clamped[b] = {1'b0, {(INT_W - 1) {1'b1}}};
+      end else if (wide_sum < -WIDE_W'(1 <<< (INT_W - 1))) begin
+        clamped[b] = {1'b1, {(INT_W - 1) {1'b0}}};
+      end else begin
+        clamped[b] = INT_W'(wide_sum);
+      end
+      rising[b] = increment >= 0;
+      not_below[b] = $signed(lvl_integrator[b]) >= $signed(integrator_q[b]) || !rising_q[b];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < HRX_TARGETS; b++) begin
+      clamped_q[b] <= clamped[b];
+      reload_q[b] <= {lvl_copy_target[b], {INT_FRAC{1'b0}}};
+      rising_q[b] <= rising[b];
+      integrator_q[b] <= lvl_integrator[b];
+    end
+  end
+
+  lvl_saturate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lvl_update && !lvl_reload |=> lvl_integrator == clamped_q);
+
+  lvl_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) lvl_update && !lvl_reload |=> &not_below);
+
+  lvl_reload_value :
+  assert property (@(posedge clk) disable iff (!rst_n) lvl_reload |=> lvl_integrator == reload_q);
+
+  lvl_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      lvl_mlse_tbl
+  ) && !$isunknown(
+      lvl_seq_valid_s5
+  ));
+
+  // The count of a block that is not valid may come from undefined decisions
+  lvl_count_known :
+  assert property (@(posedge clk) disable iff (!rst_n) lvl_seq_valid_s5 |-> !$isunknown(
+      lvl_seq_errors_s5
+  ));
+
+endmodule
+
+bind hrx_lvl hrx_lvl_checker #(
+    .SYMBOLS(SYMBOLS),
+    .INT_W(INT_W),
+    .INT_FRAC(INT_FRAC),
+    .SUM_W(SUM_W),
+    .HYPOTHESES(HYPOTHESES)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .mlse_pd_valid_s4(mlse_pd_side_s4.valid),
+    .lvl_copy_target(lvl_cfg_copy.adapt.target),
+    .lvl_mlse_tbl(lvl_mlse_tbl),
+    .lvl_seq_errors_s5(lvl_seq_errors_s5),
+    .lvl_seq_valid_s5(lvl_seq_valid_s5),
+    .lvl_copy_mode(lvl_cfg_copy.lane.mode),
+    .lvl_copy_detect(lvl_cfg_copy.lane.detect),
+    .lvl_integrator(lvl_integrator),
+    .lvl_row_step_s6(lvl_row_step_s6),
+    .lvl_branch_step_s6(lvl_branch_step_s6),
+    .lvl_update(lvl_update),
+    .lvl_reload(lvl_reload)
+);

@@ -1,0 +1,142 @@
+// Early loop-unrolled 1-tap DFE, one register stage from s3 to s4.
+// Every symbol is sliced under all four hypotheses of the previous decision,
+// which gives a map from previous to current decision per symbol. A Sklansky
+// prefix composes these maps across the block so each decision follows from
+// the registered carry (the previous block's last decision) in log depth.
+// The speculative error signs and low-confidence flags are then picked by the
+// resolved previous decision.
+module hrx_mlse_dfe
+  import hrx_pkg::*;
+#(
+    parameter int SYMBOLS = 144
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  hrx_y_t       [SYMBOLS-1:0] ffe_mlse_y_s3,
+    input  hrx_side_t                  ffe_mlse_side_s3,
+    input  hrx_lvl_tbl_t               lvl_mlse_tbl,
+    input  logic         [        7:0] mlse_margin_s3,
+    output hrx_side_t                  mlse_pd_side_s4,
+    output hrx_dec_t     [SYMBOLS-1:0] mlse_pd_dec_s4,
+    output hrx_y_t       [SYMBOLS-1:0] mlse_lvl_y_s4
+);
+
+  localparam int HYPOTHESES = 1 << HRX_SYM_W;
+  localparam int BOUND_W = HRX_TGT_W + 2;
+  localparam int PREFIX_LEVELS = $clog2(SYMBOLS);
+
+  typedef logic [HYPOTHESES-1:0][HRX_SYM_W-1:0] sym_map_t;
+  typedef logic [HYPOTHESES-1:0][HYPOTHESES-1:0] onehot_map_t;
+
+  // Low-confidence window around every threshold, shared by all symbols
+  logic signed [BOUND_W-1:0] margin_scaled;
+  logic [HRX_THRESHOLDS-1:0][BOUND_W-1:0] bound_low;
+  logic [HRX_THRESHOLDS-1:0][BOUND_W-1:0] bound_high;
+
+  // Speculative slicer outputs and the resolved chain
+  sym_map_t [SYMBOLS-1:0] sym_map;
+  logic [SYMBOLS-1:0][HYPOTHESES-1:0] esign_map;
+  logic [SYMBOLS-1:0][HYPOTHESES-1:0] lowconf_map;
+  onehot_map_t [SYMBOLS-1:0] prefix_map;
+  logic [SYMBOLS-1:0][HYPOTHESES-1:0] current_onehot;
+  logic [SYMBOLS-1:0][HYPOTHESES-1:0] previous_onehot;
+  logic [HYPOTHESES-1:0] carry_onehot;
+  hrx_dec_t [SYMBOLS-1:0] dec_s3;
+  logic [HRX_SYM_W-1:0] mlse_carry_sym;
+
+  assign margin_scaled = BOUND_W'({mlse_margin_s3, {HRX_TGT_FRAC{1'b0}}});
+
+  always_comb begin
+    for (int i = 0; i < HRX_THRESHOLDS; i++) begin
+      bound_low[i]  = BOUND_W'(lvl_mlse_tbl.thr[i] - margin_scaled);
+      bound_high[i] = BOUND_W'(lvl_mlse_tbl.thr[i] + margin_scaled);
+    end
+  end
+
+  for (genvar k = 0; k < SYMBOLS; k++) begin : g_symbol
+    hrx_mlse_slicer #(
+        .HYPOTHESES(HYPOTHESES),
+        .BOUND_W(BOUND_W)
+    ) u_slicer (
+        .y(ffe_mlse_y_s3[k]),
+        .tbl(lvl_mlse_tbl),
+        .bound_low(bound_low),
+        .bound_high(bound_high),
+        .sym_map(sym_map[k]),
+        .esign_map(esign_map[k]),
+        .lowconf_map(lowconf_map[k])
+    );
+  end
+
+  // Sklansky prefix of the decision maps, one-hot so that a composition is
+  // one AND-OR per bit rather than a 4:1 select behind a select decode. At
+  // each level the upper half of every group of 2^(level+1) symbols composes
+  // with the last map of the lower half, which that level leaves untouched,
+  // so the update is in place.
+  always_comb begin
+    onehot_map_t composed;
+    onehot_map_t earlier;
+    composed = '0;
+    earlier  = '0;
+    for (int k = 0; k < SYMBOLS; k++) begin
+      for (int p = 0; p < HYPOTHESES; p++) begin
+        prefix_map[k][p] = HYPOTHESES'(1) << sym_map[k][p];
+      end
+    end
+    for (int level = 0; level < PREFIX_LEVELS; level++) begin
+      for (int k = 0; k < SYMBOLS; k++) begin
+        if (((k >> level) & 1) == 1) begin
+          earlier = prefix_map[((k>>level)<<level)-1];
+          for (int p = 0; p < HYPOTHESES; p++) begin
+            composed[p] = '0;
+            for (int q = 0; q < HYPOTHESES; q++) begin
+              composed[p] = composed[p] | (earlier[p][q] ? prefix_map[k][q] : '0);
+            end
+          end
+          prefix_map[k] = composed;
+        end
+      end
+    end
+  end
+
+  // Resolution from the carry
+  assign carry_onehot = HYPOTHESES'(1) << mlse_carry_sym;
+
+  always_comb begin
+    for (int k = 0; k < SYMBOLS; k++) begin
+      current_onehot[k] = '0;
+      for (int q = 0; q < HYPOTHESES; q++) begin
+        current_onehot[k] = current_onehot[k] | (carry_onehot[q] ? prefix_map[k][q] : '0);
+      end
+    end
+    for (int k = 0; k < SYMBOLS; k++) begin
+      previous_onehot[k] = (k == 0) ? carry_onehot : current_onehot[k-1];
+      dec_s3[k].sym = '0;
+      dec_s3[k].esign = 1'b0;
+      dec_s3[k].lowconf = 1'b0;
+      for (int q = 0; q < HYPOTHESES; q++) begin
+        dec_s3[k].sym = dec_s3[k].sym | (current_onehot[k][q] ? HRX_SYM_W'(q) : '0);
+        dec_s3[k].esign = dec_s3[k].esign | (previous_onehot[k][q] & esign_map[k][q]);
+        dec_s3[k].lowconf = dec_s3[k].lowconf | (previous_onehot[k][q] & lowconf_map[k][q]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mlse_pd_side_s4 <= '0;
+      mlse_carry_sym  <= '0;
+    end else begin
+      mlse_pd_side_s4 <= ffe_mlse_side_s3;
+      mlse_carry_sym  <= dec_s3[SYMBOLS-1].sym;
+    end
+  end
+
+  // Decisions and samples are reloaded every cycle and qualified downstream
+  // by the reset sideband, so they go without reset.
+  always_ff @(posedge clk) begin
+    mlse_pd_dec_s4 <= dec_s3;
+    mlse_lvl_y_s4  <= ffe_mlse_y_s3;
+  end
+
+endmodule
