@@ -11,6 +11,7 @@ counts as no kill.
 
 import argparse
 import os
+import random
 import re
 import shutil
 import subprocess
@@ -68,11 +69,19 @@ def candidate_lines():
     control, data = [], []
     for name in rtl_files():
         with open(os.path.join(ROOT, name)) as handle:
+            formal = False
             for number, text in enumerate(handle, start=1):
                 code = text.split("//")[0]
+                # Formal-only code is not in the simulated design
+                if code.strip().startswith("`ifdef FORMAL"):
+                    formal = True
+                elif formal and code.strip().startswith("`endif"):
+                    formal = False
+                if formal:
+                    continue
                 if not code.strip() or code.strip().startswith(("import", "module", "input", "output", "parameter", "localparam", "`")):
                     continue
-                if not any(old in code for old, _ in OPERATORS):
+                if mutate(text.rstrip("\n")) is None:
                     continue
                 entry = f"{name}:{number}"
                 (control if CONTROL_WORDS.search(code) else data).append(entry)
@@ -82,9 +91,10 @@ def candidate_lines():
 def shuf(entries, count, seed):
     if not entries:
         return []
+    # shuf reads its randomness from this file, so a seeded stream makes the draw repeatable
     source = f"/tmp/hrx_mutant_seed_{seed}"
     with open(source, "wb") as handle:
-        handle.write((str(seed) * 4096).encode())
+        handle.write(random.Random(seed).randbytes(1 << 16))
     result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
                             input="\n".join(entries) + "\n", capture_output=True, text=True, check=True)
     return result.stdout.split()
@@ -101,10 +111,18 @@ def read_table():
     return rows
 
 
+NONBLOCKING = re.compile(r"^\s*[\w\.\[\]:\-+' ]+?(<=)")
+
+
 def mutate(text):
     code = text.split("//")[0]
+    # The operator of a nonblocking assignment is not a comparison
+    assignment = NONBLOCKING.match(code)
+    skip = assignment.start(1) if assignment else -1
     for old, new in OPERATORS:
         position = code.find(old)
+        while position >= 0 and (position == skip or (old == ">=" and position + 1 == skip)):
+            position = code.find(old, position + 1)
         if position >= 0:
             return old, new, text[:position] + new + text[position + len(old):]
     return None
