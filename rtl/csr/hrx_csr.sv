@@ -421,14 +421,14 @@ module hrx_csr
   // requested, the same window in which lane-side registers answer PSLVERR.
   assign decode_status = {
     19'd0,
-    csr_lane_epoch,
+    csr_lane_epoch & ~lane_rst_req,
     lane_rst_req ? 4'd0 : 4'(seq_csr_status.seq_state),
     out_csr_ts.valid & ~lane_rst_req,
     seq_csr_status.eye_active & ~lane_rst_req,
     lane_rst_req,
     seq_csr_status.timeout & ~lane_rst_req,
     commit_pending_q,
-    lane_in_flight,
+    lane_in_flight & ~lane_rst_req,
     seq_csr_status.sigdet & ~lane_rst_req,
     seq_csr_status.lock & ~lane_rst_req
   };

@@ -682,14 +682,14 @@ module hrx_csr_tb
         if (r.name == "STATUS") begin
           rdata[0] = seq_csr_status.lock & !in_lane_reset;
           rdata[1] = seq_csr_status.sigdet & !in_lane_reset;
-          rdata[2] = m_epoch != out_csr_epoch;
+          rdata[2] = (m_epoch != out_csr_epoch) & !in_lane_reset;
           rdata[3] = m_pending;
           rdata[4] = seq_csr_status.timeout & !in_lane_reset;
           rdata[5] = in_lane_reset;
           rdata[6] = seq_csr_status.eye_active & !in_lane_reset;
           rdata[7] = out_csr_ts.valid & !in_lane_reset;
           rdata[11:8] = in_lane_reset ? 4'd0 : seq_csr_status.seq_state;
-          rdata[12] = m_epoch;
+          rdata[12] = m_epoch & !in_lane_reset;
         end else begin
           rdata = r.reset;
         end
@@ -1237,6 +1237,25 @@ module hrx_csr_tb
     expect_write(off("TS_CAPTURE"), 1, 4'h1, 0, "TS_CAPTURE out of reset");
   endtask
 
+  // STATUS read at every offset from the fall of rst_n, with a commit in
+  // flight, so one read lands where the request is seen but the lane has not
+  // yet entered reset
+  task automatic test_status_reset_window();
+    for (int delay = 0; delay < 6; delay++) begin
+      wait_commit_idle();
+      apb_write(off("COMMIT"), 1);
+      next_cycle();
+      rst_pin_n = 0;
+      repeat (delay) next_cycle();
+      apb_read(off("STATUS"));
+      check(last_done && (last_rdata[5] == 0 || last_rdata[12] == 0 && last_rdata[2] == 0),
+            $sformatf("STATUS %08h shows epoch or commit_busy in lane reset", last_rdata));
+      repeat (4) next_cycle();
+      rst_pin_n = 1;
+    end
+    wait_commit_idle();
+  endtask
+
   task automatic test_apb_reset();
     bit seen_pready;
     // Transfer dropped when presetn falls, held commit dropped, access in
@@ -1422,6 +1441,7 @@ module hrx_csr_tb
     test_load_edge();
     $display("test_lane_reset at cycle %0d", cycle_count);
     test_lane_reset();
+    test_status_reset_window();
     $display("test_apb_reset at cycle %0d", cycle_count);
     test_apb_reset();
     $display("test_held_access at cycle %0d", cycle_count);
