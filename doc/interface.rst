@@ -334,9 +334,9 @@ Offset  Name               Type    Fields                                       
 0x074   SEQ_PHASE          RW-S    [19:0] phase acquisition time, blocks                   512
 0x078   SEQ_ADAPT          RW-S    [19:0] time per adaptation step, blocks                 256
 0x07C   SEQ_WATCHDOG       RW-S    [23:0] acquisition watchdog, blocks                     16384
-0x080   LOCK_CTRL          RW-S    [3:0] window (log2 blocks), [7:4] good windows,         0x0030_0326
+0x080   LOCK_CTRL          RW-S    [3:0] window (log2 blocks), [7:4] good windows,         0x0012_0326
                                    [11:8] fail windows, [23:16] error magnitude
-0x084   LOCK_LIMIT         RW-S    [15:0] errors allowed per window                        64
+0x084   LOCK_LIMIT         RW-S    [15:0] errors allowed per window                        960
 0x088   TS_CTRL            RW-S    [2:0] pi_delay                                          2
 0x08C   EYE_PI_OFFSET      RW-S    [6:0] signed PI offset                                  0
 0x090   EYE_LVL_OFFSET     RW-S    [7:0] signed level offset, FFE output LSBs              0

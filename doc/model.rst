@@ -369,3 +369,111 @@ The 0.06 UI target is therefore missed by a few thousandths of a UI at
 SNR, and the loop has no gain setting with margin left. In the
 26.5625 GBd modes ``kp`` = 7 is better (0.12 UI against 0.15 UI at 8), which
 firmware can set per mode.
+
+Lock-monitor thresholds
+-----------------------
+
+``dv/model/lockmon.py`` chooses the reset values of ``seq.lock_err_mag`` and
+``seq.lock_limit``. It runs the ADC model, the FFE with the programmed taps at
+main position 4, the early DFE and the ``hrx_lvl`` errors block by block, with
+the level and branch-target adaptation running at the reset step sizes as in
+``LOCKED``. The sampling phase is set per sample, so a fixed offset and a
+frequency offset (a phase ramp that slips through whole UIs) use the same
+code. The slice mismatch of the ADC vectors stays uncorrected and the FFE taps
+are not re-adapted at an offset phase. Each run settles for 57,600 symbols and
+then counts, per window of 64 blocks, the symbols with ``|e_k| > 4 m`` for
+every ``m`` from 0 to 64. The lock point is the detector's zero crossing from
+the loop model, within 0.003 UI of the cursor on every channel. Offsets below
+are from that point, and the bit error rate is that of the Gray-decoded
+decisions.
+
+The earlier values (``err_mag`` 48, ``limit`` 64) cannot work. A decision
+error on an interior level is at most half the level spacing, 32 LSBs, so only
+outer-level overshoot reaches 48. In the model no bad window at 144 symbols
+holds more than 128 such symbols out of 9,216 and only 3 % of them exceed the
+limit of 64. At 16 symbols none does.
+
+A useful magnitude lies below half the spacing, where the count becomes a
+pseudo-error count of the symbols that land near a decision threshold. The
+table gives the window counts at ``err_mag`` = 18 (``make model``). Good rows
+include a static offset of 0.08 UI, the loop's peak tracking error at 21 dB,
+held for a whole window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Bit error rate
+     - Count, 144 symbols, 64 blocks
+     - Count, 16 symbols, 512 blocks
+   * - long 21 dB, lock point
+     - 3.6e-5 to 1.1e-4
+     - 217 to 279
+     - 209 to 235
+   * - long 21 dB, -0.08 and +0.08 UI
+     - 2.6e-4 to 4.4e-4
+     - 332 to 539
+     - 302 to 448
+   * - mid 25 dB, 0 and +/-0.08 UI
+     - 0
+     - 0 to 19
+     - 1 to 16
+   * - short 30 dB, 0 and +/-0.08 UI
+     - 0
+     - 0
+     - 0
+   * - long 20 dB, +0.08 UI (margin only)
+     - 1.0e-3 to 1.1e-3
+     - 692 to 753
+     - 619 to 690
+   * - short 30 dB, +0.25 UI
+     - 3.4e-4 to 6.3e-4
+     - 1683 to 1914
+     - 1669 to 1790
+   * - mid 25 dB, +0.25 UI
+     - 5.3e-3 to 8.4e-3
+     - 1993 to 2236
+     - 1948 to 2047
+   * - -0.25 UI (mid, long) and +0.25 UI (long)
+     - 0.065 to 0.11
+     - 2049 to 3422
+     - 2325 to 3048
+   * - +/-0.375 and +0.5 UI, every channel
+     - 0.16 to 0.39
+     - 1722 to 3468
+     - 1742 to 3141
+   * - slips of 200, 1000 and 5000 ppm, every channel
+     - 0.09 to 0.12
+     - 1867 to 3035
+     - 1561 to 2582
+   * - short 30 dB, -0.25 UI
+     - 3.6e-5 to 4.6e-5
+     - 0 to 263
+     - 0 to 133
+
+We therefore propose ``err_mag`` = 18 and ``limit`` = 960 with the window
+left at 2^6 blocks. At 144 symbols every correctly locked window stays at
+least 1.78 times below the limit and every window 0.25 UI or more off, or
+slipping, lies at least 1.75 times above it, except on the short channel
+0.25 UI early. There the eye is still open, the bits are nearly all right
+and the counts overlap those of the long channel at its lock point, so no
+error count can tell the two apart. At -0.375 UI the same channel fails
+every window. Long at 20 dB with the 0.08 UI offset still passes. A larger
+magnitude moves the short-channel +0.25 UI case below the good ones (at 22
+the margin shrinks to 1.18, at 24 the two overlap) and a smaller one brings
+the good counts up faster than the bad ones (1.51 at 16).
+
+One pair cannot serve both builds at the same window. A window of 2^6 blocks
+holds 9,216 symbols at 144 symbols per block but only 1,024 at 16, so the
+limit would have to fall between the largest good count of the first and the
+smallest bad count of the second, and no magnitude from 0 to 64 gives even
+1.5 times margin on both sides. At 16 symbols a 64-block window also spans
+only 0.2 UI of a 200 ppm slip, so windows near the lock point pass. The
+monitor should count over a fixed number of symbols rather than blocks. With
+``LOCK_CTRL.window`` = 9 in the 16-symbol build (8,192 symbols) the same
+``err_mag`` and ``limit`` fail every bad window, slips included, except the
+short channel's 0.25 UI early case, and pass every good one, with the good counts 2.14 times below the limit and the bad
+ones 1.63 times above it (last column).
+
+The analysis adds about 100 s to ``make model`` and its figures are the
+``lockmon`` lines of ``model_report.txt``.

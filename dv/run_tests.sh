@@ -49,7 +49,9 @@ for unit in $units; do
 done
 
 run_top() {
-  local size=$1 test=$2 bin=$build/tb_$size/Vhrx_tb
+  local size=$1
+  local test=$2
+  local bin=$build/tb_$size/Vhrx_tb
   local log=$build/logs/${test}_$size.log
   if [ -x "$bin" ]; then
     "$bin" +verilator+rand+reset+2 +verilator+seed+1 +TEST="$test" >"$log" 2>&1

@@ -19,6 +19,7 @@ import cases_out  # noqa: E402
 import cases_seq  # noqa: E402
 import cases_tiadc  # noqa: E402
 import channel  # noqa: E402
+import lockmon  # noqa: E402
 import loop  # noqa: E402
 import precision  # noqa: E402
 import twin  # noqa: E402
@@ -99,10 +100,11 @@ def main():
             count += len(unit.write(args.out, symbols))
     print(f"model: {count} unit vector files")
 
-    # Float twin, stage precision and loop analysis
+    # Float twin, stage precision, loop and lock-monitor analysis
     lines = twin.report(names, args.snr)
     lines += precision.report()
     lines += loop.report()
+    lines += lockmon.report()
     for line in lines:
         print(line)
     write_text(os.path.join(args.out, "model_report.txt"), SCRIPT, lines)

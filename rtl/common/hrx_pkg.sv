@@ -318,8 +318,8 @@ package hrx_pkg;
           lock_window: 4'd6,
           lock_good: 4'd2,
           lock_fail: 4'd3,
-          lock_limit: 16'd64,
-          lock_err_mag: 8'd48
+          lock_limit: 16'd960,
+          lock_err_mag: 8'd18
       },
       ts: '{ts_pi_delay: 3'd2},
       mon: '{

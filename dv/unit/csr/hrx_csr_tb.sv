@@ -276,12 +276,12 @@ module hrx_csr_tb
     add_field("SEQ_ADAPT", "TIME", 19, 0);
     add_reg("SEQ_WATCHDOG", 'h07C, K_RWS, 16384);
     add_field("SEQ_WATCHDOG", "TIME", 23, 0);
-    add_reg("LOCK_CTRL", 'h080, K_RWS, 'h0030_0326);
+    add_reg("LOCK_CTRL", 'h080, K_RWS, 'h0012_0326);
     add_field("LOCK_CTRL", "WINDOW", 3, 0);
     add_field("LOCK_CTRL", "GOOD", 7, 4);
     add_field("LOCK_CTRL", "FAIL", 11, 8);
     add_field("LOCK_CTRL", "ERR_MAG", 23, 16);
-    add_reg("LOCK_LIMIT", 'h084, K_RWS, 64);
+    add_reg("LOCK_LIMIT", 'h084, K_RWS, 960);
     add_field("LOCK_LIMIT", "ERRORS", 15, 0);
     add_reg("TS_CTRL", 'h088, K_RWS, 2);
     add_field("TS_CTRL", "PI_DELAY", 2, 0);
