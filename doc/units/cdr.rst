@@ -57,6 +57,7 @@ Field                   Stage   Use
 ``cdr.kp``              s5      proportional shift
 ``cdr.ki``              s5      integral shift
 ``cdr.acq_gear``        s5      integral gain raise in the acquisition gears
+``lane.mode``           s5      ``nrz_26g`` turns the frequency detector off
 ``cdr.slew``            s6      largest code step per cycle (0 freezes the code)
 ``mon.pi_offset``       s6      signed eye-scan offset added to the code target
 ======================  ======  ==================================================================
@@ -168,7 +169,9 @@ Filter stage (s5 to s6)
 The state is the phase accumulator ``phase`` (27 bits unsigned, reset 0) and
 the frequency integrator ``freq`` (24 bits signed, reset 0). The top 7 bits of
 ``phase`` are whole PI codes and the 20 bits below them are fraction, so one
-LSB is 2^-20 code. ``freq`` is in the same LSBs per block.
+LSB is 2^-20 code. ``freq`` is in the same LSBs per block. The frequency
+detector described next adds two registers of its own, ``fd_step`` and
+``fd_kick``, which act here.
 
 In every cycle, with the block at s5 and its bank ``cfg``:
 
@@ -179,15 +182,20 @@ In every cycle, with the block at s5 and its bank ``cfg``:
    ``cdr_hold`` is high.
 4. The shifts follow the gear (below). ``p_step = e * 2^(20 - kp_eff)`` and
    ``i_step = e * 2^(20 - ki_eff)``, exact integers.
-5. ``phase`` becomes ``(phase + freq + p_step) mod 2^27``, with the value of
-   ``freq`` before this update.
-6. ``freq`` keeps its value when ``cdr_hold``, ``cdr_freq_hold`` or the
-   sparse condition holds. Otherwise it becomes ``freq + i_step``, saturated
-   to -2^23 and 2^23 - 1.
+5. The frequency step ``f_step`` is ``fd_step * 2^19`` when the gear is
+   ``FREQ``, and 0 in the other gears. The kick ``k_step`` is 2^25 when
+   ``fd_kick`` is 1, the gear is ``FREQ`` and ``cdr_hold`` is low, and 0
+   otherwise.
+6. ``phase`` becomes ``(phase + freq + p_step + k_step) mod 2^27``, with the
+   value of ``freq`` before this update.
+7. ``freq`` keeps its value when ``cdr_hold``, ``cdr_freq_hold`` or the
+   sparse condition holds. Otherwise it becomes ``freq + i_step + f_step``,
+   saturated to -2^23 and 2^23 - 1.
 
 A positive ``total`` means the block was sampled early, so it raises the
 code. A sparse block or ``cdr_hold`` therefore leaves the phase advancing by
-``freq`` alone, and ``cdr_freq_hold`` alone keeps the proportional path.
+``freq`` alone, and ``cdr_freq_hold`` alone keeps the proportional path. A
+frequency step that meets a held ``freq`` is dropped.
 
 =========  ===========================  ===========================
 Gear       ``kp_eff``                   ``ki_eff``
@@ -207,7 +215,98 @@ The stage holds one carry-propagate add of the carry-save pair, the shift
 and one add into the phase. The sum ``phase + freq`` is formed beside the
 detector addition, and the shift amounts and the sparse test are computed
 for both the incoming and the local bank and selected last, so the epoch
-compare stays off the path into the shifter.
+compare stays off the path into the shifter. ``f_step`` and ``k_step`` come
+from registers, so they add no logic behind the detector sum.
+
+Frequency detector
+~~~~~~~~~~~~~~~~~~
+
+A proportional step at the detector's peak moves the code by about one code
+per block at the tracking ``kp``, while 200 ppm needs 3.7 codes per block.
+Far from lock the phase therefore slips through whole UIs, and the detector
+output averaged over a slip is nearly zero with a bias that depends on the
+channel. The frequency integrator alone cannot be trusted to pull in, so the
+``FREQ`` gear adds a rotational frequency detector built on the shape of the
+S-curve.
+
+Over one UI the detector output has an early lobe (positive), the lock
+point, a late lobe (negative) and a wide dead zone around half a UI where the
+output is small and can even cross zero. When the phase slips through the
+lock point, the two lobes follow each other with a short gap. When it slips
+through the dead zone the gap is long, longer than the time spent in a lobe.
+A late lobe followed closely by an early lobe means the sampling phase moved
+earlier across the lock point, so the input runs ahead of the code and
+``freq`` is too low. The detector then raises ``freq`` by half a code per
+block (27.1 ppm at 144 symbols), and lowers it in the mirrored case. A
+change of lobe across the dead zone is ignored. In lock the detector output
+stays between the thresholds, so the detector is silent.
+
+The dead zone also holds the loop when there is little frequency error to
+move the phase out of it. In ``FREQ`` the filter therefore kicks the phase by
+a quarter UI (32 codes) after 64 blocks without a lobe. From the dead zone
+this reaches a lobe within two kicks, because the dead zone is narrower
+than half a UI. From lock it costs a short excursion
+that the loop pulls back. The kick never happens outside ``FREQ`` or under
+``cdr_hold``.
+
+The registers and their reset values are:
+
+==============  ======================  =====  ==============================================
+Register        Width                   Reset  Content
+==============  ======================  =====  ==============================================
+``fd_error``    13 bits, signed         0      ``e`` of the previous cycle
+``fd_count``    9 bits                  0      ``n`` of the previous cycle
+``fd_lobe``     2 bits                  NONE   last lobe seen (NONE 0, EARLY 1, LATE 2)
+``fd_span``     4 bits                  0      blocks from entering ``fd_lobe`` to its last block
+``fd_gap``      4 bits                  15     blocks without a lobe since then
+``fd_quiet``    6 bits                  0      blocks without a lobe in ``FREQ``
+``fd_step``     2 bits, signed          0      frequency step for the next cycle (-1, 0, +1)
+``fd_kick``     1 bit                   0      phase kick for the next cycle
+==============  ======================  =====  ==============================================
+
+In every cycle, with ``e`` from the filter stage:
+
+1. ``n`` is ``count`` when ``e`` is ``total`` (neither sparse nor held), and
+   0 otherwise.
+2. ``pair = e + fd_error`` (14 bits signed) and ``pair_n = n + fd_count``
+   (10 bits).
+3. The class is EARLY when ``pair > pair_n``, LATE when ``pair < -pair_n``
+   and NONE otherwise.
+4. A slip is seen when the class is not NONE, ``fd_lobe`` is not NONE, the
+   class differs from ``fd_lobe`` and ``fd_gap < fd_span``.
+5. At the end of the cycle, for a class other than NONE, ``fd_span`` becomes
+   ``min(fd_span + fd_gap + 1, 15)`` if the class equals ``fd_lobe`` and 1
+   otherwise, ``fd_lobe`` becomes the class and ``fd_gap`` becomes 0. For
+   class NONE, ``fd_gap`` becomes ``min(fd_gap + 1, 15)`` and ``fd_lobe`` and
+   ``fd_span`` keep their values.
+6. The detector is enabled when the gear is ``FREQ`` and ``cfg.mode`` (the
+   bank of the block at s5) is not ``nrz_26g``. ``fd_step`` becomes +1 for a
+   slip into EARLY and -1 for a slip into LATE while enabled. It becomes 0 in
+   any other case.
+7. ``fd_kick`` becomes 1 when the detector is enabled, ``cdr_hold`` is low,
+   the class is NONE and ``fd_quiet`` is 63, and 0 otherwise.
+8. ``fd_quiet`` becomes 0 when the class is not NONE, ``cdr_hold`` is high or
+   the gear is not ``FREQ``, and ``(fd_quiet + 1) mod 64`` otherwise.
+9. ``fd_error`` takes ``e`` and ``fd_count`` takes ``n``.
+
+The registers other than ``fd_step``, ``fd_kick`` and ``fd_quiet`` run in
+every gear and mode, but only ``FREQ`` acts on them, so ``PHASE`` and
+``TRACK`` keep exactly the loop of the small-signal model below. In
+``nrz_26g`` the detector stays off and acquisition is as without it. The NRZ
+S-curve of the loop model has no dead zone and wraps at half a UI as steeply
+as it crosses the lock point, so the order of the lobes carries no sign of
+the frequency error there. Summing two blocks and
+scaling the threshold with the number of kept terms (about 108 per block in
+PAM4 at 144 symbols) keeps a dead-zone block from passing for a lobe at
+21 dB. A slip is recognised by comparing the gap with the span of the lobe
+before it rather than with a fixed count, because both scale with the slip
+rate.
+
+For example, take a block sequence whose ``pair`` values against ``pair_n``
+give the classes LATE, LATE, LATE, NONE, EARLY in the ``FREQ`` gear, starting
+from reset. The first LATE sets ``fd_span`` to 1, the next two raise it to 2
+and 3, the NONE makes ``fd_gap`` 1, and the EARLY is a slip (1 < 3), so
+``fd_step`` is +1 in the next cycle and ``freq`` rises by 2^19 there.
 
 Code generator (s6 to s7)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -295,13 +394,53 @@ Gear       ``Kp`` per update      ``Ki`` per update
 3,500 per UI on the short, mid and long channels at 24 dB SNR, which makes
 ``kp`` = 8 (``Kp`` about 0.09 to 0.11) and ``ki`` = 16 the tracking values.
 With ``acq_gear`` = 2 the differences ``ki_eff - kp_eff`` are then 8, 7 and 6
-in ``TRACK``, ``PHASE`` and ``FREQ``. The register defaults (``kp`` 6, ``ki``
-14) give ``Kp`` near 0.4 on these channels, above the stability limit, so
-firmware must program ``CDR_KP`` and ``CDR_KI`` before the first commit.
+in ``TRACK``, ``PHASE`` and ``FREQ``. These are also the register defaults.
 
 The slew limit adds a large-signal limit. At 200 ppm the code moves 3.7 codes
 per block and the 2 MHz jitter adds up to 0.44, so tracking needs a slew of at
 least 5. The default is 8.
+
+Acquisition
+-----------
+
+The loop model (``dv/model/loop.py``) measures the detector over a whole UI
+and runs the gears in sequence (``FREQ`` for ``seq.t_freq`` blocks, then
+``PHASE`` for ``seq.t_phase`` and then ``TRACK``) with the filter above, the
+slew limit and the 9-cycle delay. Its S-curves peak at about +170 to +220 on
+the early side and -200 to -260 on the late side, with the dead zone
+between about 0.35 and 0.65 UI where the mean stays within +/-40 and the
+noise is about 30 per block. With ``kp`` = 8 the proportional path holds
+about 1 code per block (54 ppm), so every larger offset needs the frequency
+detector.
+
+``acquisition_report`` runs each channel at 21 and 30 dB with offsets of
+-300, -250, -200, +200, +250 and +300 ppm, three seeds each, and starting
+phases spread over the UI, the dead zone included. A run passes when
+``freq`` ends within 20 ppm of the offset and the mean phase error over the
+last 500 blocks is within 0.1 UI of the eye centre. The default gains
+(``kp`` 8, ``ki`` 16, ``acq_gear`` 2, slew 8) and ``seq.t_phase`` = 512 were
+used.
+
+======================================  ==========  ========================
+Case                                    Runs        Passed
+======================================  ==========  ========================
+without the detector, ``t_freq`` 1024   108         3
+with the detector, ``t_freq`` 1024      108         108
+with the detector, ``t_freq`` 512       108         98
+``freq`` starting at minus the offset   108         107
+======================================  ==========  ========================
+
+The last case starts ``freq`` at the opposite offset (400 to 600 ppm away),
+as after a restart that keeps a wrong value. Its one miss, short channel at
+21 dB and -300 ppm, ends at -184 ppm. With ``seq.t_freq`` = 512 the
+misses are at 250 ppm and above, so the default of 1024 blocks stays.
+
+``PHASE`` has no kick, because in lock a kick would move the phase every 64
+blocks while the adaptation starts in that gear. We checked the handover
+instead. Over the 108 runs with the detector plus 18 at 0 ppm, ``FREQ`` ended
+with the largest phase error of its last 16 blocks at 0.26 UI or less (a
+recent kick), except two 300 ppm runs still slipping at 0.44 and 0.49 UI.
+``PHASE`` brought every one of the 126 runs to the eye centre.
 
 Checks
 ------
@@ -319,8 +458,10 @@ Assertion             Rule
 ``a_total_bound``     the sum is even and its size is at most 6 times the count
 ``a_pi_slew``         ``pi_code`` moves by at most last cycle's slew, measured modulo 128
 ``a_freq_hold``       a held or sparse cycle leaves ``freq`` unchanged
-``a_freq_rise``       a non-negative integral step never lowers ``freq`` (no wrap)
-``a_freq_fall``       a non-positive integral step never raises ``freq`` (no wrap)
+``a_freq_rise``       a non-negative sum of ``i_step`` and ``f_step`` never lowers ``freq`` (no wrap)
+``a_freq_fall``       a non-positive sum of ``i_step`` and ``f_step`` never raises ``freq`` (no wrap)
+``a_step_gear``       ``f_step`` is zero outside ``FREQ``
+``a_kick_gear``       ``k_step`` is zero outside ``FREQ`` and under ``cdr_hold``
 ``a_freq_max``        an overflowing sum leaves ``freq`` at 2^23 - 1
 ``a_freq_min``        an underflowing sum leaves ``freq`` at -2^23
 ``a_hold_phase``      under ``cdr_hold`` the phase advances by ``freq`` alone

@@ -135,7 +135,71 @@ def lf_cases(symbols):
         eye,
         lambda t, rng: 2 * int(rng.integers(-20, 30)),
         lambda t, rng: 40)
+    result["acquire"] = acquire(symbols)
     return result
+
+
+def acquire(symbols):
+    """Frequency detector: lobes, slips, kicks, holds and gear changes."""
+    c = symbols // 2
+    big = 3 * c
+    script = []
+
+    def add(pattern, gear=pkg.GEAR_FREQ, hold=0, freq_hold=0, count=c):
+        for mark in pattern:
+            total = dict(E=big, L=-big, e=c + 2, l=-c - 2, p=c, m=-c, o=0)[mark]
+            script.append((total, count, gear, hold, freq_hold))
+
+    # Held start, then slips each way and a crossing of the dead zone
+    add("EELL", hold=1, freq_hold=1)
+    add("LLLoE" + "oo" + "EEEooL" + "oooo")
+    add("LLoooooooooooooooooEE" + "ooo")
+
+    # Threshold hits: a pair equal to the count sum is no lobe
+    add("pppeoo" + "mmmlooo" + "ppep" + "mmlm" + "oooo")
+
+    # Long lobes saturate the span, long gaps the gap
+    add("E" * 20 + "oL" + "o" * 4 + "L" * 18 + "ooE" + "o" * 20 + "L")
+
+    # Quiet stretches: kicks at 64, a hold and a gear change restart the count
+    add("o" * 70)
+    add("o" * 30)
+    add("oo", hold=1)
+    add("o" * 66)
+    add("o" * 20, gear=pkg.GEAR_PHASE)
+    add("o" * 64)
+    add("o" * 3, gear=pkg.GEAR_FREQ, hold=1)
+    add("o" * 65)
+
+    # Slips in other gears, at a gear change, under holds and in sparse blocks
+    add("LLLo")
+    add("E", gear=pkg.GEAR_PHASE)
+    add("LLLoE")
+    add("oo", gear=pkg.GEAR_TRACK)
+    add("EEEoL", gear=3)
+    add("LLLoE", freq_hold=1)
+    add("ooEEEoL")
+    add("Loo", count=3)
+    add("LLoE")
+    add("E", hold=1)
+    add("EEoLo")
+
+    # Mixed traffic with sparse blocks and both signs sustained
+    rng = np.random.default_rng(55)
+    for _ in range(60):
+        mark = "ELelpmo"[int(rng.integers(0, 7))]
+        run = int(rng.integers(1, 6))
+        count = c if rng.random() < 0.8 else int(rng.integers(0, 2 * c))
+        gear = pkg.GEAR_FREQ if rng.random() < 0.85 else pkg.GEAR_PHASE
+        add(mark * run, gear=gear, hold=int(rng.random() < 0.05), count=count)
+
+    cycles = len(script)
+    return lf_build(
+        symbols, cycles, 56, {cycles // 2: dict(cdr=dict(kp=6, acq_gear=4))},
+        lambda t: pkg.seq_ctrl(cdr_gear=script[t][2], cdr_hold=script[t][3],
+                               cdr_freq_hold=script[t][4]),
+        lambda t, rng: script[t][0], lambda t, rng: script[t][1],
+        invalid=[(cycles - 40, cycles - 37)])
 
 
 def write(out, symbols):

@@ -4,6 +4,7 @@ import pkg
 
 PHASE_W = 27
 FRAC_W = 20
+LOBE_NONE, LOBE_EARLY, LOBE_LATE = 0, 1, 2
 
 
 def csa_tree(operands, width):
@@ -111,6 +112,8 @@ class Lf:
         self.pi_code = 0
         self.hang = 0
         self.ppm = 0
+        self.fd = dict(error=0, count=0, lobe=LOBE_NONE, span=0, gap=15, quiet=0, step=0,
+                       kick=0)
 
     def step(self, inp):
         sparse_out = int(self.hang != 0)
@@ -145,11 +148,17 @@ class Lf:
         kp_eff, ki_eff = gear_shifts(block_cfg["cdr"], gear)
         p_step = error * (1 << (FRAC_W - kp_eff))
         i_step = error * (1 << (FRAC_W - ki_eff))
-        next_phase = (self.phase + self.freq + p_step) % (1 << PHASE_W)
+        freq_gear = gear == pkg.GEAR_FREQ
+        f_step = self.fd["step"] * (1 << 19) if freq_gear else 0
+        k_step = 1 << 25 if self.fd["kick"] and freq_gear and not ctrl["cdr_hold"] else 0
+        next_phase = (self.phase + self.freq + p_step + k_step) % (1 << PHASE_W)
         if ctrl["cdr_hold"] or ctrl["cdr_freq_hold"] or sparse:
             next_freq = self.freq
         else:
-            next_freq = max(-(1 << 23), min((1 << 23) - 1, self.freq + i_step))
+            next_freq = max(-(1 << 23), min((1 << 23) - 1, self.freq + i_step + f_step))
+
+        count_used = count if not (sparse or ctrl["cdr_hold"]) else 0
+        self.fd = self.detect(error, count_used, freq_gear, ctrl["cdr_hold"])
 
         ppm = (self.freq * self.ppm_mult + (1 << 23)) >> 24
         self.ppm = max(-32768, min(32767, ppm))
@@ -158,3 +167,34 @@ class Lf:
         self.freq = next_freq
         self.pi_code = next_code
         return outputs
+
+    def detect(self, error, count, freq_gear, hold):
+        """Rotational frequency detector, one update per cycle."""
+        fd = self.fd
+        pair = error + fd["error"]
+        pair_count = count + fd["count"]
+        if pair > pair_count:
+            lobe = LOBE_EARLY
+        elif pair < -pair_count:
+            lobe = LOBE_LATE
+        else:
+            lobe = LOBE_NONE
+        slip = (lobe != LOBE_NONE and fd["lobe"] != LOBE_NONE and lobe != fd["lobe"]
+                and fd["gap"] < fd["span"])
+
+        result = dict(fd)
+        if lobe != LOBE_NONE:
+            result["span"] = min(fd["span"] + fd["gap"] + 1, 15) if lobe == fd["lobe"] else 1
+            result["lobe"] = lobe
+            result["gap"] = 0
+        else:
+            result["gap"] = min(fd["gap"] + 1, 15)
+        result["step"] = (1 if lobe == LOBE_EARLY else -1) if slip and freq_gear else 0
+        result["kick"] = int(freq_gear and not hold and lobe == LOBE_NONE and fd["quiet"] == 63)
+        if lobe != LOBE_NONE or hold or not freq_gear:
+            result["quiet"] = 0
+        else:
+            result["quiet"] = (fd["quiet"] + 1) % 64
+        result["error"] = error
+        result["count"] = count
+        return result

@@ -11,7 +11,7 @@ MASK_DEFAULT = 0x7BDE
 
 
 def pd_totals(ch, phase_ui, snr_db, blocks=60, symbols=144, seed=3, main=4,
-              mask=MASK_DEFAULT, nrz=False):
+              mask=MASK_DEFAULT, nrz=False, with_count=False):
     """Per-block detector totals at a fixed sampling offset (slicer decisions)."""
     samples, syms = adc.adc_blocks(ch, blocks, symbols, snr_db, seed, phase=phase_ui * 128,
                                    mismatch=False, warmup=192, nrz=nrz)
@@ -32,6 +32,9 @@ def pd_totals(ch, phase_ui, snr_db, blocks=60, symbols=144, seed=3, main=4,
     term = term * keep
     usable = term.size // symbols * symbols
     totals = term[:usable].reshape(-1, symbols).sum(axis=1)
+    if with_count:
+        counts = keep[:usable].reshape(-1, symbols).sum(axis=1)
+        return totals[2:], counts[2:]
     return totals[2:]
 
 
@@ -177,4 +180,175 @@ def report(name="mid", snr_db=25.0):
     for snr in (21.0, 30.0):
         result = simulate(s_curve(channel.get(name), snr), kp, ki)
         lines.append(f"loop pam4_53g {snr:g} dB kp {kp} ki {ki}: peak {peak_text(result)}")
+    return lines
+
+
+# Acquisition over a whole UI, gear by gear
+
+GEAR_FREQ, GEAR_PHASE, GEAR_TRACK = 0, 1, 2
+FD_NONE, FD_EARLY, FD_LATE = 0, 1, 2
+FD_RUN_MAX = 15
+FD_QUIET = 64
+FD_STEP = 1 << (FRAC_W - 1)
+FD_KICK = 1 << (PHASE_W - 2)
+
+
+def full_s_curve(ch, snr_db, step=1 / 64, blocks=30, nrz=False):
+    """Detector mean, spread and kept-term count over one UI, -0.5 to 0.5 UI."""
+    phases = np.arange(-0.5, 0.5, step)
+    means, stds, counts = [], [], []
+    for phase in phases:
+        totals, kept = pd_totals(ch, phase, snr_db, blocks=blocks, nrz=nrz, with_count=True)
+        means.append(totals.mean())
+        stds.append(totals.std())
+        counts.append(kept.mean())
+    return dict(phases=phases, means=np.array(means), stds=np.array(stds),
+                counts=np.array(counts), step=step)
+
+
+class FreqDetector:
+    """The rotational frequency detector of hrx_lf, register for register."""
+
+    def __init__(self):
+        self.error = 0
+        self.count = 0
+        self.lobe = FD_NONE
+        self.span = 0
+        self.gap = FD_RUN_MAX
+        self.quiet = 0
+        self.step = 0
+        self.kick = 0
+
+    def update(self, e, n, gear, hold):
+        pair = e + self.error
+        pair_n = n + self.count
+        if pair > pair_n:
+            cls = FD_EARLY
+        elif pair < -pair_n:
+            cls = FD_LATE
+        else:
+            cls = FD_NONE
+        slip = (cls != FD_NONE and self.lobe != FD_NONE and cls != self.lobe
+                and self.gap < self.span)
+        freq_gear = gear == GEAR_FREQ
+        self.step = (1 if cls == FD_EARLY else -1) if (freq_gear and slip) else 0
+        self.kick = int(freq_gear and not hold and cls == FD_NONE
+                        and self.quiet == FD_QUIET - 1)
+        if cls != FD_NONE or hold or not freq_gear:
+            self.quiet = 0
+        else:
+            self.quiet = (self.quiet + 1) % FD_QUIET
+        if cls != FD_NONE:
+            if cls == self.lobe:
+                self.span = min(self.span + self.gap + 1, FD_RUN_MAX)
+            else:
+                self.span = 1
+            self.lobe = cls
+            self.gap = 0
+        else:
+            self.gap = min(self.gap + 1, FD_RUN_MAX)
+        self.error = e
+        self.count = n
+
+
+def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=512,
+            t_track=1500, start_ui=0.0, start_ppm=0.0, symbols=144, seed=1, detector=True,
+            steps=True):
+    """Gear-sequenced acquisition with the hrx_lf filter, slew limit and 9-cycle delay.
+
+    The input phase starts at start_ui (0 is the eye centre) and moves at ppm;
+    freq starts at start_ppm. Returns the readout at the end of FREQ and at the
+    end, the largest phase error in the last 16 blocks of FREQ, and the mean
+    and peak phase error over the last 500 blocks, in UI.
+    """
+    rng = np.random.default_rng(seed)
+    first = curve["phases"][0]
+    size = curve["means"].size
+    per_block = 128 * symbols * 1e-6 * (1 << FRAC_W)
+    drift = ppm * 1e-6 * symbols
+    theta = start_ui
+    phase = 0
+    freq = int(round(start_ppm * per_block))
+    code = 0
+    unwrapped = 0
+    codes = [0, 0, 0]
+    pending = [(0, 0)] * 5
+    fd = FreqDetector()
+    blocks = t_freq + t_phase + t_track
+    errors = np.zeros(blocks)
+    freqs = np.zeros(blocks, dtype=np.int64)
+    for c in range(blocks):
+        gear = GEAR_FREQ if c < t_freq else GEAR_PHASE if c < t_freq + t_phase else GEAR_TRACK
+
+        # Block sampled with the code of two cycles before, detector output
+        # with the interpolated mean, spread and count of its phase error
+        error_ui = codes[-3] / 128.0 - theta
+        errors[c] = error_ui
+        position = ((error_ui + 0.5) % 1.0 - 0.5 - first) / curve["step"]
+        index = int(np.floor(position)) % size
+        weight = position - np.floor(position)
+        upper = (index + 1) % size
+
+        def at(name):
+            table = curve[name]
+            return table[index] + weight * (table[upper] - table[index])
+
+        total = int(round(at("means") + rng.normal(0, at("stds"))))
+        pending.append((total, int(round(at("counts")))))
+        e, n = pending.pop(0)
+        theta += drift
+
+        # Code generator, then the filter stage
+        target = (phase >> FRAC_W) % 128
+        diff = (target - code) % 128
+        if diff >= 64:
+            diff -= 128
+        move = max(-slew, min(slew, diff))
+        code = (code + move) % 128
+        unwrapped += move
+        codes.append(unwrapped)
+
+        shift = acq_gear if gear == GEAR_FREQ else acq_gear // 2 if gear == GEAR_PHASE else 0
+        kp_eff = min(kp, 20)
+        ki_eff = min(max(ki - shift, 0), 20)
+        freq_gear = gear == GEAR_FREQ and detector
+        f_step = fd.step * FD_STEP if freq_gear and steps else 0
+        k_step = FD_KICK if freq_gear and fd.kick else 0
+        phase = (phase + freq + e * (1 << (FRAC_W - kp_eff)) + k_step) % (1 << PHASE_W)
+        freq = max(-(1 << 23), min((1 << 23) - 1, freq + e * (1 << (FRAC_W - ki_eff)) + f_step))
+        fd.update(e, n, gear, False)
+        freqs[c] = freq
+
+    handover = errors[t_freq - 16:t_freq]
+    handover = handover - np.round(handover)
+    tail = errors[-500:]
+    tail = tail - np.round(tail)
+    readout = freqs / per_block
+    return dict(freq_end=float(readout[t_freq - 1]), final=float(readout[-1]),
+                handover=float(np.max(np.abs(handover))),
+                offset=float(tail.mean()), peak=float(np.max(np.abs(tail - tail.mean()))))
+
+
+def acquisition_report(channels=("short", "mid", "long"), snrs=(21.0, 30.0),
+                       offsets=(-300, -250, -200, 200, 250, 300), seeds=(1, 2, 3),
+                       t_freq=1024, detector=True, start_ppm=None):
+    """Pass counts of gear-sequenced acquisition, one line per channel and SNR."""
+    lines = []
+    for name in channels:
+        for snr in snrs:
+            curve = full_s_curve(channel.get(name), snr)
+            passed, runs, misses = 0, 0, []
+            for ppm in offsets:
+                for seed in seeds:
+                    start = 0.0 if start_ppm is None else start_ppm * ppm
+                    result = acquire(curve, ppm, t_freq=t_freq, seed=seed, detector=detector,
+                                     start_ui=(0.23 * seed + 0.05) % 1.0, start_ppm=start)
+                    good = abs(result["final"] - ppm) < 20 and abs(result["offset"]) < 0.1
+                    passed += good
+                    runs += 1
+                    if not good:
+                        misses.append(f"{ppm:+d} ppm seed {seed}: {result['final']:.0f} ppm, "
+                                      f"{result['offset']:+.2f} UI")
+            lines.append(f"acquire {name} {snr:g} dB t_freq {t_freq}: {passed} of {runs}"
+                         + (" (" + "; ".join(misses[:3]) + ")" if misses else ""))
     return lines

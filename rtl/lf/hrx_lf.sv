@@ -1,9 +1,11 @@
 // Clock-recovery loop filter and PI code generator.
 // The filter stage finishes the detector's carry-save sum and feeds it through
 // a proportional path and a saturating frequency integrator into a phase
-// accumulator. The code stage moves pi_code towards the accumulator's integer
-// part plus the eye-scan offset, at most the programmed slew per cycle and
-// always the short way round modulo 128.
+// accumulator. In the FREQ gear a rotational frequency detector watches the
+// order of the detector's lobes, steps the integrator on each slip and kicks
+// the phase out of the dead zone. The code stage moves pi_code towards the
+// accumulator's integer part plus the eye-scan offset, at most the programmed
+// slew per cycle and always the short way round modulo 128.
 module hrx_lf
   import hrx_pkg::*;
 #(
@@ -22,13 +24,29 @@ module hrx_lf
   localparam int PHASE_FRAC = 20;
   localparam int PHASE_W = HRX_PI_W + PHASE_FRAC;
   localparam int STEP_W = HRX_PD_W + PHASE_FRAC;
-  localparam int FREQ_SUM_W = STEP_W + 1;
+  localparam int FREQ_SUM_W = STEP_W + 2;
   localparam int SHIFT_W = 5;
   localparam logic [SHIFT_W-1:0] SHIFT_MAX = SHIFT_W'(PHASE_FRAC);
   localparam logic signed [HRX_FREQ_W-1:0] FREQ_MAX = {1'b0, {(HRX_FREQ_W - 1) {1'b1}}};
   localparam logic signed [HRX_FREQ_W-1:0] FREQ_MIN = {1'b1, {(HRX_FREQ_W - 1) {1'b0}}};
   localparam int SPARSE_HANG_W = 4;
   localparam logic [SPARSE_HANG_W-1:0] SPARSE_HANG = SPARSE_HANG_W'(8);
+
+  // Frequency detector
+  localparam int PAIR_W = HRX_PD_W + 1;
+  localparam int PAIR_COUNT_W = HRX_PD_CNT_W + 1;
+  localparam int FD_RUN_W = 4;
+  localparam logic [FD_RUN_W-1:0] FD_RUN_MAX = {FD_RUN_W{1'b1}};
+  localparam int FD_QUIET_W = 6;
+  localparam logic [FD_QUIET_W-1:0] FD_QUIET_LAST = {FD_QUIET_W{1'b1}};
+  localparam int FD_STEP_SHIFT = PHASE_FRAC - 1;
+  localparam int FD_KICK_SHIFT = PHASE_W - 2;
+
+  typedef enum logic [1:0] {
+    FD_NONE  = 2'd0,
+    FD_EARLY = 2'd1,
+    FD_LATE  = 2'd2
+  } fd_lobe_e;
 
   // One code per block is 1e6 / (128 * SYMBOLS) ppm. The readout counts
   // sixteenths of a ppm, so it is freq * 2e6 / SYMBOLS / 2^24.
@@ -41,11 +59,13 @@ module hrx_lf
   localparam logic signed [HRX_PPM_W-1:0] PPM_MIN = {1'b1, {(HRX_PPM_W - 1) {1'b0}}};
 
   typedef struct packed {
+    hrx_mode_e mode;
     hrx_cfg_cdr_t cdr;
     logic signed [HRX_PI_W-1:0] pi_offset;
   } lf_cfg_t;
 
   localparam lf_cfg_t LF_CFG_DEFAULT = '{
+      mode: HRX_CFG_DEFAULT.lane.mode,
       cdr: HRX_CFG_DEFAULT.cdr,
       pi_offset: HRX_CFG_DEFAULT.mon.pi_offset
   };
@@ -60,7 +80,11 @@ module hrx_lf
   logic cfg_epoch;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign cfg_active = '{cdr: csr_lane_cfg.cdr, pi_offset: csr_lane_cfg.mon.pi_offset};
+  assign cfg_active = '{
+          mode: csr_lane_cfg.lane.mode,
+          cdr: csr_lane_cfg.cdr,
+          pi_offset: csr_lane_cfg.mon.pi_offset
+      };
 
   hrx_cfg_copy #(
       .CFG_T(lf_cfg_t),
@@ -139,6 +163,116 @@ module hrx_lf
   assign p_step_s5 = p_hold_s5 ? '0 : p_shifted_s5;
   assign i_step_s5 = STEP_W'(pd_total_s5) <<< ki_left;
 
+  // Frequency detector: lobe class of the last two blocks
+  logic gear_freq;
+  logic signed [HRX_PD_W-1:0] fd_error_s5;
+  logic [HRX_PD_CNT_W-1:0] fd_count_s5;
+  logic signed [HRX_PD_W-1:0] fd_error;
+  logic [HRX_PD_CNT_W-1:0] fd_count;
+  logic signed [PAIR_W-1:0] fd_pair;
+  logic signed [PAIR_W:0] fd_pair_count;
+  fd_lobe_e fd_class;
+
+  assign gear_freq = seq_lane_ctrl.cdr_gear == HRX_GEAR_FREQ;
+
+  // The NRZ S-curve wraps as steeply as it crosses the lock point, so the
+  // lobe order says nothing about the frequency there and the detector stays
+  // off.
+  logic fd_enable;
+  hrx_mode_e block_mode_s5;
+
+  assign block_mode_s5 = cfg_load ? cfg_active.mode : cfg_s6.mode;
+  assign fd_enable = gear_freq && block_mode_s5 != HRX_MODE_NRZ_26G;
+  assign fd_error_s5 = p_hold_s5 ? '0 : pd_total_s5;
+  assign fd_count_s5 = p_hold_s5 ? '0 : pd_count_s5;
+  assign fd_pair = PAIR_W'(fd_error_s5) + PAIR_W'(fd_error);
+  assign fd_pair_count = (PAIR_W + 1)'(PAIR_COUNT_W'(fd_count_s5) + PAIR_COUNT_W'(fd_count));
+
+  always_comb begin
+    if ((PAIR_W + 1)'(fd_pair) > fd_pair_count) begin
+      fd_class = FD_EARLY;
+    end else if ((PAIR_W + 1)'(fd_pair) < -fd_pair_count) begin
+      fd_class = FD_LATE;
+    end else begin
+      fd_class = FD_NONE;
+    end
+  end
+
+  // Slip test: a change of lobe within the span of the lobe before it
+  fd_lobe_e fd_lobe;
+  logic [FD_RUN_W-1:0] fd_span;
+  logic [FD_RUN_W-1:0] fd_gap;
+  logic [FD_RUN_W-1:0] fd_span_next;
+  logic [FD_RUN_W-1:0] fd_gap_next;
+  logic [FD_RUN_W:0] fd_span_sum;
+  logic fd_lobe_seen;
+  logic fd_slip;
+
+  assign fd_lobe_seen = fd_class != FD_NONE;
+  assign fd_slip = fd_lobe_seen && fd_lobe != FD_NONE && fd_class != fd_lobe && fd_gap < fd_span;
+  assign fd_span_sum = (FD_RUN_W + 1)'(fd_span) + (FD_RUN_W + 1)'(fd_gap) + 1'b1;
+
+  always_comb begin
+    fd_span_next = fd_span;
+    fd_gap_next  = (fd_gap == FD_RUN_MAX) ? fd_gap : fd_gap + 1'b1;
+    if (fd_lobe_seen) begin
+      fd_gap_next = '0;
+      if (fd_class != fd_lobe) begin
+        fd_span_next = FD_RUN_W'(1);
+      end else if (fd_span_sum > (FD_RUN_W + 1)'(FD_RUN_MAX)) begin
+        fd_span_next = FD_RUN_MAX;
+      end else begin
+        fd_span_next = FD_RUN_W'(fd_span_sum);
+      end
+    end
+  end
+
+  // Frequency step and phase kick. Both are registered and act one cycle
+  // later, which keeps the lobe test off the paths into freq and phase.
+  logic signed [1:0] fd_step;
+  logic signed [1:0] fd_step_next;
+  logic fd_kick;
+  logic fd_kick_next;
+  logic [FD_QUIET_W-1:0] fd_quiet;
+  logic [FD_QUIET_W-1:0] fd_quiet_next;
+
+  assign fd_step_next = !(fd_enable && fd_slip) ? 2'sd0 : (fd_class == FD_EARLY) ? 2'sd1 : -2'sd1;
+  assign fd_kick_next = fd_enable && !seq_lane_ctrl.cdr_hold && !fd_lobe_seen &&
+      fd_quiet == FD_QUIET_LAST;
+  assign fd_quiet_next = (fd_lobe_seen || seq_lane_ctrl.cdr_hold || !gear_freq) ? '0 :
+      fd_quiet + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fd_error <= '0;
+      fd_count <= '0;
+      fd_lobe  <= FD_NONE;
+      fd_span  <= '0;
+      fd_gap   <= FD_RUN_MAX;
+      fd_quiet <= '0;
+      fd_step  <= '0;
+      fd_kick  <= 1'b0;
+    end else begin
+      fd_error <= fd_error_s5;
+      fd_count <= fd_count_s5;
+      if (fd_lobe_seen) begin
+        fd_lobe <= fd_class;
+      end
+      fd_span  <= fd_span_next;
+      fd_gap   <= fd_gap_next;
+      fd_quiet <= fd_quiet_next;
+      fd_step  <= fd_step_next;
+      fd_kick  <= fd_kick_next;
+    end
+  end
+
+  logic signed [STEP_W-1:0] f_step_s5;
+  logic [PHASE_W-1:0] k_step_s5;
+
+  assign f_step_s5 = gear_freq ? STEP_W'(fd_step) <<< FD_STEP_SHIFT : '0;
+  assign k_step_s5 = (gear_freq && fd_kick && !seq_lane_ctrl.cdr_hold) ?
+      PHASE_W'(1) << FD_KICK_SHIFT : '0;
+
   // Phase accumulator and frequency integrator
   logic [PHASE_W-1:0] phase_s6;
   logic [PHASE_W-1:0] phase_next;
@@ -147,9 +281,9 @@ module hrx_lf
   logic [PHASE_W-1:0] phase_base;
   logic signed [FREQ_SUM_W-1:0] freq_sum;
 
-  assign phase_base = phase_s6 + PHASE_W'(freq_s6);
+  assign phase_base = phase_s6 + PHASE_W'(freq_s6) + k_step_s5;
   assign phase_next = phase_base + p_step_s5;
-  assign freq_sum   = FREQ_SUM_W'(freq_s6) + FREQ_SUM_W'(i_step_s5);
+  assign freq_sum   = FREQ_SUM_W'(freq_s6) + FREQ_SUM_W'(f_step_s5) + FREQ_SUM_W'(i_step_s5);
 
   always_comb begin
     if (freq_hold_s5) begin

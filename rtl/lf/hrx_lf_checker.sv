@@ -14,18 +14,22 @@ module hrx_lf_checker
     input logic [PHASE_W-1:0] phase_s6,
     input logic signed [HRX_FREQ_W-1:0] freq_s6,
     input logic signed [STEP_W-1:0] i_step_s5,
+    input logic signed [STEP_W-1:0] f_step_s5,
+    input logic [PHASE_W-1:0] k_step_s5,
+    input logic gear_freq,
     input logic [PHASE_W-1:0] p_step_s5,
     input logic freq_hold_s5,
     input logic block_sparse_s5,
     input logic lf_lvl_sparse
 );
 
-  localparam int WIDE_W = STEP_W + 2;
+  localparam int WIDE_W = STEP_W + 3;
   localparam logic signed [WIDE_W-1:0] FREQ_MAX = WIDE_W'((1 << (HRX_FREQ_W - 1)) - 1);
   localparam logic signed [WIDE_W-1:0] FREQ_MIN = -WIDE_W'(1 << (HRX_FREQ_W - 1));
 
   logic signed [WIDE_W-1:0] freq_wide;
   logic signed [WIDE_W-1:0] freq_wide_next;
+  logic signed [WIDE_W-1:0] freq_step;
   logic freq_held;
   logic freq_step_up;
   logic freq_step_down;
@@ -37,9 +41,10 @@ module hrx_lf_checker
 
   assign freq_held = cdr_hold || cdr_freq_hold || block_sparse_s5;
   assign freq_wide = WIDE_W'(freq_s6);
-  assign freq_wide_next = freq_wide + WIDE_W'(i_step_s5);
-  assign freq_step_up = !freq_hold_s5 && i_step_s5 >= 0;
-  assign freq_step_down = !freq_hold_s5 && i_step_s5 <= 0;
+  assign freq_step = WIDE_W'(i_step_s5) + WIDE_W'(f_step_s5);
+  assign freq_wide_next = freq_wide + freq_step;
+  assign freq_step_up = !freq_hold_s5 && freq_step >= 0;
+  assign freq_step_down = !freq_hold_s5 && freq_step <= 0;
   assign freq_over = !freq_hold_s5 && freq_wide_next > FREQ_MAX;
   assign freq_under = !freq_hold_s5 && freq_wide_next < FREQ_MIN;
   assign phase_free_next = phase_s6 + PHASE_W'(freq_s6);
@@ -107,6 +112,15 @@ module hrx_lf_checker
   assert property (@(posedge clk) disable iff (!rst_n) freq_under |=> freq_wide == FREQ_MIN)
   else $error("lf: frequency integrator did not saturate low");
 
+  // Frequency detector acts only in the FREQ gear
+  a_step_gear :
+  assert property (@(posedge clk) disable iff (!rst_n) !gear_freq |-> f_step_s5 == '0)
+  else $error("lf: frequency step outside the FREQ gear");
+
+  a_kick_gear :
+  assert property (@(posedge clk) disable iff (!rst_n) !gear_freq || cdr_hold |-> k_step_s5 == '0)
+  else $error("lf: phase kick outside the FREQ gear or under hold");
+
   // Loop hold keeps only the frequency advance
   a_hold_phase :
   assert property (@(posedge clk) disable iff (!rst_n) cdr_hold |=> phase_s6 == past_phase_free)
@@ -141,6 +155,9 @@ bind hrx_lf hrx_lf_checker #(
     .phase_s6(phase_s6),
     .freq_s6(freq_s6),
     .i_step_s5(i_step_s5),
+    .f_step_s5(f_step_s5),
+    .k_step_s5(k_step_s5),
+    .gear_freq(gear_freq),
     .p_step_s5(p_step_s5),
     .freq_hold_s5(freq_hold_s5),
     .block_sparse_s5(block_sparse_s5),
