@@ -87,7 +87,9 @@ testbench models them with exactly these rules.
   earlier by ``k/1024`` UI. Gain is applied before offset.
 * ``adc_rate`` selects the symbol rate. The first block at a new rate is the
   block delivered ``D`` cycles after ``adc_rate`` changes. ``adc_rate``
-  changes in the cycle after the commit that changes ``MODE``.
+  changes one cycle after the first block of the epoch that changes
+  ``MODE`` is on ``adc_sample``, so with ``D = 2`` the third block of the new
+  epoch is the first at the new rate.
 
 Blocks, symbols and bits
 ------------------------
@@ -251,7 +253,11 @@ COMMIT during APB reset                                 Not accepted (``pready``
 IRQ_STATUS write-one-to-clear on the cycle an event     The event wins and the bit stays set.
 sets the same bit
 TS_CAPTURE while a capture is armed                     Re-arms. One capture results.
+TS_CAPTURE in the cycle the armed capture marks its     A second capture. Both marked blocks reach the PCS, and
+block, or while a marked capture is in flight           ts_valid and ts_done wait for the report of the second.
 TS_CAPTURE during lane reset                            PSLVERR, not armed.
+TS_CAPTURE that completes as the lane reset request     OKAY, and the arm is cleared by the lane reset on the same
+is first seen                                           edge, so no capture results.
 Histogram read while accumulating                       The read waits for a free RAM cycle (at most four extra wait
                                                         states) and returns the value current in that cycle.
 Histogram read during the clear sweep                   Completes at once with PSLVERR and zero data.
@@ -398,7 +404,10 @@ sample and PI_PHASE the code in effect for block ``B``. The sampling instant
 of the marked symbol, in 53.125 GBd UIs after lane reset, is
 ``UI_COUNT + PI_PHASE/128`` in pam4_53g and ``UI_COUNT + PI_PHASE/64`` in the
 26.5625 GBd modes. STATUS.ts_valid is set and IRQ_STATUS.ts_done raised when
-the capture completes, and the next TS_CAPTURE clears ts_valid.
+the capture completes, and the next TS_CAPTURE clears ts_valid. Both refer
+to the latest TS_CAPTURE only, so while a later capture is armed or in
+flight, ts_valid stays low and an earlier capture that completes raises no
+ts_done.
 
 The UI counter counts 53.125 GBd UIs in every mode. It is zero for the block
 on ``adc_sample`` in the first cycle after the lane leaves reset, and it

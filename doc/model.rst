@@ -10,7 +10,7 @@ specification only. Every file it writes starts with a comment line naming
 
 .. code-block:: sh
 
-   make model                     # all default cases, about 40 s
+   make model                     # all default cases, about two minutes
    make model CH=long SNR=21      # ADC vectors for one channel and SNR
 
 ``make model`` writes the channel files, the ADC vectors (all three channels
@@ -174,13 +174,15 @@ the same.
    * - ``hrx_lf``
      - ``track``, ``gears`` (all gears, holds, extreme shifts, slew 1 to 15,
        ``min_trans`` 0 and 255), ``saturate`` (frequency integrator at both
-       limits, slew 0), ``eye`` (offsets -40, 63 and -64 through the clamp)
+       limits, slew 0), ``eye`` (offsets -40, 63 and -64 through the clamp),
+       ``acquire`` (frequency-detector slips, kicks and holds in the FREQ gear)
    * - ``hrx_out``
      - ``default``, ``precode_gray`` (precode and Gray commits, lock and valid
        gaps), ``mode_switch`` (NRZ and 26.5625 GBd modes, main positions 0, 23
        and 1, ``ts_pi_delay`` 5 and 0), ``ts_wrap`` (forward and backward
        wraps at both rates), ``ts_rearm`` and ``ts_every`` (arms every third
-       cycle and every cycle)
+       cycle and every cycle), ``ts_collide`` (arms that meet a marker or a
+       capture in flight)
    * - ``hrx_seq``
      - ``default`` (reset timers), ``climb_eye`` (climb, eye scan, a scan ended
        by a commit, loss of lock), ``flap_restart`` (signal-detect and

@@ -199,10 +199,18 @@ Field             Value
 ``latency_ui``    ``k * (HRX_LANE_LAT * SYMBOLS + m)``
 ================  ==============================================================
 
-The values hold until the next capture. ``valid`` clears on the edge after a
-``csr_out_ts_arm`` pulse, but a completing capture wins over an arm in the
-same cycle. A capture already in flight when an arm arrives still completes.
-All fields reset to zero.
+The values hold until the next capture. A capture already in flight when an
+arm arrives still completes and updates the values, and an arm in the same
+cycle as a marker starts a second capture, so both marked blocks reach the
+PCS. The report stands only for the latest arm, though. ``valid`` and
+``done_event`` as seen at the port are the registered flags above gated by
+``NOT pending``, where ``pending`` is high while the armed flag is set or a
+marked block is on its way to its report (cycles ``t_B + 1`` and
+``t_B + 2``, the marker cycle ``t_B`` itself being covered by the armed
+flag).
+The registered ``valid`` clears on the edge after a ``csr_out_ts_arm``
+pulse, but a completing capture wins over an arm in the same cycle. All
+fields reset to zero.
 
 As an example at ``SYMBOLS = 144`` in pam4_53g with ``m = 4`` and
 ``D = 2``, if block ``B`` has ``U = 14400`` and ``pi_code`` was 90 two cycles
@@ -217,8 +225,8 @@ Verification
 The bound checker ``hrx_out_checker`` asserts in simulation that the sideband
 and every symbol reach s60 exactly four cycles after s56, decoded as above and
 in their own positions, that nothing but zeros leaves while ``pcs_valid`` is
-low, that a marker comes only with ``adc_valid`` and gives exactly one report
-three cycles later, that ``adc_rate`` follows the mode, and that the counter
+low, that a marker comes only with ``adc_valid`` and completes its capture
+three cycles later, that the port shows a report only when it is the latest, that ``adc_rate`` follows the mode, and that the counter
 only takes the steps listed above.
 
 The formal proof ``out_path`` (``make formal PROP=out_path``) runs on

@@ -243,6 +243,11 @@ module out_path_top
     end
   end
 
+  // A report is shown only while no later capture is armed or in flight
+  logic ref_pending;
+
+  assign ref_pending = ref_armed || ref_capture[1].valid || ref_capture[CAPTURE_LAT-1].valid;
+
   // Every symbol leaves at s60 in its own place, decoded, and nothing else.
   // The checks on u_dut internals tie long-lived state to the reference so
   // that induction does not start from states that reset never reaches.
@@ -256,7 +261,13 @@ module out_path_top
       assert (adc_rate == ref_rate);
       assert (out_tiadc_marker_s0 == ref_marker_s0);
       assert (!out_tiadc_marker_s0 || adc_valid);
-      assert (out_csr_ts == ref_report);
+      assert (out_csr_ts == hrx_ts_status_t'{
+          valid: ref_report.valid && !ref_pending,
+          ui_count: ref_report.ui_count,
+          pi_phase: ref_report.pi_phase,
+          latency_ui: ref_report.latency_ui,
+          done_event: ref_report.done_event && !ref_pending
+      });
       assert (!out_csr_ts.done_event || out_csr_ts.valid);
       assert (u_dut.out_cfg_epoch == ref_cfg_epoch);
       assert (u_dut.out_cfg_s57 == ref_cfg_local);

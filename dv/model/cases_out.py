@@ -20,7 +20,7 @@ def ports(symbols):
 
 
 def stimulus(symbols, cycles, seed, commits, lock_drops, valid_gaps,
-             arm_every, pi_step, wrap_every):
+             arm_every, pi_step, wrap_every, arms=()):
     """commits: {cycle: (lane/ffe/ts changes, epoch delay to s56)}."""
     rng = np.random.default_rng(seed)
     cfg = pkg.cfg_default()
@@ -46,7 +46,7 @@ def stimulus(symbols, cycles, seed, commits, lock_drops, valid_gaps,
         if wrap_every and t % wrap_every == wrap_every - 1:
             step = int(rng.choice([-63, 63, -40, 40]))
         code = (code + step) % 128
-        arm = 1 if arm_every and t % arm_every == 2 % arm_every else 0
+        arm = 1 if (arm_every and t % arm_every == 2 % arm_every) or t in arms else 0
         marker = int(rng.random() < 0.1)
         dec = [dict(sym=int(rng.integers(0, 4)), esign=int(rng.integers(0, 2)),
                     lowconf=int(rng.random() < 0.2)) for _ in range(symbols)]
@@ -97,7 +97,29 @@ CASES = {
     "ts_every": dict(
         cycles=60, seed=16, commits={}, lock_drops=[], valid_gaps=[(10, 12), (40, 41)],
         arm_every=1, pi_step=30, wrap_every=3),
+    "ts_collide": dict(
+        cycles=190, seed=17, commits={}, lock_drops=[],
+        valid_gaps=[(10, 16), (74, 76)] + [(t, t + 1) for t in range(110, 124, 2)],
+        arm_every=0, pi_step=10, wrap_every=0,
+        arms=[3, 10, 13, 30, 31, 50, 52, 70, 73, 90, 94] + list(range(110, 122))),
 }
+
+# Cases whose s56 markers are the model's own s0 markers, one block later
+# (main position 4) and 56 cycles on, so every marked block reaches the PCS
+MARKER_LOOP = {"ts_collide"}
+
+
+def loop_markers(symbols, stim):
+    model = Out(symbols)
+    marked = [model.step(inp)["out_tiadc_marker_s0"] for inp in stim]
+    lag = pkg.DET_LAT + 4 + 1
+    for t, inp in enumerate(stim):
+        marker = marked[t - lag] if t >= lag else 0
+        side = dict(inp["mlse_out_side_s56"])
+        side["marker"] = marker
+        if marker:
+            side["valid"] = 1
+        inp["mlse_out_side_s56"] = side
 
 
 def write(out, symbols):
@@ -105,6 +127,8 @@ def write(out, symbols):
     written = []
     for name, params in CASES.items():
         stim = stimulus(symbols, **params)
+        if name in MARKER_LOOP:
+            loop_markers(symbols, stim)
         path = harness.case_path(out, "out", name, symbols)
         harness.run(Out(symbols), stim, inputs, outputs, path,
                     notes=[f"hrx_out case {name}, SYMBOLS = {symbols}"])

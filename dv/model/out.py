@@ -80,7 +80,13 @@ class Out:
         outputs = dict(self.port)
         outputs["out_tiadc_marker_s0"] = marker
         outputs["adc_rate"] = self.adc_rate
-        outputs["out_csr_ts"] = dict(self.ts)
+
+        # Report gated while a later capture is armed or in flight
+        report = dict(self.ts)
+        if self.armed or self.captures:
+            report["valid"] = 0
+            report["done_event"] = 0
+        outputs["out_csr_ts"] = report
 
         # Output path: s56 decode, three registers, then the port
         if side56["epoch"] != self.cfg_epoch:

@@ -23,7 +23,8 @@ module hrx_out_checker
     input logic                           ts_run_s2,
     input logic           [ HRX_UI_W-1:0] ts_ui_s2,
     input logic                           ts_rate_s0,
-    input logic                           ts_mark_s2
+    input logic                           ts_mark_s2,
+    input logic                           ts_done
 );
 
   localparam int PATH_LAT = HRX_LANE_LAT - HRX_STAGE_EARLY - HRX_DET_LAT;
@@ -161,7 +162,13 @@ module hrx_out_checker
       out_tiadc_marker_s0 && !csr_out_ts_arm |=> !out_tiadc_marker_s0);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_tiadc_marker_s0 |-> ##CAPTURE_LAT out_csr_ts.done_event);
+      out_tiadc_marker_s0 |-> ##CAPTURE_LAT ts_done);
+
+  // The port shows a report only when it is the latest one
+  assert property (@(posedge clk) disable iff (!rst_n) out_csr_ts.done_event |-> ts_done);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_out_ts_arm |=> !out_csr_ts.done_event);
 
   assert property (@(posedge clk) disable iff (!rst_n) out_csr_ts.done_event |-> out_csr_ts.valid);
 
@@ -212,5 +219,6 @@ bind hrx_out hrx_out_checker #(
     .ts_run_s2(u_ts.ts_run_s2),
     .ts_ui_s2(u_ts.ts_ui_s2),
     .ts_rate_s0(u_ts.ts_rate_s0),
-    .ts_mark_s2(u_ts.ts_mark_s2)
+    .ts_mark_s2(u_ts.ts_mark_s2),
+    .ts_done(u_ts.ts_done_q)
 );

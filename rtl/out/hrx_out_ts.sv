@@ -110,6 +110,8 @@ module hrx_out_ts
   assign ts_wrap_back_s0 = ts_run_s1 && ts_code_diff_s0[HRX_PI_W-1] && (ts_code_s0 > ts_code_s1);
 
   // Arm and marker
+  logic ts_pending;
+
   assign out_tiadc_marker_s0 = ts_armed_q && adc_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -233,12 +235,17 @@ module hrx_out_ts
     end
   end
 
+  // A report stands only for the latest TS_CAPTURE. While a later capture is
+  // armed or on its way, valid and the done event stay low, so software
+  // polling ts_valid never reads the values of a capture it has replaced.
+  assign ts_pending = ts_armed_q || ts_mark_s1 || ts_mark_s2;
+
   assign out_csr_ts = '{
-          valid: ts_valid_q,
+          valid: ts_valid_q && !ts_pending,
           ui_count: ts_ui_count_q,
           pi_phase: ts_pi_phase_q,
           latency_ui: ts_latency_ui_q,
-          done_event: ts_done_q
+          done_event: ts_done_q && !ts_pending
       };
 
 endmodule
