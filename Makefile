@@ -6,7 +6,7 @@ TEST ?= all
 PROP ?= all
 VERILATOR ?= verilator
 PYTHON ?= python3
-JOBS ?= 4
+JOBS ?= 2
 SIZES := full reduced
 
 RTL_FILES := $(shell cat rtl/hrx_files.f)
@@ -16,7 +16,7 @@ FORMAL_PROPS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Irtl/common \
 	--x-assign unique --x-initial unique -CFLAGS -O1
 
-.PHONY: all lint lint-header test elab formal model clean FORCE
+.PHONY: all lint lint-header test elab formal mutants model clean FORCE
 
 all: lint test elab
 
@@ -59,6 +59,10 @@ test:
 else
 test: $(TEST)
 endif
+
+# Mutants: every row of dv/mutants/table.tsv applied to a copy of the RTL
+mutants:
+	$(PYTHON) dv/mutants/hrx_mutants.py run --build $(BUILD) --jobs $(JOBS)
 
 model:
 	$(PYTHON) dv/model/hrx_model.py --out dv/tests/cases $(if $(CH),--channel $(CH)) $(if $(SNR),--snr $(SNR))

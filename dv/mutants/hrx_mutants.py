@@ -16,6 +16,7 @@ import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -159,49 +160,67 @@ def draw(args):
     print(f"drew {len(new_rows)} mutants")
 
 
+def run_one(row, build):
+    """Apply one row to a copy of the RTL and run its test; returns the verdict."""
+    work = os.path.join(ROOT, build, "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
+    path = os.path.join(work, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # The line may have moved; a unique exact match elsewhere still counts as the line
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line gone"
+        index = matches[0]
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    env = dict(os.environ, RTL_ROOT=work, JOBS="2")
+    unit = row["test"].removeprefix("unit_")
+    result = subprocess.run(["bash", "dv/run_unit.sh", unit, os.path.join(work, "build")],
+                            cwd=ROOT, env=env, capture_output=True, text=True)
+    output = result.stdout + result.stderr
+    if "build failed" in output:
+        return "build error"
+    return "killed" if result.returncode != 0 else "SURVIVED"
+
+
+def read_equivalent():
+    proved = {}
+    path = os.path.join(HERE, "equivalent.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    ident, reason = line.split(None, 1)
+                    proved[ident] = reason.strip()
+    return proved
+
+
 def run(args):
     rows = read_table()
     units = set(args.units.split(",")) if args.units else None
-    killed = survived = errors = 0
-    for row in rows:
-        if units is not None and row["unit"] not in units:
-            continue
-        work = os.path.join(ROOT, args.build, "mutants", row["id"])
-        shutil.rmtree(work, ignore_errors=True)
-        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
-        path = os.path.join(work, row["file"])
-        with open(path) as handle:
-            lines = handle.readlines()
-        index = int(row["line"]) - 1
-        if index >= len(lines) or lines[index].strip() != row["old"]:
-            # The line may have moved; a unique exact match elsewhere still counts as the line
-            matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-            if len(matches) != 1:
-                print(f"{row['id']} {row['file']}:{row['line']}: line gone or ambiguous, row needs review")
-                errors += 1
-                continue
-            index = matches[0]
-        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-        lines[index] = indent + row["new"] + "\n"
-        with open(path, "w") as handle:
-            handle.writelines(lines)
-        env = dict(os.environ, RTL_ROOT=work)
-        unit = row["test"].removeprefix("unit_")
-        result = subprocess.run(["bash", "dv/run_unit.sh", unit, os.path.join(work, "build")],
-                                cwd=ROOT, env=env, capture_output=True, text=True)
-        output = result.stdout + result.stderr
-        if "build failed" in output:
-            verdict = "build error"
-            errors += 1
-        elif result.returncode != 0:
-            verdict = "killed"
+    rows = [row for row in rows if units is None or row["unit"] in units]
+    proved = read_equivalent()
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(lambda row: run_one(row, args.build), rows))
+    killed = failed = 0
+    for row, verdict in zip(rows, verdicts):
+        note = ""
+        if verdict == "killed":
             killed += 1
+        elif verdict == "SURVIVED" and row["id"] in proved:
+            killed += 1
+            note = f" (equivalent: {proved[row['id']]})"
         else:
-            verdict = "SURVIVED"
-            survived += 1
-        print(f"{row['id']} {row['unit']:6s} {row['class']:8s} {row['test']}: {verdict}")
-    print(f"{killed} passed, {survived + errors} failed")
-    return 0 if survived == 0 and errors == 0 else 1
+            failed += 1
+        print(f"{row['id']} {row['unit']:6s} {row['class']:8s} {row['test']}: {verdict}{note}")
+    print(f"{killed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
 
 
 def main():
@@ -213,6 +232,7 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--build", default="build")
+    run_parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

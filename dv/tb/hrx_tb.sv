@@ -408,8 +408,12 @@ module hrx_tb
     end
 
     hrx_tb_init(SYMBOLS, ADC_SLICES, seed);
+    // A missing channel file fails the test, so a run from the wrong folder
+    // cannot pass on some other pulse
     if (hrx_tb_load_channel({"dv/tests/cases/channel/", channel_name, ".txt"}, 0) == 0) begin
-      note($sformatf("channel %s not found, using the built-in pulse", channel_name));
+      note($sformatf("channel file of %s not found (run from the repository root)", channel_name));
+      failed++;
+      finish_test();
     end else if (hrx_tb_load_channel(
             {"dv/tests/cases/channel/", channel_name, "_26g.txt"}, 1
         ) == 0) begin
