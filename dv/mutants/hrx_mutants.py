@@ -137,7 +137,7 @@ def draw(args):
     data = [entry for entry in data if tuple(entry.split(":")) not in taken]
     picks = [("control", entry) for entry in shuf(control, args.count // 2, args.seed)]
     picks += [("data", entry) for entry in shuf(data, args.count - len(picks), args.seed + 1)]
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     new_rows = []
     for kind, entry in picks:
         name, number = entry.split(":")
