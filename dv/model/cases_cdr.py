@@ -136,6 +136,7 @@ def lf_cases(symbols):
         lambda t, rng: 2 * int(rng.integers(-20, 30)),
         lambda t, rng: 40)
     result["acquire"] = acquire(symbols)
+    result["acquire_nrz"] = acquire_nrz(symbols)
     return result
 
 
@@ -200,6 +201,99 @@ def acquire(symbols):
                                cdr_freq_hold=script[t][4]),
         lambda t, rng: script[t][0], lambda t, rng: script[t][1],
         invalid=[(cycles - 40, cycles - 37)])
+
+
+def acquire_nrz(symbols):
+    """Frequency detector gated off in nrz_26g, across mode commits both ways."""
+    c = symbols // 2
+    big = 3 * c
+    script = []
+    commits = {}
+
+    def add(pattern, gear=pkg.GEAR_FREQ, hold=0, count=c):
+        for mark in pattern:
+            total = dict(E=big, L=-big, e=c + 2, l=-c - 2, p=c, m=-c, o=0)[mark]
+            script.append((total, count, gear, hold))
+
+    # The block added last is at s5 in the commit cycle, so it still runs on the old bank
+    def commit(mode, **cdr):
+        change = dict(lane=dict(mode=mode))
+        if cdr:
+            change["cdr"] = cdr
+        commits[len(script) - 1] = change
+
+    nrz = pkg.MODE_NRZ_26G
+    pam4 = pkg.MODE_PAM4_53G
+
+    # Sustained slips of both signs and quiet stretches in NRZ
+    add("oo")
+    commit(nrz)
+    add(("LLLoE" + "EEEoL") * 4)
+    add("LLLLEEEE" + "EEEELLLL" + "LoE" * 6 + "EoL" * 6)
+    add("pppeoo" + "mmmlooo" + "eLeLlElE")
+    add("o" * 140)
+    add("LLLoE", gear=pkg.GEAR_PHASE)
+    add("o" * 70, hold=1)
+    add("o" * 70)
+
+    # Gain commit that keeps the mode
+    commit(nrz, kp=6, acq_gear=4)
+    add("EEEoL" + "LLLoE" * 3 + "o" * 66)
+
+    # Lobe in NRZ, slip on the first PAM4 block
+    add("LLLo")
+    commit(pam4)
+    add("E" + "EEEoL" + "LLLoE")
+
+    # Slip on the last PAM4 block, its step lands on the first NRZ block
+    add("EEEoL")
+    commit(nrz)
+    add("LLoE" + "EEoL")
+
+    # Slip on the last NRZ block, where the live bank is already PAM4
+    add("LLLoE")
+    commit(pam4)
+    add("EoL" + "LoE")
+
+    # Quiet stretch from NRZ into PAM4, kick on the first PAM4 block
+    commit(nrz)
+    add("E" + "o" * 64)
+    commit(pam4)
+    add("o" * 3 + "LLLoE")
+
+    # Kick due on the last PAM4 block lands on the first NRZ block
+    add("E" + "o" * 65)
+    commit(nrz)
+    add("o" * 10)
+
+    # Kick due on the last NRZ block, where the live bank is already PAM4
+    add("E" + "o" * 65)
+    commit(pam4)
+    add("o" * 70)
+
+    # pam4_26g keeps the detector, then NRZ again
+    commit(pkg.MODE_PAM4_26G)
+    add("LLLoE" + "EEEoL" + "o" * 66)
+    commit(nrz)
+    add("LLLoE" + "EEEoL" + "o" * 66)
+
+    # Mixed traffic with mode commits under way
+    rng = np.random.default_rng(57)
+    for index in range(80):
+        if index % 10 == 9:
+            commit(nrz if rng.random() < 0.5 else pam4)
+        mark = "ELelpmo"[int(rng.integers(0, 7))]
+        run = int(rng.integers(1, 6))
+        count = c if rng.random() < 0.85 else int(rng.integers(0, 2 * c))
+        gear = pkg.GEAR_FREQ if rng.random() < 0.9 else pkg.GEAR_PHASE
+        add(mark * run, gear=gear, hold=int(rng.random() < 0.05), count=count)
+
+    cycles = len(script)
+    return lf_build(
+        symbols, cycles, 58, commits,
+        lambda t: pkg.seq_ctrl(cdr_gear=script[t][2], cdr_hold=script[t][3]),
+        lambda t, rng: script[t][0], lambda t, rng: script[t][1],
+        invalid=[(cycles - 30, cycles - 28)])
 
 
 def write(out, symbols):

@@ -105,7 +105,8 @@ class Lf:
 
     def reset(self):
         default = pkg.cfg_default()
-        self.cfg = dict(cdr=dict(default["cdr"]), mon=dict(default["mon"]))
+        self.cfg = dict(lane=dict(default["lane"]), cdr=dict(default["cdr"]),
+                        mon=dict(default["mon"]))
         self.cfg_epoch = 0
         self.phase = 0
         self.freq = 0
@@ -135,7 +136,7 @@ class Lf:
 
         # Filter stage with the block's bank
         if cs["side"]["epoch"] != self.cfg_epoch:
-            block_cfg = dict(cdr=dict(live["cdr"]), mon=dict(live["mon"]))
+            block_cfg = dict(lane=dict(live["lane"]), cdr=dict(live["cdr"]), mon=dict(live["mon"]))
             self.cfg = block_cfg
             self.cfg_epoch = cs["side"]["epoch"]
         else:
@@ -158,7 +159,8 @@ class Lf:
             next_freq = max(-(1 << 23), min((1 << 23) - 1, self.freq + i_step + f_step))
 
         count_used = count if not (sparse or ctrl["cdr_hold"]) else 0
-        self.fd = self.detect(error, count_used, freq_gear, ctrl["cdr_hold"])
+        enabled = freq_gear and block_cfg["lane"]["mode"] != pkg.MODE_NRZ_26G
+        self.fd = self.detect(error, count_used, freq_gear, enabled, ctrl["cdr_hold"])
 
         ppm = (self.freq * self.ppm_mult + (1 << 23)) >> 24
         self.ppm = max(-32768, min(32767, ppm))
@@ -168,7 +170,7 @@ class Lf:
         self.pi_code = next_code
         return outputs
 
-    def detect(self, error, count, freq_gear, hold):
+    def detect(self, error, count, freq_gear, enabled, hold):
         """Rotational frequency detector, one update per cycle."""
         fd = self.fd
         pair = error + fd["error"]
@@ -189,8 +191,8 @@ class Lf:
             result["gap"] = 0
         else:
             result["gap"] = min(fd["gap"] + 1, 15)
-        result["step"] = (1 if lobe == LOBE_EARLY else -1) if slip and freq_gear else 0
-        result["kick"] = int(freq_gear and not hold and lobe == LOBE_NONE and fd["quiet"] == 63)
+        result["step"] = (1 if lobe == LOBE_EARLY else -1) if slip and enabled else 0
+        result["kick"] = int(enabled and not hold and lobe == LOBE_NONE and fd["quiet"] == 63)
         if lobe != LOBE_NONE or hold or not freq_gear:
             result["quiet"] = 0
         else:
