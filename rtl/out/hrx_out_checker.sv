@@ -167,8 +167,7 @@ module hrx_out_checker
   // The port shows a report only when it is the latest one
   assert property (@(posedge clk) disable iff (!rst_n) out_csr_ts.done_event |-> ts_done);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      csr_out_ts_arm |=> !out_csr_ts.done_event);
+  assert property (@(posedge clk) disable iff (!rst_n) csr_out_ts_arm |=> !out_csr_ts.done_event);
 
   assert property (@(posedge clk) disable iff (!rst_n) out_csr_ts.done_event |-> out_csr_ts.valid);
 
