@@ -62,6 +62,7 @@ endif
 
 # Mutants: every row of dv/mutants/table.tsv applied to a copy of the RTL
 mutants:
+	$(PYTHON) dv/mutants/equiv/run_equiv.py --build $(BUILD)
 	$(PYTHON) dv/mutants/hrx_mutants.py run --build $(BUILD) --jobs $(JOBS)
 
 model:

@@ -1,0 +1,103 @@
+// Original and mutated hrx_lvl side by side on the same free inputs
+module hrx_lvl_miter
+  import hrx_pkg::*;
+#(
+    parameter int SYMBOLS = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input hrx_side_t mlse_pd_side_s4,
+    input hrx_dec_t [SYMBOLS-1:0] mlse_pd_dec_s4,
+    input hrx_y_t [SYMBOLS-1:0] mlse_lvl_y_s4,
+    input hrx_cfg_t csr_lane_cfg,
+    input hrx_seq_ctrl_t seq_lane_ctrl,
+    input logic lf_lvl_sparse
+);
+
+  hrx_lvl_tbl_t original_tbl;
+  hrx_lvl_tbl_t mutant_tbl;
+  logic [7:0] original_errors;
+  logic [7:0] mutant_errors;
+  logic original_valid;
+  logic mutant_valid;
+
+  hrx_lvl #(
+      .SYMBOLS(SYMBOLS)
+  ) u_original (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mlse_pd_side_s4(mlse_pd_side_s4),
+      .mlse_pd_dec_s4(mlse_pd_dec_s4),
+      .mlse_lvl_y_s4(mlse_lvl_y_s4),
+      .csr_lane_cfg(csr_lane_cfg),
+      .seq_lane_ctrl(seq_lane_ctrl),
+      .lf_lvl_sparse(lf_lvl_sparse),
+      .lvl_mlse_tbl(original_tbl),
+      .lvl_seq_errors_s5(original_errors),
+      .lvl_seq_valid_s5(original_valid)
+  );
+
+  hrx_lvl_mutant #(
+      .SYMBOLS(SYMBOLS)
+  ) u_mutant (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mlse_pd_side_s4(mlse_pd_side_s4),
+      .mlse_pd_dec_s4(mlse_pd_dec_s4),
+      .mlse_lvl_y_s4(mlse_lvl_y_s4),
+      .csr_lane_cfg(csr_lane_cfg),
+      .seq_lane_ctrl(seq_lane_ctrl),
+      .lf_lvl_sparse(lf_lvl_sparse),
+      .lvl_mlse_tbl(mutant_tbl),
+      .lvl_seq_errors_s5(mutant_errors),
+      .lvl_seq_valid_s5(mutant_valid)
+  );
+
+  // Both copies start in reset, rst_n is free afterwards
+  logic first_cycle = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_cycle <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_cycle) begin
+      assume (!rst_n);
+    end
+  end
+
+  // Outputs
+  always_comb begin
+    if (!first_cycle) begin
+      assert (original_tbl == mutant_tbl);
+      assert (original_errors == mutant_errors);
+      assert (original_valid == mutant_valid);
+    end
+  end
+
+  // Every register but the update flag is the same in both copies, and
+  // where the flags differ the steps beside them are zero
+  logic shared_equal;
+  logic steps_zero;
+
+  assign shared_equal = u_original.lvl_cfg_copy == u_mutant.lvl_cfg_copy &&
+      u_original.lvl_cfg_epoch == u_mutant.lvl_cfg_epoch &&
+      u_original.lvl_last_sym == u_mutant.lvl_last_sym &&
+      u_original.lvl_sym_s5 == u_mutant.lvl_sym_s5 &&
+      u_original.lvl_prev_s5 == u_mutant.lvl_prev_s5 &&
+      u_original.lvl_sign_s5 == u_mutant.lvl_sign_s5 &&
+      u_original.lvl_reload_s5 == u_mutant.lvl_reload_s5 &&
+      u_original.lvl_row_step_s6 == u_mutant.lvl_row_step_s6 &&
+      u_original.lvl_branch_step_s6 == u_mutant.lvl_branch_step_s6 &&
+      u_original.lvl_integrator == u_mutant.lvl_integrator;
+
+  assign steps_zero = u_original.lvl_row_step_s6 == '0 && u_original.lvl_branch_step_s6 == '0;
+
+  always_comb begin
+    if (!first_cycle) begin
+      assert (shared_equal);
+      assert (u_original.lvl_update_s6 == u_mutant.lvl_update_s6 || steps_zero);
+    end
+  end
+
+endmodule
