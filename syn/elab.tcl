@@ -1,6 +1,7 @@
 # Elaboration check: no latch, logic loop, undriven or multiply driven net
+# The decision prefix of the 144-symbol early DFE unrolls past the default loop limit.
 set size $::env(HRX_SIZE)
-yosys read_slang -f rtl/hrx_${size}.f --top hrx_top
+yosys read_slang --unroll-limit=100000 -f rtl/hrx_${size}.f --top hrx_top
 yosys hierarchy -check -top hrx_top
 yosys proc
 yosys opt_clean
