@@ -176,7 +176,8 @@ the same.
        ``min_trans`` 0 and 255), ``saturate`` (frequency integrator at both
        limits, slew 0), ``eye`` (offsets -40, 63 and -64 through the clamp),
        ``acquire`` (frequency-detector slips, kicks and holds in the FREQ gear),
-       ``acquire_nrz`` (the detector held off in nrz_26g, across mode commits)
+       ``acquire_nrz`` (NRZ slip-rate steps with shorter, equal and longer
+       periods, the 255 hold, rises outside FREQ, across mode commits)
    * - ``hrx_out``
      - ``default``, ``precode_gray`` (precode and Gray commits, lock and valid
        gaps), ``mode_switch`` (NRZ and 26.5625 GBd modes, main positions 0, 23

@@ -57,7 +57,7 @@ Field                   Stage   Use
 ``cdr.kp``              s5      proportional shift
 ``cdr.ki``              s5      integral shift
 ``cdr.acq_gear``        s5      integral gain raise in the acquisition gears
-``lane.mode``           s5      ``nrz_26g`` turns the frequency detector off
+``lane.mode``           s5      ``nrz_26g`` selects the NRZ step rule and turns the kick off
 ``cdr.slew``            s6      largest code step per cycle (0 freezes the code)
 ``mon.pi_offset``       s6      signed eye-scan offset added to the code target
 ======================  ======  ==================================================================
@@ -241,8 +241,24 @@ block (27.1 ppm at 144 symbols), and lowers it in the mirrored case. A
 change of lobe across the dead zone is ignored. In lock the detector output
 stays between the thresholds, so the detector is silent.
 
+The NRZ S-curve has no dead zone. Its lobes meet at the lock point and again
+at the wrap, 0.38 to 0.45 UI from it on the model's channels. On the short
+and mid channels the wrap is steeper than the lock crossing, and on the long
+channel it has a shelf below the threshold. Nothing in the detector output
+tells the two crossings apart reliably, so in ``nrz_26g`` the
+detector steers by the slip rate instead. Every UI the phase slips brings
+exactly one change of lobe into EARLY, whichever way it slips. At each such
+change the detector steps ``freq`` by half a code per block in its current
+direction, and it reverses the direction first when the UI just slipped took
+fewer blocks than the one before, because the last step then made the
+frequency error larger. The steps stop when the phase stops slipping. For
+example, at 200 ppm and ``freq`` 0 a UI slips in about 35 blocks. A step the
+wrong way shortens the next UI to about 30 blocks, so the detector reverses,
+and from then on every step lengthens the next UI until the proportional
+path holds the phase.
+
 The dead zone also holds the loop when there is little frequency error to
-move the phase out of it. In ``FREQ`` the filter therefore kicks the phase by
+move the phase out of it. In ``FREQ`` in the PAM4 modes the filter therefore kicks the phase by
 a quarter UI (32 codes) after 64 blocks without a lobe. From the dead zone
 this reaches a lobe within two kicks, because the dead zone is narrower
 than half a UI. From lock it costs a short excursion
@@ -251,18 +267,21 @@ that the loop pulls back. The kick never happens outside ``FREQ`` or under
 
 The registers and their reset values are:
 
-==============  ======================  =====  ==============================================
-Register        Width                   Reset  Content
-==============  ======================  =====  ==============================================
-``fd_error``    13 bits, signed         0      ``e`` of the previous cycle
-``fd_count``    9 bits                  0      ``n`` of the previous cycle
-``fd_lobe``     2 bits                  NONE   last lobe seen (NONE 0, EARLY 1, LATE 2)
-``fd_span``     4 bits                  0      blocks from entering ``fd_lobe`` to its last block
-``fd_gap``      4 bits                  15     blocks without a lobe since then
-``fd_quiet``    6 bits                  0      blocks without a lobe in ``FREQ``
-``fd_step``     2 bits, signed          0      frequency step for the next cycle (-1, 0, +1)
-``fd_kick``     1 bit                   0      phase kick for the next cycle
-==============  ======================  =====  ==============================================
+====================  ======================  =====  ==============================================
+Register              Width                   Reset  Content
+====================  ======================  =====  ==============================================
+``fd_error``          13 bits, signed         0      ``e`` of the previous cycle
+``fd_count``          9 bits                  0      ``n`` of the previous cycle
+``fd_lobe``           2 bits                  NONE   last lobe seen (NONE 0, EARLY 1, LATE 2)
+``fd_span``           4 bits                  0      blocks from entering ``fd_lobe`` to its last block
+``fd_gap``            4 bits                  15     blocks without a lobe since then
+``fd_quiet``          6 bits                  0      blocks without a lobe in ``FREQ``
+``fd_step``           2 bits, signed          0      frequency step for the next cycle (-1, 0, +1)
+``fd_kick``           1 bit                   0      phase kick for the next cycle
+``fd_period``         8 bits                  0      blocks since the last change into EARLY
+``fd_last_period``    8 bits                  0      ``fd_period`` at the last change into EARLY
+``fd_down``           1 bit                   0      NRZ step direction (0 up, 1 down)
+====================  ======================  =====  ==============================================
 
 In every cycle, with ``e`` from the filter stage:
 
@@ -272,30 +291,35 @@ In every cycle, with ``e`` from the filter stage:
    (10 bits).
 3. The class is EARLY when ``pair > pair_n``, LATE when ``pair < -pair_n``
    and NONE otherwise.
-4. A slip is seen when the class is not NONE, ``fd_lobe`` is not NONE, the
-   class differs from ``fd_lobe`` and ``fd_gap < fd_span``.
+4. A change is seen when the class is not NONE, ``fd_lobe`` is not NONE and
+   the class differs from ``fd_lobe``. A slip is a change with
+   ``fd_gap < fd_span``, and a rise is a change into EARLY.
 5. At the end of the cycle, for a class other than NONE, ``fd_span`` becomes
    ``min(fd_span + fd_gap + 1, 15)`` if the class equals ``fd_lobe`` and 1
    otherwise, ``fd_lobe`` becomes the class and ``fd_gap`` becomes 0. For
    class NONE, ``fd_gap`` becomes ``min(fd_gap + 1, 15)`` and ``fd_lobe`` and
    ``fd_span`` keep their values.
-6. The detector is enabled when the gear is ``FREQ`` and ``cfg.mode`` (the
-   bank of the block at s5) is not ``nrz_26g``. ``fd_step`` becomes +1 for a
-   slip into EARLY and -1 for a slip into LATE while enabled. It becomes 0 in
-   any other case.
-7. ``fd_kick`` becomes 1 when the detector is enabled, ``cdr_hold`` is low,
+6. On a rise, ``fd_down`` is inverted if ``fd_period < fd_last_period``,
+   ``fd_last_period`` takes ``fd_period`` and ``fd_period`` becomes 0. Without a
+   rise, ``fd_period`` becomes ``min(fd_period + 1, 255)`` and ``fd_down``
+   and ``fd_last_period`` keep their values.
+7. The PAM4 rule applies when the gear is ``FREQ`` and ``cfg.mode`` (the
+   bank of the block at s5) is not ``nrz_26g``, and the NRZ rule when the
+   gear is ``FREQ`` and ``cfg.mode`` is ``nrz_26g``. Under the PAM4 rule
+   ``fd_step`` becomes +1 for a slip into EARLY and -1 for a slip into LATE.
+   Under the NRZ rule it becomes, on a rise, -1 if the new ``fd_down`` (from
+   step 6) is 1 and +1 if it is 0. It becomes 0 in any other case.
+8. ``fd_kick`` becomes 1 when the PAM4 rule applies, ``cdr_hold`` is low,
    the class is NONE and ``fd_quiet`` is 63, and 0 otherwise.
-8. ``fd_quiet`` becomes 0 when the class is not NONE, ``cdr_hold`` is high or
+9. ``fd_quiet`` becomes 0 when the class is not NONE, ``cdr_hold`` is high or
    the gear is not ``FREQ``, and ``(fd_quiet + 1) mod 64`` otherwise.
-9. ``fd_error`` takes ``e`` and ``fd_count`` takes ``n``.
+10. ``fd_error`` takes ``e`` and ``fd_count`` takes ``n``.
 
 The registers other than ``fd_step``, ``fd_kick`` and ``fd_quiet`` run in
 every gear and mode, but only ``FREQ`` acts on them, so ``PHASE`` and
-``TRACK`` keep exactly the loop of the small-signal model below. In
-``nrz_26g`` the detector stays off and acquisition is as without it. The NRZ
-S-curve of the loop model has no dead zone and wraps at half a UI as steeply
-as it crosses the lock point, so the order of the lobes carries no sign of
-the frequency error there. Summing two blocks and
+``TRACK`` keep exactly the loop of the small-signal model below. NRZ has no
+kick because in lock it would only move the phase, with no dead zone to leave.
+Summing two blocks and
 scaling the threshold with the number of kept terms (about 108 per block in
 PAM4 at 144 symbols) keeps a dead-zone block from passing for a lobe at
 21 dB. A slip is recognised by comparing the gap with the span of the lobe
@@ -434,6 +458,23 @@ The last case starts ``freq`` at the opposite offset (400 to 600 ppm away),
 as after a restart that keeps a wrong value. Its one miss, short channel at
 21 dB and -300 ppm, ends at -184 ppm. With ``seq.t_freq`` = 512 the
 misses are at 250 ppm and above, so the default of 1024 blocks stays.
+
+In ``nrz_26g`` the same report (``acquisition_report(nrz=True)``) runs the
+channels at half the baud rate with NRZ data. Without the detector the
+integrator follows the S-curve's mean over a UI, which the unequal lobes
+make -48 on the mid channel and +9 on the short one at 25 dB, so one sign of offset
+drifts to the wrong end on mid and long and short misses both. The figures
+below use the same pass rule and gains.
+
+======================================  ==========  ========================
+Case (``nrz_26g``)                      Runs        Passed
+======================================  ==========  ========================
+without the detector, ``t_freq`` 1024   108         45
+with the detector, ``t_freq`` 1024      108         108
+with the detector, ``t_freq`` 512       108         92
+``freq`` starting at minus the offset   108         105
+0 ppm                                   18          18
+======================================  ==========  ========================
 
 ``PHASE`` has no kick, because in lock a kick would move the phase every 64
 blocks while the adaptation starts in that gear. We checked the handover

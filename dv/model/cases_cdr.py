@@ -204,7 +204,7 @@ def acquire(symbols):
 
 
 def acquire_nrz(symbols):
-    """Frequency detector gated off in nrz_26g, across mode commits both ways."""
+    """NRZ slip-rate rule in nrz_26g, across mode commits both ways."""
     c = symbols // 2
     big = 3 * c
     script = []
@@ -236,6 +236,17 @@ def acquire_nrz(symbols):
     add("o" * 70, hold=1)
     add("o" * 70)
 
+    # Rises spaced 20, 12, 12, 30 and 8 blocks apart, then fd_period held at 255
+    for gap in (17, 9, 9, 27, 5):
+        add("LoE" + "o" * gap)
+    add("o" * 300 + "LoE" + "o" * 297 + "LoE")
+    add("o" * 97 + "LoE" + "o" * 40)
+
+    # A rise in PHASE moves the period and direction, a hold hides the lobes
+    add("LoE" + "o" * 20, gear=pkg.GEAR_PHASE)
+    add("LLoEE" + "o" * 6, hold=1)
+    add("LoE" + "o" * 3 + "LoE" + "o" * 30 + "LoE" + "o" * 4)
+
     # Gain commit that keeps the mode
     commit(nrz, kp=6, acq_gear=4)
     add("EEEoL" + "LLLoE" * 3 + "o" * 66)
@@ -254,6 +265,13 @@ def acquire_nrz(symbols):
     add("LLLoE")
     commit(pam4)
     add("EoL" + "LoE")
+
+    # Periods counted in PAM4 steer the first NRZ rise
+    add("LoE" + "o" * 25 + "LoE" + "o" * 10)
+    commit(nrz)
+    add("LoE" + "o" * 15 + "LoE" + "o" * 4)
+    commit(pam4)
+    add("o" * 4)
 
     # Quiet stretch from NRZ into PAM4, kick on the first PAM4 block
     commit(nrz)

@@ -114,7 +114,7 @@ class Lf:
         self.hang = 0
         self.ppm = 0
         self.fd = dict(error=0, count=0, lobe=LOBE_NONE, span=0, gap=15, quiet=0, step=0,
-                       kick=0)
+                       kick=0, period=0, last_period=0, down=0)
 
     def step(self, inp):
         sparse_out = int(self.hang != 0)
@@ -159,8 +159,8 @@ class Lf:
             next_freq = max(-(1 << 23), min((1 << 23) - 1, self.freq + i_step + f_step))
 
         count_used = count if not (sparse or ctrl["cdr_hold"]) else 0
-        enabled = freq_gear and block_cfg["lane"]["mode"] != pkg.MODE_NRZ_26G
-        self.fd = self.detect(error, count_used, freq_gear, enabled, ctrl["cdr_hold"])
+        nrz = block_cfg["lane"]["mode"] == pkg.MODE_NRZ_26G
+        self.fd = self.detect(error, count_used, freq_gear, nrz, ctrl["cdr_hold"])
 
         ppm = (self.freq * self.ppm_mult + (1 << 23)) >> 24
         self.ppm = max(-32768, min(32767, ppm))
@@ -170,7 +170,7 @@ class Lf:
         self.pi_code = next_code
         return outputs
 
-    def detect(self, error, count, freq_gear, enabled, hold):
+    def detect(self, error, count, freq_gear, nrz, hold):
         """Rotational frequency detector, one update per cycle."""
         fd = self.fd
         pair = error + fd["error"]
@@ -181,8 +181,11 @@ class Lf:
             lobe = LOBE_LATE
         else:
             lobe = LOBE_NONE
-        slip = (lobe != LOBE_NONE and fd["lobe"] != LOBE_NONE and lobe != fd["lobe"]
-                and fd["gap"] < fd["span"])
+        change = lobe != LOBE_NONE and fd["lobe"] != LOBE_NONE and lobe != fd["lobe"]
+        slip = change and fd["gap"] < fd["span"]
+        rise = change and lobe == LOBE_EARLY
+        pam4_rule = freq_gear and not nrz
+        nrz_rule = freq_gear and nrz
 
         result = dict(fd)
         if lobe != LOBE_NONE:
@@ -191,8 +194,22 @@ class Lf:
             result["gap"] = 0
         else:
             result["gap"] = min(fd["gap"] + 1, 15)
-        result["step"] = (1 if lobe == LOBE_EARLY else -1) if slip and enabled else 0
-        result["kick"] = int(enabled and not hold and lobe == LOBE_NONE and fd["quiet"] == 63)
+
+        # Slip period and NRZ direction
+        if rise:
+            result["down"] = fd["down"] ^ int(fd["period"] < fd["last_period"])
+            result["last_period"] = fd["period"]
+            result["period"] = 0
+        else:
+            result["period"] = min(fd["period"] + 1, 255)
+
+        if pam4_rule and slip:
+            result["step"] = 1 if lobe == LOBE_EARLY else -1
+        elif nrz_rule and rise:
+            result["step"] = -1 if result["down"] else 1
+        else:
+            result["step"] = 0
+        result["kick"] = int(pam4_rule and not hold and lobe == LOBE_NONE and fd["quiet"] == 63)
         if lobe != LOBE_NONE or hold or not freq_gear:
             result["quiet"] = 0
         else:

@@ -189,6 +189,7 @@ GEAR_FREQ, GEAR_PHASE, GEAR_TRACK = 0, 1, 2
 FD_NONE, FD_EARLY, FD_LATE = 0, 1, 2
 FD_RUN_MAX = 15
 FD_QUIET = 64
+FD_PERIOD_MAX = 255
 FD_STEP = 1 << (FRAC_W - 1)
 FD_KICK = 1 << (PHASE_W - 2)
 
@@ -209,7 +210,11 @@ def full_s_curve(ch, snr_db, step=1 / 64, blocks=30, nrz=False):
 class FreqDetector:
     """The rotational frequency detector of hrx_lf, register for register."""
 
-    def __init__(self):
+    def __init__(self, nrz=False):
+        self.nrz = nrz
+        self.period = 0
+        self.last_period = 0
+        self.down = 0
         self.error = 0
         self.count = 0
         self.lobe = FD_NONE
@@ -228,11 +233,25 @@ class FreqDetector:
             cls = FD_LATE
         else:
             cls = FD_NONE
-        slip = (cls != FD_NONE and self.lobe != FD_NONE and cls != self.lobe
-                and self.gap < self.span)
+        change = cls != FD_NONE and self.lobe != FD_NONE and cls != self.lobe
+        slip = change and self.gap < self.span
         freq_gear = gear == GEAR_FREQ
-        self.step = (1 if cls == FD_EARLY else -1) if (freq_gear and slip) else 0
-        self.kick = int(freq_gear and not hold and cls == FD_NONE
+
+        # NRZ: one step per slipped UI, reversed when the slips speed up
+        rise = change and cls == FD_EARLY
+        if rise:
+            self.down ^= int(self.period < self.last_period)
+            self.last_period = self.period
+            self.period = 0
+        else:
+            self.period = min(self.period + 1, FD_PERIOD_MAX)
+        if freq_gear and not self.nrz and slip:
+            self.step = 1 if cls == FD_EARLY else -1
+        elif freq_gear and self.nrz and rise:
+            self.step = -1 if self.down else 1
+        else:
+            self.step = 0
+        self.kick = int(freq_gear and not self.nrz and not hold and cls == FD_NONE
                         and self.quiet == FD_QUIET - 1)
         if cls != FD_NONE or hold or not freq_gear:
             self.quiet = 0
@@ -253,7 +272,7 @@ class FreqDetector:
 
 def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=512,
             t_track=1500, start_ui=0.0, start_ppm=0.0, symbols=144, seed=1, detector=True,
-            steps=True):
+            steps=True, nrz=False):
     """Gear-sequenced acquisition with the hrx_lf filter, slew limit and 9-cycle delay.
 
     The input phase starts at start_ui (0 is the eye centre) and moves at ppm;
@@ -273,7 +292,7 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
     unwrapped = 0
     codes = [0, 0, 0]
     pending = [(0, 0)] * 5
-    fd = FreqDetector()
+    fd = FreqDetector(nrz)
     blocks = t_freq + t_phase + t_track
     errors = np.zeros(blocks)
     freqs = np.zeros(blocks, dtype=np.int64)
@@ -331,24 +350,27 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
 
 def acquisition_report(channels=("short", "mid", "long"), snrs=(21.0, 30.0),
                        offsets=(-300, -250, -200, 200, 250, 300), seeds=(1, 2, 3),
-                       t_freq=1024, detector=True, start_ppm=None):
+                       t_freq=1024, detector=True, start_ppm=None, nrz=False):
     """Pass counts of gear-sequenced acquisition, one line per channel and SNR."""
     lines = []
+    baud = channel.BAUD / 2 if nrz else channel.BAUD
     for name in channels:
         for snr in snrs:
-            curve = full_s_curve(channel.get(name), snr)
+            curve = full_s_curve(channel.get(name, baud), snr, nrz=nrz)
             passed, runs, misses = 0, 0, []
             for ppm in offsets:
                 for seed in seeds:
                     start = 0.0 if start_ppm is None else start_ppm * ppm
                     result = acquire(curve, ppm, t_freq=t_freq, seed=seed, detector=detector,
-                                     start_ui=(0.23 * seed + 0.05) % 1.0, start_ppm=start)
+                                     start_ui=(0.23 * seed + 0.05) % 1.0, start_ppm=start,
+                                     nrz=nrz)
                     good = abs(result["final"] - ppm) < 20 and abs(result["offset"]) < 0.1
                     passed += good
                     runs += 1
                     if not good:
                         misses.append(f"{ppm:+d} ppm seed {seed}: {result['final']:.0f} ppm, "
                                       f"{result['offset']:+.2f} UI")
-            lines.append(f"acquire {name} {snr:g} dB t_freq {t_freq}: {passed} of {runs}"
+            lines.append(f"acquire {'nrz_26g ' if nrz else ''}{name} {snr:g} dB t_freq {t_freq}: "
+                         f"{passed} of {runs}"
                          + (" (" + "; ".join(misses[:3]) + ")" if misses else ""))
     return lines

@@ -2,10 +2,11 @@
 // The filter stage finishes the detector's carry-save sum and feeds it through
 // a proportional path and a saturating frequency integrator into a phase
 // accumulator. In the FREQ gear a rotational frequency detector watches the
-// order of the detector's lobes, steps the integrator on each slip and kicks
-// the phase out of the dead zone. The code stage moves pi_code towards the
-// accumulator's integer part plus the eye-scan offset, at most the programmed
-// slew per cycle and always the short way round modulo 128.
+// detector's lobes and steps the integrator on each slip, by their order in
+// PAM4 (with a kick out of the dead zone) and by the slip rate in NRZ. The
+// code stage moves pi_code towards the accumulator's integer part plus the
+// eye-scan offset, at most the programmed slew per cycle and always the short
+// way round modulo 128.
 module hrx_lf
   import hrx_pkg::*;
 #(
@@ -39,6 +40,8 @@ module hrx_lf
   localparam logic [FD_RUN_W-1:0] FD_RUN_MAX = {FD_RUN_W{1'b1}};
   localparam int FD_QUIET_W = 6;
   localparam logic [FD_QUIET_W-1:0] FD_QUIET_LAST = {FD_QUIET_W{1'b1}};
+  localparam int FD_PERIOD_W = 8;
+  localparam logic [FD_PERIOD_W-1:0] FD_PERIOD_MAX = {FD_PERIOD_W{1'b1}};
   localparam int FD_STEP_SHIFT = PHASE_FRAC - 1;
   localparam int FD_KICK_SHIFT = PHASE_W - 2;
 
@@ -175,14 +178,15 @@ module hrx_lf
 
   assign gear_freq = seq_lane_ctrl.cdr_gear == HRX_GEAR_FREQ;
 
-  // The NRZ S-curve wraps as steeply as it crosses the lock point, so the
-  // lobe order says nothing about the frequency there and the detector stays
-  // off.
+  // The NRZ S-curve has no dead zone to tell the lock crossing from the wrap,
+  // so NRZ steers by the slip rate instead and never kicks.
   logic fd_enable;
+  logic fd_nrz;
   hrx_mode_e block_mode_s5;
 
   assign block_mode_s5 = cfg_load ? cfg_active.mode : cfg_s6.mode;
-  assign fd_enable = gear_freq && block_mode_s5 != HRX_MODE_NRZ_26G;
+  assign fd_nrz = block_mode_s5 == HRX_MODE_NRZ_26G;
+  assign fd_enable = gear_freq && !fd_nrz;
   assign fd_error_s5 = p_hold_s5 ? '0 : pd_total_s5;
   assign fd_count_s5 = p_hold_s5 ? '0 : pd_count_s5;
   assign fd_pair = PAIR_W'(fd_error_s5) + PAIR_W'(fd_error);
@@ -206,10 +210,12 @@ module hrx_lf
   logic [FD_RUN_W-1:0] fd_gap_next;
   logic [FD_RUN_W:0] fd_span_sum;
   logic fd_lobe_seen;
+  logic fd_change;
   logic fd_slip;
 
   assign fd_lobe_seen = fd_class != FD_NONE;
-  assign fd_slip = fd_lobe_seen && fd_lobe != FD_NONE && fd_class != fd_lobe && fd_gap < fd_span;
+  assign fd_change = fd_lobe_seen && fd_lobe != FD_NONE && fd_class != fd_lobe;
+  assign fd_slip = fd_change && fd_gap < fd_span;
   assign fd_span_sum = (FD_RUN_W + 1)'(fd_span) + (FD_RUN_W + 1)'(fd_gap) + 1'b1;
 
   always_comb begin
@@ -236,7 +242,30 @@ module hrx_lf
   logic [FD_QUIET_W-1:0] fd_quiet;
   logic [FD_QUIET_W-1:0] fd_quiet_next;
 
-  assign fd_step_next = !(fd_enable && fd_slip) ? 2'sd0 : (fd_class == FD_EARLY) ? 2'sd1 : -2'sd1;
+  // NRZ slip period: one step per slipped UI, reversed when the slips come
+  // faster than the UI before
+  logic fd_rise;
+  logic [FD_PERIOD_W-1:0] fd_period;
+  logic [FD_PERIOD_W-1:0] fd_period_next;
+  logic [FD_PERIOD_W-1:0] fd_last_period;
+  logic fd_down;
+  logic fd_down_next;
+
+  assign fd_rise = fd_change && fd_class == FD_EARLY;
+  assign fd_down_next = fd_down ^ (fd_rise && fd_period < fd_last_period);
+  assign fd_period_next = fd_rise ? '0 : (fd_period == FD_PERIOD_MAX) ? fd_period :
+      fd_period + 1'b1;
+
+  always_comb begin
+    if (fd_enable && fd_slip) begin
+      fd_step_next = (fd_class == FD_EARLY) ? 2'sd1 : -2'sd1;
+    end else if (gear_freq && fd_nrz && fd_rise) begin
+      fd_step_next = fd_down_next ? -2'sd1 : 2'sd1;
+    end else begin
+      fd_step_next = 2'sd0;
+    end
+  end
+
   assign fd_kick_next = fd_enable && !seq_lane_ctrl.cdr_hold && !fd_lobe_seen &&
       fd_quiet == FD_QUIET_LAST;
   assign fd_quiet_next = (fd_lobe_seen || seq_lane_ctrl.cdr_hold || !gear_freq) ? '0 :
@@ -246,23 +275,31 @@ module hrx_lf
     if (!rst_n) begin
       fd_error <= '0;
       fd_count <= '0;
-      fd_lobe  <= FD_NONE;
-      fd_span  <= '0;
-      fd_gap   <= FD_RUN_MAX;
+      fd_lobe <= FD_NONE;
+      fd_span <= '0;
+      fd_gap <= FD_RUN_MAX;
       fd_quiet <= '0;
-      fd_step  <= '0;
-      fd_kick  <= 1'b0;
+      fd_step <= '0;
+      fd_kick <= 1'b0;
+      fd_period <= '0;
+      fd_last_period <= '0;
+      fd_down <= 1'b0;
     end else begin
       fd_error <= fd_error_s5;
       fd_count <= fd_count_s5;
       if (fd_lobe_seen) begin
         fd_lobe <= fd_class;
       end
-      fd_span  <= fd_span_next;
-      fd_gap   <= fd_gap_next;
+      fd_span <= fd_span_next;
+      fd_gap <= fd_gap_next;
       fd_quiet <= fd_quiet_next;
-      fd_step  <= fd_step_next;
-      fd_kick  <= fd_kick_next;
+      fd_step <= fd_step_next;
+      fd_kick <= fd_kick_next;
+      fd_period <= fd_period_next;
+      fd_down <= fd_down_next;
+      if (fd_rise) begin
+        fd_last_period <= fd_period;
+      end
     end
   end
 
