@@ -97,7 +97,7 @@ default gain the proportional step holds only about one code per block
 (54 ppm), while 200 ppm needs 3.7. Frequency acquisition therefore cannot
 rest on the PI filter alone. In the FREQ gear a rotational frequency
 detector in ``hrx_lf`` watches which lobe of the detector's S-curve each
-block falls on, steps the frequency integrator by half a code per block on
+block falls on, steps the frequency integrator by about 27 ppm on
 every slip through the lock point, and kicks the phase by a quarter UI when
 it sits in the dead zone between the lobes. The PHASE and TRACK gears are
 untouched by it. ``doc/units/cdr.rst`` gives the rules and the model's

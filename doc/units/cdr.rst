@@ -182,8 +182,10 @@ In every cycle, with the block at s5 and its bank ``cfg``:
    ``cdr_hold`` is high.
 4. The shifts follow the gear (below). ``p_step = e * 2^(20 - kp_eff)`` and
    ``i_step = e * 2^(20 - ki_eff)``, exact integers.
-5. The frequency step ``f_step`` is ``fd_step * 2^19`` when the gear is
-   ``FREQ``, and 0 in the other gears. The kick ``k_step`` is 2^25 when
+5. The frequency step ``f_step`` is ``fd_step * 2^(19 - B)`` when the gear
+   is ``FREQ``, and 0 in the other gears. ``B = floor(log2(144 / SYMBOLS))``
+   is 0 at 144 symbols and 3 at 16, so a step is close to 27 ppm at either
+   size (half a code per block at 144, a sixteenth at 16). The kick ``k_step`` is 2^25 when
    ``fd_kick`` is 1, the gear is ``FREQ`` and ``cdr_hold`` is low, and 0
    otherwise.
 6. ``phase`` becomes ``(phase + freq + p_step + k_step) mod 2^27``, with the
@@ -236,8 +238,9 @@ lock point, the two lobes follow each other with a short gap. When it slips
 through the dead zone the gap is long, longer than the time spent in a lobe.
 A late lobe followed closely by an early lobe means the sampling phase moved
 earlier across the lock point, so the input runs ahead of the code and
-``freq`` is too low. The detector then raises ``freq`` by half a code per
-block (27.1 ppm at 144 symbols), and lowers it in the mirrored case. A
+``freq`` is too low. The detector then raises ``freq`` by one step, about
+27 ppm (half a code per block at 144 symbols, a sixteenth at 16), and lowers
+it in the mirrored case. A
 change of lobe across the dead zone is ignored. In lock the detector output
 stays between the thresholds, so the detector is silent.
 
@@ -248,8 +251,7 @@ channel it has a shelf below the threshold. Nothing in the detector output
 tells the two crossings apart reliably, so in ``nrz_26g`` the
 detector steers by the slip rate instead. Every UI the phase slips brings
 exactly one change of lobe into EARLY, whichever way it slips. At each such
-change the detector steps ``freq`` by half a code per block in its current
-direction, and it reverses the direction first when the UI just slipped took
+change the detector steps ``freq`` by one step in its current direction, and it reverses the direction first when the UI just slipped took
 fewer blocks than the one before, because the last step then made the
 frequency error larger. The steps stop when the phase stops slipping. For
 example, at 200 ppm and ``freq`` 0 a UI slips in about 35 blocks. A step the
@@ -330,7 +332,8 @@ For example, take a block sequence whose ``pair`` values against ``pair_n``
 give the classes LATE, LATE, LATE, NONE, EARLY in the ``FREQ`` gear, starting
 from reset. The first LATE sets ``fd_span`` to 1, the next two raise it to 2
 and 3, the NONE makes ``fd_gap`` 1, and the EARLY is a slip (1 < 3), so
-``fd_step`` is +1 in the next cycle and ``freq`` rises by 2^19 there.
+``fd_step`` is +1 in the next cycle and ``freq`` rises by 2^19 there (at
+144 symbols).
 
 Code generator (s6 to s7)
 ~~~~~~~~~~~~~~~~~~~~~~~~~

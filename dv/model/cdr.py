@@ -101,6 +101,7 @@ class Lf:
     def __init__(self, symbols):
         self.symbols = symbols
         self.ppm_mult = int(round(2e6 / symbols))
+        self.step_shift = 19 - ((144 // symbols).bit_length() - 1)
         self.reset()
 
     def reset(self):
@@ -150,7 +151,7 @@ class Lf:
         p_step = error * (1 << (FRAC_W - kp_eff))
         i_step = error * (1 << (FRAC_W - ki_eff))
         freq_gear = gear == pkg.GEAR_FREQ
-        f_step = self.fd["step"] * (1 << 19) if freq_gear else 0
+        f_step = self.fd["step"] * (1 << self.step_shift) if freq_gear else 0
         k_step = 1 << 25 if self.fd["kick"] and freq_gear and not ctrl["cdr_hold"] else 0
         next_phase = (self.phase + self.freq + p_step + k_step) % (1 << PHASE_W)
         if ctrl["cdr_hold"] or ctrl["cdr_freq_hold"] or sparse:

@@ -35,6 +35,8 @@ module hrx_tb
   localparam logic [11:0] AddrSeqPhase = 12'h074;
   localparam logic [11:0] AddrSeqAdapt = 12'h078;
   localparam logic [11:0] AddrSeqWatchdog = 12'h07C;
+  localparam logic [11:0] AddrLockCtrl = 12'h080;
+  localparam int BlockScale = 144 / SYMBOLS;
   localparam logic [11:0] AddrTsCtrl = 12'h088;
   localparam logic [11:0] AddrFfeTap = 12'h100;
   localparam logic [11:0] AddrTsCapture = 12'h200;
@@ -388,6 +390,8 @@ module hrx_tb
     if (!$value$plusargs("RELOCKS=%d", relocks)) relocks = 1;
     if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) begin
       watchdog_cycles = test_name == "ts_relock" ? 60000 + 36000 * longint'(relocks + 1) : 60000;
+      // Smaller builds run the same climb in UI over more, shorter blocks
+      watchdog_cycles = watchdog_cycles * BlockScale;
     end
     if (!$value$plusargs("PPM=%f", ppm)) begin
       ppm = test_name == "top_acquire" || test_name == "top_sj" ? 200.0 : 100.0;

@@ -101,10 +101,20 @@ task automatic bring_up(input int mode, input int detector, input int main, inpu
   apb_write(AddrFfePre1, main > 0 ? (32'(taps[main-1]) & 32'h1FF) : 32'h0);
   if (cdr_kp >= 0) apb_write(AddrCdrKp, 32'(cdr_kp));
   if (cdr_ki >= 0) apb_write(AddrCdrKi, 32'(cdr_ki));
+  // The timer defaults count 144-symbol blocks. A smaller build gets the same
+  // time in UI, and a lock window of the same number of symbols.
   if (fast_timers != 0) begin
-    apb_write(AddrSeqFreq, 32'd512);
-    apb_write(AddrSeqPhase, 32'd256);
-    apb_write(AddrSeqAdapt, 32'd128);
+    apb_write(AddrSeqFreq, 32'(512 * BlockScale));
+    apb_write(AddrSeqPhase, 32'(256 * BlockScale));
+    apb_write(AddrSeqAdapt, 32'(128 * BlockScale));
+  end else if (BlockScale > 1) begin
+    apb_write(AddrSeqFreq, 32'(1024 * BlockScale));
+    apb_write(AddrSeqPhase, 32'(512 * BlockScale));
+    apb_write(AddrSeqAdapt, 32'(256 * BlockScale));
+  end
+  if (BlockScale > 1) begin
+    apb_write(AddrSeqWatchdog, 32'(16384 * BlockScale));
+    apb_write(AddrLockCtrl, 32'h0012_0329);
   end
   if (adapt_ctrl >= 0) apb_write(AddrAdaptCtrl, 32'(adapt_ctrl));
   apb_write(AddrIrqStatus, 32'h7F);

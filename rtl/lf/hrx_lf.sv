@@ -42,7 +42,10 @@ module hrx_lf
   localparam logic [FD_QUIET_W-1:0] FD_QUIET_LAST = {FD_QUIET_W{1'b1}};
   localparam int FD_PERIOD_W = 8;
   localparam logic [FD_PERIOD_W-1:0] FD_PERIOD_MAX = {FD_PERIOD_W{1'b1}};
-  localparam int FD_STEP_SHIFT = PHASE_FRAC - 1;
+  // A step is about 27 ppm at any block size: half a code per block at 144
+  // symbols, a sixteenth at 16
+  localparam int FD_BLOCK_SHIFT = $clog2(144 / SYMBOLS + 1) - 1;
+  localparam int FD_STEP_SHIFT = PHASE_FRAC - 1 - FD_BLOCK_SHIFT;
   localparam int FD_KICK_SHIFT = PHASE_W - 2;
 
   typedef enum logic [1:0] {
