@@ -21,7 +21,10 @@ Parameter            Full build   Reduced build   Meaning
 ===================  ===========  ==============  =======================================
 
 Both builds come from the same RTL. The file lists are ``rtl/hrx_full.f``
-and ``rtl/hrx_reduced.f``.
+and ``rtl/hrx_reduced.f``. The sequencer's timers count blocks and their
+defaults suit 144 symbols, so in the reduced build software multiplies them
+by 9 and sets ``LOCK_CTRL.window`` to 9 to keep the same times in UI and the
+same number of symbols per lock-monitor window.
 
 Clock
 -----
