@@ -83,7 +83,7 @@ measured it. The targets are those of the customer's requirements.
 | Lock and data, pam4_53g, +200 ppm, seed 3 | `make test TEST=top_acquire MODE=pam4_53g PPM=200 SEED=3` | lock at 352,944 UI, 0 errors in 231,264 bits | |
 | Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g | `make test TEST=top_sj MODE=pam4_53g SJ_UIPP=0.2 SJ_MHZ=2` | 0.0502 UI (rms 0.0201) | 0.06 UI |
 | Same, pam4_26g (reported only) | `make test TEST=top_sj MODE=pam4_26g SJ_UIPP=0.2 SJ_MHZ=2` | 0.1386 UI | not built for 0.06 UI |
-| Same, nrz_26g (reported only) | `make test TEST=top_sj MODE=nrz_26g SJ_UIPP=0.2 SJ_MHZ=2` | 0.0927 UI | not built for 0.06 UI |
+| Same, nrz_26g (reported only) | `make test TEST=top_sj MODE=nrz_26g SJ_UIPP=0.2 SJ_MHZ=2` | 0.0905 UI | not built for 0.06 UI |
 | Timestamp error over 50 relocks in each mode, main positions 4 and 9 | `make test TEST=ts_relock RELOCKS=50` | 306 captures, worst error 0.00 PI steps, LATENCY_UI constant per mode and position | 2 PI steps |
 | PAM4-to-NRZ switch under traffic | `make test TEST=mode_switch FROM=pam4_53g TO=nrz_26g` | relock, data error-free | |
 | FFE against its float twin on the same taps | `make model` | within 0.500 LSB | 1 LSB |
