@@ -20,7 +20,7 @@ for size in $sizes; do
   if ! verilator --binary --timing --assert -j "$jobs" -Wno-fatal -I"$rtl_root/rtl/common" \
       --x-assign unique --x-initial unique -CFLAGS -O1 \
       --top-module "hrx_${unit}_tb" "${params[@]}" -Mdir "$dir" -o Vunit \
-      $(sed "s|^|$rtl_root/|" rtl/hrx_files.f) $(ls "$rtl_root"/rtl/*/hrx_*_checker.sv 2>/dev/null) dv/unit/$unit/*.sv \
+      $(sed "s|^|$rtl_root/|" rtl/hrx_files.f) $(ls "$rtl_root"/rtl/*/hrx_*_checker.sv 2>/dev/null) dv/unit/common/*.sv dv/unit/$unit/*.sv \
       >"$dir/build.log" 2>&1; then
     tail -40 "$dir/build.log"
     echo "unit_$unit s$size: build failed"

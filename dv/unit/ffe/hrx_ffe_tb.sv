@@ -1,6 +1,7 @@
 // Replays the reference model's hrx_ffe vectors and compares every output bit
 module hrx_ffe_tb;
   import hrx_pkg::*;
+  import hrx_unit_pkg::*;
 
   parameter int SYMBOLS = 144;
 
@@ -110,24 +111,6 @@ module hrx_ffe_tb;
     adapt_ffe_swap = 1'b0;
   endtask
 
-  // Whitespace tokenizer
-  function automatic void split(input string line, ref string tokens[$]);
-    string token;
-    tokens.delete();
-    token = "";
-    for (int i = 0; i < line.len(); i++) begin
-      byte c;
-      c = line.getc(i);
-      if (c == " " || c == "\t" || c == "\n" || c == "\r") begin
-        if (token.len() > 0) tokens.push_back(token);
-        token = "";
-      end else begin
-        token = {token, string'(c)};
-      end
-    end
-    if (token.len() > 0) tokens.push_back(token);
-  endfunction
-
   task automatic run_file(input string path);
     int fd;
     string line;
@@ -152,7 +135,7 @@ module hrx_ffe_tb;
     while ($fgets(
         line, fd
     ) > 0) begin
-      split(line, tokens);
+      hrx_split_tokens(line, tokens);
       if (tokens.size() == 0) continue;
       if (tokens[0] == "#") begin
         if (tokens.size() > 1 && tokens[1] == "columns:") begin
@@ -307,7 +290,7 @@ module hrx_ffe_tb;
           path, list_fd
       ) > 0) begin
         string tokens[$];
-        split(path, tokens);
+        hrx_split_tokens(path, tokens);
         if (tokens.size() == 0) continue;
         run_file(tokens[0]);
         files++;

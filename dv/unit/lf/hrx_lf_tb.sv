@@ -1,6 +1,7 @@
 // Vector replay test of hrx_lf
 module hrx_lf_tb;
   import hrx_pkg::*;
+  import hrx_unit_pkg::*;
 
   parameter int SYMBOLS = 144;
 
@@ -86,24 +87,6 @@ module hrx_lf_tb;
     endcase
   endfunction
 
-  // Text helpers
-  function automatic void split_tokens(input string line, ref string tokens[$]);
-    string token;
-    tokens.delete();
-    token = "";
-    for (int i = 0; i < line.len(); i++) begin
-      byte character;
-      character = line.getc(i);
-      if (character == " " || character == "\t" || character == "\n" || character == "\r") begin
-        if (token.len() > 0) tokens.push_back(token);
-        token = "";
-      end else begin
-        token = {token, string'(character)};
-      end
-    end
-    if (token.len() > 0) tokens.push_back(token);
-  endfunction
-
   task automatic apply_reset();
     rst_n = 1'b0;
     pd_lf_cs_s5 = '0;
@@ -135,7 +118,7 @@ module hrx_lf_tb;
         line, file
     ) > 0) begin
       line_number++;
-      split_tokens(line, tokens);
+      hrx_split_tokens(line, tokens);
       if (tokens.size() == 0) continue;
 
       if (tokens[0] == "#") begin
@@ -218,7 +201,7 @@ module hrx_lf_tb;
         path, list
     ) > 0) begin
       string names[$];
-      split_tokens(path, names);
+      hrx_split_tokens(path, names);
       if (names.size() == 0) continue;
       run_file(names[0]);
       files++;

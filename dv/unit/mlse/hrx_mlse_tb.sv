@@ -1,6 +1,7 @@
 // Vector replay test of hrx_mlse
 module hrx_mlse_tb
   import hrx_pkg::*;
+  import hrx_unit_pkg::*;
 #(
     parameter int SYMBOLS = 144
 );
@@ -106,24 +107,6 @@ module hrx_mlse_tb
     #5 clk = 1'b0;
   endtask
 
-  function automatic void split_tokens(input string line, ref string tokens[$]);
-    int start;
-    tokens.delete();
-    start = -1;
-    for (int i = 0; i <= line.len(); i++) begin
-      byte c;
-      c = (i < line.len()) ? line.getc(i) : 8'h20;
-      if (c == " " || c == "\t" || c == "\n" || c == "\r") begin
-        if (start >= 0) begin
-          tokens.push_back(line.substr(start, i - 1));
-          start = -1;
-        end
-      end else if (start < 0) begin
-        start = i;
-      end
-    end
-  endfunction
-
   // Hex token to a value of the given width. A bad digit or a value wider
   // than its port means the columns are out of step, so both fail.
   function automatic bit parse_hex(input string token, input int width, output wide_t value);
@@ -213,7 +196,7 @@ module hrx_mlse_tb
         line, fd
     ) > 0) begin
       line_number++;
-      split_tokens(line, tokens);
+      hrx_split_tokens(line, tokens);
       if (tokens.size() == 0) continue;
 
       // Comments and the column header
@@ -343,7 +326,7 @@ module hrx_mlse_tb
         path, list_fd
     ) > 0) begin
       string tokens[$];
-      split_tokens(path, tokens);
+      hrx_split_tokens(path, tokens);
       if (tokens.size() == 0) continue;
       run_file(tokens[0]);
       files++;

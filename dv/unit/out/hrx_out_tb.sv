@@ -1,6 +1,7 @@
 // Vector replay test of hrx_out
 module hrx_out_tb
   import hrx_pkg::*;
+  import hrx_unit_pkg::*;
 #(
     parameter int SYMBOLS = 144
 );
@@ -123,24 +124,6 @@ module hrx_out_tb
     #5 clk = 1'b0;
   endtask
 
-  function automatic void split_tokens(input string line, ref string tokens[$]);
-    int start;
-    tokens.delete();
-    start = -1;
-    for (int i = 0; i <= line.len(); i++) begin
-      byte c;
-      c = (i < line.len()) ? line.getc(i) : 8'h20;
-      if (c == " " || c == "\t" || c == "\n" || c == 8'h0d) begin
-        if (start >= 0) begin
-          tokens.push_back(line.substr(start, i - 1));
-          start = -1;
-        end
-      end else if (start < 0) begin
-        start = i;
-      end
-    end
-  endfunction
-
   // Hex token to a wide value; returns 0 on a bad digit
   function automatic bit parse_hex(input string token, output wide_t value);
     value = '0;
@@ -237,7 +220,7 @@ module hrx_out_tb
         line, fd
     ) > 0) begin
       line_number++;
-      split_tokens(line, tokens);
+      hrx_split_tokens(line, tokens);
       if (tokens.size() == 0) continue;
 
       // Comments and the column header
@@ -367,7 +350,7 @@ module hrx_out_tb
         path, list_fd
     ) > 0) begin
       string tokens[$];
-      split_tokens(path, tokens);
+      hrx_split_tokens(path, tokens);
       if (tokens.size() == 0) continue;
       run_file(tokens[0]);
       files++;

@@ -1,6 +1,7 @@
 // Unit test of hrx_seq: model vectors, then directed sequences
 module hrx_seq_tb;
   import hrx_pkg::*;
+  import hrx_unit_pkg::*;
 
   localparam int CYCLE_LIMIT = 1_000_000;
   localparam int TOKEN_W = 1024;
@@ -82,23 +83,6 @@ module hrx_seq_tb;
   endtask
 
   // Model vectors
-  function automatic void split_tokens(input string line, ref string tokens[$]);
-    string token;
-    tokens.delete();
-    token = "";
-    for (int i = 0; i < line.len(); i++) begin
-      byte c;
-      c = line.getc(i);
-      if (c == " " || c == "\t" || c == "\n" || c == 8'd13) begin
-        if (token.len() > 0) tokens.push_back(token);
-        token = "";
-      end else begin
-        token = {token, string'(c)};
-      end
-    end
-    if (token.len() > 0) tokens.push_back(token);
-  endfunction
-
   function automatic logic [TOKEN_W-1:0] hex_value(input string token);
     logic [TOKEN_W-1:0] value;
     value = '0;
@@ -144,11 +128,11 @@ module hrx_seq_tb;
       if (line.len() == 0) continue;
       if (line.getc(0) == "#") begin
         if (line.len() > 10 && line.substr(0, 9) == "# columns:") begin
-          split_tokens(line.substr(10, line.len() - 1), columns);
+          hrx_split_tokens(line.substr(10, line.len() - 1), columns);
         end
         continue;
       end
-      split_tokens(line, tokens);
+      hrx_split_tokens(line, tokens);
       if (tokens.size() == 0) continue;
       if (columns.size() == 0 || tokens.size() != columns.size()) begin
         check(1'b0, "vector line does not match its column header");
@@ -199,7 +183,7 @@ module hrx_seq_tb;
           path, list
       ) > 0) begin
         string tokens[$];
-        split_tokens(path, tokens);
+        hrx_split_tokens(path, tokens);
         if (tokens.size() == 0) continue;
         replay(tokens[0]);
         count++;

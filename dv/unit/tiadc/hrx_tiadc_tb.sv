@@ -1,6 +1,7 @@
 // Replays the reference model's hrx_tiadc vectors and compares every output bit
 module hrx_tiadc_tb;
   import hrx_pkg::*;
+  import hrx_unit_pkg::*;
 
   parameter int SYMBOLS = 144;
   parameter int ADC_SLICES = SYMBOLS >= 48 ? 48 : SYMBOLS;
@@ -108,24 +109,6 @@ module hrx_tiadc_tb;
     seq_lane_ctrl = '0;
   endtask
 
-  // Whitespace tokenizer
-  function automatic void split(input string line, ref string tokens[$]);
-    string token;
-    tokens.delete();
-    token = "";
-    for (int i = 0; i < line.len(); i++) begin
-      byte c;
-      c = line.getc(i);
-      if (c == " " || c == "\t" || c == "\n" || c == "\r") begin
-        if (token.len() > 0) tokens.push_back(token);
-        token = "";
-      end else begin
-        token = {token, string'(c)};
-      end
-    end
-    if (token.len() > 0) tokens.push_back(token);
-  endfunction
-
   task automatic run_file(input string path);
     int fd;
     string line;
@@ -150,7 +133,7 @@ module hrx_tiadc_tb;
     while ($fgets(
         line, fd
     ) > 0) begin
-      split(line, tokens);
+      hrx_split_tokens(line, tokens);
       if (tokens.size() == 0) continue;
       if (tokens[0] == "#") begin
         if (tokens.size() > 1 && tokens[1] == "columns:") begin
@@ -247,7 +230,7 @@ module hrx_tiadc_tb;
           path, list_fd
       ) > 0) begin
         string tokens[$];
-        split(path, tokens);
+        hrx_split_tokens(path, tokens);
         if (tokens.size() == 0) continue;
         run_file(tokens[0]);
         files++;
