@@ -88,7 +88,8 @@ Tests
 
 ``make test TEST=<name> BUILD=<dir> [BUILD_SIZE=full|reduced] [knobs]`` runs
 one test, for example ``make test TEST=top_acquire MODE=pam4_53g PPM=200
-SEED=3``. ``make tb-ci`` runs every test at its short default, and
+SEED=3``. ``make test`` runs the unit tests and every top-level test at its
+short default, as CI does, and
 ``make tb-acquire-seeds SEEDS=20`` runs the acquisition target over seeds 1
 to 20 at +200 and -200 ppm and prints the slowest lock. Without knobs a test
 runs pam4_53g on the mid channel at 30 dB SNR, main position 4, dfe1, Gray

@@ -7,8 +7,7 @@ jobs=${TEST_JOBS:-4}
 mkdir -p "$build/logs"
 
 units="ffe tiadc mlse lvl pd lf seq out csr"
-top_full="top_acquire top_sj pi_wrap single_level los_relock sigdet_flap reset_lane reset_apb
-  commit_back2back commit_inflight commit_detect commit_precode commit_ffe_main mode_switch ts_relock ui_pause"
+top_full=$(make -s tb-tests)
 top_reduced="top_acquire reset_lane reset_apb commit_precode ts_relock"
 
 known() {

@@ -19,7 +19,7 @@ TB_KNOBS := MODE PPM SEED SJ_UIPP SJ_MHZ RJ_UI SNR FROM TO RELOCKS CHANNEL DETEC
 TB_PLUSARGS := $(foreach knob,$(TB_KNOBS),$(if $($(knob)),+$(knob)=$($(knob))))
 TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 
-.PHONY: tb-build tb-ci tb-acquire-seeds $(TB_TESTS)
+.PHONY: tb-build tb-tests tb-acquire-seeds $(TB_TESTS)
 
 tb-build: $(TB_BIN)
 
@@ -35,17 +35,9 @@ $(TB_BIN): $(TB_SOURCES) $(RTL_FILES) $(CHECKER_FILES) rtl/hrx_$(BUILD_SIZE).f
 $(TB_TESTS): $(TB_BIN)
 	$(TB_RUN) +TEST=$@ $(TB_PLUSARGS)
 
-# The short runs of every top-level test, as CI runs them
-tb-ci: $(TB_BIN)
-	@mkdir -p $(TB_DIR)/logs
-	@status=0; \
-	for test in $(TB_TESTS); do \
-		if $(TB_RUN) +TEST=$$test > $(TB_DIR)/logs/$$test.log 2>&1; then \
-			echo "$$test: `tail -1 $(TB_DIR)/logs/$$test.log`"; \
-		else \
-			echo "$$test: FAILED, `tail -1 $(TB_DIR)/logs/$$test.log`"; status=1; \
-		fi; \
-	done; exit $$status
+# The test names, for the CI test list in dv/run_tests.sh
+tb-tests:
+	@echo $(TB_TESTS)
 
 # Acquisition target over many seeds: every seed must lock within the
 # target, and the slowest lock is printed
