@@ -153,6 +153,14 @@ DETECT   Name      Decisions on the PCS port
 The clock recovery, the adaptation and the lock monitor always use the early
 decisions, whatever ``DETECT`` says.
 
+``pcs_lowconf`` marks symbols whose decision was close. In slicer and dfe1 a
+symbol is flagged when its FFE output lies less than
+``LANE_CTRL.lowconf_margin`` LSBs from a threshold of the slicer that decided
+it. In mlse it is flagged when a trellis path whose metric is less than
+``lowconf_margin`` above the best one decides the symbol differently. The
+exact rules are in ``doc/units/mlse.rst``. With ``lowconf_margin`` zero no
+symbol is flagged.
+
 Resets
 ------
 

@@ -8,9 +8,11 @@ work from these decisions in every detect setting. The final decisions leave
 the unit at s56, ``HRX_DET_LAT = 52`` cycles after the early ones, through a
 delay line that keeps the output latency the same whatever the detector.
 
-The Viterbi engines of the mlse detect setting are not built yet. Until they
-are, blocks whose ``detect`` field is ``HRX_DETECT_MLSE`` leave with the early
-decisions, exactly like dfe1 blocks.
+Blocks whose ``detect`` field is ``HRX_DETECT_MLSE`` are decided a second
+time by ``SYMBOLS / MLSE_BLOCK`` sliding-block Viterbi engines, and those
+decisions replace the delayed early ones at s56. The engines only ever see
+blocks of one configuration epoch in a window, and they sit behind a clock
+gate that is open only while mlse blocks are in flight.
 
 Cycle ``t = 0`` below is the first cycle after the lane reset (``rst_n``) is
 released.
@@ -23,12 +25,12 @@ Port                    Dir    Type                          Use
 ======================  =====  ============================  ==================================================
 ``clk``                 in     logic                         lane clock
 ``rst_n``               in     logic                         lane reset, active low
-``test_mode``           in     logic                         for the engines' clock gate, not used yet
+``test_mode``           in     logic                         holds the engines' clock gate open
 ``ffe_mlse_y_s3``       in     ``hrx_y_t [SYMBOLS-1:0]``     FFE output block, element 0 earliest
 ``ffe_mlse_side_s3``    in     ``hrx_side_t``                sideband of the block at s3
-``csr_lane_cfg``        in     ``hrx_cfg_t``                 active configuration, only ``lane.lowconf_margin`` used
+``csr_lane_cfg``        in     ``hrx_cfg_t``                 active configuration, ``lane.mode`` and ``lane.lowconf_margin`` used
 ``lvl_mlse_tbl``        in     ``hrx_lvl_tbl_t``             targets and thresholds from ``hrx_lvl``
-``seq_lane_ctrl``       in     ``hrx_seq_ctrl_t``            for the engines, not used yet
+``seq_lane_ctrl``       in     ``hrx_seq_ctrl_t``            not used
 ``mlse_pd_side_s4``     out    ``hrx_side_t``                sideband at s4, registered
 ``mlse_pd_dec_s4``      out    ``hrx_dec_t [SYMBOLS-1:0]``   early decisions, registered
 ``mlse_lvl_y_s4``       out    ``hrx_y_t [SYMBOLS-1:0]``     ``ffe_mlse_y_s3`` delayed one cycle
@@ -136,6 +138,137 @@ The table is adapted state, not configuration. A block is sliced with the
 table of the cycle it spends at s3, and ``hrx_lvl`` changes the table only on
 clock edges, so every block meets one table.
 
+Viterbi engines
+---------------
+
+The trellis has four states, the previous symbol ``p``, and every state can
+be reached from every state. The branch from state ``p`` to state ``a`` at a
+symbol expects the FFE output ``t(a, p)``, the branch target of ``hrx_lvl``,
+so the targets carry the first post-cursor and the level nonlinearity. Each
+engine decides ``MLSE_BLOCK`` consecutive symbols of a block from a window of
+``N = 12 + MLSE_BLOCK + 12`` symbols: 12 warm-up symbols before them, the
+decided ones, and 12 look-ahead symbols after them. That is 48 steps in the
+full build and 32 in the reduced one. Survivors are kept by register
+exchange, and at the end of the window the best state's survivor gives the
+decisions. There is no traceback.
+
+Window of a block
+~~~~~~~~~~~~~~~~~
+
+Let block ``b`` be the block on ``mlse_pd_side_s4`` and ``mlse_lvl_y_s4`` in
+cycle ``t``. Block ``b - 1`` is the block that was there in cycle ``t - 1``,
+and block ``b + 1`` is the block on ``ffe_mlse_side_s3`` and
+``ffe_mlse_y_s3`` in cycle ``t``, whether these blocks are valid or not. For
+``i`` from ``-12`` to ``SYMBOLS + 11`` the window sample ``x(i)`` is
+
+* ``y`` of block ``b - 1`` at index ``i + SYMBOLS`` for ``i < 0``,
+* ``y`` of block ``b`` at index ``i`` for ``0 <= i < SYMBOLS``,
+* ``y`` of block ``b + 1`` at index ``i - SYMBOLS`` for ``i >= SYMBOLS``.
+
+A position from a neighbouring block is live only when that block is valid
+and has the same epoch as block ``b``. The positions of block ``b`` itself are
+always live. A dead position has every branch metric zero, which is how a
+window is kept inside one epoch and one stretch of valid blocks. With zero
+metrics the warm-up leaves all four path metrics equal, so the first engine
+after an epoch edge, a lane reset or an ``adc_valid`` gap starts from equal
+metrics at the edge. Zero metrics in the look-ahead let every state take the
+best predecessor, so all four survivors become the best path at the edge and
+the last engine before an edge decides from its best state without
+look-ahead.
+
+All positions of the window use the same targets, those of the table in
+cycle ``t``, and the configuration of block ``b`` (its ``lane.mode`` and
+``lane.lowconf_margin``, taken from the unit's epoch-keyed configuration
+copy as the early DFE takes its margin). The targets are the 16 per-branch
+values ``t(a, p)`` at index ``4a + p``, the form that ``hrx_lvl`` presents for
+the dfe1 and mlse settings.
+
+Branch metrics
+~~~~~~~~~~~~~~
+
+For a live position ``i`` and a branch ``(a, p)``, with ``Y = 4 * x(i)`` in
+quarter LSBs:
+
+* ``d = Y - t(a, p)``, 11-bit signed and exact,
+* ``u = min(floor(|d| / 4), 63)``, the distance in FFE output LSBs,
+  saturated (``HRX_BM_DIST_SHIFT``, ``HRX_BM_DIST_MAX``),
+* ``BM = floor(u * u / 64)``, 0 to 62, six bits (``HRX_BM_SQ_SHIFT``,
+  ``HRX_BM_W``).
+
+For example, the reset targets and ``y = 20`` give, for ``a = 2``
+(``t = 128``), ``d = -48``, ``u = 12`` and ``BM = 2``, and for ``a = 1``
+(``t = -128``), ``d = 208``, ``u = 52`` and ``BM = 42``. A distance of one
+level spacing of the reset table (64 LSB) saturates at ``u = 63`` and
+``BM = 62``.
+
+The reference model chooses these constants by analysis and reports the loss
+against a float Viterbi (``doc/model.rst``).
+
+Path metrics and the step
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Engine ``e`` (0 to ``SYMBOLS / MLSE_BLOCK - 1``) runs steps ``j = 0`` to
+``N - 1`` over positions ``i = e * MLSE_BLOCK - 12 + j``. Its path metrics
+``PM(s)`` are ``HRX_PM_W = 8`` bits wide, taken modulo 256, and all four start
+at 0. The states taken into account are all four in the PAM4 modes and only
+0 and 3 in nrz_26g.
+
+At step ``j``, for every state ``a``, every predecessor ``p`` among the
+states taken into account gives the candidate ``c(p) = (PM(p) + BM(a, p))
+mod 256``. The new ``PM(a)`` is the smallest candidate and the survivor of
+``a`` becomes the survivor of that ``p``, extended by the decision ``a`` at
+position ``i`` when ``12 <= j < 12 + MLSE_BLOCK``. Among equal candidates the
+lowest ``p`` wins. States 1 and 2 are updated in nrz_26g too, but as they are
+never a predecessor or the best state there, they never reach a decision.
+
+Candidates are ordered by modulo difference: ``x`` is smaller than ``y`` when
+bit 7 of ``(x - y) mod 256`` is set. This order is the true order because of a
+bound. After any step every path metric lies within 62 of the smallest one
+(a new metric is at least the old minimum and at most the old minimum plus
+one branch metric), so the candidates of one state lie within 124 of each
+other, which is below half the modulus. There is no normalization by
+subtraction.
+
+Decisions and low confidence
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After step ``N - 1`` the best state ``s*`` is the state taken into account
+with the smallest path metric, ties going to the lowest state. Decision
+``n`` of engine ``e`` (symbol ``k = e * MLSE_BLOCK + n`` of block ``b``) is
+the survivor of ``s*`` at position ``k``.
+
+With ``M`` the block's ``lane.lowconf_margin`` in path-metric units, symbol
+``k`` is low-confidence when some state ``s`` taken into account has
+``(PM(s) - PM(s*)) mod 256 < M`` and a survivor that differs from the
+survivor of ``s*`` at position ``k``. So a symbol is flagged when a path that
+the window could not rule out by the margin decides it differently. With
+``M = 0`` no symbol is flagged, and with ``M`` above 62 every disagreement is
+flagged.
+
+For a block with ``detect`` mlse, ``mlse_out_dec_s56[k]`` is ``{sym:`` the
+Viterbi decision, ``esign:`` the early decision's ``esign``, ``lowconf:`` the
+flag above``}``. The latency is unchanged: the block that is on
+``mlse_pd_*_s4`` in cycle ``t`` is on ``mlse_out_*_s56`` in cycle ``t + 52``.
+
+Clock gate and pipelining
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One trellis step is one register stage (``ACS_PER_STAGE = 1``). A window
+enters every engine every cycle, so each engine is a pipeline of ``N``
+trellis-step stages, each stage holding the path metrics and survivors of one
+window and the samples that its later steps still need. Every engine and
+every step is an instance of the same modules. The engine registers hold no
+reset and sit behind an ``hrx_clock_gate``. The gate is open in every cycle in
+which a block with ``detect`` mlse is anywhere from s3 to s56, and always
+while ``test_mode`` is high, so the first mlse block after a commit is decided
+in full.
+
+We compute the 16 branch metrics of a position at the step that uses it, from
+the sample carried down the pipeline. Every symbol is used by two engines, 24
+steps apart, so carrying the 8-bit sample and computing its metrics twice is
+about five times smaller than computing them once and carrying 96 bits of
+metrics to both uses.
+
 Delay path and final decisions
 ------------------------------
 
@@ -144,9 +277,7 @@ their sideband. The block that is on ``mlse_pd_*_s4`` in cycle ``t`` is on
 ``mlse_out_side_s56`` and ``mlse_out_dec_s56`` in cycle ``t + 52``. The final
 decision of a block is selected by its own ``detect`` field at the end of the
 chain. For slicer and dfe1 it is the delayed early decision, and for mlse it
-will be the Viterbi decision once the engines are built. Today all three
-settings take the delayed early decision, including ``esign`` and
-``lowconf``.
+is the Viterbi decision given above.
 
 ``mlse_lvl_y_s4`` is ``ffe_mlse_y_s3`` of the previous cycle and is not
 carried further.

@@ -326,6 +326,9 @@ module hrx_tb
 
   `include "hrx_tb_apb.svh"
   `include "hrx_tb_lane.svh"
+  `include "hrx_tb_tests_mlse.svh"
+  `include "hrx_tb_tests_adapt.svh"
+  `include "hrx_tb_tests_mon.svh"
   `include "hrx_tb_tests.svh"
 
   // Plusargs and test selection

@@ -681,6 +681,13 @@ task automatic run_test();
     "mode_switch": test_mode_switch();
     "ts_relock": test_ts_relock();
     "ui_pause": test_ui_pause();
-    default: check(1'b0, "setup", {"unknown test ", test_name});
+    default: begin
+      bit found;
+      found = 1'b0;
+      run_mlse_test(test_name, found);
+      if (!found) run_adapt_test(test_name, found);
+      if (!found) run_mon_test(test_name, found);
+      if (!found) check(1'b0, "setup", {"unknown test ", test_name});
+    end
   endcase
 endtask

@@ -12,6 +12,12 @@ TB_TESTS := top_acquire top_sj pi_wrap single_level los_relock sigdet_flap \
 	reset_lane reset_apb commit_back2back commit_inflight commit_detect \
 	commit_precode commit_ffe_main mode_switch ts_relock ui_pause
 
+# Tests of the detector, the adaptation and the monitor
+TB_TESTS_MLSE :=
+TB_TESTS_ADAPT :=
+TB_TESTS_MON :=
+TB_TESTS += $(TB_TESTS_MLSE) $(TB_TESTS_ADAPT) $(TB_TESTS_MON)
+
 # Test knobs passed through as plusargs when set on the command line
 TB_KNOBS := MODE PPM SEED SJ_UIPP SJ_MHZ RJ_UI SNR FROM TO RELOCKS CHANNEL DETECT \
 	MAIN MAIN2 PRECODE GRAY PRBS DATA_CYCLES WATCHDOG CDR_KP CDR_KI FAST_TIMERS \

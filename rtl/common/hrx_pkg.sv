@@ -21,6 +21,17 @@ package hrx_pkg;
   localparam int HRX_THRESHOLDS = 12;
   localparam int HRX_ERR_W = HRX_TGT_W + 1;
 
+  // Viterbi engines: window steps around the decided symbols, branch-metric
+  // quantization and modulo path metrics
+  localparam int HRX_STATES = 4;
+  localparam int HRX_MLSE_WARMUP = 12;
+  localparam int HRX_MLSE_LOOKAHEAD = 12;
+  localparam int HRX_BM_DIST_SHIFT = 2;
+  localparam int HRX_BM_DIST_MAX = 63;
+  localparam int HRX_BM_SQ_SHIFT = 6;
+  localparam int HRX_BM_W = 6;
+  localparam int HRX_PM_W = HRX_BM_W + 2;
+
   // Clock recovery
   localparam int HRX_PI_W = 7;
   localparam int HRX_PD_W = 13;
