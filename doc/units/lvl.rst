@@ -5,10 +5,12 @@ hrx_lvl: levels and branch targets
 for symbol ``a`` after symbol ``p``. Adapted per branch, they carry the level
 nonlinearity of the transmitter and the first post-cursor that the FFE leaves
 behind. From them we derive the per-hypothesis thresholds of the early DFE
-and hand both to ``hrx_mlse`` as one registered table. The unit also
+and hand both to ``hrx_mlse`` as one registered table. The table is given
+in all four of its forms side by side, and the early DFE slices each block
+with the form of that block's own detect setting and mode. The unit also
 computes the error of every early decision against its target, one stage
-after the decisions (s5), and counts the large ones for the sequencer's lock
-monitor.
+after the decisions (s5), counts the large ones for the sequencer's lock
+monitor and passes the errors on to the tap adaptation.
 
 All targets, thresholds and errors are in quarter LSBs of the FFE output
 (``HRX_TGT_FRAC = 2``). Cycle ``t = 0`` below is the first cycle after the
@@ -28,10 +30,15 @@ Port                    Dir    Type                          Use
 ``csr_lane_cfg``        in     ``hrx_cfg_t``                 active configuration
 ``seq_lane_ctrl``       in     ``hrx_seq_ctrl_t``            ``lvl_adapt``, ``tgt_adapt`` and ``eye_active`` used
 ``lf_lvl_sparse``       in     logic                         too few transitions, freezes adaptation
-``lvl_mlse_tbl``        out    ``hrx_lvl_tbl_t``             targets and thresholds, registered
+``lvl_mlse_tbl``        out    ``hrx_lvl_forms_t``           the four table forms, registered
+``lvl_csr_tbl``         out    ``hrx_lvl_tbl_t``             register view of the table (see Table)
 ``lvl_seq_errors_s5``   out    8 bits                        large errors of the block at s5, registered
 ``lvl_seq_valid_s5``    out    logic                         the block at s5 was valid, registered
+``lvl_adapt_err_s5``    out    see below                     error of every symbol of the block at s5, registered
 ======================  =====  ============================  ==================================================
+
+``lvl_adapt_err_s5`` is ``logic [SYMBOLS-1:0][HRX_ERR_W-1:0]``. Element ``k``
+is the 11-bit two's complement error ``e_k`` of symbol ``k``.
 
 ``SYMBOLS`` must not exceed 255, so the error count fits its 8 bits.
 
@@ -48,8 +55,8 @@ otherwise. The configuration of the block at s5 is always the copy.
 ==========================  ==========================================================
 Field                       Use
 ==========================  ==========================================================
-``lane.mode``               nrz_26g thresholds, and reload on change
-``lane.detect``             slicer table form, and no per-branch adaptation in slicer
+``lane.mode``               form of the register view, and reload on change
+``lane.detect``             form of the register view, and no per-branch adaptation in slicer
 ``ffe.main_pos``            reload on change
 ``adapt.lvl_en``            enables level adaptation, and reload when off with tgt_en
 ``adapt.tgt_en``            enables per-branch adaptation
@@ -69,15 +76,20 @@ For the block at s4 in cycle ``t``, with decisions ``d_k`` (``sym`` of
   otherwise, where ``Q`` is a 2-bit register that takes ``d_{SYMBOLS-1}`` on
   every edge, valid block or not, and resets to 0,
 * the error is ``e_k = 4 * y_k - target[4 d_k + q_k]`` (11-bit signed,
-  ``HRX_ERR_W``, never overflows), with the table register's value in
-  cycle ``t``,
+  ``HRX_ERR_W``, never overflows), with the targets of the table register in
+  cycle ``t`` in the form of the block's own detect field: form 2 when
+  ``mlse_pd_side_s4.detect`` is slicer and form 0 otherwise (the mode changes
+  only the thresholds, so forms 0 and 1, and 2 and 3, have the same
+  targets),
 * the symbol is a large error when ``e_k > 4 * lock_err_mag`` or
   ``e_k < -4 * lock_err_mag``, with ``lock_err_mag`` of the block's
   configuration at s4.
 
 In cycle ``t + 1`` ``lvl_seq_errors_s5`` is the number of large errors in the
-block and ``lvl_seq_valid_s5`` the block's ``valid``. The count is given for
-invalid blocks too. Both are 0 in cycle 0.
+block, ``lvl_seq_valid_s5`` the block's ``valid`` and ``lvl_adapt_err_s5[k]``
+the error ``e_k``. The count and the errors are given for invalid blocks too,
+where they follow from whatever the decision and sample inputs hold. All
+three are 0 in cycle 0.
 
 Note that the table used here is one cycle newer than the one that made the
 decisions. The difference is at most one adaptation step.
@@ -157,32 +169,51 @@ the targets therefore follow LVL_TARGET at every commit.
 Table
 -----
 
-In cycle ``u`` the table register takes, on the edge at the end of the
-cycle, a value computed from the integrators in cycle ``u`` and the
-configuration of the block at s5 in cycle ``u``:
+The table has four forms, numbered by ``hrx_lvl_form(detect, mode)`` of the
+package, ``f = 2 * [detect is slicer] + [mode is nrz_26g]``:
 
-* targets: ``target[4a + p] = U(a, p)``. In slicer mode (``lane.detect`` is
-  slicer) every ``p`` gets the level instead,
+====  ================  ====================
+Form  Targets           Thresholds
+====  ================  ====================
+0     per branch        between levels
+1     per branch        outer midpoint
+2     level means       between levels
+3     level means       outer midpoint
+====  ================  ====================
+
+In cycle ``u`` the table register ``lvl_mlse_tbl`` takes, on the edge at the
+end of the cycle, all four forms computed from the integrators in cycle
+``u``. No configuration enters. Form ``f`` is:
+
+* targets: ``target[4a + p] = U(a, p)`` in forms 0 and 1. In forms 2 and 3
+  every ``p`` gets the level instead,
   ``target[4a + p] = floor((U(a, 0) + U(a, 1) + U(a, 2) + U(a, 3)) / 4)``.
-* thresholds, from the targets just computed:
+* thresholds, from the targets of the same form:
   ``thr[3p + j] = floor((target[4j + p] + target[4(j + 1) + p]) / 2)``
-  for ``j = 0, 1, 2``. In nrz_26g all three are the outer midpoint
-  ``floor((target[p] + target[12 + p]) / 2)``.
+  for ``j = 0, 1, 2`` in forms 0 and 2. In forms 1 and 3 all three are the
+  outer midpoint ``floor((target[p] + target[12 + p]) / 2)``.
 
-The table resets to this function of the reset integrators and
-``HRX_CFG_DEFAULT``: targets -384, -128, 128 and 384 for every ``p`` and
-thresholds -256, 0 and 256.
+Forms 0 and 1 hold the per-branch targets ``t(a, p)`` that the Viterbi
+engines use, in their ``target`` field.
+
+At reset every form is this function of the reset integrators, so forms 0
+and 2 have targets -384, -128, 128 and 384 for every ``p`` and thresholds
+-256, 0 and 256, and forms 1 and 3 the same targets and all thresholds 0.
 
 A block at s4 in cycle ``t`` moves the integrators at the end of cycle
 ``t + 2`` and the table at the end of cycle ``t + 3``, so the early DFE slices
 with it from cycle ``t + 4``. Only the table register feeds ``hrx_mlse``, and
 it changes only on a clock edge, so every block is sliced with one table.
+The early DFE picks the form by the block's own detect field and mode, so a
+commit that changes DETECT or MODE is sliced in the new form from its first
+block on.
 
-A commit that changes ``detect`` or ``mode`` changes the table's form when its
-first block reaches s5. The first three blocks of the new epoch are
-therefore sliced at s3 with a table of the old form. A MODE change restarts
-the sequencer anyway. For a DETECT change between slicer and dfe1 both forms
-are working detectors.
+The register view ``lvl_csr_tbl`` (LVL_TARGET_LIVE and LVL_THR_LIVE) shows one
+form. In cycle ``u + 1`` it is the form ``hrx_lvl_form(lane.detect,
+lane.mode)`` of the table register in cycle ``u + 1``, with the configuration
+of the block at s5 in cycle ``u``. A 2-bit register holds this form number.
+It resets to the form of ``HRX_CFG_DEFAULT`` (form 0), so the view resets to
+targets -384, -128, 128, 384 and thresholds -256, 0, 256.
 
 Timing
 ------
@@ -193,7 +224,7 @@ Register     Work before it
 s5           16:1 target select, error, large-error compare and count
 s6           per-branch sign sums (balanced trees of 2-bit terms), level sums, shifts
 integrators  three-input 29-bit add, saturation
-table        target rows, midpoints
+table        target rows, midpoints, four forms
 ===========  ======================================================================
 
 The sums and the integrator update sit in separate stages because together
@@ -207,11 +238,9 @@ the cycle at 16 symbols, and its worst path is now the s5 stage. The
 Tap adaptation
 --------------
 
-``hrx_adapt`` will need the error of every symbol. We would add one output
-port, ``lvl_adapt_err_s5`` of type
-``logic signed [HRX_ERR_W-1:0] [SYMBOLS-1:0]``, holding ``e_k`` of the block
-at s5 registered beside ``lvl_seq_errors_s5``. The decisions it needs are
-already on ``mlse_pd_dec_s4``.
+``hrx_adapt`` takes the error of every symbol from ``lvl_adapt_err_s5``,
+registered beside ``lvl_seq_errors_s5`` (see Errors at s5). The decisions it
+needs are already on ``mlse_pd_dec_s4``.
 
 Checker
 -------
@@ -221,9 +250,12 @@ asserts:
 
 * ``lvl_seq_valid_s5`` is the previous cycle's ``valid`` at s4 and the count
   never exceeds ``SYMBOLS``,
-* the table changes only after the integrators or the table form changed,
-* thresholds are the midpoints of the table's own targets (outer midpoint in
-  nrz_26g), and slicer targets do not depend on ``p``,
+* the table changes only after the integrators changed,
+* in every form the thresholds are the midpoints of the form's own targets
+  (outer midpoint in forms 1 and 3), slicer targets do not depend on ``p``,
+  and the two forms of one detect setting have the same targets,
+* the register view is the form given by the previous cycle's configuration
+  at s5,
 * an integrator never moves against the sign of its applied step, so it
   saturates instead of wrapping, and holds when nothing is enabled,
 * the outputs are never unknown after reset.

@@ -16,8 +16,9 @@ def ports(symbols):
               ("mlse_lvl_y_s4", pkg.Array(pkg.Y_W, symbols)),
               ("csr_lane_cfg", pkg.CFG), ("seq_lane_ctrl", pkg.SEQ_CTRL),
               ("lf_lvl_sparse", 1)]
-    outputs = [("lvl_mlse_tbl", pkg.LVL_TBL), ("lvl_seq_errors_s5", 8),
-               ("lvl_seq_valid_s5", 1)]
+    outputs = [("lvl_mlse_tbl", pkg.Array(pkg.LVL_TBL, 4)), ("lvl_csr_tbl", pkg.LVL_TBL),
+               ("lvl_seq_errors_s5", 8), ("lvl_seq_valid_s5", 1),
+               ("lvl_adapt_err_s5", pkg.Array(pkg.ERR_W, symbols))]
     return inputs, outputs
 
 
@@ -31,8 +32,9 @@ def build(symbols, cycles, seed, y, commits, ctrl, sparse, invalid=()):
     zero_dec = [dict(sym=0, esign=0, lowconf=0)] * symbols
     for t in range(cycles):
         cfg, _, epoch = schedule.at(t)
+        detect = schedule.at(t - 1)[0]["lane"]["detect"]
         s4 = det.step(dict(test_mode=0, ffe_mlse_y_s3=[int(v) for v in y[t]],
-                           ffe_mlse_side_s3=dict(sides[t], epoch=epoch),
+                           ffe_mlse_side_s3=dict(sides[t], epoch=epoch, detect=detect),
                            csr_lane_cfg=cfg, lvl_mlse_tbl=lvl.table,
                            seq_lane_ctrl=ctrl(t)))
         inp = dict(mlse_pd_side_s4=s4["mlse_pd_side_s4"],
@@ -77,6 +79,27 @@ def cases(symbols):
         symbols, 120, 63, y,
         {2: dict(adapt=dict(mu_lvl=0, mu_tgt=0))},
         lambda t: pkg.seq_ctrl(lvl_adapt=1, tgt_adapt=1), lambda t: 0)
+
+    # DETECT and MODE commits under traffic, and each adaptation enable alone
+    rng = np.random.default_rng(64)
+    y = np.concatenate([cases_mlse.synthetic_y(rng, 130, symbols, main=32, post=9, noise=3.5),
+                        cases_mlse.synthetic_y(rng, 70, symbols, main=31, post=5, noise=3.0,
+                                               nrz=True)])
+    result["tables"] = build(
+        symbols, 200, 64, y,
+        {4: dict(adapt=dict(mu_lvl=4, mu_tgt=5)),
+         20: dict(lane=dict(detect=pkg.DETECT_SLICER)),
+         32: dict(lane=dict(detect=pkg.DETECT_MLSE)),
+         44: dict(adapt=dict(lvl_en=0)),
+         58: dict(lane=dict(detect=pkg.DETECT_SLICER)),
+         70: dict(adapt=dict(lvl_en=1, tgt_en=0), lane=dict(detect=pkg.DETECT_DFE1)),
+         84: dict(lane=dict(mode=pkg.MODE_PAM4_26G)),
+         100: dict(adapt=dict(tgt_en=1), lane=dict(detect=pkg.DETECT_MLSE)),
+         128: dict(lane=dict(mode=pkg.MODE_NRZ_26G, detect=pkg.DETECT_DFE1)),
+         150: dict(lane=dict(detect=pkg.DETECT_SLICER)),
+         170: dict(lane=dict(detect=pkg.DETECT_MLSE), adapt=dict(lvl_en=0))},
+        lambda t: pkg.seq_ctrl(lvl_adapt=1, tgt_adapt=int(t >= 8)),
+        lambda t: int(t in (110, 111)), invalid=[(64, 66)])
     return result
 
 

@@ -6,9 +6,16 @@ INT_W = 22
 INT_FRAC = 12
 
 
-def make_table(integrators, lane):
-    upper = [v >> INT_FRAC for v in integrators]
-    if lane["detect"] == pkg.DETECT_SLICER:
+FORMS = 4
+FORMS_KIND = pkg.Array(pkg.LVL_TBL, FORMS)
+
+
+def form_of(detect, mode):
+    return 2 * int(detect == pkg.DETECT_SLICER) + int(mode == pkg.MODE_NRZ_26G)
+
+
+def make_form(upper, form):
+    if form >= 2:
         target = []
         for a in range(4):
             level = sum(upper[4 * a:4 * a + 4]) // 4
@@ -18,11 +25,19 @@ def make_table(integrators, lane):
     thr = []
     for p in range(4):
         for j in range(3):
-            if lane["mode"] == pkg.MODE_NRZ_26G:
+            if form % 2:
                 thr.append((target[p] + target[12 + p]) // 2)
             else:
                 thr.append((target[4 * j + p] + target[4 * (j + 1) + p]) // 2)
     return dict(target=target, thr=thr)
+
+
+def make_table(integrators, lane=None):
+    """All four forms, or with a lane configuration only the form it picks."""
+    upper = [v >> INT_FRAC for v in integrators]
+    if lane is not None:
+        return make_form(upper, form_of(lane["detect"], lane["mode"]))
+    return [make_form(upper, form) for form in range(FORMS)]
 
 
 class Lvl:
@@ -34,24 +49,30 @@ class Lvl:
         self.cfg = pkg.cfg_default()
         self.cfg_epoch = 0
         self.integ = [pkg.signed(v, pkg.TGT_W) << INT_FRAC for v in self.cfg["adapt"]["target"]]
-        self.table = make_table(self.integ, self.cfg["lane"])
+        self.table = make_table(self.integ)
+        self.view_form = form_of(self.cfg["lane"]["detect"], self.cfg["lane"]["mode"])
         self.prev = 0
         self.s5 = None
         self.s6 = None
         self.errors = 0
         self.err_valid = 0
+        self.err_s5 = [0] * self.symbols
 
     def step(self, inp):
-        outputs = dict(lvl_mlse_tbl=dict(target=list(self.table["target"]),
-                                         thr=list(self.table["thr"])),
-                       lvl_seq_errors_s5=self.errors, lvl_seq_valid_s5=self.err_valid)
+        view = self.table[self.view_form]
+        outputs = dict(lvl_mlse_tbl=[dict(target=list(f["target"]), thr=list(f["thr"]))
+                                     for f in self.table],
+                       lvl_csr_tbl=dict(target=list(view["target"]), thr=list(view["thr"])),
+                       lvl_seq_errors_s5=self.errors, lvl_seq_valid_s5=self.err_valid,
+                       lvl_adapt_err_s5=list(self.err_s5))
         side = inp["mlse_pd_side_s4"]
         live = inp["csr_lane_cfg"]
         ctrl = inp["seq_lane_ctrl"]
         copy_cfg = self.cfg
 
-        # Table from the integrators and the s5 block's configuration
-        next_table = make_table(self.integ, copy_cfg["lane"])
+        # All four forms from the integrators; the register view follows the s5 block
+        next_table = make_table(self.integ)
+        next_view = form_of(copy_cfg["lane"]["detect"], copy_cfg["lane"]["mode"])
 
         # Integrators: a reload marked on the s5 block, else the s6 update
         if self.s5 is not None and self.s5["reload"]:
@@ -73,7 +94,8 @@ class Lvl:
         reload = load and (pkg.cfg_restarts(copy_cfg, live)
                            or (not live["adapt"]["lvl_en"] and not live["adapt"]["tgt_en"]))
         magnitude = 4 * block_cfg["seq"]["lock_err_mag"]
-        target = [pkg.signed(v, pkg.TGT_W) for v in self.table["target"]]
+        form = 2 if side["detect"] == pkg.DETECT_SLICER else 0
+        target = [pkg.signed(v, pkg.TGT_W) for v in self.table[form]["target"]]
         dec = inp["mlse_pd_dec_s4"]
         ys = inp["mlse_lvl_y_s4"]
         errors = []
@@ -91,6 +113,7 @@ class Lvl:
         self.prev = dec[self.symbols - 1]["sym"]
         self.errors = count
         self.err_valid = side["valid"]
+        self.err_s5 = errors
 
         if load:
             self.cfg = {k: (dict(v) if isinstance(v, dict) else v) for k, v in live.items()}
@@ -99,6 +122,7 @@ class Lvl:
         self.s5 = dict(valid=side["valid"], errors=errors, decided=decided, reload=reload)
         self.integ = next_integ
         self.table = next_table
+        self.view_form = next_view
         return outputs
 
     def sums(self, block, cfg, ctrl, sparse):

@@ -3,24 +3,27 @@
 // and count the large ones for the lock monitor. The error signs of each
 // branch are summed into s6, and from there a sign-error LMS moves 16 wide,
 // saturating integrators, row by row for the levels and one by one for the
-// branch targets. The table register then gives the targets, or the level
-// means in slicer mode, with the thresholds halfway between them.
+// branch targets. The table register holds all four forms of the table side
+// by side (per-branch targets or level means, and thresholds halfway between
+// levels or at the outer midpoint), so every block at s3 picks its own form.
 module hrx_lvl
   import hrx_pkg::*;
 #(
     parameter int SYMBOLS = 144
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  hrx_side_t                   mlse_pd_side_s4,
-    input  hrx_dec_t      [SYMBOLS-1:0] mlse_pd_dec_s4,
-    input  hrx_y_t        [SYMBOLS-1:0] mlse_lvl_y_s4,
-    input  hrx_cfg_t                    csr_lane_cfg,
-    input  hrx_seq_ctrl_t               seq_lane_ctrl,
-    input  logic                        lf_lvl_sparse,
-    output hrx_lvl_tbl_t                lvl_mlse_tbl,
-    output logic          [        7:0] lvl_seq_errors_s5,
-    output logic                        lvl_seq_valid_s5
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  hrx_side_t                                   mlse_pd_side_s4,
+    input  hrx_dec_t       [SYMBOLS-1:0]                mlse_pd_dec_s4,
+    input  hrx_y_t         [SYMBOLS-1:0]                mlse_lvl_y_s4,
+    input  hrx_cfg_t                                    csr_lane_cfg,
+    input  hrx_seq_ctrl_t                               seq_lane_ctrl,
+    input  logic                                        lf_lvl_sparse,
+    output hrx_lvl_forms_t                              lvl_mlse_tbl,
+    output hrx_lvl_tbl_t                                lvl_csr_tbl,
+    output logic           [        7:0]                lvl_seq_errors_s5,
+    output logic                                        lvl_seq_valid_s5,
+    output logic           [SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_adapt_err_s5
 );
 
   localparam int HYPOTHESES = 1 << HRX_SYM_W;
@@ -100,8 +103,22 @@ module hrx_lvl
   endfunction
 
   localparam lvl_int_array_t INT_RESET = lvl_int_from_targets(HRX_CFG_DEFAULT.adapt.target);
-  localparam hrx_lvl_tbl_t TBL_RESET = lvl_table(
-      INT_RESET, HRX_CFG_DEFAULT.lane.mode, HRX_CFG_DEFAULT.lane.detect
+
+  function automatic hrx_lvl_forms_t lvl_forms(input lvl_int_array_t integrator);
+    hrx_lvl_forms_t forms;
+    for (int form = 0; form < HRX_LVL_FORMS; form++) begin
+      forms[form] = lvl_table(
+          integrator,
+          form[0] ? HRX_MODE_NRZ_26G : HRX_MODE_PAM4_53G,
+          form[1] ? HRX_DETECT_SLICER : HRX_DETECT_DFE1
+      );
+    end
+    return forms;
+  endfunction
+
+  localparam hrx_lvl_forms_t TBL_RESET = lvl_forms(INT_RESET);
+  localparam logic [HRX_LVL_FORM_W-1:0] FORM_RESET = hrx_lvl_form(
+      HRX_CFG_DEFAULT.lane.detect, HRX_CFG_DEFAULT.lane.mode
   );
 
   // Configuration copy
@@ -111,6 +128,7 @@ module hrx_lvl
   logic lvl_cfg_load;
 
   // Errors of the block at s4
+  hrx_tgt_t [HRX_TARGETS-1:0] lvl_target_s4;
   logic [SYMBOLS-1:0][HRX_SYM_W-1:0] lvl_prev_s4;
   lvl_err_t [SYMBOLS-1:0] lvl_err_s4;
   lvl_err_t lvl_err_mag_s4;
@@ -118,6 +136,9 @@ module hrx_lvl
   logic [SYMBOLS-1:0][1:0] lvl_sign_s4;
   lvl_count_t lvl_large_count_s4;
   logic [HRX_SYM_W-1:0] lvl_last_sym;
+
+  // Register view of the block at s5
+  logic [HRX_LVL_FORM_W-1:0] lvl_csr_form;
 
   // Stage s5
   logic [SYMBOLS-1:0][HRX_SYM_W-1:0] lvl_sym_s5;
@@ -148,7 +169,6 @@ module hrx_lvl
 
   assign unused_inputs = ^{
           mlse_pd_side_s4.marker,
-          mlse_pd_side_s4.detect,
           mlse_pd_dec_s4,
           csr_lane_cfg,
           seq_lane_ctrl,
@@ -174,14 +194,19 @@ module hrx_lvl
   assign lvl_err_mag_cfg_s4 = lvl_cfg_load ? csr_lane_cfg.seq.lock_err_mag :
       lvl_cfg_copy.seq.lock_err_mag;
 
-  // Error against the branch target
+  // Error against the target of the block's own form. The mode changes only
+  // the thresholds, so the detect field alone picks the targets.
+  assign lvl_target_s4 = lvl_mlse_tbl[hrx_lvl_form(
+      mlse_pd_side_s4.detect, HRX_MODE_PAM4_53G
+  )].target;
+
   assign lvl_err_mag_s4 = HRX_ERR_W'({lvl_err_mag_cfg_s4, {HRX_TGT_FRAC{1'b0}}});
 
   always_comb begin
     for (int k = 0; k < SYMBOLS; k++) begin
       lvl_prev_s4[k] = (k == 0) ? lvl_last_sym : mlse_pd_dec_s4[k-1].sym;
       lvl_err_s4[k] = HRX_ERR_W'(hrx_tgt_t'({mlse_lvl_y_s4[k], {HRX_TGT_FRAC{1'b0}}})) -
-          HRX_ERR_W'(lvl_mlse_tbl.target[{mlse_pd_dec_s4[k].sym, lvl_prev_s4[k]}]);
+          HRX_ERR_W'(lvl_target_s4[{mlse_pd_dec_s4[k].sym, lvl_prev_s4[k]}]);
       lvl_large_s4[k] = {
         1'b0, (lvl_err_s4[k] > lvl_err_mag_s4) || (lvl_err_s4[k] < -lvl_err_mag_s4)
       };
@@ -212,6 +237,7 @@ module hrx_lvl
       lvl_sign_s5 <= '0;
       lvl_seq_errors_s5 <= '0;
       lvl_seq_valid_s5 <= 1'b0;
+      lvl_adapt_err_s5 <= '0;
     end else begin
       lvl_last_sym <= mlse_pd_dec_s4[SYMBOLS-1].sym;
       for (int k = 0; k < SYMBOLS; k++) begin
@@ -221,6 +247,7 @@ module hrx_lvl
       lvl_sign_s5 <= lvl_sign_s4;
       lvl_seq_errors_s5 <= 8'(lvl_large_count_s4);
       lvl_seq_valid_s5 <= mlse_pd_side_s4.valid;
+      lvl_adapt_err_s5 <= lvl_err_s4;
     end
   end
 
@@ -334,13 +361,24 @@ module hrx_lvl
     end
   end
 
-  // Table register
+  // Table register, every form
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lvl_mlse_tbl <= TBL_RESET;
     end else begin
-      lvl_mlse_tbl <= lvl_table(lvl_integrator, lvl_cfg_copy.lane.mode, lvl_cfg_copy.lane.detect);
+      lvl_mlse_tbl <= lvl_forms(lvl_integrator);
     end
   end
+
+  // Register view, in the form of the block that was at s5 when the table loaded
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lvl_csr_form <= FORM_RESET;
+    end else begin
+      lvl_csr_form <= hrx_lvl_form(lvl_cfg_copy.lane.detect, lvl_cfg_copy.lane.mode);
+    end
+  end
+
+  assign lvl_csr_tbl = lvl_mlse_tbl[lvl_csr_form];
 
 endmodule

@@ -8,20 +8,22 @@ module hrx_lvl_checker
     parameter int SUM_W = 29,
     parameter int HYPOTHESES = 4
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic                                      mlse_pd_valid_s4,
-    input hrx_tgt_t     [HRX_TARGETS-1:0]            lvl_copy_target,
-    input hrx_lvl_tbl_t                              lvl_mlse_tbl,
-    input logic         [            7:0]            lvl_seq_errors_s5,
-    input logic                                      lvl_seq_valid_s5,
-    input hrx_mode_e                                 lvl_copy_mode,
-    input hrx_detect_e                               lvl_copy_detect,
-    input logic         [HRX_TARGETS-1:0][INT_W-1:0] lvl_integrator,
-    input logic         [ HYPOTHESES-1:0][SUM_W-1:0] lvl_row_step_s6,
-    input logic         [HRX_TARGETS-1:0][SUM_W-1:0] lvl_branch_step_s6,
-    input logic                                      lvl_update,
-    input logic                                      lvl_reload
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            mlse_pd_valid_s4,
+    input hrx_tgt_t       [HRX_TARGETS-1:0]                lvl_copy_target,
+    input hrx_lvl_forms_t                                  lvl_mlse_tbl,
+    input hrx_lvl_tbl_t                                    lvl_csr_tbl,
+    input logic           [            7:0]                lvl_seq_errors_s5,
+    input logic                                            lvl_seq_valid_s5,
+    input logic           [    SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_adapt_err_s5,
+    input hrx_mode_e                                       lvl_copy_mode,
+    input hrx_detect_e                                     lvl_copy_detect,
+    input logic           [HRX_TARGETS-1:0][    INT_W-1:0] lvl_integrator,
+    input logic           [ HYPOTHESES-1:0][    SUM_W-1:0] lvl_row_step_s6,
+    input logic           [HRX_TARGETS-1:0][    SUM_W-1:0] lvl_branch_step_s6,
+    input logic                                            lvl_update,
+    input logic                                            lvl_reload
 );
 
   localparam int LEVEL_THRESHOLDS = HRX_THRESHOLDS / HYPOTHESES;
@@ -44,33 +46,41 @@ module hrx_lvl_checker
     end
   end
 
-  // The table must hold its own midpoints, in the form it was loaded with
+  // Every form must hold its own midpoints, and the two forms of one detect
+  // setting the same targets
   always_comb begin
     logic signed [HRX_TGT_W:0] pair;
     logic signed [HRX_TGT_W:0] expected;
+    hrx_lvl_tbl_t tbl;
     table_consistent = 1'b1;
-    for (int p = 0; p < HYPOTHESES; p++) begin
-      for (int j = 0; j < LEVEL_THRESHOLDS; j++) begin
-        if (mode_q == HRX_MODE_NRZ_26G) begin
-          pair = (HRX_TGT_W + 1)'(lvl_mlse_tbl.target[p]) +
-              (HRX_TGT_W + 1)'(lvl_mlse_tbl.target[HYPOTHESES*(HYPOTHESES-1)+p]);
-        end else begin
-          pair = (HRX_TGT_W + 1)'(lvl_mlse_tbl.target[HYPOTHESES*j+p]) +
-              (HRX_TGT_W + 1)'(lvl_mlse_tbl.target[HYPOTHESES*(j+1)+p]);
-        end
-        expected = pair >>> 1;
-        if ((HRX_TGT_W + 1)'(lvl_mlse_tbl.thr[LEVEL_THRESHOLDS*p+j]) != expected) begin
-          table_consistent = 1'b0;
-        end
-      end
-    end
-    if (detect_q == HRX_DETECT_SLICER) begin
-      for (int a = 0; a < HYPOTHESES; a++) begin
-        for (int p = 1; p < HYPOTHESES; p++) begin
-          if (lvl_mlse_tbl.target[HYPOTHESES*a+p] != lvl_mlse_tbl.target[HYPOTHESES*a]) begin
+    for (int form = 0; form < HRX_LVL_FORMS; form++) begin
+      tbl = lvl_mlse_tbl[form];
+      for (int p = 0; p < HYPOTHESES; p++) begin
+        for (int j = 0; j < LEVEL_THRESHOLDS; j++) begin
+          if (form[0]) begin
+            pair = (HRX_TGT_W + 1)'(tbl.target[p]) +
+                (HRX_TGT_W + 1)'(tbl.target[HYPOTHESES*(HYPOTHESES-1)+p]);
+          end else begin
+            pair = (HRX_TGT_W + 1)'(tbl.target[HYPOTHESES*j+p]) +
+                (HRX_TGT_W + 1)'(tbl.target[HYPOTHESES*(j+1)+p]);
+          end
+          expected = pair >>> 1;
+          if ((HRX_TGT_W + 1)'(tbl.thr[LEVEL_THRESHOLDS*p+j]) != expected) begin
             table_consistent = 1'b0;
           end
         end
+      end
+      if (form[1]) begin
+        for (int a = 0; a < HYPOTHESES; a++) begin
+          for (int p = 1; p < HYPOTHESES; p++) begin
+            if (tbl.target[HYPOTHESES*a+p] != tbl.target[HYPOTHESES*a]) begin
+              table_consistent = 1'b0;
+            end
+          end
+        end
+      end
+      if (tbl.target != lvl_mlse_tbl[form^1].target) begin
+        table_consistent = 1'b0;
       end
     end
   end
@@ -90,13 +100,14 @@ module hrx_lvl_checker
   lvl_table_only_on_change :
   assert property (@(posedge clk) disable iff (!rst_n) started && $stable(
       lvl_integrator
-  ) && $stable(
-      lvl_copy_mode
-  ) && $stable(
-      lvl_copy_detect
   ) |=> $stable(
       lvl_mlse_tbl
   ));
+
+  lvl_csr_view :
+  assert property (@(posedge clk) disable iff (!rst_n) lvl_csr_tbl == lvl_mlse_tbl[hrx_lvl_form(
+      detect_q, mode_q
+  )]);
 
   lvl_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !lvl_update && !lvl_reload |=> $stable(
@@ -162,6 +173,8 @@ module hrx_lvl_checker
   lvl_count_known :
   assert property (@(posedge clk) disable iff (!rst_n) lvl_seq_valid_s5 |-> !$isunknown(
       lvl_seq_errors_s5
+  ) && !$isunknown(
+      lvl_adapt_err_s5
   ));
 
 endmodule
@@ -178,8 +191,10 @@ bind hrx_lvl hrx_lvl_checker #(
     .mlse_pd_valid_s4(mlse_pd_side_s4.valid),
     .lvl_copy_target(lvl_cfg_copy.adapt.target),
     .lvl_mlse_tbl(lvl_mlse_tbl),
+    .lvl_csr_tbl(lvl_csr_tbl),
     .lvl_seq_errors_s5(lvl_seq_errors_s5),
     .lvl_seq_valid_s5(lvl_seq_valid_s5),
+    .lvl_adapt_err_s5(lvl_adapt_err_s5),
     .lvl_copy_mode(lvl_cfg_copy.lane.mode),
     .lvl_copy_detect(lvl_cfg_copy.lane.detect),
     .lvl_integrator(lvl_integrator),

@@ -4,21 +4,23 @@
 // prefix composes these maps across the block so each decision follows from
 // the registered carry (the previous block's last decision) in log depth.
 // The speculative error signs and low-confidence flags are then picked by the
-// resolved previous decision.
+// resolved previous decision. Each block is sliced with the table form of its
+// own detect field and mode, so a commit never meets a table of the old form.
 module hrx_mlse_dfe
   import hrx_pkg::*;
 #(
     parameter int SYMBOLS = 144
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  hrx_y_t       [SYMBOLS-1:0] ffe_mlse_y_s3,
-    input  hrx_side_t                  ffe_mlse_side_s3,
-    input  hrx_lvl_tbl_t               lvl_mlse_tbl,
-    input  logic         [        7:0] mlse_margin_s3,
-    output hrx_side_t                  mlse_pd_side_s4,
-    output hrx_dec_t     [SYMBOLS-1:0] mlse_pd_dec_s4,
-    output hrx_y_t       [SYMBOLS-1:0] mlse_lvl_y_s4
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  hrx_y_t         [SYMBOLS-1:0] ffe_mlse_y_s3,
+    input  hrx_side_t                    ffe_mlse_side_s3,
+    input  hrx_lvl_forms_t               lvl_mlse_tbl,
+    input  hrx_mode_e                    csr_lane_mode,
+    input  logic           [        7:0] mlse_margin_s3,
+    output hrx_side_t                    mlse_pd_side_s4,
+    output hrx_dec_t       [SYMBOLS-1:0] mlse_pd_dec_s4,
+    output hrx_y_t         [SYMBOLS-1:0] mlse_lvl_y_s4
 );
 
   localparam int HYPOTHESES = 1 << HRX_SYM_W;
@@ -28,10 +30,24 @@ module hrx_mlse_dfe
   typedef logic [HYPOTHESES-1:0][HRX_SYM_W-1:0] sym_map_t;
   typedef logic [HYPOTHESES-1:0][HYPOTHESES-1:0] onehot_map_t;
 
+  typedef logic [HRX_THRESHOLDS-1:0][BOUND_W-1:0] bound_t;
+
+  // Table form of the block at s3
+  hrx_mode_e mode_copy;
+  hrx_mode_e mode_s3;
+  logic mode_load;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic mode_epoch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [HRX_LVL_FORM_W-1:0] form_s3;
+  hrx_lvl_tbl_t tbl_s3;
+
   // Low-confidence window around every threshold, shared by all symbols
   logic signed [BOUND_W-1:0] margin_scaled;
-  logic [HRX_THRESHOLDS-1:0][BOUND_W-1:0] bound_low;
-  logic [HRX_THRESHOLDS-1:0][BOUND_W-1:0] bound_high;
+  bound_t [HRX_LVL_FORMS-1:0] form_bound_low;
+  bound_t [HRX_LVL_FORMS-1:0] form_bound_high;
+  bound_t bound_low;
+  bound_t bound_high;
 
   // Speculative slicer outputs and the resolved chain
   sym_map_t [SYMBOLS-1:0] sym_map;
@@ -44,14 +60,39 @@ module hrx_mlse_dfe
   hrx_dec_t [SYMBOLS-1:0] dec_s3;
   logic [HRX_SYM_W-1:0] mlse_carry_sym;
 
+  // The mode copy follows the same epochs as the unit's margin copy, and a
+  // block that opens an epoch takes the live mode.
+  hrx_cfg_copy #(
+      .CFG_T(hrx_mode_e),
+      .RESET_VALUE(HRX_CFG_DEFAULT.lane.mode)
+  ) u_mode_copy (
+      .clk(clk),
+      .rst_n(rst_n),
+      .block_epoch(ffe_mlse_side_s3.epoch),
+      .cfg_active(csr_lane_mode),
+      .cfg_local(mode_copy),
+      .cfg_epoch(mode_epoch),
+      .cfg_load(mode_load)
+  );
+
+  assign mode_s3 = mode_load ? csr_lane_mode : mode_copy;
+  assign form_s3 = hrx_lvl_form(ffe_mlse_side_s3.detect, mode_s3);
+  assign tbl_s3 = lvl_mlse_tbl[form_s3];
+
+  // Bounds of all forms, so the form select runs beside the adds
   assign margin_scaled = BOUND_W'({mlse_margin_s3, {HRX_TGT_FRAC{1'b0}}});
 
   always_comb begin
-    for (int i = 0; i < HRX_THRESHOLDS; i++) begin
-      bound_low[i]  = BOUND_W'(lvl_mlse_tbl.thr[i] - margin_scaled);
-      bound_high[i] = BOUND_W'(lvl_mlse_tbl.thr[i] + margin_scaled);
+    for (int form = 0; form < HRX_LVL_FORMS; form++) begin
+      for (int i = 0; i < HRX_THRESHOLDS; i++) begin
+        form_bound_low[form][i]  = BOUND_W'(lvl_mlse_tbl[form].thr[i] - margin_scaled);
+        form_bound_high[form][i] = BOUND_W'(lvl_mlse_tbl[form].thr[i] + margin_scaled);
+      end
     end
   end
+
+  assign bound_low  = form_bound_low[form_s3];
+  assign bound_high = form_bound_high[form_s3];
 
   for (genvar k = 0; k < SYMBOLS; k++) begin : g_symbol
     hrx_mlse_slicer #(
@@ -59,7 +100,7 @@ module hrx_mlse_dfe
         .BOUND_W(BOUND_W)
     ) u_slicer (
         .y(ffe_mlse_y_s3[k]),
-        .tbl(lvl_mlse_tbl),
+        .tbl(tbl_s3),
         .bound_low(bound_low),
         .bound_high(bound_high),
         .sym_map(sym_map[k]),

@@ -14,8 +14,12 @@ module hrx_lvl_miter
     input logic lf_lvl_sparse
 );
 
-  hrx_lvl_tbl_t original_tbl;
-  hrx_lvl_tbl_t mutant_tbl;
+  hrx_lvl_forms_t original_tbl;
+  hrx_lvl_forms_t mutant_tbl;
+  hrx_lvl_tbl_t original_csr_tbl;
+  hrx_lvl_tbl_t mutant_csr_tbl;
+  logic [SYMBOLS-1:0][HRX_ERR_W-1:0] original_err;
+  logic [SYMBOLS-1:0][HRX_ERR_W-1:0] mutant_err;
   logic [7:0] original_errors;
   logic [7:0] mutant_errors;
   logic original_valid;
@@ -33,8 +37,10 @@ module hrx_lvl_miter
       .seq_lane_ctrl(seq_lane_ctrl),
       .lf_lvl_sparse(lf_lvl_sparse),
       .lvl_mlse_tbl(original_tbl),
+      .lvl_csr_tbl(original_csr_tbl),
       .lvl_seq_errors_s5(original_errors),
-      .lvl_seq_valid_s5(original_valid)
+      .lvl_seq_valid_s5(original_valid),
+      .lvl_adapt_err_s5(original_err)
   );
 
   hrx_lvl_mutant #(
@@ -49,8 +55,10 @@ module hrx_lvl_miter
       .seq_lane_ctrl(seq_lane_ctrl),
       .lf_lvl_sparse(lf_lvl_sparse),
       .lvl_mlse_tbl(mutant_tbl),
+      .lvl_csr_tbl(mutant_csr_tbl),
       .lvl_seq_errors_s5(mutant_errors),
-      .lvl_seq_valid_s5(mutant_valid)
+      .lvl_seq_valid_s5(mutant_valid),
+      .lvl_adapt_err_s5(mutant_err)
   );
 
   // Both copies start in reset, rst_n is free afterwards
@@ -70,6 +78,8 @@ module hrx_lvl_miter
   always_comb begin
     if (!first_cycle) begin
       assert (original_tbl == mutant_tbl);
+      assert (original_csr_tbl == mutant_csr_tbl);
+      assert (original_err == mutant_err);
       assert (original_errors == mutant_errors);
       assert (original_valid == mutant_valid);
     end
