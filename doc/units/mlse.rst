@@ -29,7 +29,7 @@ Port                    Dir    Type                          Use
 ``ffe_mlse_y_s3``       in     ``hrx_y_t [SYMBOLS-1:0]``     FFE output block, element 0 earliest
 ``ffe_mlse_side_s3``    in     ``hrx_side_t``                sideband of the block at s3
 ``csr_lane_cfg``        in     ``hrx_cfg_t``                 active configuration, ``lane.mode`` and ``lane.lowconf_margin`` used
-``lvl_mlse_tbl``        in     ``hrx_lvl_tbl_t``             targets and thresholds from ``hrx_lvl``
+``lvl_mlse_tbl``        in     ``hrx_lvl_forms_t``           the four forms of the table from ``hrx_lvl``
 ``seq_lane_ctrl``       in     ``hrx_seq_ctrl_t``            not used
 ``mlse_pd_side_s4``     out    ``hrx_side_t``                sideband at s4, registered
 ``mlse_pd_dec_s4``      out    ``hrx_dec_t [SYMBOLS-1:0]``   early decisions, registered
@@ -50,9 +50,13 @@ previous decision. All compares are done in quarter LSBs of the FFE output
 (two fraction bits, ``HRX_TGT_FRAC``), the format of the table.
 
 For symbol ``k`` of the block at s3 in cycle ``t`` let ``Y = 4 * y_k``
-(10-bit signed, range -512 to 508). The table is ``lvl_mlse_tbl`` in the same
-cycle ``t``, with targets ``T(a, p) = target[4a + p]`` and thresholds
-``H(p, j) = thr[3p + j]``, all 10-bit signed. Let ``M = 4 * margin``, where
+(10-bit signed, range -512 to 508). The table is ``lvl_mlse_tbl[f]`` in the
+same cycle ``t``, with targets ``T(a, p) = target[4a + p]`` and thresholds
+``H(p, j) = thr[3p + j]``, all 10-bit signed. The form ``f`` is that of the
+block itself, ``f = hrx_lvl_form(detect, mode) = 2 * [detect is slicer] +
+[mode is nrz_26g]``, with ``detect`` the block's sideband field
+(``ffe_mlse_side_s3.detect``) and ``mode`` the block's ``lane.mode`` from the
+configuration copy (see Configuration). Let ``M = 4 * margin``, where
 ``margin`` is the block's ``lowconf_margin`` (0 to 255, so ``M`` is 0 to 1020).
 For each hypothesis ``p = 0..3``:
 
@@ -77,14 +81,15 @@ to 0. So the first symbol of a block is decided under the last decision of the
 block before it, including an invalid one, and the first block after reset
 is decided as if the symbol before it had been level 0.
 
-Nothing else in the unit depends on the mode or the detect setting.
-``hrx_lvl`` shapes the table instead. In slicer mode its targets and
-thresholds do not depend on ``p``, so the four slicers agree and the unit is
-a plain slicer with the same latency. In nrz_26g the three thresholds of each
-hypothesis are equal, so ``d(p)`` is 0 or 3.
+Apart from the choice of the form, nothing in the early path depends on the
+mode or the detect setting. ``hrx_lvl`` shapes the forms instead. In the
+slicer forms the targets and thresholds do not depend on ``p``, so the four
+slicers agree and the unit is a plain slicer with the same latency. In the
+nrz_26g forms the three thresholds of each hypothesis are equal, so ``d(p)``
+is 0 or 3.
 
-Example, with the reset table (targets -384, -128, 128, 384 for every ``p``,
-thresholds -256, 0, 256) and ``margin = 8``: ``y = -3`` gives ``Y = -12``,
+Example, with the reset table in form 0 (targets -384, -128, 128, 384 for
+every ``p``, thresholds -256, 0, 256) and ``margin = 8``: ``y = -3`` gives ``Y = -12``,
 ``d = 1`` (only ``Y >= -256`` holds), ``esign = 0`` because -12 is above
 -128, and ``lowconf = 1`` because ``|-12 - 0| = 12 < 32``.
 
@@ -103,8 +108,9 @@ symbol ``k`` selected by ``d_{k-1}``. We carry the map entries one-hot
 select behind a decode of its select lines.
 
 The low-confidence test needs no subtraction per symbol. We form the bounds
-``H(p, j) - M`` and ``H(p, j) + M`` (12-bit signed) once per cycle and
-compare ``Y`` against them, so ``c(p) = OR_j (H(p, j) - M < Y < H(p, j) + M)``.
+``H(p, j) - M`` and ``H(p, j) + M`` (12-bit signed) once per cycle for all
+four forms, pick the block's form after the adders, and compare ``Y`` against
+them, so ``c(p) = OR_j (H(p, j) - M < Y < H(p, j) + M)``.
 
 The critical path at 384 MHz in ASAP7 runs from the sample and the table
 through the threshold compares, the prefix levels with buffering for their
@@ -127,16 +133,21 @@ to watch in the first full synthesis.
 Configuration
 -------------
 
-Only ``lane.lowconf_margin`` is used. We keep it in an ``hrx_cfg_copy`` keyed
-by ``ffe_mlse_side_s3.epoch``, starting at ``HRX_CFG_DEFAULT`` (8) with epoch
-0. In a cycle where the epoch of the block at s3 differs from the copy's
-epoch, that block is sliced with ``csr_lane_cfg.lane.lowconf_margin`` of the
-same cycle, and the copy takes this value and epoch at the clock edge.
-Otherwise the block uses the copy.
+The early path uses ``lane.lowconf_margin`` and ``lane.mode``. We keep each in
+an ``hrx_cfg_copy`` keyed by ``ffe_mlse_side_s3.epoch``, starting at
+``HRX_CFG_DEFAULT`` (margin 8, mode pam4_53g) with epoch 0. In a cycle where
+the epoch of the block at s3 differs from the copy's epoch, that block is
+sliced with ``csr_lane_cfg.lane.lowconf_margin`` and ``csr_lane_cfg.lane.mode``
+of the same cycle, and the copies take these values and the epoch at the
+clock edge. Otherwise the block uses the copies. The detect setting needs no
+copy, because every block carries it in its sideband.
 
 The table is adapted state, not configuration. A block is sliced with the
 table of the cycle it spends at s3, and ``hrx_lvl`` changes the table only on
-clock edges, so every block meets one table.
+clock edges, so every block meets one table, in the form of its own epoch.
+For example, after a commit that changes DETECT from dfe1 to slicer the last
+block of the old epoch is sliced with form 0 and the first block of the new
+one, in the next cycle, with form 2.
 
 Viterbi engines
 ---------------
@@ -180,8 +191,9 @@ All positions of the window use the same targets, those of the table in
 cycle ``t``, and the configuration of block ``b`` (its ``lane.mode`` and
 ``lane.lowconf_margin``, taken from the unit's epoch-keyed configuration
 copy as the early DFE takes its margin). The targets are the 16 per-branch
-values ``t(a, p)`` at index ``4a + p``, the form that ``hrx_lvl`` presents for
-the dfe1 and mlse settings.
+values ``t(a, p)`` at index ``4a + p`` of form
+``hrx_lvl_form(HRX_DETECT_MLSE, mode)`` of ``lvl_mlse_tbl``, with the mode of
+block ``b``, so form 0 in the PAM4 modes and form 1 in nrz_26g.
 
 Branch metrics
 ~~~~~~~~~~~~~~
@@ -190,43 +202,52 @@ For a live position ``i`` and a branch ``(a, p)``, with ``Y = 4 * x(i)`` in
 quarter LSBs:
 
 * ``d = Y - t(a, p)``, 11-bit signed and exact,
-* ``u = min(floor(|d| / 4), 63)``, the distance in FFE output LSBs,
-  saturated (``HRX_BM_DIST_SHIFT``, ``HRX_BM_DIST_MAX``),
-* ``BM = floor(u * u / 64)``, 0 to 62, six bits (``HRX_BM_SQ_SHIFT``,
-  ``HRX_BM_W``).
+* ``u = min(|d|, 255)``, the distance in quarter LSBs, saturated
+  (``HRX_BM_DIST_SHIFT = 0``, ``HRX_BM_DIST_MAX = 255``), and in nrz_26g
+  ``u = min(floor(|d| / 2), 255)`` (``HRX_BM_DIST_SHIFT_NRZ = 1``),
+* ``BM = floor(u * u / 128)``, 0 to 508, nine bits (``HRX_BM_SQ_SHIFT = 7``,
+  ``HRX_BM_W = 9``).
 
 For example, the reset targets and ``y = 20`` give, for ``a = 2``
-(``t = 128``), ``d = -48``, ``u = 12`` and ``BM = 2``, and for ``a = 1``
-(``t = -128``), ``d = 208``, ``u = 52`` and ``BM = 42``. A distance of one
-level spacing of the reset table (64 LSB) saturates at ``u = 63`` and
-``BM = 62``.
+(``t = 128``), ``d = -48``, ``u = 48`` and ``BM = 18``, and for ``a = 1``
+(``t = -128``), ``d = 208``, ``u = 208`` and ``BM = 338``. A distance of one
+level spacing of the reset table (256 quarter LSBs) saturates at ``u = 255``
+and ``BM = 508``.
 
-The reference model chooses these constants by analysis and reports the loss
-against a float Viterbi (``doc/model.rst``).
+The NRZ levels lie three PAM4 spacings apart, so with the PAM4 scale every
+sample within about 32 LSB of the NRZ midpoint would saturate both branches
+and carry no information, and the engine would lose symbols that the slicer
+gets right. Halving the distance in nrz_26g keeps every sample between the
+two levels below saturation. The reference model chose these constants by
+analysis (``doc/model.rst``).
+Keeping the quarter-LSB fraction of the distance matters most. Truncating the
+distance to whole LSBs biases every metric by the target's fraction bits, and
+that alone put the windowed detector about four times over its limit against
+the float Viterbi, whatever the square was shifted by.
 
 Path metrics and the step
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Engine ``e`` (0 to ``SYMBOLS / MLSE_BLOCK - 1``) runs steps ``j = 0`` to
 ``N - 1`` over positions ``i = e * MLSE_BLOCK - 12 + j``. Its path metrics
-``PM(s)`` are ``HRX_PM_W = 8`` bits wide, taken modulo 256, and all four start
-at 0. The states taken into account are all four in the PAM4 modes and only
+``PM(s)`` are ``HRX_PM_W = 11`` bits wide, taken modulo 2048, and all four
+start at 0. The states taken into account are all four in the PAM4 modes and only
 0 and 3 in nrz_26g.
 
 At step ``j``, for every state ``a``, every predecessor ``p`` among the
 states taken into account gives the candidate ``c(p) = (PM(p) + BM(a, p))
-mod 256``. The new ``PM(a)`` is the smallest candidate and the survivor of
+mod 2048``. The new ``PM(a)`` is the smallest candidate and the survivor of
 ``a`` becomes the survivor of that ``p``, extended by the decision ``a`` at
 position ``i`` when ``12 <= j < 12 + MLSE_BLOCK``. Among equal candidates the
 lowest ``p`` wins. States 1 and 2 are updated in nrz_26g too, but as they are
 never a predecessor or the best state there, they never reach a decision.
 
 Candidates are ordered by modulo difference: ``x`` is smaller than ``y`` when
-bit 7 of ``(x - y) mod 256`` is set. This order is the true order because of a
-bound. After any step every path metric lies within 62 of the smallest one
-(a new metric is at least the old minimum and at most the old minimum plus
-one branch metric), so the candidates of one state lie within 124 of each
-other, which is below half the modulus. There is no normalization by
+bit 10 of ``(x - y) mod 2048`` is set. This order is the true order because
+of a bound. After any step every path metric lies within 508 of the smallest
+one (a new metric is at least the old minimum and at most the old minimum
+plus one branch metric), so the candidates of one state lie within 1016 of
+each other, which is below half the modulus (1024). There is no normalization by
 subtraction.
 
 Decisions and low confidence
@@ -237,37 +258,135 @@ with the smallest path metric, ties going to the lowest state. Decision
 ``n`` of engine ``e`` (symbol ``k = e * MLSE_BLOCK + n`` of block ``b``) is
 the survivor of ``s*`` at position ``k``.
 
-With ``M`` the block's ``lane.lowconf_margin`` in path-metric units, symbol
-``k`` is low-confidence when some state ``s`` taken into account has
-``(PM(s) - PM(s*)) mod 256 < M`` and a survivor that differs from the
-survivor of ``s*`` at position ``k``. So a symbol is flagged when a path that
-the window could not rule out by the margin decides it differently. With
-``M = 0`` no symbol is flagged, and with ``M`` above 62 every disagreement is
-flagged.
+With ``M = 16 * lowconf_margin`` (``HRX_LOWCONF_PM_SHIFT = 4``), from the
+block's ``lane.lowconf_margin``, symbol ``k`` is low-confidence when some
+state ``s`` taken into account has ``(PM(s) - PM(s*)) mod 2048 < M`` and a
+survivor that differs from the survivor of ``s*`` at position ``k``. So a
+symbol is flagged when a path that the window could not rule out by the
+margin decides it differently. The factor 16 makes the margin mean roughly
+what it means for the slicers. For an isolated decision between two levels
+of the reset table, a sample ``m`` LSB from the threshold gives two paths
+about ``16 * m`` apart. With ``lowconf_margin`` zero no symbol is flagged,
+and from 32 on every disagreement is flagged.
 
 For a block with ``detect`` mlse, ``mlse_out_dec_s56[k]`` is ``{sym:`` the
 Viterbi decision, ``esign:`` the early decision's ``esign``, ``lowconf:`` the
 flag above``}``. The latency is unchanged: the block that is on
 ``mlse_pd_*_s4`` in cycle ``t`` is on ``mlse_out_*_s56`` in cycle ``t + 52``.
 
-Clock gate and pipelining
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Pipelining
+~~~~~~~~~~
 
 One trellis step is one register stage (``ACS_PER_STAGE = 1``). A window
 enters every engine every cycle, so each engine is a pipeline of ``N``
-trellis-step stages, each stage holding the path metrics and survivors of one
-window and the samples that its later steps still need. Every engine and
-every step is an instance of the same modules. The engine registers hold no
-reset and sit behind an ``hrx_clock_gate``. The gate is open in every cycle in
-which a block with ``detect`` mlse is anywhere from s3 to s56, and always
-while ``test_mode`` is high, so the first mlse block after a commit is decided
-in full.
+trellis-step stages, each holding the path metrics and survivors of one
+window. Every engine and every step is an instance of the same modules:
+``hrx_mlse_window`` builds the windows and carries the samples,
+``hrx_mlse_engine`` chains the ``N`` instances of ``hrx_mlse_step`` and picks
+the best state, and the step is built from ``hrx_mlse_bm`` (the 16 branch
+metrics), ``hrx_mlse_acs`` (four add-compare-selects) and ``hrx_mlse_argmin``
+(the modulo tournament, also used for the best state).
 
-We compute the 16 branch metrics of a position at the step that uses it, from
-the sample carried down the pipeline. Every symbol is used by two engines, 24
-steps apart, so carrying the 8-bit sample and computing its metrics twice is
-about five times smaller than computing them once and carrying 96 bits of
-metrics to both uses.
+The table below follows block ``b``, which is on ``mlse_pd_*_s4`` in cycle
+``t``, through the full build (``N = 48``).
+
+=============  ========  ==========================================================
+Cycle          Stage     What happens to block ``b``
+=============  ========  ==========================================================
+``t``          s4        window assembled, branch metrics of step 0, window register
+``t + 1 + j``  s5 + j    step ``j`` (``j = 0 .. 47``), branch metrics of step ``j + 1``
+``t + 49``     s53       best state, decisions and low-confidence flags, registered
+``t + 50``     s54       one pad register
+``t + 51``     s55       final select by ``detect``, into the s56 register
+``t + 52``     s56       on ``mlse_out_dec_s56``
+=============  ========  ==========================================================
+
+The reduced build has ``N = 32`` and pads with 17 registers instead of one,
+so its latency is the same. The pad sits after the decisions, where a stage
+costs three bits per symbol.
+
+The window is assembled from ``mlse_lvl_y_s4`` (block ``b``),
+``ffe_mlse_y_s3`` (block ``b + 1``) and the window register itself, which
+still holds block ``b - 1`` and so gives its last 12 samples without a tail
+register of its own. The two live flags come from the sidebands at s3, s4 and
+s5 (the first stage of the delay line). The mode and margin of block ``b``
+are registered from the configuration copy at s3, and the targets are read
+from ``lvl_mlse_tbl`` in cycle ``t`` through the one signal
+``mlse_engine_target_s4``.
+
+Each window position then rides a delay line of its own, only as far as the
+stage before its last step. The lines are shared by all engines, and every
+step taps the line of its position. The targets, mode, margin and live flags
+of the window ride one shared control line beside them.
+
+We compute the 16 branch metrics of a step in the stage before it, from the
+sample and targets one stage early, and register them inside the step. With
+the metrics and the add-compare-select in one stage the step missed the
+clock by about 1 ns (see Timing). Step 0 takes its metrics from the window
+before it is registered, in cycle ``t``. The lines still carry samples, not
+metrics. A sample is 8 bits and its 16 metrics are 144, and every symbol is
+used by two engines in the full build, 24 steps apart, so each step computes
+its own metrics and keeps them for one stage only.
+
+Survivors are exchanged by register and hold only decided positions. After
+step ``j`` a survivor has ``min(max(j - 11, 0), MLSE_BLOCK)`` positions of two
+bits, so the 12 warm-up steps carry none. Unwritten positions are never
+stored.
+
+Flip-flops of the engines, counted from the RTL structure before synthesis:
+
+==========================  ============  ============
+Item                        144 symbols   16 symbols
+==========================  ============  ============
+Window samples              43,104        5,728
+Branch-metric registers     41,472        9,216
+Path metrics                12,672        2,816
+Survivors                   28,224        2,112
+Control line                7,985         5,281
+Decisions and pad           864           864
+Total                       134,321       26,017
+==========================  ============  ============
+
+Clock gate
+~~~~~~~~~~
+
+The engine registers, including the window and pad registers, hold no reset
+and sit behind one ``hrx_clock_gate`` (``u_engine_clock_gate``). Its enable
+``mlse_engine_clock_enable`` is high in every cycle in which a block with
+``detect`` mlse is anywhere from s3 to s56, read from the sidebands at s3, s4
+and in the delay line, whether the block is valid or not. ``test_mode`` holds
+the gate open. A block that is mlse keeps the gate open from the cycle it is
+at s3, so the window register holds block ``b - 1`` when it is needed and the
+first mlse block after a commit is decided in full. Slicer and dfe1 blocks
+never read the engines, so stale engine contents behind a closed gate are
+harmless.
+
+The gate contains the only latch of the design. ``syn/elab.tcl`` finds it by
+its output net (``enable_latched`` of the wrapper) and fails on any other
+latch.
+
+Timing
+~~~~~~
+
+The step must fit 2,604 ps at the ASAP7 RVT slow corner. We mapped
+``hrx_mlse_step`` (``MLSE_BLOCK = 24``, ``STEP = 30``, a decided step) with
+``syn/synth.tcl`` and timed it with ``syn/sta.tcl``, before placement and
+without buffering repair.
+
+=====================================================  =========  ==========
+Step                                                   Slack      Area (um2)
+=====================================================  =========  ==========
+Metrics and add-compare-select in one stage            -973 ps    893
+Metrics registered one stage ahead (the RTL)           +781 ps    936
+=====================================================  =========  ==========
+
+The first row was measured with the 10-bit metrics of an earlier constant
+set, the second with the package constants. The path of the second runs from
+the metric register through the candidate adders, the six pair compares, the
+final-round select and the survivor multiplexers, whose select fans out to
+48 bits per state. The metric stage itself (subtract, absolute value,
+saturation, 8 by 8 square) is shorter. The engine, the window module and the
+whole unit have not been timed.
 
 Delay path and final decisions
 ------------------------------
@@ -299,6 +418,12 @@ sideband ``valid``, which is reset, and every one of these registers is
 loaded on every edge, so no undefined value survives the first pass of a
 block.
 
+The engine registers have no reset either. An mlse block opens the engine
+clock gate from the cycle it is at s3, so every register that its decisions
+depend on is loaded from defined values before they are read. The first
+mlse block after reset sees a dead warm-up, because the delay line that
+gives the sideband of the block before it is reset.
+
 Checker
 -------
 
@@ -307,13 +432,53 @@ asserts:
 
 * the early decisions of every symbol, including the first one against the
   previous block's last decision, match a serial evaluation of the
-  recurrence with the previous cycle's table and margin,
+  recurrence with the previous cycle's table, in the block's form, and
+  margin,
 * the sideband and samples at s4 are the s3 values of the previous cycle,
 * the margin stays the same while the epoch at s3 does, and a new epoch
   brings ``csr_lane_cfg.lane.lowconf_margin`` of that cycle,
-* the s56 outputs are the s4 outputs of 52 cycles earlier,
+* the s56 sidebands are the s4 sidebands of 52 cycles earlier, the s56
+  decisions of slicer and dfe1 blocks are the s4 decisions of 52 cycles
+  earlier, and every block keeps the early ``esign``,
 * the sidebands are never unknown after reset, and the decisions are never
-  unknown in a valid block.
+  unknown in a valid block,
+* the engine clock enable is high exactly while an mlse block is between s3
+  and s56, from a sideband history of the checker's own,
+* every window position of an mlse block is live exactly when the rule of
+  "Window of a block" says, so no live position comes from another epoch or
+  an invalid block,
+* after every step, every path metric of an mlse block lies within the
+  largest branch metric (508) of the smallest one.
+
+Proof
+-----
+
+``dv/formal/pm_modulo.sby`` proves with SymbiYosys that the modulo metrics
+are exact. The harness ``dv/formal/pm_modulo.sv`` drives ``hrx_mlse_acs``
+with free branch metrics (at most 508), a free mode and free path metrics
+within 508 of the smallest, written as a free base plus unwrapped offsets
+(the smallest zero) so that every wrap of the modulus is covered. For the
+state it checks, it asserts that
+
+* the chosen predecessor is taken into account in the mode, its unwrapped
+  candidate is below that of every earlier state and not above that of any
+  later one (the true minimum, lowest state on ties), and the new metric is
+  that candidate modulo 2048,
+* the new metric is at most 508 above every old metric taken into account.
+  As it is also at least the old metric it came from, no two new metrics
+  lie more than 508 apart, so the bound holds again after the step,
+
+and that ``hrx_mlse_bm`` never gives more than 508 for any sample, target
+and live flag. The step holds no state in the harness, so the spread bound
+is proved as a one-step invariant, and a start inside the bound stays inside
+it for every window by induction over the steps.
+
+The solvers take one state at a time in seconds but did not finish all four
+in one query within several minutes, so a 2-bit counter picks the checked
+state, one per cycle. The proof runs as bounded model checking at depth 4,
+which reaches every value of the counter and is therefore complete. It runs
+in about 10 s. Changing the tie rule of ``hrx_mlse_argmin`` or replacing a
+modulo compare by a plain one makes it fail.
 
 Tests
 -----
@@ -321,3 +486,10 @@ Tests
 ``dv/unit/mlse/hrx_mlse_tb.sv`` replays ``dv/tests/cases/mlse/*_s<SYMBOLS>.vec``
 and compares every output bit that a vector line gives. Decision and sample
 columns are marked not compared where the text above calls them undefined.
+
+``dv/unit/mlse_engine/hrx_mlse_engine_tb.sv`` drives random blocks into
+``hrx_mlse`` (random and full-scale samples, epoch edges, invalid blocks,
+all three modes, margins 0, 8, 255 and random, random table forms that
+change between blocks, and ``test_mode``) and compares every s56 decision
+with a direct Viterbi of the text above, written with unwrapped metrics in
+the testbench. It runs at both sizes with ``make unit_mlse_engine``.

@@ -3,6 +3,7 @@
 import numpy as np
 
 import pkg
+import viterbi
 
 
 def slice_block(y, table, margin, carry):
@@ -29,19 +30,28 @@ def slice_block(y, table, margin, carry):
     return decisions, previous
 
 
+def block_form(detect, mode):
+    return 2 * int(detect == pkg.DETECT_SLICER) + int(mode == pkg.MODE_NRZ_26G)
+
+
 class Mlse:
-    def __init__(self, symbols):
+    def __init__(self, symbols, block=None):
         self.symbols = symbols
+        self.block = block if block is not None else (24 if symbols % 24 == 0 else 8)
         self.reset()
 
     def reset(self):
         self.margin = pkg.cfg_default()["lane"]["lowconf_margin"]
+        self.mode = pkg.cfg_default()["lane"]["mode"]
         self.cfg_epoch = 0
         self.carry = 0
         self.s4 = None
         self.s4_side = pkg.side(0, 0, 0, 0)
         self.s4_y = None
         self.line = [None] * pkg.DET_LAT
+        self.s4_cfg = None
+        self.s3_prev_side = pkg.side(0, 0, 0, 0)
+        self.s3_prev_y = None
 
     def step(self, inp):
         chain_out = self.line[-1]
@@ -55,18 +65,49 @@ class Mlse:
         side = inp["ffe_mlse_side_s3"]
         if side["epoch"] != self.cfg_epoch:
             margin = inp["csr_lane_cfg"]["lane"]["lowconf_margin"]
+            mode = inp["csr_lane_cfg"]["lane"]["mode"]
             self.margin = margin
+            self.mode = mode
             self.cfg_epoch = side["epoch"]
         else:
             margin = self.margin
+            mode = self.mode
         y = [pkg.signed(v, pkg.Y_W) for v in inp["ffe_mlse_y_s3"]]
-        decisions, self.carry = slice_block(y, inp["lvl_mlse_tbl"], margin, self.carry)
+        form = block_form(side["detect"], mode)
+        decisions, self.carry = slice_block(y, inp["lvl_mlse_tbl"][form], margin, self.carry)
 
         if self.s4 is not None:
-            self.line = [dict(side=dict(self.s4_side), dec=self.s4)] + self.line[:-1]
+            final = self.s4
+            if self.s4_side["detect"] == pkg.DETECT_MLSE:
+                final = self.trellis(inp)
+            self.line = [dict(side=dict(self.s4_side), dec=final)] + self.line[:-1]
         else:
             self.line = [dict(side=pkg.side(0, 0, 0, 0), dec=None)] + self.line[:-1]
+        self.s3_prev_side = dict(self.s4_side)
+        self.s3_prev_y = self.s4_y
         self.s4 = decisions
         self.s4_side = dict(side)
         self.s4_y = y
+        self.s4_cfg = dict(margin=margin, mode=mode)
         return outputs
+
+    def trellis_targets(self, inp):
+        # Per-branch targets of the dfe1 and mlse form of the block's mode
+        form = block_form(pkg.DETECT_MLSE, self.s4_cfg["mode"])
+        return inp["lvl_mlse_tbl"][form]["target"]
+
+    def trellis(self, inp):
+        """Viterbi decisions of the block at s4, its early esign kept."""
+        side = self.s4_side
+        before, after = self.s3_prev_side, inp["ffe_mlse_side_s3"]
+        live_before = bool(before["valid"]) and before["epoch"] == side["epoch"] \
+            and self.s3_prev_y is not None
+        live_after = bool(after["valid"]) and after["epoch"] == side["epoch"]
+        y_before = self.s3_prev_y if self.s3_prev_y is not None else [0] * self.symbols
+        y_after = [pkg.signed(v, pkg.Y_W) for v in inp["ffe_mlse_y_s3"]]
+        sym, low = viterbi.block_decisions(
+            y_before, self.s4_y, y_after, live_before, live_after,
+            self.trellis_targets(inp), self.block,
+            self.s4_cfg["mode"] == pkg.MODE_NRZ_26G, self.s4_cfg["margin"])
+        return [dict(sym=s, esign=early["esign"], lowconf=flag)
+                for s, early, flag in zip(sym, self.s4, low)]

@@ -1,31 +1,40 @@
-// Assertions on the early DFE and the delay line
+// Assertions on the early DFE, the delay line and the Viterbi engines
 module hrx_mlse_checker
   import hrx_pkg::*;
 #(
-    parameter int SYMBOLS = 144
+    parameter int SYMBOLS = 144,
+    parameter int MLSE_BLOCK = 24,
+    localparam int ENGINES = SYMBOLS / MLSE_BLOCK,
+    localparam int STEPS = HRX_MLSE_WARMUP + MLSE_BLOCK + HRX_MLSE_LOOKAHEAD
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input hrx_y_t       [SYMBOLS-1:0] ffe_mlse_y_s3,
-    input hrx_side_t                  ffe_mlse_side_s3,
-    input hrx_cfg_t                   csr_lane_cfg,
-    input hrx_lvl_tbl_t               lvl_mlse_tbl,
-    input logic         [        7:0] mlse_margin_s3,
-    input hrx_side_t                  mlse_pd_side_s4,
-    input hrx_dec_t     [SYMBOLS-1:0] mlse_pd_dec_s4,
-    input hrx_y_t       [SYMBOLS-1:0] mlse_lvl_y_s4,
-    input hrx_side_t                  mlse_out_side_s56,
-    input hrx_dec_t     [SYMBOLS-1:0] mlse_out_dec_s56
+    input logic clk,
+    input logic rst_n,
+    input hrx_y_t [SYMBOLS-1:0] ffe_mlse_y_s3,
+    input hrx_side_t ffe_mlse_side_s3,
+    input hrx_cfg_t csr_lane_cfg,
+    input hrx_lvl_forms_t lvl_mlse_tbl,
+    input logic [7:0] mlse_margin_s3,
+    input hrx_mode_e mlse_mode_s3,
+    input hrx_side_t mlse_pd_side_s4,
+    input hrx_dec_t [SYMBOLS-1:0] mlse_pd_dec_s4,
+    input hrx_y_t [SYMBOLS-1:0] mlse_lvl_y_s4,
+    input hrx_side_t mlse_out_side_s56,
+    input hrx_dec_t [SYMBOLS-1:0] mlse_out_dec_s56,
+    input logic mlse_engine_clock_enable,
+    input logic [ENGINES-1:0][STEPS-1:0] mlse_window_live_early,
+    input logic [ENGINES-1:0][STEPS-1:0][HRX_STATES-1:0][HRX_PM_W-1:0] mlse_engine_pm
 );
 
   localparam int HYPOTHESES = 1 << HRX_SYM_W;
   localparam int LEVEL_THRESHOLDS = HRX_THRESHOLDS / HYPOTHESES;
   localparam int AGE_MAX = HRX_DET_LAT + 1;
+  localparam int SPREAD_MAX = (HRX_BM_DIST_MAX * HRX_BM_DIST_MAX) >> HRX_BM_SQ_SHIFT;
 
   // Cycles since reset release, saturating past the delay line
   int unsigned age;
   hrx_dec_t [SYMBOLS-1:0] serial_dec_s3;
   hrx_dec_t [SYMBOLS-1:0] serial_dec_s4;
+  hrx_lvl_tbl_t tbl_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -34,6 +43,9 @@ module hrx_mlse_checker
       age <= age + 1;
     end
   end
+
+  // Table form of the block at s3
+  assign tbl_s3 = lvl_mlse_tbl[hrx_lvl_form(ffe_mlse_side_s3.detect, mlse_mode_s3)];
 
   // The recurrence evaluated one symbol after the other, with the previous
   // block's last decision taken from the unit's own output
@@ -52,13 +64,13 @@ module hrx_mlse_checker
       level  = '0;
       close  = 1'b0;
       for (int j = 0; j < LEVEL_THRESHOLDS; j++) begin
-        distance = scaled - (HRX_TGT_W + 2)'(lvl_mlse_tbl.thr[LEVEL_THRESHOLDS*int'(previous)+j]);
+        distance = scaled - (HRX_TGT_W + 2)'(tbl_s3.thr[LEVEL_THRESHOLDS*int'(previous)+j]);
         if (distance >= 0) level = level + 1'b1;
         if (distance < window && -distance < window) close = 1'b1;
       end
       serial_dec_s3[k].sym = level;
       serial_dec_s3[k].esign =
-          scaled < (HRX_TGT_W + 2)'(lvl_mlse_tbl.target[HYPOTHESES*int'(level)+int'(previous)]);
+          scaled < (HRX_TGT_W + 2)'(tbl_s3.target[HYPOTHESES*int'(level)+int'(previous)]);
       serial_dec_s3[k].lowconf = close;
       previous = level;
     end
@@ -96,7 +108,8 @@ module hrx_mlse_checker
   ) |-> mlse_margin_s3 == csr_lane_cfg.lane.lowconf_margin);
 
   // The delay line is 52 deep, and a $past of that depth is the plainest
-  // statement of it, whatever it costs in simulation.
+  // statement of it, whatever it costs in simulation. mlse blocks keep only
+  // the early error sign.
   /* verilator lint_off TICKCOUNT */
   mlse_delay_side :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -106,8 +119,25 @@ module hrx_mlse_checker
 
   mlse_delay_dec :
   assert property (@(posedge clk) disable iff (!rst_n)
-      age >= HRX_DET_LAT + 1 |-> mlse_out_dec_s56 == $past(
+      age >= HRX_DET_LAT + 1 && mlse_out_side_s56.detect != HRX_DETECT_MLSE |->
+      mlse_out_dec_s56 == $past(
       mlse_pd_dec_s4, HRX_DET_LAT
+  ));
+
+  logic [SYMBOLS-1:0] out_esign_s56;
+  logic [SYMBOLS-1:0] pd_esign_s4;
+
+  always_comb begin
+    for (int k = 0; k < SYMBOLS; k++) begin
+      out_esign_s56[k] = mlse_out_dec_s56[k].esign;
+      pd_esign_s4[k]   = mlse_pd_dec_s4[k].esign;
+    end
+  end
+
+  mlse_delay_esign :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age >= HRX_DET_LAT + 1 |-> out_esign_s56 == $past(
+      pd_esign_s4, HRX_DET_LAT
   ));
   /* verilator lint_on TICKCOUNT */
 
@@ -128,10 +158,102 @@ module hrx_mlse_checker
       mlse_out_dec_s56
   ));
 
+  // Sideband history of the checker's own, element k at stage s(4 + k)
+  hrx_side_t side_history[HRX_DET_LAT+1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k <= HRX_DET_LAT; k++) side_history[k] <= '0;
+    end else begin
+      side_history[0] <= ffe_mlse_side_s3;
+      for (int k = 1; k <= HRX_DET_LAT; k++) side_history[k] <= side_history[k-1];
+    end
+  end
+
+  // Gate open exactly while an mlse block is between s3 and s56
+  logic mlse_in_flight;
+
+  always_comb begin
+    mlse_in_flight = ffe_mlse_side_s3.detect == HRX_DETECT_MLSE;
+    for (int k = 0; k <= HRX_DET_LAT; k++) begin
+      mlse_in_flight = mlse_in_flight || side_history[k].detect == HRX_DETECT_MLSE;
+    end
+  end
+
+  mlse_gate_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) mlse_engine_clock_enable == mlse_in_flight)
+  else $error("engine clock gate does not follow the mlse blocks in flight");
+
+  // The live flags of step j are read one stage early, with the block at
+  // s(4 + j), and its neighbours sit one stage on either side
+  logic window_epoch_error;
+
+  always_comb begin
+    window_epoch_error = 1'b0;
+    for (int step = 0; step < STEPS; step++) begin
+      hrx_side_t own;
+      hrx_side_t previous;
+      hrx_side_t next;
+      own = side_history[step];
+      previous = side_history[step+1];
+      next = (step == 0) ? ffe_mlse_side_s3 : side_history[step-1];
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        int   position;
+        logic expected;
+        position = engine * MLSE_BLOCK - HRX_MLSE_WARMUP + step;
+        if (position < 0) begin
+          expected = previous.valid && previous.epoch == own.epoch;
+        end else if (position >= SYMBOLS) begin
+          expected = next.valid && next.epoch == own.epoch;
+        end else begin
+          expected = 1'b1;
+        end
+        if (own.detect == HRX_DETECT_MLSE && mlse_window_live_early[engine][step] != expected) begin
+          window_epoch_error = 1'b1;
+        end
+      end
+    end
+  end
+
+  mlse_window_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) !window_epoch_error)
+  else $error("a window position is live across an epoch edge or a gap");
+
+  // After step j the metrics belong to the block at s(6 + j). Every metric
+  // must lie within the largest branch metric of the smallest, so that the modulo compare is exact.
+  logic spread_error;
+
+  always_comb begin
+    spread_error = 1'b0;
+    for (int step = 0; step < STEPS; step++) begin
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        logic anchored;
+        anchored = 1'b0;
+        for (int anchor = 0; anchor < HRX_STATES; anchor++) begin
+          logic inside_spread;
+          inside_spread = 1'b1;
+          for (int state = 0; state < HRX_STATES; state++) begin
+            if (HRX_PM_W'(mlse_engine_pm[engine][step][state] -
+                          mlse_engine_pm[engine][step][anchor]) > HRX_PM_W'(SPREAD_MAX)) begin
+              inside_spread = 1'b0;
+            end
+          end
+          anchored = anchored || inside_spread;
+        end
+        if (side_history[step+2].detect == HRX_DETECT_MLSE && !anchored) spread_error = 1'b1;
+      end
+    end
+  end
+
+  mlse_pm_spread :
+  assert property (@(posedge clk) disable iff (!rst_n) !spread_error)
+  else $error("path metric spread above the largest branch metric");
+
 endmodule
 
 bind hrx_mlse hrx_mlse_checker #(
-    .SYMBOLS(SYMBOLS)
+    .SYMBOLS(SYMBOLS),
+    .MLSE_BLOCK(MLSE_BLOCK)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -140,9 +262,13 @@ bind hrx_mlse hrx_mlse_checker #(
     .csr_lane_cfg(csr_lane_cfg),
     .lvl_mlse_tbl(lvl_mlse_tbl),
     .mlse_margin_s3(mlse_margin_s3),
+    .mlse_mode_s3(mlse_cfg_s3.mode),
     .mlse_pd_side_s4(mlse_pd_side_s4),
     .mlse_pd_dec_s4(mlse_pd_dec_s4),
     .mlse_lvl_y_s4(mlse_lvl_y_s4),
     .mlse_out_side_s56(mlse_out_side_s56),
-    .mlse_out_dec_s56(mlse_out_dec_s56)
+    .mlse_out_dec_s56(mlse_out_dec_s56),
+    .mlse_engine_clock_enable(mlse_engine_clock_enable),
+    .mlse_window_live_early(mlse_window_live_early),
+    .mlse_engine_pm(mlse_engine_pm)
 );

@@ -8,7 +8,6 @@ module hrx_mlse_tb
 
   localparam int MLSE_BLOCK = (SYMBOLS % 24 == 0) ? 24 : 8;
   localparam int MAX_W = 2048;
-  localparam int MAX_ERRORS_SHOWN = 20;
   localparam int WATCHDOG_CYCLES = 200_000;
   localparam int RESET_CYCLES = 3;
 
@@ -54,7 +53,7 @@ module hrx_mlse_tb
   hrx_y_t [SYMBOLS-1:0] ffe_mlse_y_s3;
   hrx_side_t ffe_mlse_side_s3;
   hrx_cfg_t csr_lane_cfg;
-  hrx_lvl_tbl_t lvl_mlse_tbl;
+  hrx_lvl_forms_t lvl_mlse_tbl;
   hrx_seq_ctrl_t seq_lane_ctrl;
   hrx_side_t mlse_pd_side_s4;
   hrx_dec_t [SYMBOLS-1:0] mlse_pd_dec_s4;
@@ -107,25 +106,6 @@ module hrx_mlse_tb
     #5 clk = 1'b0;
   endtask
 
-  // Hex token to a value of the given width. A bad digit or a value wider
-  // than its port means the columns are out of step, so both fail.
-  function automatic bit parse_hex(input string token, input int width, output wide_t value);
-    value = '0;
-    for (int i = 0; i < token.len(); i++) begin
-      byte c;
-      logic [3:0] digit;
-      c = token.getc(i);
-      if (c >= "0" && c <= "9") digit = 4'(c - 8'h30);
-      else if (c >= "a" && c <= "f") digit = 4'(c - 8'h57);
-      else if (c >= "A" && c <= "F") digit = 4'(c - 8'h37);
-      else if (c == "_") continue;
-      else return 1'b0;
-      if (value[MAX_W-1-:4] != 4'h0) return 1'b0;
-      value = {value[MAX_W-5:0], digit};
-    end
-    return (width >= MAX_W) || ((value >> width) == '0);
-  endfunction
-
   function automatic wide_t output_value(input int column);
     case (column)
       COL_SIDE_S4: return wide_t'(mlse_pd_side_s4);
@@ -143,20 +123,11 @@ module hrx_mlse_tb
       COL_Y_S3: ffe_mlse_y_s3 = value[$bits(ffe_mlse_y_s3)-1:0];
       COL_SIDE_S3: ffe_mlse_side_s3 = value[$bits(hrx_side_t)-1:0];
       COL_LANE_CFG: csr_lane_cfg = value[$bits(hrx_cfg_t)-1:0];
-      COL_TBL: lvl_mlse_tbl = value[$bits(hrx_lvl_tbl_t)-1:0];
+      COL_TBL: lvl_mlse_tbl = value[$bits(hrx_lvl_forms_t)-1:0];
       COL_SEQ_CTRL: seq_lane_ctrl = value[$bits(hrx_seq_ctrl_t)-1:0];
       default: ;
     endcase
   endtask
-
-  function automatic string hex_of(input wide_t value, input int width);
-    string text;
-    text = "";
-    for (int i = (width + 3) / 4 - 1; i >= 0; i--) begin
-      text = {text, $sformatf("%h", value[4*i+:4])};
-    end
-    return text;
-  endfunction
 
   // Reset with the inputs at their reset-time values, released between
   // edges so that the next cycle is the first vector line
@@ -172,117 +143,52 @@ module hrx_mlse_tb
     #2 rst_n = 1'b1;
   endtask
 
-  task automatic run_file(input string path);
-    int fd;
-    int line_number;
-    int cycle;
-    int map[$];
-    string line;
-    string tokens[$];
-    wide_t value;
-    wide_t actual;
-
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      abort($sformatf("cannot open %s", path));
+  function automatic int column_of(input string name);
+    for (int c = 0; c < COL_COUNT; c++) begin
+      if (column_name[c] == name) return c;
     end
+    return -1;
+  endfunction
 
-    reset_dut();
-    line_number = 0;
-    cycle = 0;
-    map.delete();
-
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      line_number++;
-      hrx_split_tokens(line, tokens);
-      if (tokens.size() == 0) continue;
-
-      // Comments and the column header
-      if (tokens[0].substr(0, 0) == "#") begin
-        if (tokens.size() > 1 && (tokens[0] == "#" && tokens[1] == "columns:" ||
-                                  tokens[0] == "#columns:")) begin
-          int first;
-          bit seen  [COL_COUNT];
-          first = (tokens[0] == "#") ? 2 : 1;
-          for (int i = first; i < tokens.size(); i++) begin
-            int found;
-            found = -1;
-            for (int c = 0; c < COL_COUNT; c++) begin
-              if (tokens[i] == column_name[c]) found = c;
-            end
-            if (found < 0) begin
-              abort($sformatf("%s:%0d: unknown column %s", path, line_number, tokens[i]));
-            end
-            map.push_back(found);
-            seen[found] = 1'b1;
-          end
-          // test_mode only reaches the engines' clock gate, so it may be left out
-          for (int c = 0; c < COL_COUNT; c++) begin
-            if (!seen[c] && c != COL_TEST_MODE) begin
-              abort($sformatf("%s: column %s missing", path, column_name[c]));
-            end
-          end
-        end
-        continue;
+  // Ports by column name
+  class mlse_replay extends hrx_replay;
+    function new();
+      super.new();
+      for (int c = 0; c < COL_COUNT; c++) begin
+        if (c != COL_TEST_MODE) required.push_back(column_name[c]);
       end
+    endfunction
 
-      if (map.size() == 0) begin
-        abort($sformatf("%s:%0d: data before the columns line", path, line_number));
-      end
-      if (tokens.size() != map.size()) begin
-        abort($sformatf(
-              "%s:%0d: %0d tokens for %0d columns", path, line_number, tokens.size(), map.size()));
-      end
+    virtual function int port_width(input string name);
+      int column;
+      column = column_of(name);
+      return (column < 0) ? -1 : column_width[column];
+    endfunction
 
-      // Inputs of this cycle
-      for (int i = 0; i < map.size(); i++) begin
-        if (map[i] < FIRST_OUTPUT) begin
-          if (!parse_hex(tokens[i], column_width[map[i]], value)) begin
-            abort($sformatf("%s:%0d: bad input token %s", path, line_number, tokens[i]));
-          end
-          drive_input(map[i], value);
-        end
-      end
-      #1;
+    virtual function bit port_is_output(input string name);
+      return column_of(name) >= FIRST_OUTPUT;
+    endfunction
 
-      // Outputs of this cycle, before the edge
-      for (int i = 0; i < map.size(); i++) begin
-        if (map[i] >= FIRST_OUTPUT && tokens[i] != "-") begin
-          if (!parse_hex(tokens[i], column_width[map[i]], value)) begin
-            abort($sformatf("%s:%0d: bad output token %s", path, line_number, tokens[i]));
-          end
-          actual = output_value(map[i]);
-          if (actual === value) begin
-            passed++;
-          end else begin
-            failed++;
-            if (failed <= MAX_ERRORS_SHOWN) begin
-              $display("FAIL %s cycle %0d %s: expected %s got %s", path, cycle, column_name[map[i]],
-                       hex_of(value, column_width[map[i]]), hex_of(actual, column_width[map[i]]));
-            end
-          end
-        end
-      end
+    virtual task drive_port(input string name, input hrx_replay_word_t value);
+      drive_input(column_of(name), value[MAX_W-1:0]);
+    endtask
 
+    virtual function hrx_replay_word_t sample_port(input string name);
+      return hrx_replay_word_t'(output_value(column_of(name)));
+    endfunction
+
+    virtual task start_file();
+      reset_dut();
+    endtask
+
+    virtual task advance_cycle();
       tick();
-      cycle++;
-    end
-    $fclose(fd);
-    $display("%s: %0d cycles", path, cycle);
-    if (cycle == 0) begin
-      failed++;
-      $display("FAIL %s holds no cycles", path);
-    end
-  endtask
+    endtask
+  endclass
 
   initial begin
     string cases_dir;
-    string list_path;
-    string path;
-    int list_fd;
-    int files;
+    mlse_replay replay;
     int symbols_arg;
 
     column_width = '{
@@ -290,7 +196,7 @@ module hrx_mlse_tb
         $bits(ffe_mlse_y_s3),
         $bits(hrx_side_t),
         $bits(hrx_cfg_t),
-        $bits(hrx_lvl_tbl_t),
+        $bits(hrx_lvl_forms_t),
         $bits(hrx_seq_ctrl_t),
         $bits(hrx_side_t),
         $bits(mlse_pd_dec_s4),
@@ -311,32 +217,10 @@ module hrx_mlse_tb
       cases_dir = "dv/tests/cases/mlse";
     end
 
-    // The vector files of this width, listed by the shell
-    list_path = "hrx_mlse_cases.txt";
-    void'($system(
-        $sformatf("ls -1 %s/*_s%0d.vec > %s 2>/dev/null", cases_dir, SYMBOLS, list_path)
-    ));
-    list_fd = $fopen(list_path, "r");
-    if (list_fd == 0) begin
-      abort($sformatf("cannot list vectors in %s", cases_dir));
-    end
-
-    files = 0;
-    while ($fgets(
-        path, list_fd
-    ) > 0) begin
-      string tokens[$];
-      hrx_split_tokens(path, tokens);
-      if (tokens.size() == 0) continue;
-      run_file(tokens[0]);
-      files++;
-    end
-    $fclose(list_fd);
-
-    if (files == 0) begin
-      $display("FAIL no vectors *_s%0d.vec in %s", SYMBOLS, cases_dir);
-      failed++;
-    end
+    replay = new();
+    replay.run_all(cases_dir, $sformatf("*_s%0d.vec", SYMBOLS));
+    passed += replay.passed;
+    failed += replay.failed;
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

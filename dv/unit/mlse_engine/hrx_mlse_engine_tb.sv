@@ -1,0 +1,416 @@
+// Random test of the Viterbi path of hrx_mlse against a direct Viterbi.
+// Blocks with random data, epochs, gaps, modes, margins, table forms and
+// full-scale runs go in at s3. Every block is predicted from the stimulus
+// alone with unwrapped path metrics, and compared when it leaves at s56.
+module hrx_mlse_engine_tb
+  import hrx_pkg::*;
+#(
+    parameter int SYMBOLS = 144
+);
+
+  localparam int MLSE_BLOCK = (SYMBOLS % 24 == 0) ? 24 : 8;
+  localparam int ENGINES = SYMBOLS / MLSE_BLOCK;
+  localparam int STEPS = HRX_MLSE_WARMUP + MLSE_BLOCK + HRX_MLSE_LOOKAHEAD;
+  localparam int CYCLES = (SYMBOLS > 16) ? 1500 : 6000;
+  localparam int RESET_CYCLES = 3;
+  localparam int SPREAD_MAX = (HRX_BM_DIST_MAX * HRX_BM_DIST_MAX) >> HRX_BM_SQ_SHIFT;
+
+  typedef struct {
+    hrx_y_t [SYMBOLS-1:0] y;
+    hrx_side_t side;
+    hrx_mode_e mode;
+    logic [7:0] margin;
+  } block_t;
+
+  typedef struct {
+    int due;
+    hrx_side_t side;
+    hrx_dec_t [SYMBOLS-1:0] dec;
+  } expect_t;
+
+  logic clk;
+  logic rst_n;
+  logic test_mode;
+  hrx_y_t [SYMBOLS-1:0] ffe_mlse_y_s3;
+  hrx_side_t ffe_mlse_side_s3;
+  hrx_cfg_t csr_lane_cfg;
+  hrx_lvl_forms_t lvl_mlse_tbl;
+  hrx_seq_ctrl_t seq_lane_ctrl;
+  hrx_side_t mlse_pd_side_s4;
+  hrx_dec_t [SYMBOLS-1:0] mlse_pd_dec_s4;
+  hrx_y_t [SYMBOLS-1:0] mlse_lvl_y_s4;
+  hrx_side_t mlse_out_side_s56;
+  hrx_dec_t [SYMBOLS-1:0] mlse_out_dec_s56;
+
+  int passed;
+  int failed;
+  int mlse_blocks;
+  int lowconf_seen;
+
+  hrx_mlse #(
+      .SYMBOLS(SYMBOLS),
+      .MLSE_BLOCK(MLSE_BLOCK),
+      .ACS_PER_STAGE(1)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .test_mode(test_mode),
+      .ffe_mlse_y_s3(ffe_mlse_y_s3),
+      .ffe_mlse_side_s3(ffe_mlse_side_s3),
+      .csr_lane_cfg(csr_lane_cfg),
+      .lvl_mlse_tbl(lvl_mlse_tbl),
+      .seq_lane_ctrl(seq_lane_ctrl),
+      .mlse_pd_side_s4(mlse_pd_side_s4),
+      .mlse_pd_dec_s4(mlse_pd_dec_s4),
+      .mlse_lvl_y_s4(mlse_lvl_y_s4),
+      .mlse_out_side_s56(mlse_out_side_s56),
+      .mlse_out_dec_s56(mlse_out_dec_s56)
+  );
+
+  // Reference Viterbi
+  function automatic int branch_metric(input int x, input int target, input bit nrz);
+    int distance;
+    distance = 4 * x - target;
+    if (distance < 0) distance = -distance;
+    distance = distance >> (nrz ? HRX_BM_DIST_SHIFT_NRZ : HRX_BM_DIST_SHIFT);
+    if (distance > HRX_BM_DIST_MAX) distance = HRX_BM_DIST_MAX;
+    return (distance * distance) >> HRX_BM_SQ_SHIFT;
+  endfunction
+
+  task automatic viterbi(input int x[], input bit live[], input int target[16], input bit nrz,
+                         input int margin, input int engine, output hrx_dec_t [MLSE_BLOCK-1:0] dec);
+    int pm[4];
+    int pm_new[4];
+    int survivor[4][MLSE_BLOCK];
+    int survivor_new[4][MLSE_BLOCK];
+    int best;
+    for (int s = 0; s < 4; s++) begin
+      pm[s] = 0;
+      for (int n = 0; n < MLSE_BLOCK; n++) survivor[s][n] = 0;
+    end
+    for (int j = 0; j < STEPS; j++) begin
+      int i;
+      i = engine * MLSE_BLOCK - HRX_MLSE_WARMUP + j;
+      for (int a = 0; a < 4; a++) begin
+        int chosen;
+        int smallest;
+        chosen   = -1;
+        smallest = 0;
+        for (int p = 0; p < 4; p++) begin
+          int candidate;
+          if (nrz && (p == 1 || p == 2)) continue;
+          candidate = pm[p] +
+              (live[i+HRX_MLSE_WARMUP] ? branch_metric(x[i+HRX_MLSE_WARMUP], target[4*a+p], nrz) : 0);
+          if (chosen < 0 || candidate < smallest) begin
+            chosen   = p;
+            smallest = candidate;
+          end
+        end
+        pm_new[a] = smallest;
+        survivor_new[a] = survivor[chosen];
+        if (j >= HRX_MLSE_WARMUP && j < HRX_MLSE_WARMUP + MLSE_BLOCK) begin
+          survivor_new[a][j-HRX_MLSE_WARMUP] = a;
+        end
+      end
+      pm = pm_new;
+      survivor = survivor_new;
+      for (int s = 0; s < 4; s++) begin
+        int low;
+        int high;
+        low  = pm[0];
+        high = pm[0];
+        for (int r = 1; r < 4; r++) begin
+          low  = (pm[r] < low) ? pm[r] : low;
+          high = (pm[r] > high) ? pm[r] : high;
+        end
+        if (high - low > SPREAD_MAX) begin
+          failed++;
+          $display("FAIL reference spread %0d", high - low);
+        end
+      end
+    end
+    best = 0;
+    for (int s = 1; s < 4; s++) begin
+      if (nrz && (s == 1 || s == 2)) continue;
+      if (pm[s] < pm[best]) best = s;
+    end
+    for (int n = 0; n < MLSE_BLOCK; n++) begin
+      dec[n].sym = HRX_SYM_W'(survivor[best][n]);
+      dec[n].esign = 1'b0;
+      dec[n].lowconf = 1'b0;
+      for (int s = 0; s < 4; s++) begin
+        if (nrz && (s == 1 || s == 2)) continue;
+        if (pm[s] - pm[best] < margin && survivor[s][n] != survivor[best][n]) dec[n].lowconf = 1'b1;
+      end
+    end
+  endtask
+
+  // Stimulus
+  hrx_mode_e mode_drive;
+  logic [7:0] margin_drive;
+  logic epoch_drive;
+  hrx_detect_e detect_drive;
+  int style;
+  int style_left;
+  int previous_level;
+  int post_cursor;
+
+  function automatic int clamp(input int value, input int low, input int high);
+    return (value < low) ? low : (value > high) ? high : value;
+  endfunction
+
+  function automatic int level_value(input int level);
+    return 256 * level - 384;
+  endfunction
+
+  task automatic draw_table();
+    post_cursor = $urandom_range(0, 96);
+    for (int form = 0; form < HRX_LVL_FORMS; form++) begin
+      int scale;
+      scale = $urandom_range(80, 120);
+      for (int a = 0; a < 4; a++) begin
+        for (int p = 0; p < 4; p++) begin
+          int value;
+          if ($urandom_range(0, 19) == 0) begin
+            value = $urandom_range(0, 1023) - 512;
+          end else begin
+            value = (level_value(a) * scale) / 100 + (level_value(p) * post_cursor) / 384 +
+                $urandom_range(0, 16) - 8;
+          end
+          lvl_mlse_tbl[form].target[4*a+p] = hrx_tgt_t'(clamp(value, -512, 511));
+        end
+        if (a < 3) begin
+          for (int p = 0; p < 4; p++) begin
+            lvl_mlse_tbl[form].thr[3*p+a] = hrx_tgt_t
+                '(clamp((level_value(a) + level_value(a + 1)) / 2 + $urandom_range(0, 20) - 10,
+                        -512, 511));
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic draw_block();
+    if (style_left == 0) begin
+      style = $urandom_range(0, 10);
+      style_left = $urandom_range(5, 60);
+      // Zero samples on the reset table tie the paths through levels 1 and 2
+      // exactly, which puts state metrics right on the margin boundary
+      if (style == 10) begin
+        for (int form = 0; form < HRX_LVL_FORMS; form++) begin
+          for (int branch = 0; branch < HRX_TARGETS; branch++) begin
+            lvl_mlse_tbl[form].target[branch] = hrx_tgt_t'(level_value(branch / 4));
+          end
+        end
+      end
+    end
+    style_left--;
+    for (int k = 0; k < SYMBOLS; k++) begin
+      int level;
+      int value;
+      level = $urandom_range(0, 3);
+      if (mode_drive == HRX_MODE_NRZ_26G) level = (level >= 2) ? 3 : 0;
+      case (style)
+        0:  value = $urandom_range(0, 255) - 128;
+        1:  value = 127;
+        2:  value = -128;
+        3:  value = (k % 2 == 0) ? 127 : -128;
+        10: value = ($urandom_range(0, 3) == 0) ? 64 * $urandom_range(0, 2) - 64 : 0;
+        default: begin
+          value = (int'(lvl_mlse_tbl[{1'b0, mode_drive == HRX_MODE_NRZ_26G}].target[4*level+
+                  previous_level]) + $urandom_range(0, 160) - 80) / 4;
+        end
+      endcase
+      ffe_mlse_y_s3[k] = hrx_y_t'(clamp(value, -128, 127));
+      previous_level   = level;
+    end
+  endtask
+
+  task automatic drive_cycle();
+    if ($urandom_range(0, 59) == 0) begin
+      epoch_drive = !epoch_drive;
+      mode_drive = ($urandom_range(0, 2) == 0) ?
+          HRX_MODE_NRZ_26G : ($urandom_range(0, 1) == 0) ? HRX_MODE_PAM4_53G : HRX_MODE_PAM4_26G;
+      case ($urandom_range(
+          0, 3
+      ))
+        0: margin_drive = 8'd0;
+        1: margin_drive = 8'd8;
+        2: margin_drive = 8'd255;
+        default: margin_drive = 8'($urandom_range(0, 40));
+      endcase
+      detect_drive = ($urandom_range(0, 3) == 0) ? HRX_DETECT_DFE1 : HRX_DETECT_MLSE;
+    end
+    // The active configuration runs ahead of the epoch now and then, which
+    // the copy must not see
+    csr_lane_cfg.lane.mode = ($urandom_range(0, 7) == 0) ? HRX_MODE_PAM4_26G : mode_drive;
+    csr_lane_cfg.lane.lowconf_margin = ($urandom_range(0, 7) == 0) ? 8'd77 : margin_drive;
+    if (style != 10 && $urandom_range(0, 29) == 0) draw_table();
+    ffe_mlse_side_s3.valid = $urandom_range(0, 24) != 0;
+    ffe_mlse_side_s3.epoch = epoch_drive;
+    ffe_mlse_side_s3.marker = 1'($urandom_range(0, 1));
+    ffe_mlse_side_s3.detect = detect_drive;
+    test_mode = $urandom_range(0, 199) == 0;
+    draw_block();
+  endtask
+
+  // Configuration copy of the unit, restated: a block that opens an epoch
+  // takes the active values of its cycle at s3
+  hrx_mode_e copy_mode;
+  logic [7:0] copy_margin;
+  logic copy_epoch;
+
+  block_t block_s3;
+  block_t block_s4;
+  block_t block_s5;
+  expect_t expected[$];
+
+  task automatic predict(input int cycle);
+    int x[];
+    bit live[];
+    int target[16];
+    bit nrz;
+    bit live_previous;
+    bit live_next;
+    expect_t entry;
+    hrx_dec_t [MLSE_BLOCK-1:0] engine_dec;
+
+    x = new[SYMBOLS + HRX_MLSE_WARMUP + HRX_MLSE_LOOKAHEAD];
+    live = new[SYMBOLS + HRX_MLSE_WARMUP + HRX_MLSE_LOOKAHEAD];
+    nrz = block_s4.mode == HRX_MODE_NRZ_26G;
+    live_previous = block_s5.side.valid && block_s5.side.epoch == block_s4.side.epoch;
+    live_next = block_s3.side.valid && block_s3.side.epoch == block_s4.side.epoch;
+    for (int i = -HRX_MLSE_WARMUP; i < SYMBOLS + HRX_MLSE_LOOKAHEAD; i++) begin
+      if (i < 0) begin
+        x[i+HRX_MLSE_WARMUP] = int'(block_s5.y[i+SYMBOLS]);
+        live[i+HRX_MLSE_WARMUP] = live_previous;
+      end else if (i < SYMBOLS) begin
+        x[i+HRX_MLSE_WARMUP] = int'(block_s4.y[i]);
+        live[i+HRX_MLSE_WARMUP] = 1'b1;
+      end else begin
+        x[i+HRX_MLSE_WARMUP] = int'(block_s3.y[i-SYMBOLS]);
+        live[i+HRX_MLSE_WARMUP] = live_next;
+      end
+    end
+    for (int branch = 0; branch < 16; branch++) begin
+      target[branch] = int'(lvl_mlse_tbl[{1'b0, nrz}].target[branch]);
+    end
+
+    entry.due  = cycle + HRX_DET_LAT;
+    entry.side = block_s4.side;
+    entry.dec  = mlse_pd_dec_s4;
+    if (block_s4.side.detect == HRX_DETECT_MLSE) begin
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        viterbi(x, live, target, nrz, int'(block_s4.margin) << HRX_LOWCONF_PM_SHIFT, engine,
+                engine_dec);
+        for (int n = 0; n < MLSE_BLOCK; n++) begin
+          entry.dec[engine*MLSE_BLOCK+n].sym = engine_dec[n].sym;
+          entry.dec[engine*MLSE_BLOCK+n].lowconf = engine_dec[n].lowconf;
+        end
+      end
+    end
+    expected.push_back(entry);
+  endtask
+
+  task automatic compare(input int cycle);
+    expect_t entry;
+    if (expected.size() == 0 || expected[0].due != cycle) return;
+    entry = expected.pop_front();
+    if (mlse_out_side_s56 !== entry.side) begin
+      failed++;
+      $display("FAIL cycle %0d: side %h, expected %h", cycle, mlse_out_side_s56, entry.side);
+      return;
+    end
+    if (entry.side.detect == HRX_DETECT_MLSE) mlse_blocks++;
+    for (int k = 0; k < SYMBOLS; k++) begin
+      if (mlse_out_dec_s56[k] !== entry.dec[k]) begin
+        failed++;
+        if (failed < 20) begin
+          $display("FAIL cycle %0d symbol %0d (%s, mode %0d, margin %0d): %b, expected %b", cycle,
+                   k, entry.side.detect.name(), block_s4.mode, block_s4.margin,
+                   mlse_out_dec_s56[k], entry.dec[k]);
+        end
+      end else begin
+        passed++;
+        if (entry.side.detect == HRX_DETECT_MLSE && entry.dec[k].lowconf) lowconf_seen++;
+      end
+    end
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    rst_n = 1'b0;
+    test_mode = 1'b0;
+    seq_lane_ctrl = '0;
+    csr_lane_cfg = HRX_CFG_DEFAULT;
+    mode_drive = HRX_CFG_DEFAULT.lane.mode;
+    margin_drive = HRX_CFG_DEFAULT.lane.lowconf_margin;
+    epoch_drive = 1'b0;
+    detect_drive = HRX_DETECT_MLSE;
+    style_left = 0;
+    previous_level = 0;
+    passed = 0;
+    failed = 0;
+    mlse_blocks = 0;
+    lowconf_seen = 0;
+    copy_mode = HRX_CFG_DEFAULT.lane.mode;
+    copy_margin = HRX_CFG_DEFAULT.lane.lowconf_margin;
+    copy_epoch = 1'b0;
+    block_s4.side = '0;
+    block_s5.side = '0;
+    ffe_mlse_side_s3 = '0;
+    ffe_mlse_y_s3 = '0;
+    draw_table();
+
+    for (int cycle = 0; cycle < RESET_CYCLES; cycle++) begin
+      #5 clk = 1'b1;
+      #5 clk = 1'b0;
+    end
+    rst_n = 1'b1;
+
+    // Cycle t starts with the edge, then the inputs of t are driven
+    for (int cycle = 0; cycle <= CYCLES + HRX_DET_LAT; cycle++) begin
+      if (cycle > 0) begin
+        #5 clk = 1'b1;
+        #1;
+        block_s5 = block_s4;
+        block_s4 = block_s3;
+      end
+      if (cycle < CYCLES) begin
+        drive_cycle();
+      end else begin
+        ffe_mlse_side_s3.valid = 1'b0;
+      end
+
+      block_s3.y = ffe_mlse_y_s3;
+      block_s3.side = ffe_mlse_side_s3;
+      if (ffe_mlse_side_s3.epoch != copy_epoch) begin
+        copy_epoch  = ffe_mlse_side_s3.epoch;
+        copy_mode   = csr_lane_cfg.lane.mode;
+        copy_margin = csr_lane_cfg.lane.lowconf_margin;
+      end
+      block_s3.mode   = copy_mode;
+      block_s3.margin = copy_margin;
+      #1;
+
+      if (cycle >= 1 && cycle <= CYCLES) predict(cycle);
+      compare(cycle);
+      #3 clk = 1'b0;
+    end
+
+    if (expected.size() > 0) begin
+      failed++;
+      $display("FAIL %0d blocks never compared", expected.size());
+    end
+    if (mlse_blocks < CYCLES / 2 || lowconf_seen == 0) begin
+      failed++;
+      $display("FAIL too little coverage: %0d mlse blocks, %0d low-confidence symbols",
+               mlse_blocks, lowconf_seen);
+    end
+    $display("%0d mlse blocks, %0d low-confidence symbols", mlse_blocks, lowconf_seen);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1);
+    $finish;
+  end
+
+endmodule
