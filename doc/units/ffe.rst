@@ -21,7 +21,7 @@ Port                     Dir    Type                                Use
 ``rst_n``                in     logic                               lane reset, active low
 ``tiadc_ffe_sample_s1``  in     ``hrx_sample_t [SYMBOLS-1:0]``      block at s1, element 0 earliest
 ``tiadc_ffe_side_s1``    in     ``hrx_side_t``                      sideband of the block at s1
-``csr_lane_cfg``         in     ``hrx_cfg_t``                       active configuration, only ``ffe`` is used
+``csr_lane_cfg``         in     ``hrx_cfg_t``                       active configuration, ``ffe``, ``lane.mode`` and ``adapt.ffe_en`` used
 ``adapt_ffe_bank``       in     ``hrx_tap_t [HRX_FFE_TAPS-1:0]``    new free taps, valid with ``adapt_ffe_swap``
 ``adapt_ffe_swap``       in     logic                               load ``adapt_ffe_bank`` and swap it in
 ``ffe_mlse_y_s3``        out    ``hrx_y_t [SYMBOLS-1:0]``           equalized block, registered
@@ -69,20 +69,27 @@ The taps applied to a block are::
 Configuration). The bank entries at ``m`` and ``m - 1`` are ignored.
 
 The bank has an active and a staged copy of 24 taps. Both reset to
-``HRX_CFG_DEFAULT.ffe.tap`` (all zero).
+``HRX_CFG_DEFAULT.ffe.tap`` (all zero). The adaptation engine writes the
+staged copy and the registers overwrite both only on a reload, so adapted
+taps survive ordinary commits.
 
-* In a cycle in which the block at s1 starts a new epoch, the block uses
-  ``csr_lane_cfg.ffe.tap`` as its bank. At the end of that cycle the active
-  and the staged copies load ``csr_lane_cfg.ffe.tap``, and a swap that is
-  pending or requested in that cycle is dropped.
+A cycle in which the block at s1 starts a new epoch is a reload cycle when
+the commit restarts the lane (``hrx_cfg_restarts`` of the previous epoch's
+and the incoming configuration), when the incoming ``adapt.ffe_en`` is 0, or
+when the incoming ``ffe.tap`` differs in any entry from that of the previous
+epoch. We keep ``lane.mode``, ``ffe.main_pos`` and ``ffe.tap`` of the
+previous epoch in a second ``hrx_cfg_copy`` for this test.
+
+* In a reload cycle the block uses ``csr_lane_cfg.ffe.tap`` as its bank. At
+  the end of that cycle the active and the staged copies load
+  ``csr_lane_cfg.ffe.tap``, and a swap that is pending or requested in that
+  cycle is dropped, so FFE_TAP wins over the engine.
 * Otherwise, ``adapt_ffe_swap`` high in cycle ``t`` loads ``adapt_ffe_bank``
   into the staged copy at the end of cycle ``t``. The active copy takes the
   staged copy at the end of cycle ``t + 1``, so the block at s1 in cycle
   ``t + 2`` is the first to use it. A second swap in cycle ``t + 1`` is
-  staged as usual and lands one cycle later.
-
-While the adaptation engine is tied off at the top, the bank is written from
-the registers at every epoch, so FFE_TAP takes effect with each commit.
+  staged as usual and lands one cycle later. A new epoch without a reload
+  changes nothing here.
 
 ``ffe_csr_taps`` in cycle ``t + 1`` holds the 24 taps ``c[j]`` that were
 applied to the block at s1 in cycle ``t``, that is the block now at s2. After
@@ -112,18 +119,48 @@ carries an epoch different from the copy's, that block's configuration is
 the cycle. Otherwise the block's configuration is the copy. A block and its
 taps therefore always belong to one epoch.
 
+The unit relies on one property of its input: ``csr_lane_cfg`` does not
+change on the edge at the start of a cycle in which the block at s1 opens an
+epoch. The register file guarantees it, because a commit loads the active
+bank together with the new epoch at s0, one cycle before that block reaches
+s1, and no further commit loads while one is in flight (``HRX_LANE_LAT``
+cycles). A testbench that drives the unit alone must keep it too, and the
+block at s1 in cycle 0 must not open an epoch. The reason is timing: the taps
+of such a block are formed from ``csr_lane_cfg`` a cycle early (see Tap
+timing).
+
 ========================  ======================================================
 Field                     Use
 ========================  ======================================================
 ``ffe.main_pos``          main position ``m``, 0 to 23
 ``ffe.main_tap``          tap value at ``m``
 ``ffe.pre1_tap``          tap value at ``m - 1``, unused for ``m = 0``
-``ffe.tap``               bank loaded at every epoch
+``ffe.tap``               bank loaded on a reload
 ========================  ======================================================
 
 The register file refuses a ``main_pos`` above 23. Should one arrive anyway,
 the rules above still hold as written, so no tap takes ``main_tap`` and only
 ``m = 24`` puts ``pre1_tap`` at tap 23.
+
+Tap timing
+----------
+
+The placed taps of a block fan out to ``24 * SYMBOLS`` multipliers, 3,456 in
+the full build, so they must come almost straight from registers. In every
+cycle we place two candidate tap sets for the block that will be at s1 in the
+next cycle and register them. One assumes that block continues the epoch
+(the copy's configuration and the bank as it will be after this edge). The
+other assumes it opens an epoch (``csr_lane_cfg.ffe`` and, if the reload
+test passes against the copies as they will be, ``csr_lane_cfg.ffe.tap`` as
+the bank). At s1 the epoch compare picks one of the two with a single 2:1
+select. The property above makes the result the same as forming the taps at
+s1 from the rules in Taps and Configuration.
+
+Timed with ``make synth`` (``doc/synthesis.rst``), this path is the worst of
+the unit: from the epoch register through the buffered select and a two-level
+buffer tree into the slices it leaves +401 ps at 2,604 ps before placement,
+and a slice on its own leaves +951 ps from its tap inputs to the s2
+registers.
 
 Slice structure
 ---------------

@@ -79,27 +79,32 @@ and ``EYE`` the locked states.
 ``seq_lane_ctrl`` is a registered decode of the next state, so in every cycle
 it matches the state register of that cycle as in this table (a dash is 0).
 
-===========  =====  ====  =========  =====  ===  ===  ===  ======  ====  ======
-State        gear   hold  freq_hold  tiadc  lvl  ffe  tgt  detect  lock  eye
-===========  =====  ====  =========  =====  ===  ===  ===  ======  ====  ======
-RESET        FREQ   1     1          \-     \-   \-   \-   \-      \-    \-
-WAIT_SD      FREQ   1     1          \-     \-   \-   \-   \-      \-    \-
-FREQ         FREQ   \-    \-         \-     \-   \-   \-   \-      \-    \-
-PHASE        PHASE  \-    \-         1      \-   \-   \-   \-      \-    \-
-ADAPT_LVL    PHASE  \-    \-         1      1    \-   \-   \-      \-    \-
-ADAPT_FFE    PHASE  \-    \-         1      1    1    \-   \-      \-    \-
-ADAPT_TGT    PHASE  \-    \-         1      1    1    1    \-      \-    \-
-DETECT       TRACK  \-    \-         1      1    1    1    1       \-    \-
-LOCKED       TRACK  \-    \-         1      1    1    1    1       1     \-
-EYE burst    TRACK  1     \-         \-     \-   \-   \-   1       1     1
-EYE settle   TRACK  \-    \-         \-     \-   \-   \-   1       1     \-
-TIMEOUT      FREQ   1     1          \-     \-   \-   \-   \-      \-    \-
-===========  =====  ====  =========  =====  ===  ===  ===  ======  ====  ======
+===========  =====  ====  =========  =====  ===  ===  ===  ======  ====  ===  ======
+State        gear   hold  freq_hold  tiadc  lvl  ffe  tgt  detect  lock  eye  coarse
+===========  =====  ====  =========  =====  ===  ===  ===  ======  ====  ===  ======
+RESET        FREQ   1     1          \-     \-   \-   \-   \-      \-    \-   \-
+WAIT_SD      FREQ   1     1          \-     \-   \-   \-   \-      \-    \-   \-
+FREQ         FREQ   \-    \-         \-     \-   \-   \-   \-      \-    \-   \-
+PHASE        PHASE  \-    \-         1      \-   \-   \-   \-      \-    \-   \-
+ADAPT_LVL    PHASE  \-    \-         1      1    \-   \-   \-      \-    \-   \-
+ADAPT_FFE    PHASE  \-    \-         1      1    1    \-   \-      \-    \-   1
+ADAPT_TGT    PHASE  \-    \-         1      1    1    1    \-      \-    \-   1
+DETECT       TRACK  \-    \-         1      1    1    1    1       \-    \-   \-
+LOCKED       TRACK  \-    \-         1      1    1    1    1       1     \-   \-
+EYE burst    TRACK  1     \-         \-     \-   \-   \-   1       1     1    \-
+EYE settle   TRACK  \-    \-         \-     \-   \-   \-   1       1     \-   \-
+TIMEOUT      FREQ   1     1          \-     \-   \-   \-   \-      \-    \-   \-
+===========  =====  ====  =========  =====  ===  ===  ===  ======  ====  ===  ======
 
 The columns are ``cdr_gear``, ``cdr_hold``, ``cdr_freq_hold``,
 ``tiadc_adapt``, ``lvl_adapt``, ``ffe_adapt``, ``tgt_adapt``, ``detect_en``,
-``lock`` and ``eye_active``. In ``EYE`` the holds and ``eye_active`` follow
-the burst flag described under Eye scan.
+``lock``, ``eye_active`` and ``ffe_coarse``. In ``EYE`` the holds and
+``eye_active`` follow the burst flag described under Eye scan.
+
+The climb adapts the levels first, then the FFE taps, then the branch
+targets, each step adding to the ones before. The FFE taps adapt in the
+coarse gear (``ffe_coarse``) during their own step and the target step, and
+in the fine gear from ``DETECT`` on, as ``doc/units/adapt.rst`` describes.
 
 Signal detect
 -------------

@@ -81,6 +81,23 @@ def cases(symbols):
         symbols, cycles, 24, "mid",
         {5: dict(ffe=extreme), 40: dict(ffe=dict(main_tap=-256, pre1_tap=255, main_pos=0))},
         samples=samples, swaps={10, 11, 45})
+
+    # Bank reload only on a restart, with ffe_en off, or when FFE_TAP changes
+    mid_taps = channel_taps(mid, 4)
+    nudged = list(mid_taps["tap"])
+    nudged[9] += 3
+    result["reload"] = build(
+        symbols, 130, 25, "mid",
+        {2: dict(ffe=mid_taps),
+         30: dict(ffe=dict(pre1_tap=-5)),
+         45: dict(ffe=dict(tap=list(mid_taps["tap"])), lane=dict(lowconf_margin=3)),
+         60: dict(ffe=dict(tap=nudged)),
+         75: dict(adapt=dict(ffe_en=0)),
+         85: dict(adapt=dict(ffe_en=1)),
+         100: dict(lane=dict(mode=pkg.MODE_PAM4_26G)),
+         115: dict(ffe=dict(main_pos=6, main_tap=150, pre1_tap=9))},
+        lag=2, swaps={10, 11, 20, 31, 32, 33, 46, 47, 61, 62, 70, 77, 90, 101, 110, 117, 125},
+        invalid=[(50, 53)])
     return result
 
 

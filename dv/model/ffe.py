@@ -42,6 +42,8 @@ class Ffe:
         self.cfg = dict(main_pos=default["main_pos"], main_tap=default["main_tap"],
                         pre1_tap=default["pre1_tap"])
         self.cfg_epoch = 0
+        self.bank_cfg = dict(mode=pkg.cfg_default()["lane"]["mode"], main_pos=default["main_pos"],
+                             tap=list(default["tap"]))
         self.active = list(default["tap"])
         self.staged = list(default["tap"])
         self.pending = 0
@@ -57,20 +59,31 @@ class Ffe:
         outputs = dict(ffe_mlse_y_s3=list(self.s3["y"]),
                        ffe_mlse_side_s3=dict(self.s3["side"]),
                        ffe_csr_taps=list(self.live))
-        cfg = inp["csr_lane_cfg"]["ffe"]
+        live = inp["csr_lane_cfg"]
+        cfg = live["ffe"]
         side = inp["tiadc_ffe_side_s1"]
 
-        if side["epoch"] != self.cfg_epoch:
+        load = side["epoch"] != self.cfg_epoch
+        reload = load and (live["lane"]["mode"] != self.bank_cfg["mode"]
+                           or cfg["main_pos"] != self.bank_cfg["main_pos"]
+                           or not live["adapt"]["ffe_en"]
+                           or list(cfg["tap"]) != self.bank_cfg["tap"])
+        if load:
             block_cfg = dict(main_pos=cfg["main_pos"], main_tap=cfg["main_tap"],
                              pre1_tap=cfg["pre1_tap"])
-            bank = list(cfg["tap"])
             self.cfg = dict(block_cfg)
             self.cfg_epoch = side["epoch"]
+            self.bank_cfg = dict(mode=live["lane"]["mode"], main_pos=cfg["main_pos"],
+                                 tap=list(cfg["tap"]))
+        else:
+            block_cfg = self.cfg
+
+        if reload:
+            bank = list(cfg["tap"])
             self.active = list(cfg["tap"])
             self.staged = list(cfg["tap"])
             self.pending = 0
         else:
-            block_cfg = self.cfg
             bank = self.active
             if self.pending:
                 self.active = list(self.staged)

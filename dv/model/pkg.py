@@ -100,7 +100,7 @@ PD_CS = Struct([("side", SIDE), ("term_sum", PD_W), ("term_carry", PD_W),
 SEQ_CTRL = Struct([("cdr_gear", 2), ("cdr_hold", 1), ("cdr_freq_hold", 1),
                    ("tiadc_adapt", 1), ("lvl_adapt", 1), ("ffe_adapt", 1),
                    ("tgt_adapt", 1), ("detect_en", 1), ("lock", 1),
-                   ("eye_active", 1)])
+                   ("eye_active", 1), ("ffe_coarse", 1)])
 
 CFG_LANE = Struct([("mode", 2), ("detect", 2), ("precode", 1), ("gray", 1),
                    ("lowconf_margin", 8)])
@@ -204,7 +204,7 @@ def cfg_restarts(old, new):
 def seq_ctrl(**fields):
     value = dict(cdr_gear=GEAR_TRACK, cdr_hold=0, cdr_freq_hold=0,
                  tiadc_adapt=0, lvl_adapt=0, ffe_adapt=0, tgt_adapt=0,
-                 detect_en=0, lock=0, eye_active=0)
+                 detect_en=0, lock=0, eye_active=0, ffe_coarse=0)
     value.update(fields)
     return value
 

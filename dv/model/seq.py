@@ -11,7 +11,8 @@ LOCKED_STATES = [S["LOCKED"], S["EYE"]]
 
 def ctrl_of(state, burst):
     row = dict(cdr_gear=pkg.GEAR_FREQ, cdr_hold=0, cdr_freq_hold=0, tiadc_adapt=0,
-               lvl_adapt=0, ffe_adapt=0, tgt_adapt=0, detect_en=0, lock=0, eye_active=0)
+               lvl_adapt=0, ffe_adapt=0, tgt_adapt=0, detect_en=0, lock=0, eye_active=0,
+               ffe_coarse=0)
     if state in (S["RESET"], S["WAIT_SD"], S["TIMEOUT"]):
         row.update(cdr_hold=1, cdr_freq_hold=1)
     elif state == S["FREQ"]:
@@ -20,7 +21,8 @@ def ctrl_of(state, burst):
         row.update(cdr_gear=pkg.GEAR_PHASE, tiadc_adapt=1,
                    lvl_adapt=int(state >= S["ADAPT_LVL"]),
                    ffe_adapt=int(state >= S["ADAPT_FFE"]),
-                   tgt_adapt=int(state >= S["ADAPT_TGT"]))
+                   tgt_adapt=int(state >= S["ADAPT_TGT"]),
+                   ffe_coarse=int(state >= S["ADAPT_FFE"]))
     elif state in (S["DETECT"], S["LOCKED"]):
         row.update(cdr_gear=pkg.GEAR_TRACK, tiadc_adapt=1, lvl_adapt=1, ffe_adapt=1,
                    tgt_adapt=1, detect_en=1, lock=int(state == S["LOCKED"]))

@@ -54,7 +54,7 @@ module hrx_ffe
   // Configuration copy
   ffe_ctl_t csr_ctl;
   ffe_ctl_t ctl_local;
-  ffe_ctl_t ctl_s1;
+  logic [HRX_FFE_POS_W-1:0] main_pos_s1;
   /* verilator lint_off UNUSEDSIGNAL */
   logic ctl_epoch;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -79,9 +79,9 @@ module hrx_ffe
       .cfg_load(ctl_load)
   );
 
-  // A block that opens a new epoch must already be filtered with it, so we
-  // take the live configuration in that cycle rather than wait for the copy.
-  assign ctl_s1 = ctl_load ? csr_ctl : ctl_local;
+  // A block that opens a new epoch moves its marker by the live main
+  // position, since the copy loads only at the end of that cycle.
+  assign main_pos_s1 = ctl_load ? csr_ctl.main_pos : ctl_local.main_pos;
 
   // Coefficient bank
   taps_t bank_active;
@@ -92,10 +92,54 @@ module hrx_ffe
   taps_t bank_active_next;
   taps_t bank_staged_next;
 
-  assign bank_active_en   = ctl_load | bank_pending;
-  assign bank_staged_en   = ctl_load | adapt_ffe_swap;
-  assign bank_active_next = ctl_load ? csr_lane_cfg.ffe.tap : bank_staged;
-  assign bank_staged_next = ctl_load ? csr_lane_cfg.ffe.tap : adapt_ffe_bank;
+  // Bank reload on a restart, with adaptation off, or on new FFE_TAP values
+  typedef struct packed {
+    hrx_mode_e mode;
+    logic [HRX_FFE_POS_W-1:0] main_pos;
+    taps_t tap;
+  } bank_cfg_t;
+
+  localparam bank_cfg_t BankCfgDefault = '{
+      mode: HRX_CFG_DEFAULT.lane.mode,
+      main_pos: HRX_CFG_DEFAULT.ffe.main_pos,
+      tap: HRX_CFG_DEFAULT.ffe.tap
+  };
+
+  bank_cfg_t bank_cfg_incoming;
+  bank_cfg_t bank_cfg_local;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic bank_cfg_epoch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic bank_cfg_load;
+  logic bank_reload;
+
+  assign bank_cfg_incoming = '{
+          mode: csr_lane_cfg.lane.mode,
+          main_pos: csr_lane_cfg.ffe.main_pos,
+          tap: csr_lane_cfg.ffe.tap
+      };
+
+  hrx_cfg_copy #(
+      .CFG_T(bank_cfg_t),
+      .RESET_VALUE(BankCfgDefault)
+  ) u_bank_cfg_copy (
+      .clk(clk),
+      .rst_n(rst_n),
+      .block_epoch(tiadc_ffe_side_s1.epoch),
+      .cfg_active(bank_cfg_incoming),
+      .cfg_local(bank_cfg_local),
+      .cfg_epoch(bank_cfg_epoch),
+      .cfg_load(bank_cfg_load)
+  );
+
+  assign bank_reload = bank_cfg_load && (bank_cfg_local.mode != bank_cfg_incoming.mode ||
+      bank_cfg_local.main_pos != bank_cfg_incoming.main_pos ||
+      !csr_lane_cfg.adapt.ffe_en || bank_cfg_local.tap != bank_cfg_incoming.tap);
+
+  assign bank_active_en = bank_reload | bank_pending;
+  assign bank_staged_en = bank_reload | adapt_ffe_swap;
+  assign bank_active_next = bank_reload ? csr_lane_cfg.ffe.tap : bank_staged;
+  assign bank_staged_next = bank_reload ? csr_lane_cfg.ffe.tap : adapt_ffe_bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,14 +161,48 @@ module hrx_ffe
     if (!rst_n) begin
       bank_pending <= 1'b0;
     end else begin
-      bank_pending <= adapt_ffe_swap & ~ctl_load;
+      bank_pending <= adapt_ffe_swap & ~bank_reload;
     end
   end
 
   // Taps for the block at s1
+  // The placed taps reach 3,456 multipliers, so we place both candidates a
+  // cycle ahead (for a block that opens an epoch and for one that does not)
+  // and leave only a 2:1 select by ctl_load at s1. The opening candidate reads
+  // csr_lane_cfg one cycle early. The register file holds the active bank for
+  // HRX_LANE_LAT cycles after a commit, so that is the block's own bank.
+  ffe_ctl_t ctl_local_next;
+  taps_t bank_active_hold;
+  bank_cfg_t bank_cfg_next;
+  logic bank_reload_next;
+  taps_t taps_open_next;
+  taps_t taps_same_next;
+  taps_t taps_open_s1;
+  taps_t taps_same_s1;
   taps_t taps_s1;
 
-  assign taps_s1 = place_taps(ctl_load ? csr_lane_cfg.ffe.tap : bank_active, ctl_s1);
+  assign ctl_local_next = ctl_load ? csr_ctl : ctl_local;
+  assign bank_active_hold = bank_active_en ? bank_active_next : bank_active;
+  assign bank_cfg_next = bank_cfg_load ? bank_cfg_incoming : bank_cfg_local;
+  assign bank_reload_next = bank_cfg_next.mode != bank_cfg_incoming.mode ||
+      bank_cfg_next.main_pos != bank_cfg_incoming.main_pos ||
+      !csr_lane_cfg.adapt.ffe_en || bank_cfg_next.tap != bank_cfg_incoming.tap;
+  assign taps_open_next = place_taps(
+      bank_reload_next ? csr_lane_cfg.ffe.tap : bank_active_hold, csr_ctl
+  );
+  assign taps_same_next = place_taps(bank_active_hold, ctl_local_next);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taps_open_s1 <= place_taps(HRX_CFG_DEFAULT.ffe.tap, CtlDefault);
+      taps_same_s1 <= place_taps(HRX_CFG_DEFAULT.ffe.tap, CtlDefault);
+    end else begin
+      taps_open_s1 <= taps_open_next;
+      taps_same_s1 <= taps_same_next;
+    end
+  end
+
+  assign taps_s1 = ctl_load ? taps_open_s1 : taps_same_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,7 +250,7 @@ module hrx_ffe
 
   always_comb begin
     side_next_s1 = tiadc_ffe_side_s1;
-    if (ctl_s1.main_pos != '0) begin
+    if (main_pos_s1 != '0) begin
       side_next_s1.marker = marker_prev;
     end
   end

@@ -176,9 +176,9 @@ bind hrx_ffe hrx_ffe_checker #(
     .ffe_csr_taps(ffe_csr_taps),
     .taps_s1(taps_s1),
     .bank_active(bank_active),
-    .main_pos_s1(ctl_s1.main_pos),
-    .main_tap_s1(ctl_s1.main_tap),
-    .pre1_tap_s1(ctl_s1.pre1_tap),
+    .main_pos_s1(main_pos_s1),
+    .main_tap_s1(ctl_load ? csr_ctl.main_tap : ctl_local.main_tap),
+    .pre1_tap_s1(ctl_load ? csr_ctl.pre1_tap : ctl_local.pre1_tap),
     .ctl_load(ctl_load),
     .bank_pending(bank_pending)
 );

@@ -21,15 +21,15 @@ module hrx_seq
     output hrx_seq_status_t seq_csr_status
 );
 
-  localparam int SD_RUN_W = 16;
-  localparam int STATE_COUNT_W = 20;
-  localparam int WATCHDOG_W = 24;
-  localparam int WINDOW_W = 16;
-  localparam int ERR_SUM_W = 17;
-  localparam int RUN_W = 4;
-  localparam int EYE_COUNT_W = 8;
-  localparam int DWELL_W = 16;
-  localparam logic [RUN_W-1:0] DETECT_LAST_WINDOW = 4'd15;
+  localparam int SD_RUN_W = $bits(HRX_CFG_DEFAULT.seq.sd_debounce);
+  localparam int STATE_COUNT_W = $bits(HRX_CFG_DEFAULT.seq.t_freq);
+  localparam int WATCHDOG_W = $bits(HRX_CFG_DEFAULT.seq.watchdog);
+  localparam int WINDOW_W = 1 << $bits(HRX_CFG_DEFAULT.seq.lock_window);
+  localparam int ERR_SUM_W = $bits(HRX_CFG_DEFAULT.seq.lock_limit) + 1;
+  localparam int RUN_W = $bits(HRX_CFG_DEFAULT.seq.lock_good);
+  localparam int EYE_COUNT_W = $bits(HRX_CFG_DEFAULT.mon.burst);
+  localparam int DWELL_W = $bits(HRX_CFG_DEFAULT.mon.dwell);
+  localparam logic [RUN_W-1:0] DETECT_LAST_WINDOW = '1;
 
   // Fields kept from the active bank
   typedef struct packed {
@@ -37,8 +37,8 @@ module hrx_seq
     logic [HRX_FFE_POS_W-1:0] main_pos;
     hrx_cfg_seq_t seq;
     logic eye_en;
-    logic [15:0] dwell;
-    logic [7:0] burst;
+    logic [DWELL_W-1:0] dwell;
+    logic [EYE_COUNT_W-1:0] burst;
   } seq_cfg_t;
 
   function automatic hrx_seq_ctrl_t ctrl_decode(input hrx_seq_state_e state, input logic burst);
@@ -506,7 +506,11 @@ module hrx_seq
   // Registered controls and status
   hrx_seq_ctrl_t ctrl_next;
 
-  assign ctrl_next = ctrl_decode(state_next, eye_burst_next);
+  // Coarse FFE gear in the two climb steps that adapt the taps
+  always_comb begin
+    ctrl_next = ctrl_decode(state_next, eye_burst_next);
+    ctrl_next.ffe_coarse = state_next inside {HRX_SEQ_ADAPT_FFE, HRX_SEQ_ADAPT_TGT};
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

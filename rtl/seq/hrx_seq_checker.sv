@@ -1,22 +1,26 @@
 // Bound checker of the start-up sequencer
 module hrx_seq_checker
   import hrx_pkg::*;
-(
+#(
+    parameter int DWELL_W = $bits(HRX_CFG_DEFAULT.mon.dwell),
+    parameter int BURST_W = $bits(HRX_CFG_DEFAULT.mon.burst),
+    parameter int WATCHDOG_W = $bits(HRX_CFG_DEFAULT.seq.watchdog)
+) (
     input logic clk,
     input logic rst_n,
     input hrx_seq_state_e state_q,
     input hrx_seq_ctrl_t seq_lane_ctrl,
     input hrx_seq_status_t seq_csr_status,
     input hrx_cfg_seq_t cfg_seq,
-    input logic [15:0] cfg_dwell,
-    input logic [7:0] cfg_burst,
+    input logic [DWELL_W-1:0] cfg_dwell,
+    input logic [BURST_W-1:0] cfg_burst,
     input logic cfg_load,
     input logic sigdet_present,
     input logic watchdog_run_q,
-    input logic [23:0] watchdog_count_q
+    input logic [WATCHDOG_W-1:0] watchdog_count_q
 );
 
-  localparam int COUNT_W = 26;
+  localparam int COUNT_W = WATCHDOG_W + 2;
 
   logic climbing;
   logic locked;
@@ -219,6 +223,12 @@ module hrx_seq_checker
   a_timeout_set :
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_csr_status.timeout_event |-> seq_csr_status.timeout);
+
+  // Coarse FFE gear only in the two adaptation steps that adapt the taps
+  a_ffe_coarse_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_lane_ctrl.ffe_coarse |->
+      seq_lane_ctrl.ffe_adapt && state_q inside {HRX_SEQ_ADAPT_FFE, HRX_SEQ_ADAPT_TGT});
 
 endmodule
 

@@ -4,7 +4,6 @@ module hrx_seq_tb;
   import hrx_unit_pkg::*;
 
   localparam int CYCLE_LIMIT = 1_000_000;
-  localparam int TOKEN_W = 1024;
   localparam int RANDOM_CYCLES = 40_000;
 
   logic clk;
@@ -82,117 +81,63 @@ module hrx_seq_tb;
     cycle = 0;
   endtask
 
-  // Model vectors
-  function automatic logic [TOKEN_W-1:0] hex_value(input string token);
-    logic [TOKEN_W-1:0] value;
-    value = '0;
-    void'($sscanf(token, "%h", value));
-    return value;
-  endfunction
+  // Model vectors, ports by column name
+  class seq_replay extends hrx_replay;
+    virtual function int port_width(input string name);
+      case (name)
+        "sigdet_async": return 1;
+        "adc_valid": return 1;
+        "csr_lane_cfg": return $bits(hrx_cfg_t);
+        "tiadc_seq_side_s1": return $bits(hrx_side_t);
+        "lvl_seq_errors_s5": return $bits(lvl_seq_errors_s5);
+        "lvl_seq_valid_s5": return 1;
+        "seq_lane_ctrl": return $bits(hrx_seq_ctrl_t);
+        "seq_csr_status": return $bits(hrx_seq_status_t);
+        default: return -1;
+      endcase
+    endfunction
 
-  task automatic compare_port(input string name, input string token, input logic [TOKEN_W-1:0] seen,
-                              input int width);
-    logic [TOKEN_W-1:0] expected;
-    logic [TOKEN_W-1:0] mask;
-    if (token == "-") return;
-    expected = hex_value(token);
-    mask = (TOKEN_W'(1) << width) - 1'b1;
-    if ((seen & mask) == expected) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 40) begin
-        $display("FAIL %s cycle %0d: %s expected %0h seen %0h", test_name, cycle, name, expected,
-                 seen & mask);
-      end
-    end
-  endtask
+    virtual function bit port_is_output(input string name);
+      return name == "seq_lane_ctrl" || name == "seq_csr_status";
+    endfunction
 
-  task automatic replay(input string path);
-    int fd;
-    string line;
-    string columns[$];
-    string tokens[$];
-    bit in_reset;
-    test_name = path;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      check(1'b0, "cannot open vector file");
-      return;
-    end
-    in_reset = 1'b0;
-    reset_dut();
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      if (line.len() == 0) continue;
-      if (line.getc(0) == "#") begin
-        if (line.len() > 10 && line.substr(0, 9) == "# columns:") begin
-          hrx_split_tokens(line.substr(10, line.len() - 1), columns);
-        end
-        continue;
-      end
-      hrx_split_tokens(line, tokens);
-      if (tokens.size() == 0) continue;
-      if (columns.size() == 0 || tokens.size() != columns.size()) begin
-        check(1'b0, "vector line does not match its column header");
-        break;
-      end
-      foreach (columns[i]) begin
-        logic [TOKEN_W-1:0] value;
-        value = (tokens[i] == "-") ? '0 : hex_value(tokens[i]);
-        case (columns[i])
-          "sigdet_async": sigdet_async = value[0];
-          "adc_valid": adc_valid = value[0];
-          "csr_lane_cfg": csr_lane_cfg = value[$bits(hrx_cfg_t)-1:0];
-          "tiadc_seq_side_s1": tiadc_seq_side_s1 = value[$bits(hrx_side_t)-1:0];
-          "lvl_seq_errors_s5": lvl_seq_errors_s5 = value[7:0];
-          "lvl_seq_valid_s5": lvl_seq_valid_s5 = value[0];
-          "seq_lane_ctrl", "seq_csr_status": ;
-          default: begin
-            check(1'b0, {"unknown column ", columns[i]});
-            in_reset = 1'b1;
-          end
-        endcase
-      end
-      if (in_reset) break;
-      #1;
-      foreach (columns[i]) begin
-        if (columns[i] == "seq_lane_ctrl") begin
-          compare_port(columns[i], tokens[i], TOKEN_W'(seq_lane_ctrl), $bits(hrx_seq_ctrl_t));
-        end else if (columns[i] == "seq_csr_status") begin
-          compare_port(columns[i], tokens[i], TOKEN_W'(seq_csr_status), $bits(hrx_seq_status_t));
-        end
-      end
+    virtual task drive_port(input string name, input hrx_replay_word_t value);
+      case (name)
+        "sigdet_async": sigdet_async = value[0];
+        "adc_valid": adc_valid = value[0];
+        "csr_lane_cfg": csr_lane_cfg = value[$bits(hrx_cfg_t)-1:0];
+        "tiadc_seq_side_s1": tiadc_seq_side_s1 = value[$bits(hrx_side_t)-1:0];
+        "lvl_seq_errors_s5": lvl_seq_errors_s5 = value[7:0];
+        "lvl_seq_valid_s5": lvl_seq_valid_s5 = value[0];
+        default: ;
+      endcase
+    endtask
+
+    virtual function hrx_replay_word_t sample_port(input string name);
+      case (name)
+        "seq_lane_ctrl": return hrx_replay_word_t'(seq_lane_ctrl);
+        "seq_csr_status": return hrx_replay_word_t'(seq_csr_status);
+        default: return '0;
+      endcase
+    endfunction
+
+    virtual task start_file();
+      reset_dut();
+    endtask
+
+    virtual task advance_cycle();
       next_cycle();
-    end
-    $fclose(fd);
-  endtask
+    endtask
+  endclass
 
   task automatic replay_all(input string dir);
-    int list;
-    int count;
-    string path;
-    string list_name;
-    list_name = "seq_vectors.list";
-    void'($system({"ls ", dir, "/*.vec > ", list_name, " 2>/dev/null"}));
-    list  = $fopen(list_name, "r");
-    count = 0;
-    if (list != 0) begin
-      while ($fgets(
-          path, list
-      ) > 0) begin
-        string tokens[$];
-        hrx_split_tokens(path, tokens);
-        if (tokens.size() == 0) continue;
-        replay(tokens[0]);
-        count++;
-      end
-      $fclose(list);
-    end
-    $display("replayed %0d vector files from %s", count, dir);
+    seq_replay replay;
     test_name = "vectors";
-    check(count > 0, {"no vector files in ", dir});
+    replay = new();
+    replay.run_all(dir, "*.vec");
+    passed += replay.passed;
+    failed += replay.failed;
+    check(replay.files > 0, {"no vector files in ", dir});
   endtask
 
   // Directed sequences. The expected states, controls and events come from
@@ -205,22 +150,25 @@ module hrx_seq_tb;
   localparam logic [4:0] EV_EYE_DONE = 5'b00001;
 
   function automatic hrx_seq_ctrl_t table_row(input hrx_seq_state_e state, input logic burst);
-    //                        gear            hold   fhold  tiadc  lvl    ffe    tgt    det    lock   eye
+    //                        gear            hold   fhold  tiadc  lvl    ffe    tgt    det    lock   eye    coarse
     unique case (state)
-      HRX_SEQ_FREQ: return '{HRX_GEAR_FREQ, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
-      HRX_SEQ_PHASE: return '{HRX_GEAR_PHASE, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
+      HRX_SEQ_FREQ:
+      return '{HRX_GEAR_FREQ, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
+      HRX_SEQ_PHASE:
+      return '{HRX_GEAR_PHASE, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
       HRX_SEQ_ADAPT_LVL:
-      return '{HRX_GEAR_PHASE, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
+      return '{HRX_GEAR_PHASE, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
       HRX_SEQ_ADAPT_FFE:
-      return '{HRX_GEAR_PHASE, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0};
+      return '{HRX_GEAR_PHASE, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1};
       HRX_SEQ_ADAPT_TGT:
-      return '{HRX_GEAR_PHASE, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0};
+      return '{HRX_GEAR_PHASE, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b1};
       HRX_SEQ_DETECT:
-      return '{HRX_GEAR_TRACK, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0};
+      return '{HRX_GEAR_TRACK, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0};
       HRX_SEQ_LOCKED:
-      return '{HRX_GEAR_TRACK, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0};
-      HRX_SEQ_EYE: return '{HRX_GEAR_TRACK, burst, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, burst};
-      default: return '{HRX_GEAR_FREQ, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
+      return '{HRX_GEAR_TRACK, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0};
+      HRX_SEQ_EYE:
+      return '{HRX_GEAR_TRACK, burst, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, burst, 1'b0};
+      default: return '{HRX_GEAR_FREQ, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
     endcase
   endfunction
 
