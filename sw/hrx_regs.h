@@ -189,7 +189,9 @@
 #define HRX_SEQ_WATCHDOG_TIME_SHIFT 0
 
 #define HRX_LOCK_CTRL_OFFSET 0x080u
+/* The window resets to 6 + floor(log2(144 / SYMBOLS)), so 9 at 16 symbols */
 #define HRX_LOCK_CTRL_RESET 0x00120326u
+#define HRX_LOCK_CTRL_RESET_16_SYMBOLS 0x00120329u
 #define HRX_LOCK_CTRL_WINDOW_MASK 0x0000000Fu
 #define HRX_LOCK_CTRL_WINDOW_SHIFT 0
 #define HRX_LOCK_CTRL_GOOD_MASK 0x000000F0u
@@ -307,7 +309,7 @@
 #define HRX_TRIM_LIVE_SKEW_MASK 0x003F0000u
 #define HRX_TRIM_LIVE_SKEW_SHIFT 16
 
-/* Monitor registers. The monitor is not built yet and these answer PSLVERR. */
+/* Monitor registers. Counters read the last CNT_CTRL snapshot. */
 #define HRX_CNT_CTRL_OFFSET 0x500u
 #define HRX_CNT_CTRL_SNAPSHOT_MASK 0x00000001u
 #define HRX_CNT_CTRL_SNAPSHOT_SHIFT 0
@@ -325,17 +327,23 @@
 #define HRX_SNR_OFFSET 0x520u
 #define HRX_SNR_VALUE_MASK 0x0000FFFFu
 #define HRX_SNR_VALUE_SHIFT 0
+/* SNR is signed dB with 8 fraction bits, read sign-extended */
+#define HRX_SNR_FRAC_BITS 8
 #define HRX_EYE_ERR_OFFSET 0x524u
 #define HRX_EYE_COUNT_OFFSET 0x528u
 #define HRX_HIST_CTRL_OFFSET 0x600u
 #define HRX_HIST_CTRL_CLEAR_MASK 0x00000001u
 #define HRX_HIST_CTRL_CLEAR_SHIFT 0
+#define HRX_HIST_CTRL_CLEARING_MASK 0x00000001u
+#define HRX_HIST_CTRL_CLEARING_SHIFT 0
 #define HRX_HIST_ADDR_OFFSET 0x604u
 #define HRX_HIST_ADDR_BIN_MASK 0x000000FFu
 #define HRX_HIST_ADDR_BIN_SHIFT 0
 #define HRX_HIST_ADDR_LEVEL_MASK 0x00000300u
 #define HRX_HIST_ADDR_LEVEL_SHIFT 8
 #define HRX_HIST_DATA_OFFSET 0x608u
+#define HRX_HIST_BINS 256u
+#define HRX_HIST_BIN_ZERO 128u
 
 /* MODE values */
 #define HRX_MODE_PAM4_53G 0u

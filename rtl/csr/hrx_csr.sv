@@ -7,6 +7,7 @@
 // separately.
 module hrx_csr
   import hrx_pkg::*;
+  import hrx_mon_pkg::*;
 #(
     parameter int SYMBOLS = 144,
     parameter int ADC_SLICES = 48,
@@ -40,16 +41,24 @@ module hrx_csr
     output logic                               csr_lane_epoch,
     output logic                               csr_out_ts_arm,
     input  logic                               out_csr_epoch,
+    // The eye-done event is taken from the monitor instead.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  hrx_seq_status_t                    seq_csr_status,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  hrx_cdr_status_t                    lf_csr_status,
     input  hrx_ts_status_t                     out_csr_ts,
     input  hrx_tap_t        [HRX_FFE_TAPS-1:0] ffe_csr_taps,
     input  hrx_lvl_tbl_t                       lvl_csr_tbl,
-    input  hrx_trim_t       [  ADC_SLICES-1:0] tiadc_csr_trim
+    input  hrx_trim_t       [  ADC_SLICES-1:0] tiadc_csr_trim,
+
+    // Monitor
+    output hrx_mon_req_t    csr_mon_req,
+    input  hrx_mon_rsp_t    mon_csr_rsp,
+    input  hrx_mon_status_t mon_csr_status
 );
 
   localparam int IRQ_BITS = 7;
-  localparam logic [31:0] CSR_ID = 32'h4852_5801;
+  localparam logic [HRX_APB_DW-1:0] CSR_ID = 32'h4852_5801;
 
   // APB-side register addresses
   localparam logic [HRX_APB_AW-1:0] ADDR_ID = 12'h000;
@@ -102,29 +111,47 @@ module hrx_csr
   localparam logic [HRX_APB_AW-1:0] ADDR_LVL_THR_LIVE = 12'h3C0;
   localparam logic [HRX_APB_AW-1:0] ADDR_TRIM_LIVE = 12'h400;
 
-  localparam logic [31:0] BUILD_WORD = {
+  // Monitor registers
+  localparam logic [HRX_APB_AW-1:0] ADDR_CNT_CTRL = 12'h500;
+  localparam logic [HRX_APB_AW-1:0] ADDR_PRBS_ERR_LO = 12'h504;
+  localparam logic [HRX_APB_AW-1:0] ADDR_PRBS_ERR_HI = 12'h508;
+  localparam logic [HRX_APB_AW-1:0] ADDR_PRBS_BITS_LO = 12'h50C;
+  localparam logic [HRX_APB_AW-1:0] ADDR_PRBS_BITS_HI = 12'h510;
+  localparam logic [HRX_APB_AW-1:0] ADDR_LOWCONF_COUNT = 12'h514;
+  localparam logic [HRX_APB_AW-1:0] ADDR_SYMERR_COUNT = 12'h518;
+  localparam logic [HRX_APB_AW-1:0] ADDR_PRBS_STATUS = 12'h51C;
+  localparam logic [HRX_APB_AW-1:0] ADDR_SNR = 12'h520;
+  localparam logic [HRX_APB_AW-1:0] ADDR_EYE_ERR = 12'h524;
+  localparam logic [HRX_APB_AW-1:0] ADDR_EYE_COUNT = 12'h528;
+  localparam logic [HRX_APB_AW-1:0] ADDR_HIST_CTRL = 12'h600;
+  localparam logic [HRX_APB_AW-1:0] ADDR_HIST_ADDR = 12'h604;
+  localparam logic [HRX_APB_AW-1:0] ADDR_HIST_DATA = 12'h608;
+
+  localparam logic [HRX_APB_DW-1:0] BUILD_WORD = {
     4'd0, 4'(ACS_PER_STAGE), 8'(MLSE_BLOCK), 8'(ADC_SLICES), 8'(SYMBOLS)
   };
 
   typedef enum logic [1:0] {
     APB_IDLE,
+    APB_WAIT,
     APB_RESP,
     APB_DONE
   } apb_state_e;
 
   // Sign extension of register fields
-  function automatic logic [31:0] sext(input logic [31:0] value, input int width);
-    logic [31:0] result;
-    for (int b = 0; b < 32; b++) begin
+  function automatic logic [HRX_APB_DW-1:0] sext(input logic [HRX_APB_DW-1:0] value,
+                                                 input int width);
+    logic [HRX_APB_DW-1:0] result;
+    for (int b = 0; b < HRX_APB_DW; b++) begin
       result[b] = (b < width) ? value[b] : value[width-1];
     end
     return result;
   endfunction
 
   // Register image of a shadow address
-  function automatic logic [31:0] shadow_image(input hrx_cfg_t cfg,
-                                               input logic [HRX_APB_AW-1:0] addr);
-    logic [31:0] image;
+  function automatic logic [HRX_APB_DW-1:0] shadow_image(input hrx_cfg_t cfg,
+                                                         input logic [HRX_APB_AW-1:0] addr);
+    logic [HRX_APB_DW-1:0] image;
     image = '0;
     unique case (addr)
       ADDR_MODE: image[1:0] = cfg.lane.mode;
@@ -135,10 +162,10 @@ module hrx_csr
         image[15:8] = cfg.lane.lowconf_margin;
       end
       ADDR_FFE_MAIN: begin
-        image = sext(32'(cfg.ffe.main_tap), HRX_TAP_W) << 16;
+        image = sext(HRX_APB_DW'(cfg.ffe.main_tap), HRX_TAP_W) << 16;
         image[4:0] = cfg.ffe.main_pos;
       end
-      ADDR_FFE_PRE1: image = sext(32'(cfg.ffe.pre1_tap), HRX_TAP_W);
+      ADDR_FFE_PRE1: image = sext(HRX_APB_DW'(cfg.ffe.pre1_tap), HRX_TAP_W);
       ADDR_CDR_KP: image[4:0] = cfg.cdr.kp;
       ADDR_CDR_KI: image[4:0] = cfg.cdr.ki;
       ADDR_CDR_CTRL: begin
@@ -178,8 +205,8 @@ module hrx_csr
       end
       ADDR_LOCK_LIMIT: image[15:0] = cfg.seq.lock_limit;
       ADDR_TS_CTRL: image[HRX_TS_DELAY_W-1:0] = cfg.ts.ts_pi_delay;
-      ADDR_EYE_PI_OFFSET: image = sext(32'(cfg.mon.pi_offset), HRX_PI_W);
-      ADDR_EYE_LVL_OFFSET: image = sext(32'(cfg.mon.lvl_offset), HRX_Y_W);
+      ADDR_EYE_PI_OFFSET: image = sext(HRX_APB_DW'(cfg.mon.pi_offset), HRX_PI_W);
+      ADDR_EYE_LVL_OFFSET: image = sext(HRX_APB_DW'(cfg.mon.lvl_offset), HRX_Y_W);
       ADDR_EYE_CTRL: begin
         image[0] = cfg.mon.eye_en;
         image[15:8] = cfg.mon.burst;
@@ -192,9 +219,9 @@ module hrx_csr
       end
       default: begin
         if (addr[11:7] == ADDR_FFE_TAP[11:7] && int'(addr[6:2]) < HRX_FFE_TAPS) begin
-          image = sext(32'(cfg.ffe.tap[addr[6:2]]), HRX_TAP_W);
+          image = sext(HRX_APB_DW'(cfg.ffe.tap[addr[6:2]]), HRX_TAP_W);
         end else if (addr[11:6] == ADDR_LVL_TARGET[11:6]) begin
-          image = sext(32'(cfg.adapt.target[addr[5:2]]), HRX_TGT_W);
+          image = sext(HRX_APB_DW'(cfg.adapt.target[addr[5:2]]), HRX_TGT_W);
         end
       end
     endcase
@@ -203,7 +230,7 @@ module hrx_csr
 
   // Shadow bank with one register image written back
   function automatic hrx_cfg_t shadow_update(input hrx_cfg_t cfg, input logic [HRX_APB_AW-1:0] addr,
-                                             input logic [31:0] image);
+                                             input logic [HRX_APB_DW-1:0] image);
     hrx_cfg_t result;
     result = cfg;
     unique case (addr)
@@ -287,9 +314,9 @@ module hrx_csr
   logic apb_accept;
   logic apb_complete;
   logic [HRX_APB_AW-1:0] apb_addr_q;
-  logic [31:0] apb_wdata_q;
+  logic [HRX_APB_DW-1:0] apb_wdata_q;
   logic [3:0] apb_strb_q;
-  logic [31:0] apb_wmask;
+  logic [HRX_APB_DW-1:0] apb_wmask;
   logic apb_write_q;
   logic apb_write_en;
 
@@ -301,11 +328,13 @@ module hrx_csr
   logic decode_read_only;
   logic decode_reserved;
   logic decode_error;
-  logic [31:0] decode_rdata;
-  logic [31:0] decode_shadow_image;
+  logic decode_hist_wait;
+  logic decode_lane_writable;
+  logic [HRX_APB_DW-1:0] decode_rdata;
+  logic [HRX_APB_DW-1:0] decode_shadow_image;
   logic [4:0] decode_merged_low;
-  logic [31:0] decode_status;
-  logic [31:0] decode_lane_rdata;
+  logic [HRX_APB_DW-1:0] decode_status;
+  logic [HRX_APB_DW-1:0] decode_lane_rdata;
 
   // Shadow bank, interrupts and held commit
   hrx_cfg_t shadow_cfg_q;
@@ -328,6 +357,11 @@ module hrx_csr
   logic lane_commit_done;
   logic ts_capture_write;
 
+  // Monitor requests and the waiting histogram read
+  logic hist_read_q;
+  logic hist_done;
+  logic [HRX_HIST_ADDR_W-1:0] hist_addr_mask;
+
   // APB handshake
   // A transfer is taken in its first access cycle and answered with pready in
   // the next. The DONE state waits for penable to drop, so a master that holds
@@ -342,10 +376,27 @@ module hrx_csr
       apb_state_q <= APB_IDLE;
     end else begin
       unique case (apb_state_q)
-        APB_IDLE: if (apb_accept) apb_state_q <= APB_RESP;
-        APB_RESP: apb_state_q <= apb_access ? APB_DONE : APB_IDLE;
-        APB_DONE: if (!apb_access) apb_state_q <= APB_IDLE;
-        default:  apb_state_q <= APB_IDLE;
+        APB_IDLE: begin
+          if (apb_accept) begin
+            apb_state_q <= decode_hist_wait ? APB_WAIT : APB_RESP;
+          end
+        end
+        APB_WAIT: begin
+          if (hist_done) begin
+            apb_state_q <= APB_RESP;
+          end
+        end
+        APB_RESP: begin
+          apb_state_q <= apb_access ? APB_DONE : APB_IDLE;
+        end
+        APB_DONE: begin
+          if (!apb_access) begin
+            apb_state_q <= APB_IDLE;
+          end
+        end
+        default: begin
+          apb_state_q <= APB_IDLE;
+        end
       endcase
     end
   end
@@ -355,10 +406,14 @@ module hrx_csr
       pready  <= 1'b0;
       pslverr <= 1'b0;
       prdata  <= '0;
-    end else if (apb_accept) begin
+    end else if (apb_accept && !decode_hist_wait) begin
       pready  <= 1'b1;
       pslverr <= decode_error;
       prdata  <= (pwrite || decode_error) ? '0 : decode_rdata;
+    end else if (apb_state_q == APB_WAIT && hist_done) begin
+      pready  <= 1'b1;
+      pslverr <= lane_rst_req;
+      prdata  <= lane_rst_req ? '0 : mon_csr_rsp.hist_data;
     end else if (pready) begin
       pready  <= 1'b0;
       pslverr <= 1'b0;
@@ -451,8 +506,8 @@ module hrx_csr
         decode_read_only = 1'b1;
         decode_rdata = decode_status;
       end
-      ADDR_IRQ_STATUS: decode_rdata = 32'(irq_status_q);
-      ADDR_IRQ_ENABLE: decode_rdata = 32'(irq_enable_q);
+      ADDR_IRQ_STATUS: decode_rdata = HRX_APB_DW'(irq_status_q);
+      ADDR_IRQ_ENABLE: decode_rdata = HRX_APB_DW'(irq_enable_q);
       default: begin
         decode_apb_reg = 1'b0;
         decode_rdata   = decode_shadow ? decode_shadow_image : decode_lane_rdata;
@@ -468,22 +523,36 @@ module hrx_csr
       ADDR_TS_CAPTURE: decode_lane_rdata = '0;
       ADDR_UI_COUNT_LO: decode_lane_rdata = out_csr_ts.ui_count[31:0];
       ADDR_UI_COUNT_HI: decode_lane_rdata = out_csr_ts.ui_count[63:32];
-      ADDR_PI_PHASE: decode_lane_rdata = 32'(out_csr_ts.pi_phase);
-      ADDR_LATENCY_UI: decode_lane_rdata = 32'(out_csr_ts.latency_ui);
-      ADDR_CDR_FREQ: decode_lane_rdata = sext(32'(lf_csr_status.freq), HRX_FREQ_W);
-      ADDR_CDR_PPM: decode_lane_rdata = sext(32'(lf_csr_status.ppm), HRX_PPM_W);
+      ADDR_PI_PHASE: decode_lane_rdata = HRX_APB_DW'(out_csr_ts.pi_phase);
+      ADDR_LATENCY_UI: decode_lane_rdata = HRX_APB_DW'(out_csr_ts.latency_ui);
+      ADDR_CDR_FREQ: decode_lane_rdata = sext(HRX_APB_DW'(lf_csr_status.freq), HRX_FREQ_W);
+      ADDR_CDR_PPM: decode_lane_rdata = sext(HRX_APB_DW'(lf_csr_status.ppm), HRX_PPM_W);
       ADDR_PI_CODE: decode_lane_rdata = {23'd0, lf_csr_status.sparse, 1'b0, lf_csr_status.pi_code};
+      ADDR_CNT_CTRL: decode_lane_rdata = '0;
+      ADDR_PRBS_ERR_LO: decode_lane_rdata = mon_csr_status.prbs_err[31:0];
+      ADDR_PRBS_ERR_HI: decode_lane_rdata = mon_csr_status.prbs_err[63:32];
+      ADDR_PRBS_BITS_LO: decode_lane_rdata = mon_csr_status.prbs_bits[31:0];
+      ADDR_PRBS_BITS_HI: decode_lane_rdata = mon_csr_status.prbs_bits[63:32];
+      ADDR_LOWCONF_COUNT: decode_lane_rdata = mon_csr_status.lowconf;
+      ADDR_SYMERR_COUNT: decode_lane_rdata = mon_csr_status.symerr;
+      ADDR_PRBS_STATUS: decode_lane_rdata = HRX_APB_DW'(mon_csr_status.prbs_lock);
+      ADDR_SNR: decode_lane_rdata = sext(HRX_APB_DW'(mon_csr_status.snr), HRX_SNR_W);
+      ADDR_EYE_ERR: decode_lane_rdata = mon_csr_status.eye_err;
+      ADDR_EYE_COUNT: decode_lane_rdata = mon_csr_status.eye_count;
+      ADDR_HIST_CTRL: decode_lane_rdata = HRX_APB_DW'(mon_csr_status.hist_clearing);
+      ADDR_HIST_ADDR: decode_lane_rdata = HRX_APB_DW'(mon_csr_status.hist_addr);
+      ADDR_HIST_DATA: decode_lane_rdata = '0;
       default: begin
         decode_lane_reg = 1'b0;
         if (paddr[11:7] == ADDR_FFE_TAP_LIVE[11:7] && int'(paddr[6:2]) < HRX_FFE_TAPS) begin
           decode_lane_reg   = 1'b1;
-          decode_lane_rdata = sext(32'(ffe_csr_taps[paddr[6:2]]), HRX_TAP_W);
+          decode_lane_rdata = sext(HRX_APB_DW'(ffe_csr_taps[paddr[6:2]]), HRX_TAP_W);
         end else if (paddr[11:6] == ADDR_LVL_TARGET_LIVE[11:6]) begin
           decode_lane_reg   = 1'b1;
-          decode_lane_rdata = sext(32'(lvl_csr_tbl.target[paddr[5:2]]), HRX_TGT_W);
+          decode_lane_rdata = sext(HRX_APB_DW'(lvl_csr_tbl.target[paddr[5:2]]), HRX_TGT_W);
         end else if (paddr[11:6] == ADDR_LVL_THR_LIVE[11:6] && int'(paddr[5:2]) < HRX_THRESHOLDS) begin
           decode_lane_reg   = 1'b1;
-          decode_lane_rdata = sext(32'(lvl_csr_tbl.thr[paddr[5:2]]), HRX_TGT_W);
+          decode_lane_rdata = sext(HRX_APB_DW'(lvl_csr_tbl.thr[paddr[5:2]]), HRX_TGT_W);
         end else if (paddr[11:8] == ADDR_TRIM_LIVE[11:8] && int'(paddr[7:2]) < ADC_SLICES) begin
           decode_lane_reg = 1'b1;
           decode_lane_rdata[5:0] = tiadc_csr_trim[paddr[7:2]].offset;
@@ -494,8 +563,11 @@ module hrx_csr
     endcase
   end
 
-  // The monitor block (0x500 to 0x608) is not built, so its addresses fall
-  // into the unmapped range and answer PSLVERR.
+  // A histogram read during the clear sweep answers PSLVERR at once and never
+  // reaches the monitor.
+  assign decode_lane_writable = paddr inside {ADDR_TS_CAPTURE, ADDR_CNT_CTRL, ADDR_HIST_CTRL,
+                                              ADDR_HIST_ADDR};
+
   always_comb begin
     decode_error = 1'b0;
     if (!decode_aligned) begin
@@ -505,11 +577,14 @@ module hrx_csr
     end else if (decode_shadow) begin
       decode_error = pwrite & decode_reserved;
     end else if (decode_lane_reg) begin
-      decode_error = lane_rst_req | (pwrite & (paddr != ADDR_TS_CAPTURE));
+      decode_error = lane_rst_req | (pwrite & ~decode_lane_writable) |
+          (~pwrite & (paddr == ADDR_HIST_DATA) & mon_csr_status.hist_clearing);
     end else begin
       decode_error = 1'b1;
     end
   end
+
+  assign decode_hist_wait = ~pwrite & (paddr == ADDR_HIST_DATA) & ~decode_error;
 
   // Write effects, all on the edge that completes the transfer
   assign shadow_we = apb_write_en && apb_addr_q >= ADDR_MODE && apb_addr_q < ADDR_LANE_BASE;
@@ -524,10 +599,39 @@ module hrx_csr
       (irq_enable_q & ~apb_wmask[IRQ_BITS-1:0]) |
       (apb_wdata_q[IRQ_BITS-1:0] & apb_wmask[IRQ_BITS-1:0]) : irq_enable_q;
 
+  // Monitor requests
+  // The histogram read leaves one cycle after the accept, from a flop. A lane
+  // reset request ends the wait with PSLVERR, because the monitor drops the
+  // read when it enters reset.
+  assign hist_done = mon_csr_rsp.hist_valid | lane_rst_req;
+  assign hist_addr_mask = apb_wmask[HRX_HIST_ADDR_W-1:0];
+
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      hist_read_q <= 1'b0;
+    end else begin
+      hist_read_q <= apb_accept & decode_hist_wait;
+    end
+  end
+
+  always_comb begin
+    csr_mon_req = '0;
+    csr_mon_req.cnt_snapshot = apb_write_en && apb_addr_q == ADDR_CNT_CTRL && apb_wmask[0] &&
+        apb_wdata_q[0];
+    csr_mon_req.cnt_clear = apb_write_en && apb_addr_q == ADDR_CNT_CTRL && apb_wmask[1] &&
+        apb_wdata_q[1];
+    csr_mon_req.hist_clear = apb_write_en && apb_addr_q == ADDR_HIST_CTRL && apb_wmask[0] &&
+        apb_wdata_q[0];
+    csr_mon_req.hist_addr_write = apb_write_en && apb_addr_q == ADDR_HIST_ADDR;
+    csr_mon_req.hist_addr = (mon_csr_status.hist_addr & ~hist_addr_mask) |
+        (apb_wdata_q[HRX_HIST_ADDR_W-1:0] & hist_addr_mask);
+    csr_mon_req.hist_read = hist_read_q;
+  end
+
   // Shadow bank
   always_ff @(posedge clk or negedge apb_rst_n) begin
     if (!apb_rst_n) begin
-      shadow_cfg_q <= HRX_CFG_DEFAULT;
+      shadow_cfg_q <= hrx_cfg_default(SYMBOLS);
     end else if (shadow_we) begin
       shadow_cfg_q <= shadow_update(
           shadow_cfg_q,
@@ -560,7 +664,7 @@ module hrx_csr
 
   always_ff @(posedge clk or negedge lane_rst_n) begin
     if (!lane_rst_n) begin
-      csr_lane_cfg   <= HRX_CFG_DEFAULT;
+      csr_lane_cfg   <= hrx_cfg_default(SYMBOLS);
       csr_lane_epoch <= 1'b0;
     end else if (lane_commit_load) begin
       csr_lane_cfg   <= shadow_cfg_q;
@@ -598,8 +702,10 @@ module hrx_csr
   // Interrupts
   // Lane events are dropped while the lane reset is requested. An event beats
   // a write-one-to-clear of the same bit.
+  // The eye-done event comes from the monitor, once EYE_ERR and EYE_COUNT
+  // hold the scan's totals, and not from the sequencer.
   assign irq_events = {
-    seq_csr_status.eye_done_event,
+    mon_csr_status.eye_done_event,
     out_csr_ts.done_event,
     lane_commit_done,
     seq_csr_status.timeout_event,

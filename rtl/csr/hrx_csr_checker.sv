@@ -22,11 +22,21 @@ module hrx_csr_checker
     input logic csr_lane_epoch,
     input logic csr_out_ts_arm,
     input logic lane_in_flight,
-    input logic lane_commit_load
+    input logic lane_commit_load,
+    input logic apb_accept,
+    input logic [HRX_APB_AW-1:0] paddr,
+    input logic pwrite,
+    input logic apb_waiting,
+    input logic hist_clearing
 );
+
+  localparam logic [HRX_APB_AW-1:0] ADDR_HIST_DATA = 12'h608;
+  localparam int HIST_WAIT_MAX = 4;
 
   logic apb_access;
   logic apb_completed_q;
+  logic [2:0] hist_wait_q;
+  logic sweep_read_q;
 
   assign apb_access = psel & penable;
 
@@ -38,6 +48,27 @@ module hrx_csr_checker
       apb_completed_q <= 1'b1;
     end else if (!apb_access) begin
       apb_completed_q <= 1'b0;
+    end
+  end
+
+  // Extra wait states of a histogram read, and reads taken during the sweep
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      hist_wait_q <= '0;
+    end else if (!apb_waiting) begin
+      hist_wait_q <= '0;
+    end else if (hist_wait_q != 3'd7) begin
+      hist_wait_q <= hist_wait_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      sweep_read_q <= 1'b0;
+    end else if (apb_accept) begin
+      sweep_read_q <= !pwrite && paddr == ADDR_HIST_DATA && hist_clearing;
+    end else if (pready) begin
+      sweep_read_q <= 1'b0;
     end
   end
 
@@ -62,6 +93,15 @@ module hrx_csr_checker
 
   a_no_accept_in_reset_request :
   assert property (disable iff (!apb_rst_n) $rose(pready) |-> !$past(apb_rst_req));
+
+  a_hist_wait_bounded :
+  assert property (disable iff (!apb_rst_n) hist_wait_q <= 3'(HIST_WAIT_MAX));
+
+  a_no_wait_during_sweep :
+  assert property (disable iff (!apb_rst_n) sweep_read_q |-> !apb_waiting);
+
+  a_sweep_read_errors :
+  assert property (disable iff (!apb_rst_n) pready && sweep_read_q |-> pslverr && prdata == '0);
 
   // Commit
   a_no_load_in_flight :
@@ -126,5 +166,10 @@ bind hrx_csr hrx_csr_checker u_checker (
     .csr_lane_epoch(csr_lane_epoch),
     .csr_out_ts_arm(csr_out_ts_arm),
     .lane_in_flight(lane_in_flight),
-    .lane_commit_load(lane_commit_load)
+    .lane_commit_load(lane_commit_load),
+    .apb_accept(apb_accept),
+    .paddr(paddr),
+    .pwrite(pwrite),
+    .apb_waiting(apb_state_q == APB_WAIT),
+    .hist_clearing(mon_csr_status.hist_clearing)
 );

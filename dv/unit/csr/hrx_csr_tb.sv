@@ -1,6 +1,7 @@
 // Unit test of hrx_csr against a cycle model of the register map
 module hrx_csr_tb
   import hrx_pkg::*;
+  import hrx_mon_pkg::*;
 #(
     parameter int SYMBOLS = 144,
     parameter int ADC_SLICES = SYMBOLS == 144 ? 48 : 16,
@@ -10,6 +11,11 @@ module hrx_csr_tb
 
   localparam int LAT_MAX = 64;
   localparam int MAX_CYCLES = 2_000_000;
+  localparam int HIST_SWEEP = 256;
+
+  // LOCK_CTRL.window grows with floor(log2(144 / SYMBOLS))
+  localparam int LOCK_WINDOW = 6 + $clog2(144 / SYMBOLS + 1) - 1;
+  localparam bit [31:0] LOCK_CTRL_RESET = 32'h0012_0320 | 32'(LOCK_WINDOW);
 
   typedef enum int {
     K_RO,
@@ -18,7 +24,8 @@ module hrx_csr_tb
     K_W1C,
     K_RWS,
     K_LANE_RO,
-    K_LANE_WO
+    K_LANE_WO,
+    K_LANE_RW
   } kind_e;
 
   typedef struct {
@@ -69,6 +76,9 @@ module hrx_csr_tb
   hrx_tap_t [HRX_FFE_TAPS-1:0] ffe_csr_taps = '0;
   hrx_lvl_tbl_t lvl_csr_tbl = '0;
   hrx_trim_t [ADC_SLICES-1:0] tiadc_csr_trim = '0;
+  hrx_mon_req_t csr_mon_req;
+  hrx_mon_rsp_t mon_csr_rsp = '0;
+  hrx_mon_status_t mon_csr_status = '0;
 
   always #5 clk = ~clk;
 
@@ -121,7 +131,10 @@ module hrx_csr_tb
       .out_csr_ts(out_csr_ts),
       .ffe_csr_taps(ffe_csr_taps),
       .lvl_csr_tbl(lvl_csr_tbl),
-      .tiadc_csr_trim(tiadc_csr_trim)
+      .tiadc_csr_trim(tiadc_csr_trim),
+      .csr_mon_req(csr_mon_req),
+      .mon_csr_rsp(mon_csr_rsp),
+      .mon_csr_status(mon_csr_status)
   );
 
   // Lane delay: the epoch reaches the PCS port lane_latency cycles after it
@@ -276,7 +289,7 @@ module hrx_csr_tb
     add_field("SEQ_ADAPT", "TIME", 19, 0);
     add_reg("SEQ_WATCHDOG", 'h07C, K_RWS, 16384);
     add_field("SEQ_WATCHDOG", "TIME", 23, 0);
-    add_reg("LOCK_CTRL", 'h080, K_RWS, 'h0012_0326);
+    add_reg("LOCK_CTRL", 'h080, K_RWS, LOCK_CTRL_RESET);
     add_field("LOCK_CTRL", "WINDOW", 3, 0);
     add_field("LOCK_CTRL", "GOOD", 7, 4);
     add_field("LOCK_CTRL", "FAIL", 11, 8);
@@ -341,6 +354,29 @@ module hrx_csr_tb
       add_field(name, "GAIN", 13, 8);
       add_field(name, "SKEW", 21, 16);
     end
+
+    add_reg("CNT_CTRL", 'h500, K_LANE_WO, 0);
+    add_field("CNT_CTRL", "SNAPSHOT", 0, 0);
+    add_field("CNT_CTRL", "CLEAR", 1, 1);
+    add_reg("PRBS_ERR_LO", 'h504, K_LANE_RO, 0);
+    add_reg("PRBS_ERR_HI", 'h508, K_LANE_RO, 0);
+    add_reg("PRBS_BITS_LO", 'h50C, K_LANE_RO, 0);
+    add_reg("PRBS_BITS_HI", 'h510, K_LANE_RO, 0);
+    add_reg("LOWCONF_COUNT", 'h514, K_LANE_RO, 0);
+    add_reg("SYMERR_COUNT", 'h518, K_LANE_RO, 0);
+    add_reg("PRBS_STATUS", 'h51C, K_LANE_RO, 0);
+    add_field("PRBS_STATUS", "LOCKED", 0, 0);
+    add_reg("SNR", 'h520, K_LANE_RO, 0);
+    add_field("SNR", "VALUE", 15, 0);
+    add_reg("EYE_ERR", 'h524, K_LANE_RO, 0);
+    add_reg("EYE_COUNT", 'h528, K_LANE_RO, 0);
+    add_reg("HIST_CTRL", 'h600, K_LANE_RW, 0);
+    add_field("HIST_CTRL", "CLEAR", 0, 0);
+    add_field("HIST_CTRL", "CLEARING", 0, 0);
+    add_reg("HIST_ADDR", 'h604, K_LANE_RW, 0);
+    add_field("HIST_ADDR", "BIN", 7, 0);
+    add_field("HIST_ADDR", "LEVEL", 9, 8);
+    add_reg("HIST_DATA", 'h608, K_LANE_RO, 0);
   endfunction
 
   // Register header
@@ -422,7 +458,11 @@ module hrx_csr_tb
         key = {"HRX_", r.name, "_OFFSET"};
         check_header_value(key, r.offset);
         if (header.exists(key)) regs[r.name].offset = header[key];
-        if (r.kind inside {K_RO, K_RW, K_W1C, K_RWS} && r.name != "BUILD") begin
+        // The header holds the LOCK_CTRL reset of both builds
+        if (r.name == "LOCK_CTRL") begin
+          check_header_value("HRX_LOCK_CTRL_RESET", 32'h0012_0326);
+          check_header_value("HRX_LOCK_CTRL_RESET_16_SYMBOLS", 32'h0012_0329);
+        end else if (r.kind inside {K_RO, K_RW, K_W1C, K_RWS} && r.name != "BUILD") begin
           check_header_value({"HRX_", r.name, "_RESET"}, r.reset);
         end
       end else if (index == 0) begin
@@ -496,7 +536,8 @@ module hrx_csr_tb
   typedef enum int {
     M_IDLE,
     M_RESP,
-    M_DONE
+    M_DONE,
+    M_HIST
   } m_state_e;
 
   bit [31:0] m_shadow[int];
@@ -515,6 +556,7 @@ module hrx_csr_tb
   bit m_pslverr;
   bit [31:0] m_prdata;
   bit m_wr_ok;
+  hrx_mon_req_t m_req;
   int m_wr_addr;
   bit [31:0] m_wr_data;
   bit [3:0] m_wr_strb;
@@ -535,6 +577,10 @@ module hrx_csr_tb
   int cov_lane_event_blocked = 0;
   int cov_loads = 0;
   int cov_commit_done = 0;
+  int cov_hist_read = 0;
+  int cov_hist_clearing_err = 0;
+  int cov_hist_reset_err = 0;
+  int cov_cnt_snapshot_clear = 0;
 
   function automatic bit [31:0] sext_image(input bit [31:0] image, input int sign_bit);
     bit [31:0] result;
@@ -628,6 +674,7 @@ module hrx_csr_tb
     m_pslverr = 0;
     m_prdata = 0;
     m_wr_ok = 0;
+    m_req = '0;
     m_wr_addr = 0;
     m_wr_data = 0;
     m_wr_strb = 0;
@@ -664,7 +711,7 @@ module hrx_csr_tb
       return;
     end
     r = regs[reg_names[reg_at[addr]]];
-    if (r.kind inside {K_LANE_RO, K_LANE_WO} && in_lane_reset) begin
+    if (r.kind inside {K_LANE_RO, K_LANE_WO, K_LANE_RW} && in_lane_reset) begin
       err = 1;
       return;
     end
@@ -717,7 +764,21 @@ module hrx_csr_tb
           rdata[5:0]   = tiadc_csr_trim[(addr-off("TRIM_LIVE0"))/4].offset;
           rdata[13:8]  = tiadc_csr_trim[(addr-off("TRIM_LIVE0"))/4].gain;
           rdata[21:16] = tiadc_csr_trim[(addr-off("TRIM_LIVE0"))/4].skew;
-        end
+        end else if (addr == off("PRBS_ERR_LO")) rdata = mon_csr_status.prbs_err[31:0];
+        else if (addr == off("PRBS_ERR_HI")) rdata = mon_csr_status.prbs_err[63:32];
+        else if (addr == off("PRBS_BITS_LO")) rdata = mon_csr_status.prbs_bits[31:0];
+        else if (addr == off("PRBS_BITS_HI")) rdata = mon_csr_status.prbs_bits[63:32];
+        else if (addr == off("LOWCONF_COUNT")) rdata = mon_csr_status.lowconf;
+        else if (addr == off("SYMERR_COUNT")) rdata = mon_csr_status.symerr;
+        else if (addr == off("PRBS_STATUS")) rdata = 32'(mon_csr_status.prbs_lock);
+        else if (addr == off("SNR")) rdata = 32'(signed'(mon_csr_status.snr));
+        else if (addr == off("EYE_ERR")) rdata = mon_csr_status.eye_err;
+        else if (addr == off("EYE_COUNT")) rdata = mon_csr_status.eye_count;
+        else if (addr == off("HIST_DATA") && mon_csr_status.hist_clearing) err = 1;
+      end
+      K_LANE_RW: begin
+        if (addr == off("HIST_CTRL")) rdata = 32'(mon_csr_status.hist_clearing);
+        else if (addr == off("HIST_ADDR")) rdata = 32'(mon_csr_status.hist_addr);
       end
       default: rdata = 0;
     endcase
@@ -739,6 +800,7 @@ module hrx_csr_tb
     bit in_flight;
     bit load;
     bit [31:0] bm;
+    bit was_hist;
     reg_t r;
 
     access = psel & penable;
@@ -770,7 +832,7 @@ module hrx_csr_tb
           if (r.name == "COMMIT") commit_req = m_wr_strb[0] & m_wr_data[0];
           if (r.name == "IRQ_SET") set = m_wr_data[6:0] & bm[6:0];
         end
-        K_LANE_WO: ts_req = m_wr_strb[0] & m_wr_data[0];
+        K_LANE_WO: if (r.name == "TS_CAPTURE") ts_req = m_wr_strb[0] & m_wr_data[0];
         default: ;
       endcase
     end
@@ -789,7 +851,7 @@ module hrx_csr_tb
 
     // Interrupt events
     events = {
-      seq_csr_status.eye_done_event,
+      mon_csr_status.eye_done_event,
       out_csr_ts.done_event,
       m_in_flight_q && !in_flight,
       seq_csr_status.timeout_event,
@@ -832,9 +894,12 @@ module hrx_csr_tb
       m_irq_status = (m_irq_status & ~clear) | set | events;
       m_irq_enable = enable_next;
       m_irq = |(m_irq_status & m_irq_enable);
+      m_req = '0;
+      was_hist = m_state == M_HIST;
       case (m_state)
         M_IDLE:  if (accept) m_state = M_RESP;
         M_RESP:  m_state = access ? M_DONE : M_IDLE;
+        M_HIST:  if (lane_rst_req || mon_csr_rsp.hist_valid) m_state = M_RESP;
         default: if (!access) m_state = M_IDLE;
       endcase
       if (accept) begin
@@ -845,6 +910,33 @@ module hrx_csr_tb
         m_wr_addr = int'(paddr);
         m_wr_data = pwdata;
         m_wr_strb = pstrb;
+        if (!err && int'(paddr) == off("HIST_DATA")) begin
+          m_state = M_HIST;
+          m_pready = 0;
+          m_req.hist_read = 1;
+          cov_hist_read++;
+        end
+        if (err && !pwrite && int'(paddr) == off("HIST_DATA") && !lane_rst_req) begin
+          cov_hist_clearing_err++;
+        end
+        if (!err && pwrite) begin
+          bm = byte_mask(pstrb);
+          if (int'(paddr) == off("CNT_CTRL")) begin
+            m_req.cnt_snapshot = pstrb[0] & pwdata[0];
+            m_req.cnt_clear = pstrb[0] & pwdata[1];
+            if (m_req.cnt_snapshot && m_req.cnt_clear) cov_cnt_snapshot_clear++;
+          end
+          if (int'(paddr) == off("HIST_CTRL")) m_req.hist_clear = pstrb[0] & pwdata[0];
+          if (int'(paddr) == off("HIST_ADDR")) begin
+            m_req.hist_addr_write = 1;
+            m_req.hist_addr = 10'(((32'(mon_csr_status.hist_addr) & ~bm) | (pwdata & bm)));
+          end
+        end
+      end else if (was_hist && (lane_rst_req || mon_csr_rsp.hist_valid)) begin
+        m_pready  = 1;
+        m_pslverr = lane_rst_req;
+        m_prdata  = lane_rst_req ? 0 : mon_csr_rsp.hist_data;
+        if (lane_rst_req) cov_hist_reset_err++;
       end else begin
         m_pready  = 0;
         m_pslverr = 0;
@@ -854,6 +946,14 @@ module hrx_csr_tb
       model_reset_apb();
     end
     m_access_prev = access;
+  endfunction
+
+  // HIST_ADDR travels only with its write strobe
+  function automatic bit req_matches(input hrx_mon_req_t seen, input hrx_mon_req_t expected);
+    return seen.cnt_snapshot === expected.cnt_snapshot && seen.cnt_clear === expected.cnt_clear &&
+        seen.hist_clear === expected.hist_clear && seen.hist_read === expected.hist_read &&
+        seen.hist_addr_write === expected.hist_addr_write &&
+        (!expected.hist_addr_write || seen.hist_addr === expected.hist_addr);
   endfunction
 
   always @(negedge clk) begin
@@ -869,9 +969,9 @@ module hrx_csr_tb
       check(
           pready === m_pready && pslverr === m_pslverr && prdata === m_prdata && irq === m_irq &&
                 csr_lane_epoch === m_epoch && csr_out_ts_arm === m_ts_arm &&
-                csr_lane_cfg === m_cfg,
-          $sformatf(
-          "pready %b/%b pslverr %b/%b prdata %08h/%08h irq %b/%b epoch %b/%b arm %b/%b cfg %s",
+                csr_lane_cfg === m_cfg && req_matches(
+          csr_mon_req, m_req), $sformatf(
+          "pready %b/%b pslverr %b/%b prdata %08h/%08h irq %b/%b epoch %b/%b arm %b/%b cfg %s mon_req %h/%h",
           pready,
           m_pready,
           pslverr,
@@ -884,7 +984,9 @@ module hrx_csr_tb
           m_epoch,
           csr_out_ts_arm,
           m_ts_arm,
-          csr_lane_cfg === m_cfg ? "ok" : "differs"
+          csr_lane_cfg === m_cfg ? "ok" : "differs",
+          csr_mon_req,
+          m_req
           ));
       model_step();
     end
@@ -925,6 +1027,56 @@ module hrx_csr_tb
       seq_csr_status.lock_event = 1;
       seq_csr_status.lol_event  = 1;
     end
+  end
+
+  // Monitor stand-in: clear sweep, HIST_ADDR and histogram answers in the
+  // cycle after the request or one later, with random counter values
+  int hist_sweep_left = HIST_SWEEP;
+  int hist_answer_in = 0;
+  int hist_answer_delay = -1;
+  hrx_mon_req_t mon_req_seen = '0;
+
+  always @(negedge clk) mon_req_seen <= csr_mon_req;
+
+  always @(posedge clk) begin
+    #1;
+    if (!lane_rst_n) begin
+      mon_csr_status = '0;
+      mon_csr_rsp = '0;
+      hist_sweep_left = HIST_SWEEP;
+      hist_answer_in = 0;
+    end else begin
+      mon_csr_rsp = '0;
+      if (hist_answer_in > 0) begin
+        hist_answer_in--;
+        if (hist_answer_in == 0) begin
+          mon_csr_rsp.hist_valid = 1'b1;
+          mon_csr_rsp.hist_data  = $urandom;
+        end
+      end
+      if (mon_req_seen.hist_read) begin
+        hist_answer_in = (hist_answer_delay >= 0) ? hist_answer_delay : $urandom_range(0, 1);
+        if (hist_answer_in == 0) begin
+          mon_csr_rsp.hist_valid = 1'b1;
+          mon_csr_rsp.hist_data  = $urandom;
+        end
+      end
+      if (hist_sweep_left > 0) hist_sweep_left--;
+      if (mon_req_seen.hist_clear) hist_sweep_left = HIST_SWEEP;
+      if (mon_req_seen.hist_addr_write) mon_csr_status.hist_addr = mon_req_seen.hist_addr;
+      if (random_status) begin
+        mon_csr_status.prbs_err = {$urandom, $urandom};
+        mon_csr_status.prbs_bits = {$urandom, $urandom};
+        mon_csr_status.lowconf = $urandom;
+        mon_csr_status.symerr = $urandom;
+        mon_csr_status.prbs_lock = 1'($urandom);
+        mon_csr_status.snr = 16'($urandom);
+        mon_csr_status.eye_err = $urandom;
+        mon_csr_status.eye_count = $urandom;
+        mon_csr_status.eye_done_event = $urandom_range(0, event_rate - 1) == 0;
+      end
+    end
+    mon_csr_status.hist_clearing = !lane_rst_n || hist_sweep_left > 0;
   end
 
   // APB master
@@ -1075,8 +1227,10 @@ module hrx_csr_tb
     bit [31:0] data;
     for (int addr = 0; addr < 4096; addr += 4) begin
       apb_read(addr);
-      check(last_done && (last_err == !reg_at.exists(addr)), $sformatf(
-            "read of 0x%03h error %b", addr, last_err));
+      if (addr != off("HIST_DATA")) begin
+        check(last_done && (last_err == !reg_at.exists(addr)), $sformatf(
+              "read of 0x%03h error %b", addr, last_err));
+      end
       data = random_data();
       if (addr == off("MODE") || addr == off("DETECT")) data[1:0] = 2'($urandom_range(0, 2));
       if (addr == off("FFE_MAIN")) data[4:0] = 5'($urandom_range(0, 23));
@@ -1087,9 +1241,51 @@ module hrx_csr_tb
                4'($urandom));
       check(last_done && last_err, "misaligned access answers PSLVERR");
     end
-    for (int addr = 'h500; addr <= 'h608; addr += 4) begin
-      expect_read(addr, 0, 1, "monitor register not built");
+  endtask
+
+  // Monitor registers through the request and status ports
+  task automatic test_monitor();
+    random_status = 0;
+    apb_idle(HIST_SWEEP + 4);
+    mon_csr_status.prbs_err = 64'h0123_4567_89AB_CDEF;
+    mon_csr_status.snr = 16'hF280;
+    next_cycle();
+    expect_read(off("PRBS_ERR_LO"), 32'h89AB_CDEF, 0, "PRBS_ERR_LO is the low half");
+    expect_read(off("PRBS_ERR_HI"), 32'h0123_4567, 0, "PRBS_ERR_HI is the high half");
+    expect_read(off("SNR"), 32'hFFFF_F280, 0, "SNR sign-extends");
+    expect_write(off("CNT_CTRL"), 3, 4'hF, 0, "CNT_CTRL snapshot and clear");
+    expect_write(off("CNT_CTRL"), 3, 4'hE, 0, "CNT_CTRL without byte 0");
+    expect_write(off("HIST_ADDR"), 32'h0000_0235, 4'hF, 0, "HIST_ADDR write");
+    expect_read(off("HIST_ADDR"), 32'h0000_0235, 0, "HIST_ADDR reads back");
+    expect_write(off("HIST_ADDR"), 32'h0000_0100, 4'h2, 0, "HIST_ADDR level byte alone");
+    expect_read(off("HIST_ADDR"), 32'h0000_0135, 0, "HIST_ADDR keeps the bin");
+    for (int delay = 0; delay <= 1; delay++) begin
+      hist_answer_delay = delay;
+      apb_read(off("HIST_DATA"));
+      check(
+          last_done && !last_err && last_wait == delay + 3, $sformatf(
+          "HIST_DATA with the answer %0d cycles after the request took %0d waits", delay, last_wait
+          ));
     end
+    expect_write(off("HIST_CTRL"), 1, 4'hF, 0, "HIST_CTRL starts a sweep");
+    expect_read(off("HIST_CTRL"), 1, 0, "HIST_CTRL reads clearing");
+    expect_read(off("HIST_DATA"), 0, 1, "HIST_DATA during the sweep");
+    apb_idle(HIST_SWEEP);
+    expect_read(off("HIST_CTRL"), 0, 0, "HIST_CTRL after the sweep");
+
+    // Lane reset request in the cycle after the accept, while the read waits
+    hist_answer_delay = 1;
+    fork
+      begin
+        repeat (2) next_cycle();
+        lane_reset(3);
+      end
+    join_none
+    apb_read(off("HIST_DATA"));
+    check(last_done && last_err && last_rdata == 0, "HIST_DATA ended by the lane reset");
+    hist_answer_delay = -1;
+    apb_idle(HIST_SWEEP + 4);
+    random_status = 1;
   endtask
 
   task automatic test_shadow_rw();
@@ -1419,7 +1615,12 @@ module hrx_csr_tb
     #1;
     model_reset_apb();
     model_reset_lane();
-    check(m_cfg === HRX_CFG_DEFAULT, "register reset values match HRX_CFG_DEFAULT");
+    begin
+      hrx_cfg_t build_default;
+      build_default = HRX_CFG_DEFAULT;
+      build_default.seq.lock_window = 4'(LOCK_WINDOW);
+      check(m_cfg === build_default, "register reset values match the build's defaults");
+    end
     model_on = 1;
     repeat (4) next_cycle();
     rst_pin_n   = 1;
@@ -1429,6 +1630,10 @@ module hrx_csr_tb
 
     $display("reset values at cycle %0d", cycle_count);
     test_reset_values();
+    // Before the map sweep, so the implicit commit of its lane reset loads
+    // only reset values
+    $display("test_monitor at cycle %0d", cycle_count);
+    test_monitor();
     $display("map sweep at cycle %0d", cycle_count);
     test_map_sweep();
     $display("test_shadow_rw at cycle %0d", cycle_count);
@@ -1469,6 +1674,10 @@ module hrx_csr_tb
     check(cov_dropped > 0, "cover: transfer dropped by presetn");
     check(cov_lane_event_blocked > 0, "cover: lane event during lane reset");
     check(cov_commit_done > 0, "cover: commit_done");
+    check(cov_hist_read > 0, "cover: histogram read");
+    check(cov_hist_clearing_err > 0, "cover: histogram read during the sweep");
+    check(cov_hist_reset_err > 0, "cover: histogram read ended by lane reset");
+    check(cov_cnt_snapshot_clear > 0, "cover: counter snapshot and clear together");
     $display("loads %0d, held %0d, merged %0d, shadow on load %0d, commit on load %0d, w1c %0d",
              cov_loads, cov_commit_held, cov_commit_merged, cov_shadow_on_load, cov_commit_on_load,
              cov_w1c_event);
