@@ -7,6 +7,7 @@ decisions at s4 and reduces the block's terms to carry-save form at s5.
 ``hrx_lf`` finishes that addition, filters it with a proportional-integral
 filter into a phase accumulator at s6 and moves ``pi_code`` towards the
 accumulator's integer part at s7, by at most a programmed slew per cycle.
+During an eye scan it adds the scan's offset to the code beside the tracking.
 Every cycle is one block and one loop update, so times below are in cycles
 and blocks alike.
 
@@ -59,7 +60,7 @@ Field                   Stage   Use
 ``cdr.acq_gear``        s5      integral gain raise in the acquisition gears
 ``lane.mode``           s5      ``nrz_26g`` selects the NRZ step rule and turns the kick off
 ``cdr.slew``            s6      largest code step per cycle (0 freezes the code)
-``mon.pi_offset``       s6      signed eye-scan offset added to the code target
+``mon.pi_offset``       s6      signed eye-scan offset applied beside the tracking code
 ======================  ======  ==================================================================
 
 The default mask 0x7BDE drops the four patterns without a transition
@@ -178,24 +179,23 @@ In every cycle, with the block at s5 and its bank ``cfg``:
 1. ``total`` is ``(term_sum + term_carry) mod 2^13`` read as signed, and
    ``count`` is ``(count_sum + count_carry) mod 2^9`` read as unsigned.
 2. The block is sparse when ``side.valid`` is 0 or ``count < cfg.min_trans``.
-3. The detector error ``e`` is ``total``, or 0 when the block is sparse or
-   ``cdr_hold`` is high.
+3. The loop is held when ``cdr_hold`` is high or ``eye_settle`` (see Code
+   generator) is not 0. The detector error ``e`` is ``total``, or 0 when the
+   block is sparse or the loop is held.
 4. The shifts follow the gear (below). ``p_step = e * 2^(20 - kp_eff)`` and
    ``i_step = e * 2^(20 - ki_eff)``, exact integers.
-5. The frequency step ``f_step`` is ``fd_step * 2^(19 - B)`` when the gear
-   is ``FREQ``, and 0 in the other gears. ``B = floor(log2(144 / SYMBOLS))``
-   is 0 at 144 symbols and 3 at 16, so a step is close to 27 ppm at either
-   size (half a code per block at 144, a sixteenth at 16). The kick ``k_step`` is 2^25 when
-   ``fd_kick`` is 1, the gear is ``FREQ`` and ``cdr_hold`` is low, and 0
+5. The frequency step ``f_step`` is ``fd_step`` when the gear is ``FREQ``,
+   and 0 in the other gears. The kick ``k_step`` is 2^25 when
+   ``fd_kick`` is 1, the gear is ``FREQ`` and the loop is not held, and 0
    otherwise.
 6. ``phase`` becomes ``(phase + freq + p_step + k_step) mod 2^27``, with the
    value of ``freq`` before this update.
-7. ``freq`` keeps its value when ``cdr_hold``, ``cdr_freq_hold`` or the
-   sparse condition holds. Otherwise it becomes ``freq + i_step + f_step``,
+7. ``freq`` keeps its value when the loop is held, ``cdr_freq_hold`` is high
+   or the block is sparse. Otherwise it becomes ``freq + i_step + f_step``,
    saturated to -2^23 and 2^23 - 1.
 
 A positive ``total`` means the block was sampled early, so it raises the
-code. A sparse block or ``cdr_hold`` therefore leaves the phase advancing by
+code. A sparse block or a held loop therefore leaves the phase advancing by
 ``freq`` alone, and ``cdr_freq_hold`` alone keeps the proportional path. A
 frequency step that meets a held ``freq`` is dropped.
 
@@ -238,9 +238,11 @@ lock point, the two lobes follow each other with a short gap. When it slips
 through the dead zone the gap is long, longer than the time spent in a lobe.
 A late lobe followed closely by an early lobe means the sampling phase moved
 earlier across the lock point, so the input runs ahead of the code and
-``freq`` is too low. The detector then raises ``freq`` by one step, about
-27 ppm (half a code per block at 144 symbols, a sixteenth at 16), and lowers
-it in the mirrored case. A
+``freq`` is too low. The detector then raises ``freq`` by one PAM4 step of
+``2^(19 - B)``, with ``B = floor(log2(144 / SYMBOLS))`` (0 at 144 symbols, 3
+at 16). That is close to 27 ppm at either size, half a code per block at 144
+and a sixteenth at 16. It lowers ``freq`` by the same step in the mirrored
+case. A
 change of lobe across the dead zone is ignored. In lock the detector output
 stays between the thresholds, so the detector is silent.
 
@@ -251,21 +253,44 @@ channel it has a shelf below the threshold. Nothing in the detector output
 tells the two crossings apart reliably, so in ``nrz_26g`` the
 detector steers by the slip rate instead. Every UI the phase slips brings
 exactly one change of lobe into EARLY, whichever way it slips. At each such
-change the detector steps ``freq`` by one step in its current direction, and it reverses the direction first when the UI just slipped took
-fewer blocks than the one before, because the last step then made the
-frequency error larger. The steps stop when the phase stops slipping. For
-example, at 200 ppm and ``freq`` 0 a UI slips in about 35 blocks. A step the
-wrong way shortens the next UI to about 30 blocks, so the detector reverses,
-and from then on every step lengthens the next UI until the proportional
-path holds the phase.
+change the detector steps ``freq`` in its current direction, and it reverses
+the direction first when the UI just slipped took fewer blocks than the one
+before, because the last step then made the frequency error larger. The
+steps stop when the phase stops slipping.
+
+A UI slipped in ``P`` blocks means a frequency error of 128 codes per ``P``
+blocks, ``2^27 / P`` in ``freq`` LSBs, so we size the NRZ step from ``P``.
+The step is ``2^(26 - floor(log2 P))``, which lies between half the error
+and all of it and so never overshoots. A long UI saturates the period count
+at ``2^(8 + B) - 1`` blocks, where the step is the PAM4 step.
+``floor(log2 P)`` is taken as at least 4, which caps a step at 4 codes per
+block. A UI of fewer than ``8 * 2^B`` blocks would be a frequency error of
+twice the range of ``freq``. Such a change into EARLY comes from noise
+flickering the class near a crossing, so it is not counted at all. For example, at 200 ppm, 144 symbols and ``freq`` 0 a UI slips in
+about 35 blocks, so the step is 2^21 (2 codes per block, 108 ppm). The next
+UI then takes about 77 blocks and brings a step of 2^20, the one after
+about 190 blocks and 2^19, and the remaining 9 ppm is held by the
+proportional path. Had the first step gone the wrong way, the next UI would
+have taken about 23 blocks, so the detector reverses and steps 2^22 back.
+
+The period and the direction must be measured in the present acquisition.
+A period left from an earlier acquisition, or one counted from reset, could
+size the first step at 2^22 in the wrong direction. The start of every
+acquisition therefore clears ``fd_period``, ``fd_last_period`` and
+``fd_down``, and the first rise after the start only starts the period
+count, because the blocks before it are no whole UI. The first step comes on
+the second rise, upwards and sized by the first whole UI. The sequencer's
+waiting states hold the loop in the ``FREQ`` gear, so an acquisition starts
+in the first ``FREQ`` cycle in which the loop is not held, whether the gear
+was different or the loop was held before.
 
 The dead zone also holds the loop when there is little frequency error to
 move the phase out of it. In ``FREQ`` in the PAM4 modes the filter therefore kicks the phase by
 a quarter UI (32 codes) after 64 blocks without a lobe. From the dead zone
 this reaches a lobe within two kicks, because the dead zone is narrower
 than half a UI. From lock it costs a short excursion
-that the loop pulls back. The kick never happens outside ``FREQ`` or under
-``cdr_hold``.
+that the loop pulls back. The kick never happens outside ``FREQ`` or while
+the loop is held.
 
 The registers and their reset values are:
 
@@ -278,11 +303,13 @@ Register              Width                   Reset  Content
 ``fd_span``           4 bits                  0      blocks from entering ``fd_lobe`` to its last block
 ``fd_gap``            4 bits                  15     blocks without a lobe since then
 ``fd_quiet``          6 bits                  0      blocks without a lobe in ``FREQ``
-``fd_step``           2 bits, signed          0      frequency step for the next cycle (-1, 0, +1)
+``fd_step``           24 bits, signed         0      frequency step for the next cycle, ``freq`` LSBs
 ``fd_kick``           1 bit                   0      phase kick for the next cycle
-``fd_period``         8 bits                  0      blocks since the last change into EARLY
-``fd_last_period``    8 bits                  0      ``fd_period`` at the last change into EARLY
+``fd_period``         ``8 + B`` bits          0      blocks since the last change into EARLY
+``fd_last_period``    ``8 + B`` bits          0      ``fd_period`` at the last change into EARLY
 ``fd_down``           1 bit                   0      NRZ step direction (0 up, 1 down)
+``fd_active``         1 bit                   0      previous cycle was in ``FREQ`` with the loop not held
+``fd_armed``          1 bit                   0      a rise was seen since entering ``FREQ``
 ====================  ======================  =====  ==============================================
 
 In every cycle, with ``e`` from the filter stage:
@@ -295,25 +322,36 @@ In every cycle, with ``e`` from the filter stage:
    and NONE otherwise.
 4. A change is seen when the class is not NONE, ``fd_lobe`` is not NONE and
    the class differs from ``fd_lobe``. A slip is a change with
-   ``fd_gap < fd_span``, and a rise is a change into EARLY.
+   ``fd_gap < fd_span``.
 5. At the end of the cycle, for a class other than NONE, ``fd_span`` becomes
    ``min(fd_span + fd_gap + 1, 15)`` if the class equals ``fd_lobe`` and 1
    otherwise, ``fd_lobe`` becomes the class and ``fd_gap`` becomes 0. For
    class NONE, ``fd_gap`` becomes ``min(fd_gap + 1, 15)`` and ``fd_lobe`` and
    ``fd_span`` keep their values.
-6. On a rise, ``fd_down`` is inverted if ``fd_period < fd_last_period``,
-   ``fd_last_period`` takes ``fd_period`` and ``fd_period`` becomes 0. Without a
-   rise, ``fd_period`` becomes ``min(fd_period + 1, 255)`` and ``fd_down``
-   and ``fd_last_period`` keep their values.
+6. A rise is a change into EARLY with ``fd_period >= 8 * 2^B``. The cycle
+   is active when the gear is ``FREQ`` and the loop is not held. It is an
+   entry when it is active and ``fd_active`` is 0, and a rise is measured
+   when ``fd_armed`` is 1 and the cycle is no entry. In an
+   entry cycle ``fd_period``, ``fd_last_period`` and ``fd_down`` become 0.
+   Otherwise, on a measured rise, ``fd_down`` is inverted if
+   ``fd_period < fd_last_period`` and ``fd_last_period`` takes
+   ``fd_period``. On any rise outside an entry cycle ``fd_period`` becomes 0,
+   and without a rise it becomes ``min(fd_period + 1, 2^(8 + B) - 1)``.
+   ``fd_down`` and ``fd_last_period`` keep their values unless set here.
+   ``fd_armed`` becomes 0 in an entry cycle and 1 after any other rise, and
+   ``fd_active`` takes whether the cycle is active.
 7. The PAM4 rule applies when the gear is ``FREQ`` and ``cfg.mode`` (the
    bank of the block at s5) is not ``nrz_26g``, and the NRZ rule when the
    gear is ``FREQ`` and ``cfg.mode`` is ``nrz_26g``. Under the PAM4 rule
-   ``fd_step`` becomes +1 for a slip into EARLY and -1 for a slip into LATE.
-   Under the NRZ rule it becomes, on a rise, -1 if the new ``fd_down`` (from
-   step 6) is 1 and +1 if it is 0. It becomes 0 in any other case.
-8. ``fd_kick`` becomes 1 when the PAM4 rule applies, ``cdr_hold`` is low,
+   ``fd_step`` becomes ``+2^(19 - B)`` for a slip into EARLY and
+   ``-2^(19 - B)`` for a slip into LATE. Under the NRZ rule it becomes, on a
+   measured rise, ``2^(26 - max(floor(log2 fd_period), 4))`` with
+   ``fd_period`` the value before step 6, negated if the new ``fd_down``
+   (from step 6) is 1.
+   It becomes 0 in any other case.
+8. ``fd_kick`` becomes 1 when the PAM4 rule applies, the loop is not held,
    the class is NONE and ``fd_quiet`` is 63, and 0 otherwise.
-9. ``fd_quiet`` becomes 0 when the class is not NONE, ``cdr_hold`` is high or
+9. ``fd_quiet`` becomes 0 when the class is not NONE, the loop is held or
    the gear is not ``FREQ``, and ``(fd_quiet + 1) mod 64`` otherwise.
 10. ``fd_error`` takes ``e`` and ``fd_count`` takes ``n``.
 
@@ -332,26 +370,73 @@ For example, take a block sequence whose ``pair`` values against ``pair_n``
 give the classes LATE, LATE, LATE, NONE, EARLY in the ``FREQ`` gear, starting
 from reset. The first LATE sets ``fd_span`` to 1, the next two raise it to 2
 and 3, the NONE makes ``fd_gap`` 1, and the EARLY is a slip (1 < 3), so
-``fd_step`` is +1 in the next cycle and ``freq`` rises by 2^19 there (at
-144 symbols).
+``fd_step`` is 2^19 in the next cycle (at 144 symbols) and ``freq`` rises
+by that much there.
 
 Code generator (s6 to s7)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With ``cfg`` the copy as it stands (the bank of the block at s6):
+The generator keeps the tracking code and the eye-scan offset in separate
+registers and shows their sum on ``pi_code``. The tracking code follows the
+phase accumulator modulo 128, the short way round. The applied offset is a
+plain signed number that ramps towards ``mon.pi_offset`` during a burst and
+back to 0 after it, so it always returns along the path it came and the
+burst cannot leave a whole UI behind.
 
-1. ``target = (phase[26:20] + offset) mod 128``, where ``offset`` is
-   ``cfg.pi_offset`` while ``seq_lane_ctrl.eye_active`` is high and 0
-   otherwise.
-2. ``diff = (target - pi_code) mod 128``, read as signed (-64 to 63).
-3. ``step`` is ``diff`` clamped to ``-slew`` and ``+slew``.
-4. ``pi_code`` becomes ``(pi_code + step) mod 128`` (reset 0).
+=================  ==============  =====  ==============================================
+Register           Width           Reset  Content
+=================  ==============  =====  ==============================================
+``pi_track``       7 bits          0      tracking code
+``pi_applied``     7 bits, signed  0      applied eye-scan offset, -64 to 63, never wrapped
+``pi_code``        7 bits          0      ``(pi_track + pi_applied) mod 128``
+``eye_settle``     4 bits          0      cycles left in the post-burst hold
+=================  ==============  =====  ==============================================
 
-The code always takes the shorter way round, and a wrap is an ordinary step
-(127 to 0 is +1, 0 to 126 is -2). The eye-scan offset enters and leaves
-through the same clamp, so it never moves the code by more than the slew in
-one cycle. For example, with the code at 125, a target of 3 and slew 4, the
+With ``cfg`` the copy as it stands (the bank of the block at s6) and
+``slew`` its ``cdr.slew``:
+
+1. ``goal`` is ``cfg.pi_offset`` while ``seq_lane_ctrl.eye_active`` is high
+   and 0 otherwise, and ``offset_diff = goal - pi_applied`` (-127 to 127).
+2. ``track_diff = (phase[26:20] - pi_track) mod 128``, read as signed (-64
+   to 63).
+3. ``track_limit`` is ``slew - 1`` when ``offset_diff`` and ``slew`` are both
+   non-zero, and ``slew`` otherwise. ``track_step`` is ``track_diff``
+   clamped to ``-track_limit`` and ``+track_limit``.
+4. ``offset_step`` is ``offset_diff`` clamped to ``+/-(slew - |track_step|)``.
+5. ``pi_track`` becomes ``(pi_track + track_step) mod 128``, ``pi_applied``
+   becomes ``pi_applied + offset_step`` and ``pi_code`` becomes
+   ``(pi_code + track_step + offset_step) mod 128``.
+
+Tracking is served first and the offset takes the rest of the slew, so
+``pi_code`` never moves by more than ``slew`` in a cycle. One code is kept
+back for a pending offset because tracking alone can take the whole slew
+when ``freq`` is near the slew. The offset would then never return and the
+hold below would never end. A wrap is an ordinary tracking step (127 to 0 is
++1, 0 to 126 is -2), and with the code at 125, a target of 3 and slew 4 the
 code goes 125, 1, 3.
+
+For example, take slew 8, ``freq`` at 3.75 codes per block and an offset of
+-64. In each cycle of the burst the tracking step is 3 or 4 and the offset
+takes the other 4 or 5, so ``pi_applied`` reaches -64 after 15 cycles while
+``pi_code`` moves by 0 or -1 per cycle. At the end of the burst the offset
+climbs back by 4 or 5 per cycle to exactly 0 in another 15 cycles, and
+``pi_code`` meets the tracking code again. Slew 0 freezes all three
+registers.
+
+A block sampled under an offset must not reach the filter, so the loop is
+held after a burst until those blocks have passed s5. ``eye_settle`` loads 9
+at the end of every cycle in which ``pi_applied`` is not 0, and otherwise
+counts down to 0. While it is not 0 the loop is held exactly as under
+``cdr_hold`` (see the filter stage). A code shown in cycle ``c`` governs the
+block at s5 in ``c + 7``. The FFE history and the detector's carried symbol
+take those samples into the next block as well, and at 16 symbols into the
+one after it, so the code still reaches s5 in ``c + 8`` and ``c + 9``. The
+last held cycle is therefore nine cycles after the last code with an offset.
+With the offset ramping back in ``R`` cycles after ``eye_active`` falls, the
+loop is released ``R + 9`` cycles after the fall. ``R`` is ``ceil(|pi_offset| / slew)``
+when ``freq`` is 0 and grows as tracking takes its share, so it is 8 for -64
+at slew 8 and ``freq`` 0, and 15 at 3.75 codes per block (200 ppm at 144
+symbols). An offset of 0 leaves ``pi_applied`` at 0 and adds no hold.
 
 Sparse flag
 ~~~~~~~~~~~
@@ -467,17 +552,23 @@ channels at half the baud rate with NRZ data. Without the detector the
 integrator follows the S-curve's mean over a UI, which the unequal lobes
 make -48 on the mid channel and +9 on the short one at 25 dB, so one sign of offset
 drifts to the wrong end on mid and long and short misses both. The figures
-below use the same pass rule and gains.
+below use the same pass rule and gains. The last column is the earlier NRZ
+rule with a fixed step of 27 ppm, for comparison.
 
-======================================  ==========  ========================
-Case (``nrz_26g``)                      Runs        Passed
-======================================  ==========  ========================
-without the detector, ``t_freq`` 1024   108         45
-with the detector, ``t_freq`` 1024      108         108
-with the detector, ``t_freq`` 512       108         92
-``freq`` starting at minus the offset   108         105
-0 ppm                                   18          18
-======================================  ==========  ========================
+======================================  ==========  ========  ===========
+Case (``nrz_26g``)                      Runs        Passed    Fixed step
+======================================  ==========  ========  ===========
+without the detector, ``t_freq`` 1024   108         45        45
+with the detector, ``t_freq`` 1024      108         108       108
+with the detector, ``t_freq`` 512       108         107       92
+``freq`` starting at minus the offset   108         107       105
+0 ppm                                   18          18        18
+======================================  ==========  ========  ===========
+
+The sized step reaches the offset in fewer slipped UIs, so it passes with
+half the frequency time. Its two misses are on the long channel at 30 dB,
+-200 ppm with ``t_freq`` 512 (ends at -95 ppm) and -300 ppm starting from
++300 ppm (ends at -433 ppm).
 
 ``PHASE`` has no kick, because in lock a kick would move the phase every 64
 blocks while the adaptation starts in that gear. We checked the handover
@@ -492,27 +583,36 @@ Checks
 Bound checkers (``hrx_pd_checker``, ``hrx_lf_checker``) hold these
 assertions in simulation.
 
-====================  ============================================================================
-Assertion             Rule
-====================  ============================================================================
-``a_side_follows``    ``pd_lf_cs_s5.side`` is the s4 sideband of the cycle before
-``a_invalid_zero``    an invalid block at s5 has a zero sum and a zero count
-``a_mask_empty``      an all-zero mask gives a zero count
-``a_count_bound``     the count never exceeds ``SYMBOLS``
-``a_total_bound``     the sum is even and its size is at most 6 times the count
-``a_pi_slew``         ``pi_code`` moves by at most last cycle's slew, measured modulo 128
-``a_freq_hold``       a held or sparse cycle leaves ``freq`` unchanged
-``a_freq_rise``       a non-negative sum of ``i_step`` and ``f_step`` never lowers ``freq`` (no wrap)
-``a_freq_fall``       a non-positive sum of ``i_step`` and ``f_step`` never raises ``freq`` (no wrap)
-``a_step_gear``       ``f_step`` is zero outside ``FREQ``
-``a_kick_gear``       ``k_step`` is zero outside ``FREQ`` and under ``cdr_hold``
-``a_freq_max``        an overflowing sum leaves ``freq`` at 2^23 - 1
-``a_freq_min``        an underflowing sum leaves ``freq`` at -2^23
-``a_hold_phase``      under ``cdr_hold`` the phase advances by ``freq`` alone
-``a_sparse_zero``     a sparse block adds no proportional step
-``a_sparse_flag``     a sparse block raises ``lf_lvl_sparse`` in the next cycle
-``a_sparse_rise``     ``lf_lvl_sparse`` rises only after a sparse block
-====================  ============================================================================
+=====================  ============================================================================
+Assertion              Rule
+=====================  ============================================================================
+``a_side_follows``     ``pd_lf_cs_s5.side`` is the s4 sideband of the cycle before
+``a_invalid_zero``     an invalid block at s5 has a zero sum and a zero count
+``a_mask_empty``       an all-zero mask gives a zero count
+``a_count_bound``      the count never exceeds ``SYMBOLS``
+``a_total_bound``      the sum is even and its size is at most 6 times the count
+``a_pi_slew``          ``pi_code`` moves by at most last cycle's slew, measured modulo 128
+``a_freq_hold``        a held or sparse cycle leaves ``freq`` unchanged
+``a_freq_rise``        a non-negative sum of ``i_step`` and ``f_step`` never lowers ``freq`` (no wrap)
+``a_freq_fall``        a non-positive sum of ``i_step`` and ``f_step`` never raises ``freq`` (no wrap)
+``a_step_gear``        ``f_step`` is zero outside ``FREQ``
+``a_kick_gear``        ``k_step`` is zero outside ``FREQ`` and while the loop is held
+``a_freq_max``         an overflowing sum leaves ``freq`` at 2^23 - 1
+``a_freq_min``         an underflowing sum leaves ``freq`` at -2^23
+``a_freq_saturates``   a cycle without hold leaves ``freq`` at the saturated sum of ``freq``,
+                       ``i_step`` and ``f_step``, never a wrapped one
+``a_hold_phase``       while the loop is held the phase advances by ``freq`` alone
+``a_code_sum``         ``pi_code`` equals ``(pi_track + pi_applied) mod 128``
+``a_offset_range``     the next ``pi_applied``, formed in 8 bits, lies in -64 to 63
+``a_offset_return``    with ``eye_active`` low, ``pi_applied`` never grows in size or changes sign
+``a_offset_progress``  with ``eye_active`` low and a non-zero slew, a non-zero ``pi_applied``
+                       shrinks in every cycle, so it returns to exactly 0
+``a_offset_settle``    7, 8 and 9 cycles after a code with an offset the loop adds no
+                       proportional step and holds ``freq``
+``a_sparse_zero``      a sparse block adds no proportional step
+``a_sparse_flag``      a sparse block raises ``lf_lvl_sparse`` in the next cycle
+``a_sparse_rise``      ``lf_lvl_sparse`` rises only after a sparse block
+=====================  ============================================================================
 
 The slew rule is also proved on ``hrx_lf`` alone with every input free,
 ``rst_n`` included (``dv/formal/pi_slew.sby``, run from the repository

@@ -135,9 +135,49 @@ def lf_cases(symbols):
         eye,
         lambda t, rng: 2 * int(rng.integers(-20, 30)),
         lambda t, rng: 40)
+    result["eye_wrap"] = eye_wrap(symbols)
     result["acquire"] = acquire(symbols)
     result["acquire_nrz"] = acquire_nrz(symbols)
     return result
+
+
+def eye_wrap(symbols):
+    """Eye-scan offsets at the ends of the range with the phase running."""
+    bursts = [(20, 36, 1), (60, 76, 1), (90, 101, 0), (130, 146, 1), (160, 171, 1),
+              (185, 201, 1), (235, 251, 1), (270, 271, 1), (280, 283, 0)]
+
+    def burst(t):
+        return next((hold for start, end, hold in bursts if start <= t < end), None)
+
+    def ctrl(t):
+        hold = burst(t)
+        return pkg.seq_ctrl(cdr_gear=pkg.GEAR_TRACK, eye_active=int(hold is not None),
+                            cdr_hold=int(bool(hold)))
+
+    # A fast integral gain sets freq near +3.75 and later -3.75 codes per block
+    def totals(t, rng):
+        if t == 4:
+            return 30
+        if t == 124:
+            return -60
+        if t < 12 or 118 <= t < 130:
+            return 0
+        return 2 * int(rng.integers(-10, 11))
+
+    commits = {1: dict(cdr=dict(kp=8, ki=3, slew=8), mon=dict(pi_offset=-64)),
+               10: dict(cdr=dict(ki=16)),
+               50: dict(mon=dict(pi_offset=63)),
+               85: dict(mon=dict(pi_offset=61)),
+               121: dict(cdr=dict(ki=3)),
+               126: dict(cdr=dict(ki=16), mon=dict(pi_offset=62)),
+               150: dict(mon=dict(pi_offset=-64)),
+               180: dict(cdr=dict(slew=4)),
+               203: dict(cdr=dict(slew=0)),
+               212: dict(cdr=dict(slew=1)),
+               230: dict(cdr=dict(slew=8)),
+               242: dict(mon=dict(pi_offset=-30)),
+               262: dict(mon=dict(pi_offset=50))}
+    return lf_build(symbols, 320, 59, commits, ctrl, totals, lambda t, rng: symbols // 2)
 
 
 def acquire(symbols):
@@ -241,6 +281,20 @@ def acquire_nrz(symbols):
         add("LoE" + "o" * gap)
     add("o" * 300 + "LoE" + "o" * 297 + "LoE")
     add("o" * 97 + "LoE" + "o" * 40)
+
+    # Rises outside FREQ leave a period and a direction behind. Starting an
+    # acquisition clears them, the first rise after it only starts the count,
+    # and a rise in the starting cycle is not counted
+    add("LoE" + "o" * 40 + "LoE" + "o" * 12 + "LoE" + "o" * 3, gear=pkg.GEAR_TRACK)
+    add("o" * 14 + "LoE" + "o" * 40 + "LoE" + "o" * 20 + "LoE" + "o" * 10)
+    add("Lo", gear=pkg.GEAR_PHASE)
+    add("E" + "o" * 30 + "LoE" + "o" * 30 + "LoE" + "o" * 4)
+
+    # A held stretch in FREQ, as in the sequencer's waiting states, also
+    # starts a new acquisition
+    add("LoE" + "o" * 9 + "LoE" + "o" * 30)
+    add("o" * 20, hold=1)
+    add("o" * 14 + "LoE" + "o" * 25 + "LoE" + "o" * 40 + "LoE" + "o" * 4)
 
     # A rise in PHASE moves the period and direction, a hold hides the lobes
     add("LoE" + "o" * 20, gear=pkg.GEAR_PHASE)

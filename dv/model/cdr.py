@@ -4,6 +4,7 @@ import pkg
 
 PHASE_W = 27
 FRAC_W = 20
+EYE_SETTLE = 9
 LOBE_NONE, LOBE_EARLY, LOBE_LATE = 0, 1, 2
 
 
@@ -101,7 +102,10 @@ class Lf:
     def __init__(self, symbols):
         self.symbols = symbols
         self.ppm_mult = int(round(2e6 / symbols))
-        self.step_shift = 19 - ((144 // symbols).bit_length() - 1)
+        block_shift = (144 // symbols).bit_length() - 1
+        self.step_shift = 19 - block_shift
+        self.period_max = (1 << (8 + block_shift)) - 1
+        self.period_min = 8 << block_shift
         self.reset()
 
     def reset(self):
@@ -112,10 +116,13 @@ class Lf:
         self.phase = 0
         self.freq = 0
         self.pi_code = 0
+        self.track = 0
+        self.applied = 0
+        self.settle = 0
         self.hang = 0
         self.ppm = 0
         self.fd = dict(error=0, count=0, lobe=LOBE_NONE, span=0, gap=15, quiet=0, step=0,
-                       kick=0, period=0, last_period=0, down=0)
+                       kick=0, period=0, last_period=0, down=0, active=0, armed=0)
 
     def step(self, inp):
         sparse_out = int(self.hang != 0)
@@ -128,12 +135,21 @@ class Lf:
 
         # Code generator uses the copy as it stands
         generator_cfg = self.cfg
-        offset = pkg.signed(generator_cfg["mon"]["pi_offset"], pkg.PI_W) if ctrl["eye_active"] else 0
-        target = ((self.phase >> FRAC_W) + offset) % 128
-        diff = pkg.signed((target - self.pi_code) % 128, 7)
+        goal = pkg.signed(generator_cfg["mon"]["pi_offset"], pkg.PI_W) if ctrl["eye_active"] else 0
         slew = generator_cfg["cdr"]["slew"]
-        step = max(-slew, min(slew, diff))
-        next_code = (self.pi_code + step) % 128
+        offset_diff = goal - self.applied
+        track_diff = pkg.signed(((self.phase >> FRAC_W) - self.track) % 128, 7)
+        track_limit = slew - 1 if offset_diff and slew else slew
+        track_step = max(-track_limit, min(track_limit, track_diff))
+        room = slew - abs(track_step)
+        offset_step = max(-room, min(room, offset_diff))
+        next_track = (self.track + track_step) % 128
+        next_applied = self.applied + offset_step
+        assert -64 <= next_applied <= 63
+        next_code = (self.pi_code + track_step + offset_step) % 128
+        assert next_code == (next_track + next_applied) % 128
+        next_settle = EYE_SETTLE if self.applied else max(self.settle - 1, 0)
+        hold = ctrl["cdr_hold"] or self.settle != 0
 
         # Filter stage with the block's bank
         if cs["side"]["epoch"] != self.cfg_epoch:
@@ -145,23 +161,23 @@ class Lf:
         total = pkg.signed((cs["term_sum"] + cs["term_carry"]) % (1 << pkg.PD_W), pkg.PD_W)
         count = (cs["count_sum"] + cs["count_carry"]) % (1 << pkg.PD_CNT_W)
         sparse = (not cs["side"]["valid"]) or count < block_cfg["cdr"]["min_trans"]
-        error = 0 if (sparse or ctrl["cdr_hold"]) else total
+        error = 0 if (sparse or hold) else total
         gear = ctrl["cdr_gear"]
         kp_eff, ki_eff = gear_shifts(block_cfg["cdr"], gear)
         p_step = error * (1 << (FRAC_W - kp_eff))
         i_step = error * (1 << (FRAC_W - ki_eff))
         freq_gear = gear == pkg.GEAR_FREQ
-        f_step = self.fd["step"] * (1 << self.step_shift) if freq_gear else 0
-        k_step = 1 << 25 if self.fd["kick"] and freq_gear and not ctrl["cdr_hold"] else 0
+        f_step = self.fd["step"] if freq_gear else 0
+        k_step = 1 << 25 if self.fd["kick"] and freq_gear and not hold else 0
         next_phase = (self.phase + self.freq + p_step + k_step) % (1 << PHASE_W)
-        if ctrl["cdr_hold"] or ctrl["cdr_freq_hold"] or sparse:
+        if hold or ctrl["cdr_freq_hold"] or sparse:
             next_freq = self.freq
         else:
             next_freq = max(-(1 << 23), min((1 << 23) - 1, self.freq + i_step + f_step))
 
-        count_used = count if not (sparse or ctrl["cdr_hold"]) else 0
+        count_used = count if not (sparse or hold) else 0
         nrz = block_cfg["lane"]["mode"] == pkg.MODE_NRZ_26G
-        self.fd = self.detect(error, count_used, freq_gear, nrz, ctrl["cdr_hold"])
+        self.fd = self.detect(error, count_used, freq_gear, nrz, hold)
 
         ppm = (self.freq * self.ppm_mult + (1 << 23)) >> 24
         self.ppm = max(-32768, min(32767, ppm))
@@ -169,6 +185,9 @@ class Lf:
         self.phase = next_phase
         self.freq = next_freq
         self.pi_code = next_code
+        self.track = next_track
+        self.applied = next_applied
+        self.settle = next_settle
         return outputs
 
     def detect(self, error, count, freq_gear, nrz, hold):
@@ -184,7 +203,10 @@ class Lf:
             lobe = LOBE_NONE
         change = lobe != LOBE_NONE and fd["lobe"] != LOBE_NONE and lobe != fd["lobe"]
         slip = change and fd["gap"] < fd["span"]
-        rise = change and lobe == LOBE_EARLY
+        rise = change and lobe == LOBE_EARLY and fd["period"] >= self.period_min
+        active = freq_gear and not hold
+        entry = active and not fd["active"]
+        measured = rise and fd["armed"] and not entry
         pam4_rule = freq_gear and not nrz
         nrz_rule = freq_gear and nrz
 
@@ -196,18 +218,29 @@ class Lf:
         else:
             result["gap"] = min(fd["gap"] + 1, 15)
 
-        # Slip period and NRZ direction
-        if rise:
-            result["down"] = fd["down"] ^ int(fd["period"] < fd["last_period"])
-            result["last_period"] = fd["period"]
+        # Slip period and NRZ direction, cleared when an acquisition starts.
+        # The first rise after that only starts the period count.
+        if entry:
+            result["down"] = 0
+            result["last_period"] = 0
+            result["period"] = 0
+        elif rise:
+            if measured:
+                result["down"] = fd["down"] ^ int(fd["period"] < fd["last_period"])
+                result["last_period"] = fd["period"]
             result["period"] = 0
         else:
-            result["period"] = min(fd["period"] + 1, 255)
+            result["period"] = min(fd["period"] + 1, self.period_max)
+        result["armed"] = int(not entry and (fd["armed"] or rise))
+        result["active"] = int(active)
 
+        # The NRZ step is 2^(26 - floor(log2 P)) for a UI slipped in P blocks,
+        # with floor(log2 P) taken as at least 4
         if pam4_rule and slip:
-            result["step"] = 1 if lobe == LOBE_EARLY else -1
-        elif nrz_rule and rise:
-            result["step"] = -1 if result["down"] else 1
+            result["step"] = (1 if lobe == LOBE_EARLY else -1) << self.step_shift
+        elif nrz_rule and measured:
+            size = 1 << (26 - max(4, fd["period"].bit_length() - 1))
+            result["step"] = -size if result["down"] else size
         else:
             result["step"] = 0
         result["kick"] = int(pam4_rule and not hold and lobe == LOBE_NONE and fd["quiet"] == 63)

@@ -239,6 +239,7 @@ class FreqDetector:
 
         # NRZ: one step per slipped UI, reversed when the slips speed up
         rise = change and cls == FD_EARLY
+        period = self.period
         if rise:
             self.down ^= int(self.period < self.last_period)
             self.last_period = self.period
@@ -248,7 +249,9 @@ class FreqDetector:
         if freq_gear and not self.nrz and slip:
             self.step = 1 if cls == FD_EARLY else -1
         elif freq_gear and self.nrz and rise:
-            self.step = -1 if self.down else 1
+            # The NRZ step shrinks as the slips slow down
+            size = 1 << (26 - max(4, period.bit_length() - 1))
+            self.step = -size if self.down else size
         else:
             self.step = 0
         self.kick = int(freq_gear and not self.nrz and not hold and cls == FD_NONE
@@ -331,7 +334,7 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
         kp_eff = min(kp, 20)
         ki_eff = min(max(ki - shift, 0), 20)
         freq_gear = gear == GEAR_FREQ and detector
-        f_step = fd.step * FD_STEP if freq_gear and steps else 0
+        f_step = (fd.step if nrz else fd.step * FD_STEP) if freq_gear and steps else 0
         k_step = FD_KICK if freq_gear and fd.kick else 0
         phase = (phase + freq + e * (1 << (FRAC_W - kp_eff)) + k_step) % (1 << PHASE_W)
         freq = max(-(1 << 23), min((1 << 23) - 1, freq + e * (1 << (FRAC_W - ki_eff)) + f_step))

@@ -3,10 +3,11 @@
 // a proportional path and a saturating frequency integrator into a phase
 // accumulator. In the FREQ gear a rotational frequency detector watches the
 // detector's lobes and steps the integrator on each slip, by their order in
-// PAM4 (with a kick out of the dead zone) and by the slip rate in NRZ. The
-// code stage moves pi_code towards the accumulator's integer part plus the
-// eye-scan offset, at most the programmed slew per cycle and always the short
-// way round modulo 128.
+// PAM4 (with a kick out of the dead zone) and in NRZ by the slip rate, with a
+// step sized from the length of the slipped UI. The
+// code stage keeps a tracking code that follows the accumulator's integer part
+// the short way round and a linear eye-scan offset beside it, and pi_code is
+// their sum modulo 128, moved by at most the programmed slew per cycle.
 module hrx_lf
   import hrx_pkg::*;
 #(
@@ -26,12 +27,20 @@ module hrx_lf
   localparam int PHASE_W = HRX_PI_W + PHASE_FRAC;
   localparam int STEP_W = HRX_PD_W + PHASE_FRAC;
   localparam int FREQ_SUM_W = STEP_W + 2;
-  localparam int SHIFT_W = 5;
+  localparam int SHIFT_W = $bits(csr_lane_cfg.cdr.kp);
+  localparam int GEAR_W = $bits(csr_lane_cfg.cdr.acq_gear);
   localparam logic [SHIFT_W-1:0] SHIFT_MAX = SHIFT_W'(PHASE_FRAC);
   localparam logic signed [HRX_FREQ_W-1:0] FREQ_MAX = {1'b0, {(HRX_FREQ_W - 1) {1'b1}}};
   localparam logic signed [HRX_FREQ_W-1:0] FREQ_MIN = {1'b1, {(HRX_FREQ_W - 1) {1'b0}}};
   localparam int SPARSE_HANG_W = 4;
   localparam logic [SPARSE_HANG_W-1:0] SPARSE_HANG = SPARSE_HANG_W'(8);
+  localparam int SLEW_W = $bits(csr_lane_cfg.cdr.slew);
+
+  // A code reaches s5 seven cycles later, and the FFE history and the
+  // detector's carry-over reach up to two blocks further back at 16 symbols,
+  // so the loop stays held for nine cycles after the last offset code
+  localparam int EYE_SETTLE_W = 4;
+  localparam logic [EYE_SETTLE_W-1:0] EYE_SETTLE = EYE_SETTLE_W'(9);
 
   // Frequency detector
   localparam int PAIR_W = HRX_PD_W + 1;
@@ -40,13 +49,21 @@ module hrx_lf
   localparam logic [FD_RUN_W-1:0] FD_RUN_MAX = {FD_RUN_W{1'b1}};
   localparam int FD_QUIET_W = 6;
   localparam logic [FD_QUIET_W-1:0] FD_QUIET_LAST = {FD_QUIET_W{1'b1}};
-  localparam int FD_PERIOD_W = 8;
-  localparam logic [FD_PERIOD_W-1:0] FD_PERIOD_MAX = {FD_PERIOD_W{1'b1}};
   // A step is about 27 ppm at any block size: half a code per block at 144
   // symbols, a sixteenth at 16
   localparam int FD_BLOCK_SHIFT = $clog2(144 / SYMBOLS + 1) - 1;
   localparam int FD_STEP_SHIFT = PHASE_FRAC - 1 - FD_BLOCK_SHIFT;
   localparam int FD_KICK_SHIFT = PHASE_W - 2;
+  // A UI slipped in P blocks is a frequency error of 2^27 / P. The NRZ step is
+  // 2^(26 - floor(log2 P)), between half and all of it, and never below the
+  // PAM4 step, which is what a saturated period gives.
+  localparam int FD_PERIOD_W = 8 + FD_BLOCK_SHIFT;
+  localparam logic [FD_PERIOD_W-1:0] FD_PERIOD_MAX = {FD_PERIOD_W{1'b1}};
+  localparam int FD_NRZ_LOG_MIN = 4;
+  // A UI slipped in fewer blocks than this would be twice the range of freq,
+  // so it is noise flickering the class at a crossing and is not counted
+  localparam logic [FD_PERIOD_W-1:0] FD_NRZ_PERIOD_MIN = FD_PERIOD_W'(8 << FD_BLOCK_SHIFT);
+  localparam int FD_NRZ_SHIFT_TOP = PHASE_W - 1;
 
   typedef enum logic [1:0] {
     FD_NONE  = 2'd0,
@@ -77,16 +94,16 @@ module hrx_lf
   };
 
   // Configuration copy
-  lf_cfg_t cfg_active;
+  lf_cfg_t cfg_active_s5;
   lf_cfg_t cfg_s6;
-  logic cfg_load;
+  logic cfg_load_s5;
 
   // The copy's epoch is only needed inside the wrapper
   /* verilator lint_off UNUSEDSIGNAL */
-  logic cfg_epoch;
+  logic cfg_epoch_s5;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign cfg_active = '{
+  assign cfg_active_s5 = '{
           mode: csr_lane_cfg.lane.mode,
           cdr: csr_lane_cfg.cdr,
           pi_offset: csr_lane_cfg.mon.pi_offset
@@ -99,17 +116,17 @@ module hrx_lf
       .clk(clk),
       .rst_n(rst_n),
       .block_epoch(pd_lf_cs_s5.side.epoch),
-      .cfg_active(cfg_active),
+      .cfg_active(cfg_active_s5),
       .cfg_local(cfg_s6),
-      .cfg_epoch(cfg_epoch),
-      .cfg_load(cfg_load)
+      .cfg_epoch(cfg_epoch_s5),
+      .cfg_load(cfg_load_s5)
   );
 
   // Shift amounts and the sparse test are worked out for both banks and
   // picked late, to keep the epoch compare off the path into the shifter.
-  function automatic logic [2*SHIFT_W-1:0] gear_shifts(input logic [4:0] kp, input logic [4:0] ki,
-                                                       input logic [3:0] acq_gear,
-                                                       input hrx_gear_e gear);
+  function automatic logic [2*SHIFT_W-1:0] gear_shifts(
+      input logic [SHIFT_W-1:0] kp, input logic [SHIFT_W-1:0] ki, input logic [GEAR_W-1:0] acq_gear,
+      input hrx_gear_e gear);
     logic [SHIFT_W-1:0] ki_raise;
     logic [SHIFT_W-1:0] ki_raised;
     logic [SHIFT_W-1:0] kp_left;
@@ -130,29 +147,36 @@ module hrx_lf
   // Final detector addition and sparse test
   logic signed [HRX_PD_W-1:0] pd_total_s5;
   logic [HRX_PD_CNT_W-1:0] pd_count_s5;
-  logic sparse_active;
-  logic sparse_local;
+  logic sparse_active_s5;
+  logic sparse_local_s5;
   logic block_sparse_s5;
 
   assign pd_total_s5 = pd_lf_cs_s5.term_sum + pd_lf_cs_s5.term_carry;
   assign pd_count_s5 = pd_lf_cs_s5.count_sum + pd_lf_cs_s5.count_carry;
-  assign sparse_active = pd_count_s5 < HRX_PD_CNT_W'(cfg_active.cdr.min_trans);
-  assign sparse_local = pd_count_s5 < HRX_PD_CNT_W'(cfg_s6.cdr.min_trans);
-  assign block_sparse_s5 = !pd_lf_cs_s5.side.valid || (cfg_load ? sparse_active : sparse_local);
+  assign sparse_active_s5 = pd_count_s5 < HRX_PD_CNT_W'(cfg_active_s5.cdr.min_trans);
+  assign sparse_local_s5 = pd_count_s5 < HRX_PD_CNT_W'(cfg_s6.cdr.min_trans);
+  assign block_sparse_s5 = !pd_lf_cs_s5.side.valid || (cfg_load_s5 ? sparse_active_s5 : sparse_local_s5);
 
   // Gear shifts
-  logic [2*SHIFT_W-1:0] shifts_active;
-  logic [2*SHIFT_W-1:0] shifts_local;
-  logic [  SHIFT_W-1:0] kp_left;
-  logic [  SHIFT_W-1:0] ki_left;
+  logic [2*SHIFT_W-1:0] shifts_active_s5;
+  logic [2*SHIFT_W-1:0] shifts_local_s5;
+  logic [  SHIFT_W-1:0] kp_left_s5;
+  logic [  SHIFT_W-1:0] ki_left_s5;
 
-  assign shifts_active = gear_shifts(
-      cfg_active.cdr.kp, cfg_active.cdr.ki, cfg_active.cdr.acq_gear, seq_lane_ctrl.cdr_gear
+  assign shifts_active_s5 = gear_shifts(
+      cfg_active_s5.cdr.kp, cfg_active_s5.cdr.ki, cfg_active_s5.cdr.acq_gear, seq_lane_ctrl.cdr_gear
   );
-  assign shifts_local = gear_shifts(
+  assign shifts_local_s5 = gear_shifts(
       cfg_s6.cdr.kp, cfg_s6.cdr.ki, cfg_s6.cdr.acq_gear, seq_lane_ctrl.cdr_gear
   );
-  assign {kp_left, ki_left} = cfg_load ? shifts_active : shifts_local;
+  assign {kp_left_s5, ki_left_s5} = cfg_load_s5 ? shifts_active_s5 : shifts_local_s5;
+
+  // Loop hold: the sequencer's hold, or blocks still sampled at an eye-scan
+  // offset on their way to s5
+  logic [EYE_SETTLE_W-1:0] eye_settle_s6;
+  logic loop_hold_s5;
+
+  assign loop_hold_s5 = seq_lane_ctrl.cdr_hold || eye_settle_s6 != '0;
 
   // Proportional and integral steps
   logic p_hold_s5;
@@ -161,179 +185,221 @@ module hrx_lf
   logic [PHASE_W-1:0] p_step_s5;
   logic signed [STEP_W-1:0] i_step_s5;
 
-  assign p_hold_s5 = seq_lane_ctrl.cdr_hold || block_sparse_s5;
+  assign p_hold_s5 = loop_hold_s5 || block_sparse_s5;
   assign freq_hold_s5 = p_hold_s5 || seq_lane_ctrl.cdr_freq_hold;
 
   // Only the bits the phase keeps modulo 2^27 are formed
-  assign p_shifted_s5 = PHASE_W'(STEP_W'(pd_total_s5) <<< kp_left);
+  assign p_shifted_s5 = PHASE_W'(STEP_W'(pd_total_s5) <<< kp_left_s5);
   assign p_step_s5 = p_hold_s5 ? '0 : p_shifted_s5;
-  assign i_step_s5 = STEP_W'(pd_total_s5) <<< ki_left;
+  assign i_step_s5 = STEP_W'(pd_total_s5) <<< ki_left_s5;
 
   // Frequency detector: lobe class of the last two blocks
-  logic gear_freq;
+  logic gear_freq_s5;
   logic signed [HRX_PD_W-1:0] fd_error_s5;
   logic [HRX_PD_CNT_W-1:0] fd_count_s5;
-  logic signed [HRX_PD_W-1:0] fd_error;
-  logic [HRX_PD_CNT_W-1:0] fd_count;
-  logic signed [PAIR_W-1:0] fd_pair;
-  logic signed [PAIR_W:0] fd_pair_count;
-  fd_lobe_e fd_class;
+  logic signed [HRX_PD_W-1:0] fd_error_s6;
+  logic [HRX_PD_CNT_W-1:0] fd_count_s6;
+  logic signed [PAIR_W-1:0] fd_pair_s5;
+  logic signed [PAIR_W:0] fd_pair_count_s5;
+  fd_lobe_e fd_class_s5;
 
-  assign gear_freq = seq_lane_ctrl.cdr_gear == HRX_GEAR_FREQ;
+  assign gear_freq_s5 = seq_lane_ctrl.cdr_gear == HRX_GEAR_FREQ;
 
   // The NRZ S-curve has no dead zone to tell the lock crossing from the wrap,
   // so NRZ steers by the slip rate instead and never kicks.
-  logic fd_enable;
-  logic fd_nrz;
+  logic fd_enable_s5;
+  logic fd_nrz_s5;
   hrx_mode_e block_mode_s5;
 
-  assign block_mode_s5 = cfg_load ? cfg_active.mode : cfg_s6.mode;
-  assign fd_nrz = block_mode_s5 == HRX_MODE_NRZ_26G;
-  assign fd_enable = gear_freq && !fd_nrz;
+  assign block_mode_s5 = cfg_load_s5 ? cfg_active_s5.mode : cfg_s6.mode;
+  assign fd_nrz_s5 = block_mode_s5 == HRX_MODE_NRZ_26G;
+  assign fd_enable_s5 = gear_freq_s5 && !fd_nrz_s5;
   assign fd_error_s5 = p_hold_s5 ? '0 : pd_total_s5;
   assign fd_count_s5 = p_hold_s5 ? '0 : pd_count_s5;
-  assign fd_pair = PAIR_W'(fd_error_s5) + PAIR_W'(fd_error);
-  assign fd_pair_count = (PAIR_W + 1)'(PAIR_COUNT_W'(fd_count_s5) + PAIR_COUNT_W'(fd_count));
+  assign fd_pair_s5 = PAIR_W'(fd_error_s5) + PAIR_W'(fd_error_s6);
+  assign fd_pair_count_s5 = (PAIR_W + 1)'(PAIR_COUNT_W'(fd_count_s5) + PAIR_COUNT_W'(fd_count_s6));
 
   always_comb begin
-    if ((PAIR_W + 1)'(fd_pair) > fd_pair_count) begin
-      fd_class = FD_EARLY;
-    end else if ((PAIR_W + 1)'(fd_pair) < -fd_pair_count) begin
-      fd_class = FD_LATE;
+    if ((PAIR_W + 1)'(fd_pair_s5) > fd_pair_count_s5) begin
+      fd_class_s5 = FD_EARLY;
+    end else if ((PAIR_W + 1)'(fd_pair_s5) < -fd_pair_count_s5) begin
+      fd_class_s5 = FD_LATE;
     end else begin
-      fd_class = FD_NONE;
+      fd_class_s5 = FD_NONE;
     end
   end
 
   // Slip test: a change of lobe within the span of the lobe before it
-  fd_lobe_e fd_lobe;
-  logic [FD_RUN_W-1:0] fd_span;
-  logic [FD_RUN_W-1:0] fd_gap;
-  logic [FD_RUN_W-1:0] fd_span_next;
-  logic [FD_RUN_W-1:0] fd_gap_next;
-  logic [FD_RUN_W:0] fd_span_sum;
-  logic fd_lobe_seen;
-  logic fd_change;
-  logic fd_slip;
+  fd_lobe_e fd_lobe_s6;
+  logic [FD_RUN_W-1:0] fd_span_s6;
+  logic [FD_RUN_W-1:0] fd_gap_s6;
+  logic [FD_RUN_W-1:0] fd_span_next_s5;
+  logic [FD_RUN_W-1:0] fd_gap_next_s5;
+  logic [FD_RUN_W:0] fd_span_sum_s5;
+  logic fd_lobe_seen_s5;
+  logic fd_change_s5;
+  logic fd_slip_s5;
 
-  assign fd_lobe_seen = fd_class != FD_NONE;
-  assign fd_change = fd_lobe_seen && fd_lobe != FD_NONE && fd_class != fd_lobe;
-  assign fd_slip = fd_change && fd_gap < fd_span;
-  assign fd_span_sum = (FD_RUN_W + 1)'(fd_span) + (FD_RUN_W + 1)'(fd_gap) + 1'b1;
+  assign fd_lobe_seen_s5 = fd_class_s5 != FD_NONE;
+  assign fd_change_s5 = fd_lobe_seen_s5 && fd_lobe_s6 != FD_NONE && fd_class_s5 != fd_lobe_s6;
+  assign fd_slip_s5 = fd_change_s5 && fd_gap_s6 < fd_span_s6;
+  assign fd_span_sum_s5 = (FD_RUN_W + 1)'(fd_span_s6) + (FD_RUN_W + 1)'(fd_gap_s6) + 1'b1;
 
   always_comb begin
-    fd_span_next = fd_span;
-    fd_gap_next  = (fd_gap == FD_RUN_MAX) ? fd_gap : fd_gap + 1'b1;
-    if (fd_lobe_seen) begin
-      fd_gap_next = '0;
-      if (fd_class != fd_lobe) begin
-        fd_span_next = FD_RUN_W'(1);
-      end else if (fd_span_sum > (FD_RUN_W + 1)'(FD_RUN_MAX)) begin
-        fd_span_next = FD_RUN_MAX;
+    fd_span_next_s5 = fd_span_s6;
+    fd_gap_next_s5  = (fd_gap_s6 == FD_RUN_MAX) ? fd_gap_s6 : fd_gap_s6 + 1'b1;
+    if (fd_lobe_seen_s5) begin
+      fd_gap_next_s5 = '0;
+      if (fd_class_s5 != fd_lobe_s6) begin
+        fd_span_next_s5 = FD_RUN_W'(1);
+      end else if (fd_span_sum_s5 > (FD_RUN_W + 1)'(FD_RUN_MAX)) begin
+        fd_span_next_s5 = FD_RUN_MAX;
       end else begin
-        fd_span_next = FD_RUN_W'(fd_span_sum);
+        fd_span_next_s5 = FD_RUN_W'(fd_span_sum_s5);
       end
     end
   end
 
   // Frequency step and phase kick. Both are registered and act one cycle
   // later, which keeps the lobe test off the paths into freq and phase.
-  logic signed [1:0] fd_step;
-  logic signed [1:0] fd_step_next;
-  logic fd_kick;
-  logic fd_kick_next;
-  logic [FD_QUIET_W-1:0] fd_quiet;
-  logic [FD_QUIET_W-1:0] fd_quiet_next;
+  logic signed [HRX_FREQ_W-1:0] fd_step_s6;
+  logic signed [HRX_FREQ_W-1:0] fd_step_next_s5;
+  logic fd_kick_s6;
+  logic fd_kick_next_s5;
+  logic [FD_QUIET_W-1:0] fd_quiet_s6;
+  logic [FD_QUIET_W-1:0] fd_quiet_next_s5;
 
   // NRZ slip period: one step per slipped UI, reversed when the slips come
   // faster than the UI before
-  logic fd_rise;
-  logic [FD_PERIOD_W-1:0] fd_period;
-  logic [FD_PERIOD_W-1:0] fd_period_next;
-  logic [FD_PERIOD_W-1:0] fd_last_period;
-  logic fd_down;
-  logic fd_down_next;
+  logic fd_rise_s5;
+  logic fd_entry_s5;
+  logic fd_active_s5;
+  logic fd_active_s6;
+  logic fd_armed_s6;
+  logic fd_armed_next_s5;
+  logic fd_measured_s5;
+  logic [FD_PERIOD_W-1:0] fd_period_s6;
+  logic [FD_PERIOD_W-1:0] fd_period_next_s5;
+  logic [FD_PERIOD_W-1:0] fd_last_period_s6;
+  logic [FD_PERIOD_W-1:0] fd_last_period_next_s5;
+  logic fd_down_s6;
+  logic fd_down_next_s5;
 
-  assign fd_rise = fd_change && fd_class == FD_EARLY;
-  assign fd_down_next = fd_down ^ (fd_rise && fd_period < fd_last_period);
-  assign fd_period_next = fd_rise ? '0 : (fd_period == FD_PERIOD_MAX) ? fd_period :
-      fd_period + 1'b1;
+  assign fd_rise_s5 = fd_change_s5 && fd_class_s5 == FD_EARLY && fd_period_s6 >= FD_NRZ_PERIOD_MIN;
+
+  // Starting an acquisition clears the period, its predecessor and the
+  // direction. The sequencer's waiting states hold the loop in the FREQ gear,
+  // so the start is the first unheld FREQ cycle. The first rise after it only
+  // starts the count, because the blocks before it were no whole UI.
+  assign fd_active_s5 = gear_freq_s5 && !loop_hold_s5;
+  assign fd_entry_s5 = fd_active_s5 && !fd_active_s6;
+  assign fd_measured_s5 = fd_rise_s5 && fd_armed_s6 && !fd_entry_s5;
+  assign fd_armed_next_s5 = !fd_entry_s5 && (fd_armed_s6 || fd_rise_s5);
 
   always_comb begin
-    if (fd_enable && fd_slip) begin
-      fd_step_next = (fd_class == FD_EARLY) ? 2'sd1 : -2'sd1;
-    end else if (gear_freq && fd_nrz && fd_rise) begin
-      fd_step_next = fd_down_next ? -2'sd1 : 2'sd1;
+    if (fd_entry_s5) begin
+      fd_period_next_s5 = '0;
+      fd_last_period_next_s5 = '0;
+      fd_down_next_s5 = 1'b0;
     end else begin
-      fd_step_next = 2'sd0;
+      fd_period_next_s5 = fd_rise_s5 ? '0 : (fd_period_s6 == FD_PERIOD_MAX) ? fd_period_s6 :
+          fd_period_s6 + 1'b1;
+      fd_last_period_next_s5 = fd_measured_s5 ? fd_period_s6 : fd_last_period_s6;
+      fd_down_next_s5 = fd_down_s6 ^ (fd_measured_s5 && fd_period_s6 < fd_last_period_s6);
     end
   end
 
-  assign fd_kick_next = fd_enable && !seq_lane_ctrl.cdr_hold && !fd_lobe_seen &&
-      fd_quiet == FD_QUIET_LAST;
-  assign fd_quiet_next = (fd_lobe_seen || seq_lane_ctrl.cdr_hold || !gear_freq) ? '0 :
-      fd_quiet + 1'b1;
+  // floor(log2) of the slipped UI's length, at least FD_NRZ_LOG_MIN
+  logic [$clog2(FD_PERIOD_W)-1:0] fd_period_log_s5;
+  logic signed [HRX_FREQ_W-1:0] fd_nrz_step_s5;
+
+  always_comb begin
+    fd_period_log_s5 = $clog2(FD_PERIOD_W)'(FD_NRZ_LOG_MIN);
+    for (int bit_index = FD_NRZ_LOG_MIN + 1; bit_index < FD_PERIOD_W; bit_index++) begin
+      if (fd_period_s6[bit_index]) fd_period_log_s5 = $clog2(FD_PERIOD_W)'(bit_index);
+    end
+  end
+
+  assign fd_nrz_step_s5 = HRX_FREQ_W'(1) << (FD_NRZ_SHIFT_TOP - int'(fd_period_log_s5));
+
+  always_comb begin
+    if (fd_enable_s5 && fd_slip_s5) begin
+      fd_step_next_s5 = (fd_class_s5 == FD_EARLY) ? HRX_FREQ_W'(1) <<< FD_STEP_SHIFT :
+          -(HRX_FREQ_W'(1) <<< FD_STEP_SHIFT);
+    end else if (gear_freq_s5 && fd_nrz_s5 && fd_measured_s5) begin
+      fd_step_next_s5 = fd_down_next_s5 ? -fd_nrz_step_s5 : fd_nrz_step_s5;
+    end else begin
+      fd_step_next_s5 = '0;
+    end
+  end
+
+  assign fd_kick_next_s5 = fd_enable_s5 && !loop_hold_s5 && !fd_lobe_seen_s5 &&
+      fd_quiet_s6 == FD_QUIET_LAST;
+  assign fd_quiet_next_s5 = (fd_lobe_seen_s5 || loop_hold_s5 || !gear_freq_s5) ? '0 :
+      fd_quiet_s6 + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fd_error <= '0;
-      fd_count <= '0;
-      fd_lobe <= FD_NONE;
-      fd_span <= '0;
-      fd_gap <= FD_RUN_MAX;
-      fd_quiet <= '0;
-      fd_step <= '0;
-      fd_kick <= 1'b0;
-      fd_period <= '0;
-      fd_last_period <= '0;
-      fd_down <= 1'b0;
+      fd_error_s6 <= '0;
+      fd_count_s6 <= '0;
+      fd_lobe_s6 <= FD_NONE;
+      fd_span_s6 <= '0;
+      fd_gap_s6 <= FD_RUN_MAX;
+      fd_quiet_s6 <= '0;
+      fd_step_s6 <= '0;
+      fd_kick_s6 <= 1'b0;
+      fd_period_s6 <= '0;
+      fd_last_period_s6 <= '0;
+      fd_down_s6 <= 1'b0;
+      fd_active_s6 <= 1'b0;
+      fd_armed_s6 <= 1'b0;
     end else begin
-      fd_error <= fd_error_s5;
-      fd_count <= fd_count_s5;
-      if (fd_lobe_seen) begin
-        fd_lobe <= fd_class;
+      fd_error_s6 <= fd_error_s5;
+      fd_count_s6 <= fd_count_s5;
+      if (fd_lobe_seen_s5) begin
+        fd_lobe_s6 <= fd_class_s5;
       end
-      fd_span <= fd_span_next;
-      fd_gap <= fd_gap_next;
-      fd_quiet <= fd_quiet_next;
-      fd_step <= fd_step_next;
-      fd_kick <= fd_kick_next;
-      fd_period <= fd_period_next;
-      fd_down <= fd_down_next;
-      if (fd_rise) begin
-        fd_last_period <= fd_period;
-      end
+      fd_span_s6 <= fd_span_next_s5;
+      fd_gap_s6 <= fd_gap_next_s5;
+      fd_quiet_s6 <= fd_quiet_next_s5;
+      fd_step_s6 <= fd_step_next_s5;
+      fd_kick_s6 <= fd_kick_next_s5;
+      fd_period_s6 <= fd_period_next_s5;
+      fd_last_period_s6 <= fd_last_period_next_s5;
+      fd_down_s6 <= fd_down_next_s5;
+      fd_active_s6 <= fd_active_s5;
+      fd_armed_s6 <= fd_armed_next_s5;
     end
   end
 
   logic signed [STEP_W-1:0] f_step_s5;
   logic [PHASE_W-1:0] k_step_s5;
 
-  assign f_step_s5 = gear_freq ? STEP_W'(fd_step) <<< FD_STEP_SHIFT : '0;
-  assign k_step_s5 = (gear_freq && fd_kick && !seq_lane_ctrl.cdr_hold) ?
+  assign f_step_s5 = gear_freq_s5 ? STEP_W'(fd_step_s6) : '0;
+  assign k_step_s5 = (gear_freq_s5 && fd_kick_s6 && !loop_hold_s5) ?
       PHASE_W'(1) << FD_KICK_SHIFT : '0;
 
   // Phase accumulator and frequency integrator
   logic [PHASE_W-1:0] phase_s6;
-  logic [PHASE_W-1:0] phase_next;
+  logic [PHASE_W-1:0] phase_next_s5;
   logic signed [HRX_FREQ_W-1:0] freq_s6;
-  logic signed [HRX_FREQ_W-1:0] freq_next;
-  logic [PHASE_W-1:0] phase_base;
-  logic signed [FREQ_SUM_W-1:0] freq_sum;
+  logic signed [HRX_FREQ_W-1:0] freq_next_s5;
+  logic [PHASE_W-1:0] phase_base_s5;
+  logic signed [FREQ_SUM_W-1:0] freq_sum_s5;
 
-  assign phase_base = phase_s6 + PHASE_W'(freq_s6) + k_step_s5;
-  assign phase_next = phase_base + p_step_s5;
-  assign freq_sum   = FREQ_SUM_W'(freq_s6) + FREQ_SUM_W'(f_step_s5) + FREQ_SUM_W'(i_step_s5);
+  assign phase_base_s5 = phase_s6 + PHASE_W'(freq_s6) + k_step_s5;
+  assign phase_next_s5 = phase_base_s5 + p_step_s5;
+  assign freq_sum_s5   = FREQ_SUM_W'(freq_s6) + FREQ_SUM_W'(f_step_s5) + FREQ_SUM_W'(i_step_s5);
 
   always_comb begin
     if (freq_hold_s5) begin
-      freq_next = freq_s6;
-    end else if (freq_sum > FREQ_SUM_W'(FREQ_MAX)) begin
-      freq_next = FREQ_MAX;
-    end else if (freq_sum < FREQ_SUM_W'(FREQ_MIN)) begin
-      freq_next = FREQ_MIN;
+      freq_next_s5 = freq_s6;
+    end else if (freq_sum_s5 > FREQ_SUM_W'(FREQ_MAX)) begin
+      freq_next_s5 = FREQ_MAX;
+    end else if (freq_sum_s5 < FREQ_SUM_W'(FREQ_MIN)) begin
+      freq_next_s5 = FREQ_MIN;
     end else begin
-      freq_next = HRX_FREQ_W'(freq_sum);
+      freq_next_s5 = HRX_FREQ_W'(freq_sum_s5);
     end
   end
 
@@ -342,90 +408,138 @@ module hrx_lf
       phase_s6 <= '0;
       freq_s6  <= '0;
     end else begin
-      phase_s6 <= phase_next;
-      freq_s6  <= freq_next;
+      phase_s6 <= phase_next_s5;
+      freq_s6  <= freq_next_s5;
     end
   end
 
   // Sparse hang-over
-  logic [SPARSE_HANG_W-1:0] sparse_hang;
-  logic [SPARSE_HANG_W-1:0] sparse_hang_next;
+  logic [SPARSE_HANG_W-1:0] sparse_hang_s6;
+  logic [SPARSE_HANG_W-1:0] sparse_hang_next_s5;
 
-  assign sparse_hang_next = block_sparse_s5 ? SPARSE_HANG :
-      (sparse_hang != '0) ? sparse_hang - 1'b1 : '0;
+  assign sparse_hang_next_s5 = block_sparse_s5 ? SPARSE_HANG :
+      (sparse_hang_s6 != '0) ? sparse_hang_s6 - 1'b1 : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sparse_hang   <= '0;
-      lf_lvl_sparse <= 1'b0;
+      sparse_hang_s6 <= '0;
+      lf_lvl_sparse  <= 1'b0;
     end else begin
-      sparse_hang   <= sparse_hang_next;
-      lf_lvl_sparse <= sparse_hang_next != '0;
+      sparse_hang_s6 <= sparse_hang_next_s5;
+      lf_lvl_sparse  <= sparse_hang_next_s5 != '0;
     end
   end
 
   // Code generator
-  hrx_pi_t pi_offset_s6;
-  hrx_pi_t pi_target_s6;
-  logic signed [HRX_PI_W-1:0] pi_diff_s6;
-  logic signed [HRX_PI_W-1:0] pi_slew_s6;
-  logic signed [HRX_PI_W-1:0] pi_step_s6;
+  function automatic logic signed [HRX_PI_W:0] clamp_step(input logic signed [HRX_PI_W:0] diff,
+                                                         input logic [SLEW_W-1:0] limit);
+    logic signed [HRX_PI_W:0] bound;
 
-  assign pi_offset_s6 = seq_lane_ctrl.eye_active ? cfg_s6.pi_offset : '0;
-  assign pi_target_s6 = phase_s6[PHASE_W-1-:HRX_PI_W] + pi_offset_s6;
-  assign pi_diff_s6   = pi_target_s6 - pi_code;
-  assign pi_slew_s6   = HRX_PI_W'(cfg_s6.cdr.slew);
+    bound = (HRX_PI_W + 1)'(limit);
+    if (diff > bound) return bound;
+    if (diff < -bound) return -bound;
+    return diff;
+  endfunction
 
-  always_comb begin
-    if (pi_diff_s6 > pi_slew_s6) begin
-      pi_step_s6 = pi_slew_s6;
-    end else if (pi_diff_s6 < -pi_slew_s6) begin
-      pi_step_s6 = -pi_slew_s6;
+  hrx_pi_t pi_track_s7;
+  logic signed [HRX_PI_W-1:0] pi_applied_s7;
+  logic [SLEW_W-1:0] pi_slew_s6;
+  logic signed [HRX_PI_W-1:0] pi_goal_s6;
+
+  logic signed [HRX_PI_W:0] pi_offset_diff_s6;
+
+  assign pi_slew_s6 = cfg_s6.cdr.slew;
+  assign pi_goal_s6 = seq_lane_ctrl.eye_active ? cfg_s6.pi_offset : '0;
+  assign pi_offset_diff_s6 = (HRX_PI_W + 1)'(pi_goal_s6) - (HRX_PI_W + 1)'(pi_applied_s7);
+
+  // Tracking step, the short way round modulo 128
+  logic signed [HRX_PI_W-1:0] pi_track_diff_s6;
+  logic [SLEW_W-1:0] pi_track_limit_s6;
+  logic signed [HRX_PI_W:0] pi_track_step_s6;
+
+  assign pi_track_diff_s6 = phase_s6[PHASE_W-1-:HRX_PI_W] - pi_track_s7;
+
+  // One code of the slew is kept back for a pending offset, so the offset
+  // still returns when tracking alone would take the whole slew
+  assign pi_track_limit_s6 = (pi_offset_diff_s6 != '0 && pi_slew_s6 != '0) ? pi_slew_s6 - 1'b1 :
+      pi_slew_s6;
+  assign pi_track_step_s6 = clamp_step((HRX_PI_W + 1)'(pi_track_diff_s6), pi_track_limit_s6);
+
+  // Offset step from the slew that tracking left over
+  logic [SLEW_W-1:0] pi_track_size_s6;
+  logic [SLEW_W-1:0] pi_room_s6;
+  logic signed [HRX_PI_W:0] pi_offset_step_s6;
+
+  // The top bit is read only by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [HRX_PI_W:0] pi_applied_next_s6;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pi_track_size_s6 = SLEW_W'(pi_track_step_s6 < 0 ? -pi_track_step_s6 : pi_track_step_s6);
+  assign pi_room_s6 = pi_slew_s6 - pi_track_size_s6;
+  assign pi_offset_step_s6 = clamp_step(pi_offset_diff_s6, pi_room_s6);
+  assign pi_applied_next_s6 = (HRX_PI_W + 1)'(pi_applied_s7) + pi_offset_step_s6;
+
+  // The offset never leaves -64 to 63 because it only moves towards a goal
+  // in that range, so dropping the top bit is exact
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pi_track_s7 <= '0;
+      pi_applied_s7 <= '0;
+      pi_code <= '0;
     end else begin
-      pi_step_s6 = pi_diff_s6;
+      pi_track_s7 <= pi_track_s7 + HRX_PI_W'(pi_track_step_s6);
+      pi_applied_s7 <= HRX_PI_W'(pi_applied_next_s6);
+      pi_code <= pi_code + HRX_PI_W'(pi_track_step_s6 + pi_offset_step_s6);
     end
   end
 
+  // Post-burst settle count
+  logic [EYE_SETTLE_W-1:0] eye_settle_next_s6;
+
+  assign eye_settle_next_s6 = (pi_applied_s7 != '0) ? EYE_SETTLE :
+      (eye_settle_s6 != '0) ? eye_settle_s6 - 1'b1 : '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pi_code <= '0;
+      eye_settle_s6 <= '0;
     end else begin
-      pi_code <= pi_code + pi_step_s6;
+      eye_settle_s6 <= eye_settle_next_s6;
     end
   end
 
   // Status
   // The fraction below the readout LSB is dropped after rounding
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [PPM_PRODUCT_W-1:0] ppm_product;
+  logic signed [PPM_PRODUCT_W-1:0] ppm_product_s6;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [PPM_PRODUCT_W-PPM_SHIFT-1:0] ppm_rounded;
-  logic signed [HRX_PPM_W-1:0] ppm_next;
-  logic signed [HRX_PPM_W-1:0] ppm;
+  logic signed [PPM_PRODUCT_W-PPM_SHIFT-1:0] ppm_rounded_s6;
+  logic signed [HRX_PPM_W-1:0] ppm_next_s6;
+  logic signed [HRX_PPM_W-1:0] ppm_s7;
 
-  assign ppm_product = PPM_PRODUCT_W'(freq_s6) * PPM_PRODUCT_W'(PPM_SCALE) +
+  assign ppm_product_s6 = PPM_PRODUCT_W'(freq_s6) * PPM_PRODUCT_W'(PPM_SCALE) +
       PPM_PRODUCT_W'(1 << (PPM_SHIFT - 1));
-  assign ppm_rounded = ppm_product[PPM_PRODUCT_W-1:PPM_SHIFT];
+  assign ppm_rounded_s6 = ppm_product_s6[PPM_PRODUCT_W-1:PPM_SHIFT];
 
   always_comb begin
-    if (ppm_rounded > (PPM_PRODUCT_W - PPM_SHIFT)'(PPM_MAX)) begin
-      ppm_next = PPM_MAX;
-    end else if (ppm_rounded < (PPM_PRODUCT_W - PPM_SHIFT)'(PPM_MIN)) begin
-      ppm_next = PPM_MIN;
+    if (ppm_rounded_s6 > (PPM_PRODUCT_W - PPM_SHIFT)'(PPM_MAX)) begin
+      ppm_next_s6 = PPM_MAX;
+    end else if (ppm_rounded_s6 < (PPM_PRODUCT_W - PPM_SHIFT)'(PPM_MIN)) begin
+      ppm_next_s6 = PPM_MIN;
     end else begin
-      ppm_next = HRX_PPM_W'(ppm_rounded);
+      ppm_next_s6 = HRX_PPM_W'(ppm_rounded_s6);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ppm <= '0;
+      ppm_s7 <= '0;
     end else begin
-      ppm <= ppm_next;
+      ppm_s7 <= ppm_next_s6;
     end
   end
 
-  assign lf_csr_status = '{pi_code: pi_code, freq: freq_s6, ppm: ppm, sparse: lf_lvl_sparse};
+  assign lf_csr_status = '{pi_code: pi_code, freq: freq_s6, ppm: ppm_s7, sparse: lf_lvl_sparse};
 
 `ifdef FORMAL
   // Yosys takes the slew property only as an immediate assertion, so we keep

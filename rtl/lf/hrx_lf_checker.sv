@@ -7,9 +7,13 @@ module hrx_lf_checker
 ) (
     input logic clk,
     input logic rst_n,
-    input logic cdr_hold,
+    input logic loop_hold,
     input logic cdr_freq_hold,
+    input logic eye_active,
     input hrx_pi_t pi_code,
+    input hrx_pi_t pi_track_s7,
+    input logic signed [HRX_PI_W-1:0] pi_applied_s7,
+    input logic signed [HRX_PI_W:0] pi_applied_next_s6,
     input logic [3:0] pi_slew_s6,
     input logic [PHASE_W-1:0] phase_s6,
     input logic signed [HRX_FREQ_W-1:0] freq_s6,
@@ -39,7 +43,7 @@ module hrx_lf_checker
   logic signed [HRX_PI_W-1:0] code_move;
   logic [HRX_PI_W-1:0] code_move_size;
 
-  assign freq_held = cdr_hold || cdr_freq_hold || block_sparse_s5;
+  assign freq_held = loop_hold || cdr_freq_hold || block_sparse_s5;
   assign freq_wide = WIDE_W'(freq_s6);
   assign freq_step = WIDE_W'(i_step_s5) + WIDE_W'(f_step_s5);
   assign freq_wide_next = freq_wide + freq_step;
@@ -48,6 +52,12 @@ module hrx_lf_checker
   assign freq_over = !freq_hold_s5 && freq_wide_next > FREQ_MAX;
   assign freq_under = !freq_hold_s5 && freq_wide_next < FREQ_MIN;
   assign phase_free_next = phase_s6 + PHASE_W'(freq_s6);
+
+  // The saturated sum that a free cycle must leave in freq
+  logic signed [WIDE_W-1:0] freq_saturated_next;
+
+  assign freq_saturated_next = (freq_wide_next > FREQ_MAX) ? FREQ_MAX :
+      (freq_wide_next < FREQ_MIN) ? FREQ_MIN : freq_wide_next;
 
   // Last cycle's code and slew
   logic past_valid;
@@ -112,19 +122,58 @@ module hrx_lf_checker
   assert property (@(posedge clk) disable iff (!rst_n) freq_under |=> freq_wide == FREQ_MIN)
   else $error("lf: frequency integrator did not saturate low");
 
+  a_freq_saturates :
+  assert property (@(posedge clk) disable iff (!rst_n) !freq_hold_s5 |=> freq_wide == $past(
+      freq_saturated_next
+  ))
+  else $error("lf: frequency integrator is not the saturated sum of its steps");
+
   // Frequency detector acts only in the FREQ gear
   a_step_gear :
   assert property (@(posedge clk) disable iff (!rst_n) !gear_freq |-> f_step_s5 == '0)
   else $error("lf: frequency step outside the FREQ gear");
 
   a_kick_gear :
-  assert property (@(posedge clk) disable iff (!rst_n) !gear_freq || cdr_hold |-> k_step_s5 == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) !gear_freq || loop_hold |-> k_step_s5 == '0)
   else $error("lf: phase kick outside the FREQ gear or under hold");
 
   // Loop hold keeps only the frequency advance
   a_hold_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) cdr_hold |=> phase_s6 == past_phase_free)
+  assert property (@(posedge clk) disable iff (!rst_n) loop_hold |=> phase_s6 == past_phase_free)
   else $error("lf: phase moved by more than the frequency while held");
+
+  // Eye-scan offset kept apart from the tracking code
+  logic [HRX_PI_W-1:0] offset_size;
+
+  assign offset_size = pi_applied_s7 < 0 ? HRX_PI_W'(-pi_applied_s7) : HRX_PI_W'(pi_applied_s7);
+
+  a_code_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) pi_code == pi_track_s7 + pi_applied_s7)
+  else $error("lf: pi_code %0d is not tracking %0d plus offset %0d", pi_code, pi_track_s7,
+               pi_applied_s7);
+
+  a_offset_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pi_applied_next_s6 >= -(HRX_PI_W + 1)'(64) && pi_applied_next_s6 <= (HRX_PI_W + 1)'(63))
+  else $error("lf: applied offset would leave its range (%0d)", pi_applied_next_s6);
+
+  // Outside a burst the offset only moves towards 0 and stops there
+  a_offset_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !eye_active |=> offset_size <= $past(offset_size) &&
+          (pi_applied_s7 == '0 || (pi_applied_s7 < 0) == ($past(pi_applied_s7) < 0)))
+  else $error("lf: applied offset moved away from 0 after a burst");
+
+  a_offset_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !eye_active && pi_applied_s7 != '0 && pi_slew_s6 != '0 |=> offset_size < $past(offset_size))
+  else $error("lf: applied offset stalled after a burst");
+
+  // Blocks sampled under an offset reach s5 seven to nine cycles later
+  a_offset_settle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pi_applied_s7 != '0 |-> ##7 (p_step_s5 == '0 && freq_hold_s5) [* 3])
+  else $error("lf: a block sampled at the eye-scan offset reached the loop");
 
   // Sparse blocks contribute nothing and raise the flag
   a_sparse_zero :
@@ -148,16 +197,20 @@ bind hrx_lf hrx_lf_checker #(
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .cdr_hold(seq_lane_ctrl.cdr_hold),
+    .loop_hold(loop_hold_s5),
     .cdr_freq_hold(seq_lane_ctrl.cdr_freq_hold),
+    .eye_active(seq_lane_ctrl.eye_active),
     .pi_code(pi_code),
+    .pi_track_s7(pi_track_s7),
+    .pi_applied_s7(pi_applied_s7),
+    .pi_applied_next_s6(pi_applied_next_s6),
     .pi_slew_s6(cfg_s6.cdr.slew),
     .phase_s6(phase_s6),
     .freq_s6(freq_s6),
     .i_step_s5(i_step_s5),
     .f_step_s5(f_step_s5),
     .k_step_s5(k_step_s5),
-    .gear_freq(gear_freq),
+    .gear_freq(gear_freq_s5),
     .p_step_s5(p_step_s5),
     .freq_hold_s5(freq_hold_s5),
     .block_sparse_s5(block_sparse_s5),
