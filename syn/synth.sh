@@ -1,0 +1,110 @@
+#!/usr/bin/env bash
+# Per-unit synthesis and timing for ASAP7.
+# Usage: syn/synth.sh <build-dir> [unit]
+set -euo pipefail
+
+build=${1:?build directory}
+only=${2:-}
+out=$build/synth
+export TMPDIR=/tmp
+
+# Units: name, top module file, parameters beyond the build's. A unit is
+# skipped until its file exists, and inside another unit it is a black box.
+# Timing runs in this order, so a contained unit must come before its parent.
+units_table() {
+  cat <<'TABLE'
+ffe_slice    rtl/ffe/hrx_ffe_slice.sv
+mlse_dfe     rtl/mlse/hrx_mlse_dfe.sv
+ffe          rtl/ffe/hrx_ffe.sv
+lf           rtl/lf/hrx_lf.sv
+lvl          rtl/lvl/hrx_lvl.sv
+mlse_step    rtl/mlse/hrx_mlse_step.sv
+mlse_engine  rtl/mlse/hrx_mlse_engine.sv
+mlse_window  rtl/mlse/hrx_mlse_window.sv
+mlse         rtl/mlse/hrx_mlse.sv
+tiadc        rtl/tiadc/hrx_tiadc.sv
+pd           rtl/pd/hrx_pd.sv
+seq          rtl/seq/hrx_seq.sv
+csr          rtl/csr/hrx_csr.sv
+out          rtl/out/hrx_out.sv
+adapt        rtl/adapt/hrx_adapt.sv
+mon          rtl/mon/hrx_mon.sv
+TABLE
+}
+
+expand_units() {
+  local name path extra
+  while read -r name path extra; do
+    [[ -f $path ]] && echo "$name $(basename "$path" .sv) $path${extra:+ $extra}"
+  done < <(units_table)
+  return 0
+}
+
+mapfile -t units < <(expand_units)
+modules=$(printf '%s\n' "${units[@]}" | awk '{print $2}' | xargs)
+if [[ -n $only ]]; then
+  mapfile -t units < <(printf '%s\n' "${units[@]}" | awk -v u="$only" '$1 == u')
+  [[ ${#units[@]} -eq 1 ]] || { echo "synth: no unit $only" >&2; exit 1; }
+fi
+
+# Liberty files, unpacked once because abc reads plain text only
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+mkdir -p "$out/lib"
+libs=""
+for lib in AO OA SIMPLE INVBUF; do
+  src=$(ls "$lib_dir"/asap7sc7p5t_${lib}_RVT_SS_nldm_*.lib.gz)
+  dst=$out/lib/$(basename "$src" .gz)
+  [[ -s $dst ]] || gunzip -c "$src" > "$dst"
+  libs+="$dst "
+done
+export HRX_LIBS=$libs
+export HRX_DFF_LIB=$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+export HRX_PERIOD=2604
+
+# Full-size parameters from the shipped file list
+params=$(grep -o -- '-G[A-Z_]*=[0-9]*' rtl/hrx_full.f | xargs)
+
+# Source list, with unit files not yet in the list added
+sources=$(cat rtl/hrx_files.f)
+for unit in "${units[@]}"; do
+  set -- $unit
+  grep -qx "$3" rtl/hrx_files.f || sources+=" $3"
+done
+export HRX_SOURCES=$sources
+
+synth_unit() {
+  local name=$1 module=$2 path=$3 dir=$out/$1 gparams="" param
+  mkdir -p "$dir"
+  for param in $params ${*:4}; do
+    local key=${param#-G}
+    key=${key%%=*}
+    grep -Eq "parameter +int +$key\b" "$path" && gparams+=" $param"
+  done
+  echo "synth: $name ($module$gparams)"
+  HRX_TOP=$module HRX_PARAMS=$gparams HRX_OUT=$dir \
+    HRX_BLACKBOX=$(echo " $modules " | sed "s/ $module / /" | xargs) \
+    /usr/bin/time -f '%e s %M kB' -o "$dir/yosys.time" \
+    yosys -q -l "$dir/yosys.log" -c syn/synth.tcl > /dev/null || {
+    echo "synth: yosys failed for $name, see $dir/yosys.log" >&2
+    return 1
+  }
+}
+export -f synth_unit
+export out params modules
+
+# Two Yosys jobs at a time, then timing for each unit
+status=0
+printf '%s\n' "${units[@]}" | xargs -P 2 -L 1 bash -c 'synth_unit "$@"' _ || status=1
+
+for unit in "${units[@]}"; do
+  set -- $unit
+  dir=$out/$1
+  [[ -s $dir/netlist.v ]] || continue
+  HRX_TOP=$2 HRX_OUT=$dir sta -no_init -no_splash -exit syn/sta.tcl > "$dir/sta.log" 2>&1 || {
+    echo "synth: sta failed for $1, see $dir/sta.log" >&2
+    status=1
+  }
+done
+
+python3 syn/report.py "$out" $(printf '%s\n' "${units[@]}" | awk '{print $1}') || status=1
+exit $status
