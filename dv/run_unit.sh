@@ -9,7 +9,9 @@ rtl_root=${RTL_ROOT:-$root}
 tb=dv/unit/$unit/hrx_${unit}_tb.sv
 [ -f "$tb" ] || { echo "missing $tb"; exit 1; }
 
-sizes="144 16"
+# The 16-symbol build compiles in about half the time, so a failing test
+# (a mutant, say) usually stops before the 144-symbol build
+sizes="16 144"
 grep -q "parameter int SYMBOLS" "$tb" || sizes="0"
 
 for size in $sizes; do

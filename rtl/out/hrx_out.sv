@@ -40,7 +40,7 @@ module hrx_out
   // Configuration copy
   hrx_cfg_lane_t out_cfg_s57;
   logic out_cfg_epoch;
-  logic out_cfg_load;
+  logic out_cfg_load_s56;
 
   // Stage s57
   out_side_t out_side_s57;
@@ -67,7 +67,7 @@ module hrx_out
           csr_lane_epoch,
           mlse_out_side_s56.detect,
           out_cfg_epoch,
-          out_cfg_load,
+          out_cfg_load_s56,
           out_cfg_s57.detect,
           out_cfg_s57.lowconf_margin
       };
@@ -82,7 +82,7 @@ module hrx_out
       .cfg_active(csr_lane_cfg.lane),
       .cfg_local(out_cfg_s57),
       .cfg_epoch(out_cfg_epoch),
-      .cfg_load(out_cfg_load)
+      .cfg_load(out_cfg_load_s56)
   );
 
   // Stage s57 input registers. Symbols and flags need no reset because s60

@@ -28,8 +28,8 @@ module hrx_out_ts
   typedef logic signed [OFFSET_W-1:0] ts_offset_t;
 
   // Delay lines of the port values
-  hrx_pi_t [HISTORY:0] ts_pi_history;
-  logic [HISTORY:0] ts_rate_history;
+  hrx_pi_t [HISTORY:0] ts_pi_history_s0;
+  logic [HISTORY:0] ts_rate_history_s0;
   hrx_pi_t [HISTORY:1] ts_pi_history_q;
   logic [HISTORY:1] ts_rate_history_q;
 
@@ -90,18 +90,18 @@ module hrx_out_ts
       ts_pi_history_q   <= '0;
       ts_rate_history_q <= '0;
     end else begin
-      ts_pi_history_q   <= ts_pi_history[HISTORY-1:0];
-      ts_rate_history_q <= ts_rate_history[HISTORY-1:0];
+      ts_pi_history_q   <= ts_pi_history_s0[HISTORY-1:0];
+      ts_rate_history_q <= ts_rate_history_s0[HISTORY-1:0];
     end
   end
 
-  assign ts_pi_history = {ts_pi_history_q, pi_code};
-  assign ts_rate_history = {ts_rate_history_q, adc_rate};
+  assign ts_pi_history_s0 = {ts_pi_history_q, pi_code};
+  assign ts_rate_history_s0 = {ts_rate_history_q, adc_rate};
 
   // Code and rate in effect
   assign ts_delay_s0 = csr_ts_pi_delay;
-  assign ts_code_s0 = ts_pi_history[ts_delay_s0];
-  assign ts_rate_s0 = ts_rate_history[ts_delay_s0];
+  assign ts_code_s0 = ts_pi_history_s0[ts_delay_s0];
+  assign ts_rate_s0 = ts_rate_history_s0[ts_delay_s0];
 
   // Wrap against the code of the previous block, by the sign of the
   // modulo-128 difference. The first block after reset is the start point.
@@ -110,7 +110,7 @@ module hrx_out_ts
   assign ts_wrap_back_s0 = ts_run_s1 && ts_code_diff_s0[HRX_PI_W-1] && (ts_code_s0 > ts_code_s1);
 
   // Arm and marker
-  logic ts_pending;
+  logic ts_pending_s1;
 
   assign out_tiadc_marker_s0 = ts_armed_q && adc_valid;
 
@@ -238,14 +238,14 @@ module hrx_out_ts
   // A report stands only for the latest TS_CAPTURE. While a later capture is
   // armed or on its way, valid and the done event stay low, so software
   // polling ts_valid never reads the values of a capture it has replaced.
-  assign ts_pending = ts_armed_q || ts_mark_s1 || ts_mark_s2;
+  assign ts_pending_s1 = ts_armed_q || ts_mark_s1 || ts_mark_s2;
 
   assign out_csr_ts = '{
-          valid: ts_valid_q && !ts_pending,
+          valid: ts_valid_q && !ts_pending_s1,
           ui_count: ts_ui_count_q,
           pi_phase: ts_pi_phase_q,
           latency_ui: ts_latency_ui_q,
-          done_event: ts_done_q && !ts_pending
+          done_event: ts_done_q && !ts_pending_s1
       };
 
 endmodule

@@ -23,6 +23,8 @@ module hrx_pd
   localparam int TERM_OPERANDS = SYMBOLS + 1;
   localparam int COUNT_OPERANDS = SYMBOLS;
   localparam logic [HALF_W-1:0] TERM_OFFSET = HALF_W'(-HALF_BIAS * SYMBOLS);
+  // One mask bit per transition pattern of two symbols
+  localparam int MASK_W = 1 << (2 * HRX_SYM_W);
 
   // Operand count after a number of 3:2 steps
   function automatic int tree_count(input int operands, input int steps);
@@ -51,41 +53,41 @@ module hrx_pd
   localparam int COUNT_STEPS = tree_steps(COUNT_OPERANDS);
 
   // Configuration copy
-  logic [15:0] cfg_mask;
-  logic [15:0] pd_mask_s4;
-  logic cfg_load;
+  logic [MASK_W-1:0] cfg_mask_s4;
+  logic [MASK_W-1:0] pd_mask_s4;
+  logic cfg_load_s4;
 
   // The copy's epoch is only needed inside the wrapper
   /* verilator lint_off UNUSEDSIGNAL */
-  logic cfg_epoch;
+  logic cfg_epoch_s4;
   /* verilator lint_on UNUSEDSIGNAL */
 
   hrx_cfg_copy #(
-      .CFG_T(logic [15:0]),
+      .CFG_T(logic [MASK_W-1:0]),
       .RESET_VALUE(HRX_CFG_DEFAULT.cdr.pd_mask)
   ) u_cfg_copy (
       .clk(clk),
       .rst_n(rst_n),
       .block_epoch(mlse_pd_side_s4.epoch),
       .cfg_active(csr_lane_cfg.cdr.pd_mask),
-      .cfg_local(cfg_mask),
-      .cfg_epoch(cfg_epoch),
-      .cfg_load(cfg_load)
+      .cfg_local(cfg_mask_s4),
+      .cfg_epoch(cfg_epoch_s4),
+      .cfg_load(cfg_load_s4)
   );
 
-  assign pd_mask_s4 = cfg_load ? csr_lane_cfg.cdr.pd_mask : cfg_mask;
+  assign pd_mask_s4 = cfg_load_s4 ? csr_lane_cfg.cdr.pd_mask : cfg_mask_s4;
 
   // Last symbol of the previous block
-  hrx_dec_t prev_dec;
-  logic prev_valid;
+  hrx_dec_t prev_dec_s4;
+  logic prev_valid_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prev_dec   <= '0;
-      prev_valid <= 1'b0;
+      prev_dec_s4   <= '0;
+      prev_valid_s4 <= 1'b0;
     end else begin
-      prev_dec   <= mlse_pd_dec_s4[SYMBOLS-1];
-      prev_valid <= mlse_pd_side_s4.valid;
+      prev_dec_s4   <= mlse_pd_dec_s4[SYMBOLS-1];
+      prev_valid_s4 <= mlse_pd_side_s4.valid;
     end
   end
 
@@ -94,7 +96,7 @@ module hrx_pd
   logic [SYMBOLS-1:0] term_kept_s4;
   logic [OPERAND_W-1:0] term_operand_s4[SYMBOLS];
 
-  assign dec_chain_s4 = {mlse_pd_dec_s4, prev_dec};
+  assign dec_chain_s4 = {mlse_pd_dec_s4, prev_dec_s4};
 
   always_comb begin
     for (int k = 0; k < SYMBOLS; k++) begin
@@ -113,19 +115,19 @@ module hrx_pd
       half = OPERAND_W'(term >>> 1) + OPERAND_W'(HALF_BIAS);
 
       term_kept_s4[k] = mlse_pd_side_s4.valid &&
-          pd_mask_s4[{dec_chain_s4[k].sym, dec_chain_s4[k+1].sym}] && (k > 0 || prev_valid);
+          pd_mask_s4[{dec_chain_s4[k].sym, dec_chain_s4[k+1].sym}] && (k > 0 || prev_valid_s4);
       term_operand_s4[k] = term_kept_s4[k] ? half : OPERAND_W'(HALF_BIAS);
     end
   end
 
   // Term tree
   // Split so the simulator orders the tree levels one by one
-  logic [HALF_W-1:0] term_tree[TERM_STEPS+1][TERM_OPERANDS]  /* verilator split_var */;
+  logic [HALF_W-1:0] term_tree_s4[TERM_STEPS+1][TERM_OPERANDS]  /* verilator split_var */;
 
   for (genvar k = 0; k < SYMBOLS; k++) begin : g_term_operand
-    assign term_tree[0][k] = HALF_W'(term_operand_s4[k]);
+    assign term_tree_s4[0][k] = HALF_W'(term_operand_s4[k]);
   end
-  assign term_tree[0][SYMBOLS] = TERM_OFFSET;
+  assign term_tree_s4[0][SYMBOLS] = TERM_OFFSET;
 
   for (genvar step = 0; step < TERM_STEPS; step++) begin : g_term_step
     localparam int COUNT = tree_count(TERM_OPERANDS, step);
@@ -138,27 +140,27 @@ module hrx_pd
       logic [HALF_W-1:0] b;
       logic [HALF_W-1:0] c;
 
-      assign a = term_tree[step][3*group];
-      assign b = term_tree[step][3*group+1];
-      assign c = term_tree[step][3*group+2];
-      assign term_tree[step+1][2*group] = a ^ b ^ c;
-      assign term_tree[step+1][2*group+1] = HALF_W'({(a & b) | (a & c) | (b & c), 1'b0});
+      assign a = term_tree_s4[step][3*group];
+      assign b = term_tree_s4[step][3*group+1];
+      assign c = term_tree_s4[step][3*group+2];
+      assign term_tree_s4[step+1][2*group] = a ^ b ^ c;
+      assign term_tree_s4[step+1][2*group+1] = HALF_W'({(a & b) | (a & c) | (b & c), 1'b0});
     end
 
     for (genvar left = 0; left < LEFT; left++) begin : g_left
-      assign term_tree[step+1][2*GROUPS+left] = term_tree[step][3*GROUPS+left];
+      assign term_tree_s4[step+1][2*GROUPS+left] = term_tree_s4[step][3*GROUPS+left];
     end
 
     for (genvar unused = NEXT; unused < TERM_OPERANDS; unused++) begin : g_unused
-      assign term_tree[step+1][unused] = '0;
+      assign term_tree_s4[step+1][unused] = '0;
     end
   end
 
   // Count tree
-  logic [HRX_PD_CNT_W-1:0] count_tree[COUNT_STEPS+1][COUNT_OPERANDS]  /* verilator split_var */;
+  logic [HRX_PD_CNT_W-1:0] count_tree_s4[COUNT_STEPS+1][COUNT_OPERANDS]  /* verilator split_var */;
 
   for (genvar k = 0; k < SYMBOLS; k++) begin : g_count_operand
-    assign count_tree[0][k] = HRX_PD_CNT_W'(term_kept_s4[k]);
+    assign count_tree_s4[0][k] = HRX_PD_CNT_W'(term_kept_s4[k]);
   end
 
   for (genvar step = 0; step < COUNT_STEPS; step++) begin : g_count_step
@@ -172,19 +174,19 @@ module hrx_pd
       logic [HRX_PD_CNT_W-1:0] b;
       logic [HRX_PD_CNT_W-1:0] c;
 
-      assign a = count_tree[step][3*group];
-      assign b = count_tree[step][3*group+1];
-      assign c = count_tree[step][3*group+2];
-      assign count_tree[step+1][2*group] = a ^ b ^ c;
-      assign count_tree[step+1][2*group+1] = HRX_PD_CNT_W'({(a & b) | (a & c) | (b & c), 1'b0});
+      assign a = count_tree_s4[step][3*group];
+      assign b = count_tree_s4[step][3*group+1];
+      assign c = count_tree_s4[step][3*group+2];
+      assign count_tree_s4[step+1][2*group] = a ^ b ^ c;
+      assign count_tree_s4[step+1][2*group+1] = HRX_PD_CNT_W'({(a & b) | (a & c) | (b & c), 1'b0});
     end
 
     for (genvar left = 0; left < LEFT; left++) begin : g_left
-      assign count_tree[step+1][2*GROUPS+left] = count_tree[step][3*GROUPS+left];
+      assign count_tree_s4[step+1][2*GROUPS+left] = count_tree_s4[step][3*GROUPS+left];
     end
 
     for (genvar unused = NEXT; unused < COUNT_OPERANDS; unused++) begin : g_unused
-      assign count_tree[step+1][unused] = '0;
+      assign count_tree_s4[step+1][unused] = '0;
     end
   end
 
@@ -194,10 +196,10 @@ module hrx_pd
       pd_lf_cs_s5 <= '0;
     end else begin
       pd_lf_cs_s5.side <= mlse_pd_side_s4;
-      pd_lf_cs_s5.term_sum <= {term_tree[TERM_STEPS][0], 1'b0};
-      pd_lf_cs_s5.term_carry <= {term_tree[TERM_STEPS][1], 1'b0};
-      pd_lf_cs_s5.count_sum <= count_tree[COUNT_STEPS][0];
-      pd_lf_cs_s5.count_carry <= count_tree[COUNT_STEPS][1];
+      pd_lf_cs_s5.term_sum <= {term_tree_s4[TERM_STEPS][0], 1'b0};
+      pd_lf_cs_s5.term_carry <= {term_tree_s4[TERM_STEPS][1], 1'b0};
+      pd_lf_cs_s5.count_sum <= count_tree_s4[COUNT_STEPS][0];
+      pd_lf_cs_s5.count_carry <= count_tree_s4[COUNT_STEPS][1];
     end
   end
 

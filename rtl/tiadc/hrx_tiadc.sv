@@ -151,15 +151,15 @@ module hrx_tiadc
   end
 
   // Configuration copy, keyed by the block entering the statistics
-  tiadc_cfg_t csr_cfg;
-  tiadc_cfg_t cfg_local;
+  tiadc_cfg_t csr_cfg_s1;
+  tiadc_cfg_t cfg_local_s1;
   tiadc_cfg_t cfg_s1;
-  logic cfg_load;
+  logic cfg_load_s1;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic cfg_epoch;
+  logic cfg_epoch_s1;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign csr_cfg = '{
+  assign csr_cfg_s1 = '{
           offset_en: csr_lane_cfg.adapt.tiadc_offset_en,
           gain_en: csr_lane_cfg.adapt.tiadc_gain_en,
           skew_en: csr_lane_cfg.adapt.tiadc_skew_en,
@@ -174,16 +174,16 @@ module hrx_tiadc
       .clk(clk),
       .rst_n(rst_n),
       .block_epoch(tiadc_ffe_side_s1.epoch),
-      .cfg_active(csr_cfg),
-      .cfg_local(cfg_local),
-      .cfg_epoch(cfg_epoch),
-      .cfg_load(cfg_load)
+      .cfg_active(csr_cfg_s1),
+      .cfg_local(cfg_local_s1),
+      .cfg_epoch(cfg_epoch_s1),
+      .cfg_load(cfg_load_s1)
   );
 
-  assign cfg_s1 = cfg_load ? csr_cfg : cfg_local;
+  assign cfg_s1 = cfg_load_s1 ? csr_cfg_s1 : cfg_local_s1;
 
   // Block sums of the s1 block
-  hrx_sample_t sample_last;
+  hrx_sample_t sample_last_s1;
   logic signed [BlockSumW-1:0] block_sum_s1[ADC_SLICES];
   logic [BlockMagW-1:0] block_mag_s1[ADC_SLICES];
   logic signed [BlockCorrW-1:0] block_corr_s1[ADC_SLICES];
@@ -198,7 +198,7 @@ module hrx_tiadc
         hrx_sample_t previous;
         logic [HRX_ADC_W-1:0] magnitude;
         here = tiadc_ffe_sample_s1[r*ADC_SLICES+s];
-        previous = (r * ADC_SLICES + s == 0) ? sample_last
+        previous = (r * ADC_SLICES + s == 0) ? sample_last_s1
             : tiadc_ffe_sample_s1[(r*ADC_SLICES+s+SYMBOLS-1)%SYMBOLS];
         magnitude = here[HRX_ADC_W-1] ? HRX_ADC_W'(-here) : HRX_ADC_W'(here);
         block_sum_s1[s] += BlockSumW'(signed'(here));
@@ -219,7 +219,7 @@ module hrx_tiadc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sample_last <= '0;
+      sample_last_s1 <= '0;
       block_valid_s2 <= 1'b0;
       block_enable_s2 <= '0;
       block_mu_s2 <= '0;
@@ -230,7 +230,7 @@ module hrx_tiadc
         block_corr_s2[s] <= '0;
       end
     end else begin
-      sample_last <= tiadc_ffe_sample_s1[SYMBOLS-1];
+      sample_last_s1 <= tiadc_ffe_sample_s1[SYMBOLS-1];
       block_valid_s2 <= tiadc_ffe_side_s1.valid;
       block_enable_s2 <= {cfg_s1.skew_en, cfg_s1.gain_en, cfg_s1.offset_en}
           & {3{seq_lane_ctrl.tiadc_adapt}};
@@ -245,12 +245,12 @@ module hrx_tiadc
   end
 
   // s3: window accumulation
-  logic [WindowW-1:0] window_count;
+  logic [WindowW-1:0] window_count_s3;
   logic window_close_s2;
   logic window_step_s2;
-  logic signed [SumW-1:0] acc_sum[ADC_SLICES];
-  logic [MagW-1:0] acc_mag[ADC_SLICES];
-  logic signed [CorrSumW-1:0] acc_corr[ADC_SLICES];
+  logic signed [SumW-1:0] acc_sum_s3[ADC_SLICES];
+  logic [MagW-1:0] acc_mag_s3[ADC_SLICES];
+  logic signed [CorrSumW-1:0] acc_corr_s3[ADC_SLICES];
   logic signed [SumW-1:0] window_sum_s3[ADC_SLICES];
   logic [MagW-1:0] window_mag_s3[ADC_SLICES];
   logic signed [CorrSumW-1:0] window_corr_s3[ADC_SLICES];
@@ -260,27 +260,27 @@ module hrx_tiadc
   logic [3:0] window_mu_skew_s3;
 
   assign window_step_s2  = block_valid_s2;
-  assign window_close_s2 = block_valid_s2 & (&window_count);
+  assign window_close_s2 = block_valid_s2 & (&window_count_s3);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_count <= '0;
+      window_count_s3 <= '0;
       for (int s = 0; s < ADC_SLICES; s++) begin
-        acc_sum[s]  <= '0;
-        acc_mag[s]  <= '0;
-        acc_corr[s] <= '0;
+        acc_sum_s3[s]  <= '0;
+        acc_mag_s3[s]  <= '0;
+        acc_corr_s3[s] <= '0;
       end
     end else if (window_step_s2) begin
-      window_count <= window_count + 1'b1;
+      window_count_s3 <= window_count_s3 + 1'b1;
       for (int s = 0; s < ADC_SLICES; s++) begin
         if (window_close_s2) begin
-          acc_sum[s]  <= '0;
-          acc_mag[s]  <= '0;
-          acc_corr[s] <= '0;
+          acc_sum_s3[s]  <= '0;
+          acc_mag_s3[s]  <= '0;
+          acc_corr_s3[s] <= '0;
         end else begin
-          acc_sum[s]  <= acc_sum[s] + SumW'(block_sum_s2[s]);
-          acc_mag[s]  <= acc_mag[s] + MagW'(block_mag_s2[s]);
-          acc_corr[s] <= acc_corr[s] + CorrSumW'(block_corr_s2[s]);
+          acc_sum_s3[s]  <= acc_sum_s3[s] + SumW'(block_sum_s2[s]);
+          acc_mag_s3[s]  <= acc_mag_s3[s] + MagW'(block_mag_s2[s]);
+          acc_corr_s3[s] <= acc_corr_s3[s] + CorrSumW'(block_corr_s2[s]);
         end
       end
     end
@@ -309,9 +309,9 @@ module hrx_tiadc
       window_mu_s3 <= block_mu_s2;
       window_mu_skew_s3 <= block_mu_skew_s2;
       for (int s = 0; s < ADC_SLICES; s++) begin
-        window_sum_s3[s]  <= acc_sum[s] + SumW'(block_sum_s2[s]);
-        window_mag_s3[s]  <= acc_mag[s] + MagW'(block_mag_s2[s]);
-        window_corr_s3[s] <= acc_corr[s] + CorrSumW'(block_corr_s2[s]);
+        window_sum_s3[s]  <= acc_sum_s3[s] + SumW'(block_sum_s2[s]);
+        window_mag_s3[s]  <= acc_mag_s3[s] + MagW'(block_mag_s2[s]);
+        window_corr_s3[s] <= acc_corr_s3[s] + CorrSumW'(block_corr_s2[s]);
       end
     end
   end

@@ -7,7 +7,6 @@ module hrx_out_tb
 );
 
   localparam int MAX_W = 4096;
-  localparam int MAX_ERRORS_SHOWN = 20;
   localparam int WATCHDOG_CYCLES = 200_000;
   localparam int RESET_CYCLES = 3;
 
@@ -124,23 +123,6 @@ module hrx_out_tb
     #5 clk = 1'b0;
   endtask
 
-  // Hex token to a wide value; returns 0 on a bad digit
-  function automatic bit parse_hex(input string token, output wide_t value);
-    value = '0;
-    for (int i = 0; i < token.len(); i++) begin
-      int c;
-      logic [3:0] digit;
-      c = int'(token.getc(i));
-      if (c >= "0" && c <= "9") digit = 4'(c - "0");
-      else if (c >= "a" && c <= "f") digit = 4'(c - "a" + 10);
-      else if (c >= "A" && c <= "F") digit = 4'(c - "A" + 10);
-      else if (c == "_") continue;
-      else return 1'b0;
-      value = {value[MAX_W-5:0], digit};
-    end
-    return 1'b1;
-  endfunction
-
   function automatic wide_t output_value(input int column);
     case (column)
       COL_MARKER_S0: return wide_t'(out_tiadc_marker_s0);
@@ -169,17 +151,6 @@ module hrx_out_tb
     endcase
   endtask
 
-  function automatic string hex_of(input wide_t value, input int width);
-    string text;
-    int digits;
-    digits = (width + 3) / 4;
-    text   = "";
-    for (int i = digits - 1; i >= 0; i--) begin
-      text = {text, $sformatf("%h", value[4*i+:4])};
-    end
-    return text;
-  endfunction
-
   // Apply reset while holding the inputs at zero. Release it between edges,
   // so the next cycle is the first vector line.
   task automatic reset_dut();
@@ -196,116 +167,52 @@ module hrx_out_tb
     #2 rst_n = 1'b1;
   endtask
 
-  task automatic run_file(input string path);
-    int fd;
-    int line_number;
-    int cycle;
-    int map[$];
-    string line;
-    string tokens[$];
-    wide_t value;
-    wide_t actual;
-
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      abort($sformatf("cannot open %s", path));
+  function automatic int column_of(input string name);
+    for (int c = 0; c < COL_COUNT; c++) begin
+      if (column_name[c] == name) return c;
     end
+    return -1;
+  endfunction
 
-    reset_dut();
-    line_number = 0;
-    cycle = 0;
-    map.delete();
-
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      line_number++;
-      hrx_split_tokens(line, tokens);
-      if (tokens.size() == 0) continue;
-
-      // Comments and the column header
-      if (tokens[0].substr(0, 0) == "#") begin
-        if (tokens.size() > 1 && (tokens[0] == "#" && tokens[1] == "columns:" ||
-                                  tokens[0] == "#columns:")) begin
-          int first;
-          bit seen  [COL_COUNT];
-          first = (tokens[0] == "#") ? 2 : 1;
-          for (int i = first; i < tokens.size(); i++) begin
-            int found;
-            found = -1;
-            for (int c = 0; c < COL_COUNT; c++) begin
-              if (tokens[i] == column_name[c]) found = c;
-            end
-            if (found < 0) begin
-              abort($sformatf("%s:%0d: unknown column %s", path, line_number, tokens[i]));
-            end
-            map.push_back(found);
-            seen[found] = 1'b1;
-          end
-          for (int c = 0; c < COL_COUNT; c++) begin
-            if (!seen[c]) begin
-              abort($sformatf("%s: column %s missing", path, column_name[c]));
-            end
-          end
-        end
-        continue;
+  // Ports by column name
+  class out_replay extends hrx_replay;
+    function new();
+      super.new();
+      for (int c = 0; c < COL_COUNT; c++) begin
+        required.push_back(column_name[c]);
       end
+    endfunction
 
-      if (map.size() == 0) begin
-        abort($sformatf("%s:%0d: data before the columns line", path, line_number));
-      end
-      if (tokens.size() != map.size()) begin
-        abort($sformatf(
-              "%s:%0d: %0d tokens for %0d columns", path, line_number, tokens.size(), map.size()));
-      end
+    virtual function int port_width(input string name);
+      int column;
+      column = column_of(name);
+      return (column < 0) ? -1 : column_width[column];
+    endfunction
 
-      // Inputs of this cycle
-      for (int i = 0; i < map.size(); i++) begin
-        if (map[i] < FIRST_OUTPUT) begin
-          if (!parse_hex(tokens[i], value)) begin
-            abort($sformatf("%s:%0d: bad input token %s", path, line_number, tokens[i]));
-          end
-          drive_input(map[i], value);
-        end
-      end
-      #1;
+    virtual function bit port_is_output(input string name);
+      return column_of(name) >= FIRST_OUTPUT;
+    endfunction
 
-      // Outputs of this cycle, before the edge
-      for (int i = 0; i < map.size(); i++) begin
-        if (map[i] >= FIRST_OUTPUT && tokens[i] != "-") begin
-          if (!parse_hex(tokens[i], value)) begin
-            abort($sformatf("%s:%0d: bad output token %s", path, line_number, tokens[i]));
-          end
-          actual = output_value(map[i]);
-          if (actual == value) begin
-            passed++;
-          end else begin
-            failed++;
-            if (failed <= MAX_ERRORS_SHOWN) begin
-              $display("FAIL %s cycle %0d %s: expected %s got %s", path, cycle, column_name[map[i]],
-                       hex_of(value, column_width[map[i]]), hex_of(actual, column_width[map[i]]));
-            end
-          end
-        end
-      end
+    virtual task drive_port(input string name, input hrx_replay_word_t value);
+      drive_input(column_of(name), value[MAX_W-1:0]);
+    endtask
 
+    virtual function hrx_replay_word_t sample_port(input string name);
+      return hrx_replay_word_t'(output_value(column_of(name)));
+    endfunction
+
+    virtual task start_file();
+      reset_dut();
+    endtask
+
+    virtual task advance_cycle();
       tick();
-      cycle++;
-    end
-    $fclose(fd);
-    $display("%s: %0d cycles", path, cycle);
-    if (cycle == 0) begin
-      failed++;
-      $display("FAIL %s holds no cycles", path);
-    end
-  endtask
+    endtask
+  endclass
 
   initial begin
     string cases_dir;
-    string list_path;
-    string path;
-    int list_fd;
-    int files;
+    out_replay replay;
 
     column_width = '{
         1,
@@ -335,32 +242,10 @@ module hrx_out_tb
       cases_dir = "dv/tests/cases/out";
     end
 
-    // The vector files of this width, listed by the shell
-    list_path = "hrx_out_cases.txt";
-    void'($system(
-        $sformatf("ls -1 %s/*_s%0d.vec > %s 2>/dev/null", cases_dir, SYMBOLS, list_path)
-    ));
-    list_fd = $fopen(list_path, "r");
-    if (list_fd == 0) begin
-      abort($sformatf("cannot list vectors in %s", cases_dir));
-    end
-
-    files = 0;
-    while ($fgets(
-        path, list_fd
-    ) > 0) begin
-      string tokens[$];
-      hrx_split_tokens(path, tokens);
-      if (tokens.size() == 0) continue;
-      run_file(tokens[0]);
-      files++;
-    end
-    $fclose(list_fd);
-
-    if (files == 0) begin
-      $display("no vectors *_s%0d.vec in %s", SYMBOLS, cases_dir);
-      failed++;
-    end
+    replay = new();
+    replay.run_all(cases_dir, $sformatf("*_s%0d.vec", SYMBOLS));
+    passed += replay.passed;
+    failed += replay.failed;
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
