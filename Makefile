@@ -47,7 +47,7 @@ endif
 
 formal-%:
 	@mkdir -p $(BUILD)/formal
-	sby -f -d $(BUILD)/formal/$* dv/formal/$*.sby
+	sby -f --prefix $(BUILD)/formal/$* dv/formal/$*.sby
 
 # Unit tests: dv/unit/<unit>/hrx_<unit>_tb.sv at both sizes
 unit_%: FORCE
@@ -74,3 +74,13 @@ clean:
 	rm -rf $(BUILD)
 
 FORCE:
+
+# Synthesis: make synth [UNIT=<name>] maps each unit for ASAP7 and times it
+.PHONY: synth
+synth:
+	bash syn/synth.sh $(BUILD) $(UNIT)
+
+# Layout: make pnr [UNIT=<name>] runs the OpenROAD flow on one unit
+.PHONY: pnr
+pnr:
+	bash syn/pnr.sh $(BUILD) $(or $(UNIT),ffe_slice)

@@ -1,14 +1,14 @@
 #!/usr/bin/env bash
-# CI test list: unit tests, then the short top-level runs at both sizes.
+# CI test list: unit tests, then the top-level runs, each at the size tb.mk gives it.
 # A failing test that dv/known_issues.txt lists is reported but does not fail the run.
 set -uo pipefail
 build=${1:-build}
-jobs=${TEST_JOBS:-4}
+jobs=${TEST_JOBS:-$(nproc)}
 mkdir -p "$build/logs"
 
-units="ffe tiadc mlse lvl pd lf seq out csr"
-top_full=$(make -s tb-tests)
-top_reduced="top_acquire reset_lane reset_apb commit_precode ts_relock"
+units="ffe tiadc mlse mlse_engine lvl pd lf seq out csr adapt adapt_engine mon"
+top_full=$(make -s tb-tests-full)
+top_reduced=$(make -s tb-tests-reduced)
 
 known() {
   grep -q "^$1[[:space:]]" dv/known_issues.txt 2>/dev/null
@@ -53,8 +53,10 @@ run_top() {
   local bin=$build/tb_$size/Vhrx_tb
   local log=$build/logs/${test}_$size.log
   if [ -x "$bin" ]; then
+    local start=$SECONDS
     "$bin" +verilator+rand+reset+2 +verilator+seed+1 +TEST="$test" >"$log" 2>&1
     echo $? >"$log.rc"
+    echo $((SECONDS - start)) >"$log.seconds"
   else
     echo "testbench did not build" >"$log"
     echo 1 >"$log.rc"
@@ -77,7 +79,8 @@ for size in full reduced; do
     rc=$(cat "$log.rc")
     result=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
     case "$result" in "0 passed"*) rc=1 ;; *" 0 failed") ;; *) rc=1 ;; esac
-    record "${test}_$size" "$rc" "$(grep -E '^RESULT' "$log" | tr '\n' ' ') ${result:-no result line}"
+    seconds=$(cat "$log.seconds" 2>/dev/null || echo -)
+    record "${test}_$size" "$rc" "$(grep -E '^RESULT' "$log" | tr '\n' ' ') ${result:-no result line} (${seconds} s)"
   done
 done
 

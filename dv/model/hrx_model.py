@@ -11,10 +11,12 @@ sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import adc  # noqa: E402
+import cases_adapt  # noqa: E402
 import cases_cdr  # noqa: E402
 import cases_ffe  # noqa: E402
 import cases_lvl  # noqa: E402
 import cases_mlse  # noqa: E402
+import cases_mon  # noqa: E402
 import cases_out  # noqa: E402
 import cases_seq  # noqa: E402
 import cases_tiadc  # noqa: E402
@@ -23,6 +25,7 @@ import lockmon  # noqa: E402
 import loop  # noqa: E402
 import precision  # noqa: E402
 import twin  # noqa: E402
+import viterbi  # noqa: E402
 from vecfile import pack_rows, write_text  # noqa: E402
 
 SCRIPT = "dv/model/hrx_model.py"
@@ -79,7 +82,8 @@ def write_adc(out, name, snr_db):
         write_text(os.path.join(out, "adc", f"{name}_snr{tag}_s{symbols}.vec"), SCRIPT, lines)
 
 
-UNITS = [cases_ffe, cases_mlse, cases_cdr, cases_out, cases_tiadc, cases_lvl, cases_seq]
+UNITS = [cases_ffe, cases_mlse, cases_cdr, cases_out, cases_tiadc, cases_lvl, cases_seq,
+         cases_adapt, cases_mon]
 
 
 def main():
@@ -99,12 +103,14 @@ def main():
         for symbols in (144, 16):
             count += len(unit.write(args.out, symbols))
     print(f"model: {count} unit vector files")
+    viterbi.write_taps(args.out, SCRIPT)
 
     # Float twin, stage precision, loop and lock-monitor analysis
     lines = twin.report(names, args.snr)
     lines += precision.report()
     lines += loop.report()
     lines += lockmon.report()
+    lines += viterbi.report()[0]
     for line in lines:
         print(line)
     write_text(os.path.join(args.out, "model_report.txt"), SCRIPT, lines)

@@ -56,6 +56,8 @@ UNIT_TEST = {
     "seq": "unit_seq",
     "out": "unit_out",
     "csr": "unit_csr",
+    "adapt": "unit_adapt",
+    "mon": "unit_mon",
 }
 
 
@@ -66,9 +68,11 @@ def rtl_files():
             if name.split("/")[1] in UNIT_TEST and not name.endswith("_checker.sv")]
 
 
-def candidate_lines():
+def candidate_lines(only=None):
     control, data = [], []
     for name in rtl_files():
+        if only and name not in only:
+            continue
         with open(os.path.join(ROOT, name)) as handle:
             formal = False
             for number, text in enumerate(handle, start=1):
@@ -132,7 +136,7 @@ def mutate(text):
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    control, data = candidate_lines()
+    control, data = candidate_lines(set(args.files.split(",")) if args.files else None)
     control = [entry for entry in control if tuple(entry.split(":")) not in taken]
     data = [entry for entry in data if tuple(entry.split(":")) not in taken]
     picks = [("control", entry) for entry in shuf(control, args.count // 2, args.seed)]
@@ -229,6 +233,7 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--files", default="", help="draw only from these files")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--build", default="build")

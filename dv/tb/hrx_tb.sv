@@ -37,6 +37,7 @@ module hrx_tb
   localparam logic [11:0] AddrSeqWatchdog = 12'h07C;
   localparam logic [11:0] AddrLockCtrl = 12'h080;
   localparam int BlockScale = 144 / SYMBOLS;
+  localparam int GainShift = $clog2(BlockScale + 1) - 1;
   localparam logic [11:0] AddrTsCtrl = 12'h088;
   localparam logic [11:0] AddrFfeTap = 12'h100;
   localparam logic [11:0] AddrTsCapture = 12'h200;
@@ -70,6 +71,7 @@ module hrx_tb
     string name,
     real   value
   );
+  import "DPI-C" function real hrx_tb_ppm();
   import "DPI-C" function string hrx_tb_channel_name();
   import "DPI-C" function int hrx_tb_prepare_taps(
     string path,
@@ -127,6 +129,27 @@ module hrx_tb
   );
   import "DPI-C" function int hrx_tb_block_pi(longint cycle);
   import "DPI-C" function int hrx_tb_block_rate(longint cycle);
+  import "DPI-C" function void hrx_tb_ffe_tap(
+    int index,
+    int value
+  );
+  import "DPI-C" function real hrx_tb_ffe_level_mean(
+    int level,
+    real phase
+  );
+  import "DPI-C" function real hrx_tb_ffe_level_sigma(
+    int level,
+    real phase
+  );
+  import "DPI-C" function real hrx_tb_ffe_snr_db(real phase);
+  import "DPI-C" function void hrx_tb_eye_threshold(
+    int index,
+    int value
+  );
+  import "DPI-C" function real hrx_tb_eye_fraction(
+    int lvl_offset,
+    real phase
+  );
   import "DPI-C" function int hrx_tb_assert_errors();
   import "DPI-C" function void hrx_tb_exit(int code);
 

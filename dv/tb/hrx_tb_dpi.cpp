@@ -131,6 +131,8 @@ int hrx_tb_load_channel(const char *path, int slow) {
 
 void hrx_tb_set(const char *name, double value) { lane().set_real(name, value); }
 
+double hrx_tb_ppm() { return lane().ppm; }
+
 const char *hrx_tb_channel_name() { return lane().channel_name.c_str(); }
 
 // Taps from the model's file where it has them, else from our own solver
@@ -370,6 +372,27 @@ int hrx_tb_block_pi(long long cycle) {
 int hrx_tb_block_rate(long long cycle) {
   const hrx_tb::BlockTruth *truth = lane().block(cycle);
   return truth ? truth->rate : -1;
+}
+
+// FFE output of the model at a data-relative phase in symbol periods
+void hrx_tb_ffe_tap(int index, int value) { lane().set_ffe_tap(index, value); }
+
+double hrx_tb_ffe_level_mean(int level, double phase) { return lane().ffe_level_mean(level, phase); }
+
+double hrx_tb_ffe_level_sigma(int level, double phase) {
+  return lane().ffe_level_sigma(level, phase);
+}
+
+double hrx_tb_ffe_snr_db(double phase) { return lane().ffe_snr_db(phase); }
+
+static int eye_thresholds[12];
+
+void hrx_tb_eye_threshold(int index, int value) {
+  if (index >= 0 && index < 12) eye_thresholds[index] = value;
+}
+
+double hrx_tb_eye_fraction(int lvl_offset, double phase) {
+  return lane().eye_fraction(eye_thresholds, lvl_offset, phase);
 }
 
 int hrx_tb_assert_errors() { return int(Verilated::threadContextp()->errorCount()); }

@@ -6,6 +6,7 @@ int rx_precode;
 int rx_gray;
 int rx_detect;
 int programmed_taps[24];
+int seq_watchdog_blocks = -1;
 
 // Taps as applied, against the programmed ones when FFE adaptation is off,
 // because then the adapted state must follow the registers
@@ -99,10 +100,16 @@ task automatic bring_up(input int mode, input int detector, input int main, inpu
   end
   apb_write(AddrFfeMain, {7'h0, 9'(taps[main]), 11'h0, 5'(main)});
   apb_write(AddrFfePre1, main > 0 ? (32'(taps[main-1]) & 32'h1FF) : 32'h0);
+  // The detector gain is proportional to the symbols per block, so a smaller
+  // build lowers both shifts by log2 of the scale (3 at 16 symbols) to keep
+  // the loop gain per update that the reset values give at 144 symbols.
   if (cdr_kp >= 0) apb_write(AddrCdrKp, 32'(cdr_kp));
+  else if (BlockScale > 1) apb_write(AddrCdrKp, 32'(HRX_CFG_DEFAULT.cdr.kp) - GainShift);
   if (cdr_ki >= 0) apb_write(AddrCdrKi, 32'(cdr_ki));
-  // The timer defaults count 144-symbol blocks. A smaller build gets the same
-  // time in UI, and a lock window of the same number of symbols.
+  else if (BlockScale > 1) apb_write(AddrCdrKi, 32'(HRX_CFG_DEFAULT.cdr.ki) - GainShift);
+  // The timer defaults count 144-symbol blocks, so a smaller build gets them
+  // scaled to the same time in UI. The lock window's reset value already
+  // follows the build.
   if (fast_timers != 0) begin
     apb_write(AddrSeqFreq, 32'(512 * BlockScale));
     apb_write(AddrSeqPhase, 32'(256 * BlockScale));
@@ -112,10 +119,8 @@ task automatic bring_up(input int mode, input int detector, input int main, inpu
     apb_write(AddrSeqPhase, 32'(512 * BlockScale));
     apb_write(AddrSeqAdapt, 32'(256 * BlockScale));
   end
-  if (BlockScale > 1) begin
-    apb_write(AddrSeqWatchdog, 32'(16384 * BlockScale));
-    apb_write(AddrLockCtrl, 32'h0012_0329);
-  end
+  if (seq_watchdog_blocks >= 0) apb_write(AddrSeqWatchdog, 32'(seq_watchdog_blocks));
+  else if (BlockScale > 1) apb_write(AddrSeqWatchdog, 32'(16384 * BlockScale));
   if (adapt_ctrl >= 0) apb_write(AddrAdaptCtrl, 32'(adapt_ctrl));
   apb_write(AddrIrqStatus, 32'h7F);
   apb_write(AddrIrqEnable, 32'h1 << IrqLock);
@@ -145,16 +150,21 @@ task automatic wait_lock(input int limit, output bit locked, output longint lock
       break;
     end
     if (verbose > 0 && (cycle - start) % (verbose > 1 ? 50 : 500) == 0) begin
+      logic [31:0] ppm_value;
       apb_read(AddrStatus, value);
+      apb_read(AddrCdrPpm, ppm_value);
       note($sformatf(
-           "cycle %0d STATUS 0x%08h seq_state %0d pi_code %0d data phase %0.3f UI",
+           "cycle %0d STATUS 0x%08h seq_state %0d pi_code %0d data phase %0.3f UI CDR_PPM %0.1f",
            cycle,
            value,
            value[11:8],
            pi_code,
            hrx_tb_block_phase(
                cycle - 1
-           )
+           ),
+           $signed(
+               ppm_value
+           ) / 16.0
            ));
     end
   end

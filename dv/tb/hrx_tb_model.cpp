@@ -255,7 +255,13 @@ void Lane::set_real(const std::string &name, double value) {
   else if (name == "sj_uipp") sj_uipp = value;
   else if (name == "sj_mhz") sj_mhz = value;
   else if (name == "rj_ui") rj_ui = value;
-  else if (name == "snr_db") snr_db = value;
+  else if (name == "snr_db") {
+    snr_db = value;
+    ffe_runs_.clear();
+  } else if (name == "ffe_main") {
+    ffe_main = int(value);
+    ffe_runs_.clear();
+  }
   else if (name == "signal") signal_on = value != 0.0;
   else if (name == "pi_delay") pi_delay = int(value);
   else if (name == "pi_sign") pi_sign = value < 0.0 ? -1 : 1;
@@ -264,15 +270,15 @@ void Lane::set_real(const std::string &name, double value) {
   else if (name == "skew_spread") skew_spread = value;
   else if (name == "compression") compression = value;
   else if (name == "ppm_live") {
-    // New transmitter frequency, continuing the live segment's symbol phase
-    ppm = value;
-    if (!segments_.empty()) {
-      Segment &seg = segments_.back();
-      double now = base_ + wraps_;
-      double coordinate = (now - seg.start) / seg.period;
-      seg.period = ui_steps(seg.mode) / (1.0 + ppm * 1e-6);
-      seg.start = now - coordinate * seg.period;
-    }
+    ramp_ui = 0.0;
+    retime(value);
+  } else if (name == "ppm_ramp_ui") {
+    // Triangle from the present offset to its negative and back, value UI
+    // per leg, as spread-spectrum clocking gives. Zero holds the present
+    // offset.
+    ramp_ui = value > 0.0 ? value : 0.0;
+    ramp_peak = ppm;
+    ramp_start = base_ + wraps_;
   }
   else if (name == "mismatch") {
     std::uniform_real_distribution<double> uniform(-1.0, 1.0);
@@ -296,6 +302,29 @@ void Lane::set_real(const std::string &name, double value) {
   } else {
     std::printf("model: unknown setting %s\n", name.c_str());
   }
+}
+
+// New transmitter frequency, continuing the live segment's symbol phase.
+// Symbols already sent move by less than 1e-4 UI, because the pulse spans
+// only a few tens of UI.
+void Lane::retime(double new_ppm) {
+  ppm = new_ppm;
+  if (segments_.empty()) return;
+  Segment &seg = segments_.back();
+  double now = base_ + wraps_;
+  double coordinate = (now - seg.start) / seg.period;
+  seg.period = ui_steps(seg.mode) / (1.0 + ppm * 1e-6);
+  seg.start = now - coordinate * seg.period;
+}
+
+// The ramp's offset is set once per block, so the frequency is a staircase
+// of one-block steps
+void Lane::follow_ramp() {
+  if (ramp_ui <= 0.0) return;
+  double legs = (base_ + wraps_ - ramp_start) / ramp_ui;
+  double position = std::fmod(legs, 2.0);
+  double shape = position < 1.0 ? 1.0 - 2.0 * position : 2.0 * position - 3.0;
+  retime(ramp_peak * shape);
 }
 
 // A new transmitter segment starts at the current sampling time
@@ -424,6 +453,7 @@ void Lane::make_block(int64_t cycle, int8_t *samples) {
   }
   last_pi_ = effective.pi;
   last_rate_ = effective.rate;
+  follow_ramp();
 
   BlockTruth &truth = blocks_[cycle % kHistoryBlocks];
   truth.cycle = cycle;
@@ -482,6 +512,149 @@ const BlockTruth *Lane::block(int64_t cycle) const {
   if (cycle < 0) return nullptr;
   const BlockTruth &truth = blocks_[cycle % kHistoryBlocks];
   return truth.cycle == cycle ? &truth : nullptr;
+}
+
+void Lane::set_ffe_tap(int index, int value) {
+  if (index < 0 || index >= kFfeTaps) return;
+  ffe_taps[index] = value;
+  ffe_runs_.clear();
+}
+
+const Controls &Lane::latest_controls() const {
+  int newest = 0;
+  for (int slot = 1; slot < kControlHistory; slot++) {
+    if (control_cycle_[slot] > control_cycle_[newest]) newest = slot;
+  }
+  return controls_[newest];
+}
+
+// Random symbols through the channel, the noise, the ADC with its slice
+// errors and present trims, and the FFE with the taps of set_ffe_tap, in
+// the FFE's own integer arithmetic. Runs are kept per phase until the taps
+// or the noise change, and each uses its own fixed seed, so a repeated call
+// gives the same figures.
+const FfeRun &Lane::ffe_run(double phase) {
+  long key = std::lround(phase * 2048.0);
+  auto found = ffe_runs_.find(key);
+  if (found != ffe_runs_.end()) return found->second;
+
+  constexpr int kOutputs = 32768;
+  int mode = segments_.empty() ? kPam4Fast : segments_.back().mode;
+  const Pulse &pulse = pulse_for(mode);
+  double period = ui_steps(mode);
+  double length = double(pulse.table.size()) / kPiSteps;
+  int reach = int(std::ceil(length / period)) + 2;
+  int samples = kOutputs + kFfeTaps;
+  double sigma = noise_sigma();
+  const Controls &trims = latest_controls();
+  std::mt19937_64 rng(0x5EED0000u + uint64_t(key & 0xFFFF));
+  std::normal_distribution<double> normal(0.0, 1.0);
+
+  // Symbol s of the run is level[s + reach]
+  std::vector<uint8_t> level(size_t(samples + 2 * reach));
+  for (auto &value : level) {
+    int random = int(rng() & 3);
+    value = uint8_t(mode == kNrzSlow ? (random & 1 ? 3 : 0) : random);
+  }
+
+  std::vector<int> code(samples);
+  for (int i = 0; i < samples; i++) {
+    int slice = (i % symbols) % slices;
+    double skew = slice_skew_[slice] - trims.skew[slice] / 1024.0;
+    double coordinate = i + phase + skew * ui_steps(mode) / period;
+    int last = int(std::floor(coordinate + pulse.cursor_time() / period));
+    double analog = 0.0;
+    for (int s = last; s > last - reach; s--) {
+      analog += level_value(mode, level[size_t(s + reach)]) *
+                pulse.at((coordinate - s) * period + pulse.cursor_time());
+    }
+    analog += sigma * normal(rng);
+    double value = analog * (1.0 + slice_gain_[slice]) * (1.0 - trims.gain[slice] / 256.0) +
+                   slice_offset_[slice] - trims.offset[slice] / 4.0;
+    code[i] = int(std::min<long>(63, std::max<long>(-64, std::lround(value))));
+  }
+
+  FfeRun &run = ffe_runs_[key];
+  run.output.reserve(kOutputs);
+  for (int n = kFfeTaps; n < samples; n++) {
+    long sum = 32;
+    for (int j = 0; j < kFfeTaps; j++) sum += long(ffe_taps[j]) * code[n - j];
+    long y = sum >= 0 ? sum / 64 : -((-sum + 63) / 64);
+    run.output.push_back(int(std::min<long>(127, std::max<long>(-128, y))));
+    run.level.push_back(level[size_t(n - ffe_main + reach)]);
+    run.previous.push_back(level[size_t(n - ffe_main - 1 + reach)]);
+  }
+  return run;
+}
+
+double Lane::ffe_level_mean(int level, double phase) {
+  const FfeRun &run = ffe_run(phase);
+  double sum = 0.0;
+  double count = 0.0;
+  for (size_t n = 0; n < run.output.size(); n++) {
+    if (run.level[n] != level) continue;
+    sum += run.output[n];
+    count += 1.0;
+  }
+  return count > 0.0 ? sum / count : NAN;
+}
+
+double Lane::ffe_level_sigma(int level, double phase) {
+  const FfeRun &run = ffe_run(phase);
+  double mean = ffe_level_mean(level, phase);
+  double sum = 0.0;
+  double count = 0.0;
+  for (size_t n = 0; n < run.output.size(); n++) {
+    if (run.level[n] != level) continue;
+    sum += (run.output[n] - mean) * (run.output[n] - mean);
+    count += 1.0;
+  }
+  return count > 1.0 ? std::sqrt(sum / (count - 1.0)) : NAN;
+}
+
+// Half the mean level spacing against the error from the mean of each
+// (level, previous level) pair, which is where the adapted targets settle
+double Lane::ffe_snr_db(double phase) {
+  const FfeRun &run = ffe_run(phase);
+  double sum[16] = {};
+  double count[16] = {};
+  for (size_t n = 0; n < run.output.size(); n++) {
+    int pair = 4 * run.level[n] + run.previous[n];
+    sum[pair] += run.output[n];
+    count[pair] += 1.0;
+  }
+  double square = 0.0;
+  double total = 0.0;
+  for (size_t n = 0; n < run.output.size(); n++) {
+    int pair = 4 * run.level[n] + run.previous[n];
+    double error = run.output[n] - sum[pair] / count[pair];
+    square += error * error;
+    total += 1.0;
+  }
+  int mode = segments_.empty() ? kPam4Fast : segments_.back().mode;
+  double span = ffe_level_mean(3, phase) - ffe_level_mean(0, phase);
+  double half = mode == kNrzSlow ? span / 2.0 : span / 6.0;
+  return 10.0 * std::log10(half * half / (square / total));
+}
+
+// Fraction of symbols whose second-slicer decision, with every threshold
+// moved by lvl_offset LSB, differs from the decision at the threshold.
+// Thresholds are in quarter LSB, index 3 p + j for previous level p.
+double Lane::eye_fraction(const int *thresholds, int lvl_offset, double phase) {
+  const FfeRun &run = ffe_run(phase);
+  double errors = 0.0;
+  for (size_t n = 0; n < run.output.size(); n++) {
+    int y4 = 4 * run.output[n];
+    int base = 3 * run.previous[n];
+    int decision = 0;
+    int moved = 0;
+    for (int j = 0; j < 3; j++) {
+      decision += y4 >= thresholds[base + j];
+      moved += y4 >= thresholds[base + j] + 4 * lvl_offset;
+    }
+    errors += decision != moved;
+  }
+  return errors / double(run.output.size());
 }
 
 }  // namespace hrx_tb

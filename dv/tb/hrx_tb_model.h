@@ -2,6 +2,7 @@
 #pragma once
 
 #include <cstdint>
+#include <map>
 #include <random>
 #include <string>
 #include <vector>
@@ -66,6 +67,14 @@ struct Controls {
   int8_t skew[kMaxSlices] = {};
 };
 
+// FFE outputs of a simulated run at one sampling phase, with the level of
+// each output's symbol and of the symbol before it
+struct FfeRun {
+  std::vector<int> output;
+  std::vector<uint8_t> level;
+  std::vector<uint8_t> previous;
+};
+
 class Lane {
  public:
   void init(int symbols, int slices, uint32_t seed);
@@ -88,6 +97,13 @@ class Lane {
   const Pulse &pulse_for(int mode) const;
   double instant(int64_t cycle, int position) const;
 
+  void set_ffe_tap(int index, int value);
+  const FfeRun &ffe_run(double phase);
+  double ffe_level_mean(int level, double phase);
+  double ffe_level_sigma(int level, double phase);
+  double ffe_snr_db(double phase);
+  double eye_fraction(const int *thresholds, int lvl_offset, double phase);
+
   int symbols = kMaxSymbols;
   int slices = kMaxSlices;
   int pi_delay = 2;
@@ -95,6 +111,9 @@ class Lane {
   bool signal_on = false;
 
   double ppm = 0.0;
+  double ramp_ui = 0.0;
+  double ramp_peak = 0.0;
+  double ramp_start = 0.0;
   double sj_uipp = 0.0;
   double sj_mhz = 0.0;
   double rj_ui = 0.0;
@@ -106,13 +125,20 @@ class Lane {
   double gain_spread = 0.0;
   double skew_spread = 0.0;
   std::string channel_name = "builtin";
+  int ffe_main = 4;
+  int ffe_taps[24] = {};
 
  private:
   uint8_t next_level(Segment &seg);
   void fill(Segment &seg, int64_t count);
   double waveform(double time);
   double level_value(int mode, int level) const;
+  void retime(double new_ppm);
+  void follow_ramp();
   double noise_sigma() const;
+  const Controls &latest_controls() const;
+
+  std::map<long, FfeRun> ffe_runs_;
 
   std::mt19937_64 rng_;
   std::normal_distribution<double> normal_{0.0, 1.0};

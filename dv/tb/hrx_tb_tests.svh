@@ -201,42 +201,59 @@ task automatic test_pi_wrap();
         ));
 endtask
 
-task automatic test_single_level();
+// The transmitter's offset ramps from +PPM to -PPM and back, as
+// spread-spectrum clocking gives, with each leg RAMP_US long (16.7 us by
+// default, a 30 kHz triangle)
+task automatic test_pi_wrap_ramp();
   bit locked;
   longint lock_symbols;
-  logic [31:0] freq_before;
-  logic [31:0] freq_after;
-  real errors_start;
-  acquire(tx_mode, main_position, "single_level", locked, lock_symbols);
+  int forward;
+  int back;
+  int falls_before;
+  real leg_us;
+  real leg_ui;
+  real errors_before;
+  real bits_before;
+  real lowest;
+  real highest;
+  longint run_cycles;
+  if (!$value$plusargs("RAMP_US=%f", leg_us)) leg_us = 16.7;
+  acquire(tx_mode, main_position, "pi_wrap_ramp", locked, lock_symbols);
   if (!locked) return;
-  run_data(100, "single_level_before");
-  for (int level = 0; level < 4; level++) begin
-    if (tx_mode == int'(HRX_MODE_NRZ_26G) && (level == 1 || level == 2)) continue;
-    apb_read(AddrCdrFreq, freq_before);
-    errors_start = hrx_sb_stat("errors");
-    hrx_tb_set("hold_level", real'(2000 * 4 + level));
-    wait_cycles(2000 / SYMBOLS + 2);
-    apb_read(AddrCdrFreq, freq_after);
-    note($sformatf(
-         "level %0d run: CDR_FREQ %0d before, %0d after",
-         level,
-         $signed(
-             freq_before
-         ),
-         $signed(
-             freq_after
-         )
-         ));
-    wait_cycles(HRX_LANE_LAT + 8);
-    note($sformatf(
-         "level %0d run: %0.0f bit errors while the run passed the lane",
-         level,
-         hrx_sb_stat(
-             "errors"
-         ) - errors_start
-         ));
-    run_data(150, $sformatf("single_level_after_%0d", level));
+  run_data(100, "pi_wrap_ramp_before");
+
+  forward = wraps_forward;
+  back = wraps_back;
+  errors_before = hrx_sb_stat("errors");
+  bits_before = hrx_sb_stat("bits");
+  falls_before = pcs_falls;
+  lowest = ppm;
+  highest = ppm;
+  leg_ui = leg_us * 53125.0;
+  run_cycles = longint'(2.0 * leg_ui / (SYMBOLS * ui_per_symbol(tx_mode))) + 200;
+  hrx_tb_set("ppm_ramp_ui", leg_ui);
+  for (longint i = 0; i < run_cycles; i++) begin
+    @(negedge clk);
+    if (hrx_tb_ppm() < lowest) lowest = hrx_tb_ppm();
+    if (hrx_tb_ppm() > highest) highest = hrx_tb_ppm();
   end
+  hrx_tb_set("ppm_ramp_ui", 0.0);
+
+  check(lowest <= -0.98 * (ppm < 0 ? -ppm : ppm) && highest >= 0.98 * (ppm < 0 ? -ppm : ppm),
+        "pi_wrap_ramp_span", $sformatf(
+        "transmitter offset from %0.1f to %0.1f ppm over %0d cycles, legs of %0.1f us", lowest,
+        highest, run_cycles, leg_us));
+  check(hrx_sb_stat("errors") == errors_before && hrx_sb_stat("bits") > bits_before,
+        "pi_wrap_ramp_data", $sformatf(
+        "%0.0f bits checked, %0.0f errors", hrx_sb_stat("bits") - bits_before,
+        hrx_sb_stat("errors") - errors_before));
+  check(pcs_falls == falls_before && pcs_valid === 1'b1, "pi_wrap_ramp_valid", $sformatf(
+        "pcs_valid fell %0d times", pcs_falls - falls_before));
+  check(wraps_forward > forward && wraps_back > back, "pi_wrap_ramp_both", $sformatf(
+        "%0d forward and %0d backward wraps of pi_code", wraps_forward - forward, wraps_back - back
+        ));
+  $display("RESULT ramp_ppm=%0.1f..%0.1f leg_us=%0.1f wraps_forward=%0d wraps_back=%0d", lowest,
+           highest, leg_us, wraps_forward - forward, wraps_back - back);
 endtask
 
 task automatic test_los_relock();
@@ -282,17 +299,21 @@ task automatic test_sigdet_flap();
   logic [31:0] value;
   int watchdog_blocks;
   int gap;
-  if (!$value$plusargs("SEQ_WATCHDOG=%d", watchdog_blocks)) watchdog_blocks = 3000;
+  if (!$value$plusargs("SEQ_WATCHDOG=%d", watchdog_blocks)) watchdog_blocks = 3000 * BlockScale;
 
-  // Signal first arrives long after reset, beyond the acquisition watchdog
-  apb_write(AddrSeqWatchdog, 32'(watchdog_blocks));
+  // Signal first arrives long after reset, beyond the acquisition watchdog,
+  // which counts blocks at every size
+  seq_watchdog_blocks = watchdog_blocks;
   bring_up(tx_mode, detect, main_position, precode);
   apb_write(AddrIrqEnable, (32'h1 << IrqLock) | (32'h1 << IrqTimeout));
   scoreboard_on = 1'b1;
   wait_cycles(watchdog_blocks + 500);
+  // The watchdog only starts on signal detect, so waiting in WAIT_SD raises
+  // nothing. The bring-up commit leaves commit_done set.
   apb_read(AddrIrqStatus, value);
-  note($sformatf("IRQ_STATUS 0x%02h after %0d cycles without signal", value, watchdog_blocks + 500
-       ));
+  check(value == 32'h1 << IrqCommitDone, "flap_no_signal_quiet", $sformatf(
+        "IRQ_STATUS 0x%02h after %0d cycles without signal, expected 0x%02h", value,
+        watchdog_blocks + 500, 32'h1 << IrqCommitDone));
   apb_write(AddrIrqStatus, 32'h7F);
   signal_on();
   wait_lock(int'(watchdog_cycles), locked, lock_cycle);
@@ -381,21 +402,38 @@ task automatic test_reset_lane();
   apb_read(AddrFfeMain, value);
   check(value == main_before, "reset_lane_shadow_ffe_main", $sformatf("FFE_MAIN 0x%08h", value));
 
-  // Release, with a lane-side access in the first cycle after it
+  // Release, with a lane-side access whose setup phase is the cycle in which
+  // rst_n rises. Its first access cycle ends on the second edge, before the
+  // lane leaves reset on the third, so it must answer PSLVERR.
   @(negedge clk);
   rst_n = 1'b1;
   origin_cycle = cycle + 3;
   hrx_sb_unalign();
   apb_transfer(1'b0, AddrLatencyUi, 32'h0, 4'h0, value, error, 1'b1);
-  note($sformatf(
-       "lane-side read started with the rst_n release: PSLVERR %0d, %0d wait states",
-       error,
-       apb_waits
-       ));
+  check(error && apb_waits == 1, "reset_lane_first_access", $sformatf(
+        "LATENCY_UI read set up with the rst_n release: PSLVERR %0d, %0d wait states", error,
+        apb_waits));
   wait_cycles(4);
   apb_transfer(1'b0, AddrLatencyUi, 32'h0, 4'h0, value, error);
   check(!error, "reset_lane_after_access", $sformatf(
         "LATENCY_UI read after the lane left reset, PSLVERR %0d", error));
+
+  // Two more short resets for the edge of the window. Set up one cycle after
+  // the release, the access is still judged before the third edge. Set up
+  // two cycles after, it is judged after it.
+  for (int delay = 1; delay <= 2; delay++) begin
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(6);
+    rst_n = 1'b1;
+    origin_cycle = cycle + 3;
+    repeat (delay) @(negedge clk);
+    apb_transfer(1'b0, AddrLatencyUi, 32'h0, 4'h0, value, error, 1'b1);
+    check(error == (delay == 1) && apb_waits == 1, $sformatf(
+          "reset_lane_access_%0d", delay), $sformatf(
+          "LATENCY_UI read set up %0d cycles after the rst_n release: PSLVERR %0d, %0d wait states",
+          delay, error, apb_waits));
+  end
 
   relock("reset_lane", int'(watchdog_cycles), locked);
   if (!locked) return;
@@ -446,6 +484,9 @@ task automatic test_reset_apb();
   check(value == 32'h0080_0004, "reset_apb_ffe_main_default", $sformatf("FFE_MAIN 0x%08h", value));
   apb_read(AddrCdrKp, value);
   check(value == 8, "reset_apb_kp_default", $sformatf("CDR_KP 0x%08h", value));
+  apb_read(AddrLockCtrl, value);
+  check(value == {24'h0012_03, 4'h2, lock_window_default()}, "reset_apb_lock_ctrl_default",
+        $sformatf("LOCK_CTRL 0x%08h at %0d symbols", value, SYMBOLS));
   apb_read(AddrStatus, value);
   check(value[0], "reset_apb_lock_kept", $sformatf("STATUS 0x%08h", value));
   wait_cycles(200);
@@ -661,6 +702,15 @@ task automatic test_ui_pause();
   run_data(200, "ui_pause_after");
 endtask
 
+// Reset window of the lock monitor: 2^6 blocks at 144 symbols, and in a
+// smaller build the largest window that holds no more symbols than that
+function automatic logic [3:0] lock_window_default();
+  int window;
+  window = 6;
+  while ((SYMBOLS << (window + 1 - 6)) <= 144) window++;
+  return 4'(window);
+endfunction
+
 task automatic run_test();
   for (int m = 0; m < 24; m++) for (int k = 0; k < 3; k++) latency_seen[k][m] = -1;
   power_up();
@@ -668,7 +718,7 @@ task automatic run_test();
     "top_acquire": test_top_acquire();
     "top_sj": test_top_sj();
     "pi_wrap": test_pi_wrap();
-    "single_level": test_single_level();
+    "pi_wrap_ramp": test_pi_wrap_ramp();
     "los_relock": test_los_relock();
     "sigdet_flap": test_sigdet_flap();
     "reset_lane": test_reset_lane();

@@ -8,24 +8,32 @@ TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp dv/tb/*.h)
 TB_CPP := dv/tb/hrx_tb_model.cpp dv/tb/hrx_tb_dpi.cpp
 TB_LIBRARY := $(addprefix -y ,$(sort $(patsubst %/,%,$(dir $(wildcard rtl/*/*.sv)))))
 
-TB_TESTS := top_acquire top_sj pi_wrap single_level los_relock sigdet_flap \
+TB_TESTS := top_acquire top_sj pi_wrap pi_wrap_ramp single_level los_relock sigdet_flap \
 	reset_lane reset_apb commit_back2back commit_inflight commit_detect \
 	commit_precode commit_ffe_main mode_switch ts_relock ui_pause
 
 # Tests of the detector, the adaptation and the monitor
-TB_TESTS_MLSE :=
-TB_TESTS_ADAPT :=
-TB_TESTS_MON :=
+TB_TESTS_MLSE := detect_short mlse_fullscale detect_switch
+TB_TESTS_ADAPT := adapt_converge commit_tables
+TB_TESTS_MON := mon_prbs_los mon_hist_snr mon_bringup
 TB_TESTS += $(TB_TESTS_MLSE) $(TB_TESTS_ADAPT) $(TB_TESTS_MON)
+
+# Sizes in CI. Tests that measure a target run at 144 symbols, where the
+# targets are defined. Every other test checks behaviour that does not depend
+# on the block size and runs at 16 symbols. top_acquire, ts_relock and
+# pi_wrap run at both, pi_wrap because its known failure is at 144 symbols.
+TB_TESTS_FULL := top_acquire top_sj ts_relock pi_wrap \
+	$(filter detect_short detect_ber,$(TB_TESTS_MLSE))
+TB_TESTS_REDUCED := top_acquire ts_relock pi_wrap $(filter-out $(TB_TESTS_FULL),$(TB_TESTS))
 
 # Test knobs passed through as plusargs when set on the command line
 TB_KNOBS := MODE PPM SEED SJ_UIPP SJ_MHZ RJ_UI SNR FROM TO RELOCKS CHANNEL DETECT \
 	MAIN MAIN2 PRECODE GRAY PRBS DATA_CYCLES WATCHDOG CDR_KP CDR_KI FAST_TIMERS \
-	TS_MODES SEQ_WATCHDOG PI_SIGN VERBOSE ADAPT_CTRL MISMATCH SKEW_UI
+	TS_MODES SEQ_WATCHDOG PI_SIGN VERBOSE ADAPT_CTRL MISMATCH SKEW_UI RAMP_US
 TB_PLUSARGS := $(foreach knob,$(TB_KNOBS),$(if $($(knob)),+$(knob)=$($(knob))))
 TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 
-.PHONY: tb-build tb-tests tb-acquire-seeds $(TB_TESTS)
+.PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds $(TB_TESTS)
 
 tb-build: $(TB_BIN)
 
@@ -41,9 +49,15 @@ $(TB_BIN): $(TB_SOURCES) $(RTL_FILES) $(CHECKER_FILES) rtl/hrx_$(BUILD_SIZE).f
 $(TB_TESTS): $(TB_BIN)
 	$(TB_RUN) +TEST=$@ $(TB_PLUSARGS)
 
-# The test names, for the CI test list in dv/run_tests.sh
+# The test names, and the CI lists of dv/run_tests.sh
 tb-tests:
 	@echo $(TB_TESTS)
+
+tb-tests-full:
+	@echo $(TB_TESTS_FULL)
+
+tb-tests-reduced:
+	@echo $(TB_TESTS_REDUCED)
 
 # Acquisition target over many seeds: every seed must lock within the
 # target, and the slowest lock is printed
@@ -62,3 +76,14 @@ tb-acquire-seeds: $(TB_BIN)
 		done; \
 	done; \
 	echo "slowest lock $$worst UI, target 400000 UI"; exit $$status
+
+# Detection target: dfe1 and mlse on the long channel, at least 2 million
+# symbols per SNR point, the SNR at BER 1e-4 of each and their difference
+tb-detect-ber: $(TB_BIN)
+	@mkdir -p $(TB_DIR)/logs
+	@log=$(TB_DIR)/logs/detect_ber.log; echo "detect_ber running, log in $$log"; \
+	$(TB_RUN) +TEST=detect_ber +WATCHDOG=$(or $(WATCHDOG),20000000) \
+		$(filter-out +WATCHDOG=%,$(TB_PLUSARGS)) \
+		$(if $(BER_START_DFE1),+BER_START_DFE1=$(BER_START_DFE1)) \
+		$(if $(BER_START_MLSE),+BER_START_MLSE=$(BER_START_MLSE)) > $$log 2>&1; \
+	status=$$?; grep -E '^(RESULT|PASS|FAIL)' $$log; tail -1 $$log; exit $$status

@@ -26,11 +26,13 @@ package hrx_pkg;
   localparam int HRX_STATES = 4;
   localparam int HRX_MLSE_WARMUP = 12;
   localparam int HRX_MLSE_LOOKAHEAD = 12;
-  localparam int HRX_BM_DIST_SHIFT = 2;
-  localparam int HRX_BM_DIST_MAX = 63;
-  localparam int HRX_BM_SQ_SHIFT = 6;
-  localparam int HRX_BM_W = 6;
+  localparam int HRX_BM_DIST_SHIFT = 0;
+  localparam int HRX_BM_DIST_SHIFT_NRZ = 1;
+  localparam int HRX_BM_DIST_MAX = 255;
+  localparam int HRX_BM_SQ_SHIFT = 7;
+  localparam int HRX_BM_W = 9;
   localparam int HRX_PM_W = HRX_BM_W + 2;
+  localparam int HRX_LOWCONF_PM_SHIFT = 4;
 
   // Clock recovery
   localparam int HRX_PI_W = 7;
@@ -153,6 +155,7 @@ package hrx_pkg;
     logic detect_en;
     logic lock;
     logic eye_active;
+    logic ffe_coarse;
   } hrx_seq_ctrl_t;
 
   // Configuration, one sub-struct per consumer
@@ -358,6 +361,30 @@ package hrx_pkg;
   // PAM4 level index to signed level value (-3, -1, +1, +3)
   function automatic logic signed [2:0] hrx_level(input logic [HRX_SYM_W-1:0] sym);
     return 3'(signed'({1'b0, sym, 1'b0}) - 4'sd3);
+  endfunction
+
+  // Table forms of hrx_lvl side by side, indexed by {detect is slicer, mode
+  // is nrz_26g}. Forms 0 and 1 carry the per-branch targets.
+  localparam int HRX_LVL_FORM_W = 2;
+  localparam int HRX_LVL_FORMS = 1 << HRX_LVL_FORM_W;
+
+  typedef hrx_lvl_tbl_t [HRX_LVL_FORMS-1:0] hrx_lvl_forms_t;
+
+  function automatic logic [HRX_LVL_FORM_W-1:0] hrx_lvl_form(input hrx_detect_e detect,
+                                                            input hrx_mode_e mode);
+    return {detect == HRX_DETECT_SLICER, mode == HRX_MODE_NRZ_26G};
+  endfunction
+
+  // Reset configuration of a build. The lock-monitor window grows by
+  // floor(log2(144 / symbols)) so that a window holds about as many symbols
+  // as 2^6 blocks of 144 (2^9 blocks of 16).
+  function automatic hrx_cfg_t hrx_cfg_default(input int symbols);
+    hrx_cfg_t cfg;
+    cfg = HRX_CFG_DEFAULT;
+    if (symbols > 0 && symbols < 144) begin
+      cfg.seq.lock_window = 4'(int'(HRX_CFG_DEFAULT.seq.lock_window) + $clog2(144 / symbols + 1) - 1);
+    end
+    return cfg;
   endfunction
 
 endpackage

@@ -83,7 +83,8 @@ module hrx_top
   hrx_cdr_status_t lf_csr_status;
   hrx_ts_status_t out_csr_ts;
   hrx_tap_t [HRX_FFE_TAPS-1:0] ffe_csr_taps;
-  hrx_lvl_tbl_t lvl_mlse_tbl;
+  hrx_lvl_forms_t lvl_mlse_tbl;
+  hrx_lvl_tbl_t lvl_csr_tbl;
   hrx_trim_t [ADC_SLICES-1:0] tiadc_csr_trim;
   hrx_seq_ctrl_t seq_lane_ctrl;
 
@@ -103,13 +104,16 @@ module hrx_top
   logic [7:0] lvl_seq_errors_s5;
   logic lvl_seq_valid_s5;
   logic lf_lvl_sparse;
+  logic [SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_adapt_err_s5;
 
-  // Adaptation bank, driven once the tap adaptation engine is present
+  // FFE tap adaptation
   hrx_tap_t [HRX_FFE_TAPS-1:0] adapt_ffe_bank;
   logic adapt_ffe_swap;
 
-  assign adapt_ffe_bank = '0;
-  assign adapt_ffe_swap = 1'b0;
+  // Monitor
+  hrx_mon_pkg::hrx_mon_req_t csr_mon_req;
+  hrx_mon_pkg::hrx_mon_rsp_t mon_csr_rsp;
+  hrx_mon_pkg::hrx_mon_status_t mon_csr_status;
 
   // Block at the ADC port
   assign top_tiadc_side_s0 = '{
@@ -149,8 +153,11 @@ module hrx_top
       .lf_csr_status(lf_csr_status),
       .out_csr_ts(out_csr_ts),
       .ffe_csr_taps(ffe_csr_taps),
-      .lvl_csr_tbl(lvl_mlse_tbl),
-      .tiadc_csr_trim(tiadc_csr_trim)
+      .lvl_csr_tbl(lvl_csr_tbl),
+      .tiadc_csr_trim(tiadc_csr_trim),
+      .csr_mon_req(csr_mon_req),
+      .mon_csr_rsp(mon_csr_rsp),
+      .mon_csr_status(mon_csr_status)
   );
 
   hrx_seq u_seq (
@@ -231,8 +238,10 @@ module hrx_top
       .seq_lane_ctrl(seq_lane_ctrl),
       .lf_lvl_sparse(lf_lvl_sparse),
       .lvl_mlse_tbl(lvl_mlse_tbl),
+      .lvl_csr_tbl(lvl_csr_tbl),
       .lvl_seq_errors_s5(lvl_seq_errors_s5),
-      .lvl_seq_valid_s5(lvl_seq_valid_s5)
+      .lvl_seq_valid_s5(lvl_seq_valid_s5),
+      .lvl_adapt_err_s5(lvl_adapt_err_s5)
   );
 
   hrx_pd #(
@@ -259,6 +268,22 @@ module hrx_top
       .lf_csr_status(lf_csr_status)
   );
 
+  hrx_adapt #(
+      .SYMBOLS(SYMBOLS)
+  ) u_adapt (
+      .clk(clk),
+      .rst_n(lane_rst_n),
+      .tiadc_ffe_sample_s1(tiadc_ffe_sample_s1),
+      .tiadc_ffe_side_s1(tiadc_ffe_side_s1),
+      .mlse_pd_dec_s4(mlse_pd_dec_s4),
+      .lvl_adapt_err_s5(lvl_adapt_err_s5),
+      .csr_lane_cfg(csr_lane_cfg),
+      .seq_lane_ctrl(seq_lane_ctrl),
+      .lf_lvl_sparse(lf_lvl_sparse),
+      .adapt_ffe_bank(adapt_ffe_bank),
+      .adapt_ffe_swap(adapt_ffe_swap)
+  );
+
   hrx_out #(
       .SYMBOLS(SYMBOLS)
   ) u_out (
@@ -280,6 +305,31 @@ module hrx_top
       .pcs_valid(pcs_valid),
       .out_csr_epoch(out_csr_epoch),
       .out_csr_ts(out_csr_ts)
+  );
+
+  hrx_mon #(
+      .SYMBOLS(SYMBOLS)
+  ) u_mon (
+      .clk(clk),
+      .rst_n(lane_rst_n),
+      .csr_lane_cfg(csr_lane_cfg),
+      .seq_lane_ctrl(seq_lane_ctrl),
+      .seq_csr_status(seq_csr_status),
+      .mlse_pd_side_s4(mlse_pd_side_s4),
+      .mlse_pd_dec_s4(mlse_pd_dec_s4),
+      .mlse_lvl_y_s4(mlse_lvl_y_s4),
+      .lvl_csr_tbl(lvl_csr_tbl),
+      .lvl_adapt_err_s5(lvl_adapt_err_s5),
+      .lvl_seq_errors_s5(lvl_seq_errors_s5),
+      .lvl_seq_valid_s5(lvl_seq_valid_s5),
+      .mlse_out_dec_s56(mlse_out_dec_s56),
+      .pcs_data(pcs_data),
+      .pcs_lowconf(pcs_lowconf),
+      .pcs_valid(pcs_valid),
+      .out_csr_epoch(out_csr_epoch),
+      .csr_mon_req(csr_mon_req),
+      .mon_csr_rsp(mon_csr_rsp),
+      .mon_csr_status(mon_csr_status)
   );
 
 endmodule
