@@ -17,10 +17,10 @@ epoch, timestamp marker, detect setting) travels beside it.
 ::
 
     adc_sample -> tiadc -> ffe -> mlse early DFE -> pd -> lf -> pi_code
-                    |        |          |     \-> lvl (errors, targets)
-                    |        |          \-> delay / Viterbi -> out -> pcs_*
-                  trims   taps                               seq controls gears,
-                                                             freezes and lock
+                    |      ^  |         |     \-> lvl (errors, targets) -> adapt (taps)
+                    |      |  |         \-> delay / Viterbi -> out -> pcs_*
+                  trims    taps (adapt)        mon observes y, decisions, errors, pcs_*
+                                               seq controls gears, freezes and lock
 
 =====  ==============  ===============================================================
 Stage  Unit            What happens
@@ -32,13 +32,18 @@ s5     ``hrx_pd``      Mueller-Muller terms reduced to carry-save form
 s5     ``hrx_lvl``     errors and target adaptation, the target table for s4
 s6     ``hrx_lf``      final detector addition, PI filter, frequency integrator
 s7     ``hrx_lf``      PI code generator with slew limit and wrap
+s5-s53 ``hrx_mlse``    Viterbi engines, one trellis step per stage (mlse blocks only)
 s56    ``hrx_mlse``    final decisions, 52 cycles after the early ones
 s57-60 ``hrx_out``     precode inversion, Gray decode, NRZ packing, PCS registers
 =====  ==============  ===============================================================
 
 The final decisions come 52 cycles after the early ones because that is what
-the Viterbi engines need (12 warm-up, 24 decided and 12 traceback steps at one
-add-compare-select per stage, plus the wait for the next block's look-ahead).
+the Viterbi engines need (a cycle for the next block's look-ahead, 12 warm-up,
+24 decided and 12 look-ahead steps at one add-compare-select per stage, and
+the best-state select). The FFE adaptation engine (``hrx_adapt``) and the
+monitor (``hrx_mon``) sit off the data path. The engine writes the FFE's
+staged coefficient bank once a round of 32 cycles, and the monitor reads the
+FFE output, the decisions, the errors and the PCS port.
 In slicer and dfe1 modes the early decisions ride a delay line of the same
 length, so the PCS sees the same latency whatever the detector. That makes
 LATENCY_UI a constant of the mode and the main position.

@@ -4,8 +4,12 @@ Design review
 The plan was reviewed before design work by readers who had no part in it
 and who worked concrete cases through it. Every fault they could show is
 listed below with its fix and the test or run that covers it. A second
-reading of the plan added the cases at the end of the table. Where the
-covering test does not exist yet, the last column says so.
+reading of the plan added rows 12 to 15. The changes made while the Viterbi
+engines, the tap adaptation and the monitor were built (table forms, branch
+metrics computed per use, the NRZ state set, the eye-scan code path) had the
+same kind of review, and rows 16 to 22 are its findings. Row 23 came from the
+reference model's analysis of the branch-metric precision. Where the covering
+test does not exist yet, the last column says so.
 
 .. list-table::
    :header-rows: 1
@@ -53,8 +57,8 @@ covering test does not exist yet, the last column says so.
        edge decides without look-ahead and the first after it starts from
        equal metrics.
      - Formal ``one_bank`` on the register file, ``mode_switch``, commits of
-       DETECT and PRECODE under traffic. The Viterbi engines are not built
-       yet, so the window rule itself has no test yet.
+       DETECT and PRECODE under traffic, ``unit_mlse`` case ``vit_epochs``
+       (epoch edges and gaps on both sides of a window), ``detect_switch``
    * - 5
      - Commit of a new FFE_MAIN during acquisition. With the main tap in the
        adaptation bank, blocks of the new epoch ran with the old main tap.
@@ -97,15 +101,19 @@ covering test does not exist yet, the last column says so.
        so two per stage do not fit.
      - medium
      - One step per stage, which fixes the detector latency at 52 cycles
-       and the lane latency at 60.
-     - Not built yet (Viterbi engines, ``make synth``)
+       and the lane latency at 60. The step's branch metrics are formed and
+       registered in the stage before it, because metrics and
+       add-compare-select together missed the cycle by 973 ps.
+     - ``make synth UNIT=mlse_step``: +781 ps before placement. The engine
+       and the whole unit are not timed yet.
    * - 11
      - Layout of the reduced build and of the full-width FFE and MLSE.
        The machine routes about 80,000 cells, and the estimates exceed it.
      - high
      - The FFE output slice and the trellis step are modules of their own
        that can be laid out alone.
-     - Not run yet (``make synth``, ``make pnr``)
+     - ``make pnr`` routes the FFE output slice alone. The reduced top and
+       the full-width units are not laid out yet.
    * - 12
      - The signal first arrives 5,000 blocks after reset with a watchdog of
        4,000 blocks. A watchdog started at reset has already expired, so
@@ -143,3 +151,73 @@ covering test does not exist yet, the last column says so.
        cycle. Only both pins low clear at once.
      - ``reset_apb`` and ``reset_lane`` in mid-traffic, the unit test of
        ``hrx_csr``
+   * - 16
+     - Eye scan at EYE_PI_OFFSET = -64. The code moves the short way round
+       toward phase plus offset, and -64 reads as -64 both on entry and on
+       return, so every burst moves sampling one UI earlier and duplicates a
+       symbol with lock high. Offsets of +61 to +63 do the same at 200 ppm.
+     - high
+     - The applied offset is a register of its own, linear and not modulo,
+       that ramps with what the tracking step leaves of the slew and
+       retraces its way back. ``pi_code`` is the tracking code plus the
+       applied offset.
+     - ``unit_lf`` eye cases, formal ``pi_slew``, the checker of ``hrx_lf``
+   * - 17
+     - mlse in nrz_26g on the reset table, samples 96, 96, 20, 96, 96 LSB
+       (all level 3). With the PAM4 distance scale both branches of the
+       middle sample saturate at 508, the tie goes to state 0, and the
+       symbol is decided 0 where the slicer is right.
+     - high
+     - In nrz_26g the distance is halved before saturation, so every sample
+       between the two NRZ levels keeps its information.
+     - ``unit_mlse`` case ``vit_nrz_mid`` (146 of 1,920 symbols wrong with
+       the PAM4 scale in the model, none with the NRZ scale)
+   * - 18
+     - End of an eye-scan burst at offset +20. The loop is released while
+       the blocks sampled at the offset are still on their way to the
+       detector, so each burst end kicks the phase by up to 0.07 UI.
+     - medium
+     - ``hrx_lf`` keeps the detector out of the loop for a stated number of
+       cycles after a burst, covering the path delay and the slew back.
+     - ``unit_lf`` eye cases
+   * - 19
+     - Eye scan at offset 40. Blocks sampled during the slew back after a
+       burst are taken into the histograms and the SNR window, so the SNR
+       reads several dB low during a scan.
+     - medium
+     - The monitor's exclusion after a burst is stretched over the same
+       blocks.
+     - ``unit_mon`` eye and SNR cases
+   * - 20
+     - NRZ acquisition at +30 ppm. The frequency detector's first step uses
+       a period counted from reset rather than over one UI, so it can step
+       217 ppm the wrong way.
+     - low
+     - The detector's period, last period and direction clear on every
+       entry into frequency acquisition, and the first rise takes no step.
+     - ``unit_lf`` NRZ acquisition cases
+   * - 21
+     - PRBS31 at 16 symbols in nrz_26g. Two 16-bit blocks make the
+       checker's 31-bit history, half of it stale from before a gap, and
+       the checker can lock on it and then count about 50 % errors.
+     - low
+     - The checker counts valid history bits and tests for lock only once
+       the history is full.
+     - ``unit_mon`` PRBS31 cases
+   * - 22
+     - A MODE commit from pam4_53g to nrz_26g with a half-filled SNR
+       window. The next SNR report mixes PAM4 error energy with the NRZ
+       scale.
+     - low
+     - The SNR window empties when lock falls.
+     - ``unit_mon`` SNR cases
+   * - 23
+     - The first branch-metric quantization (distance in whole LSBs,
+       saturating at 63, six-bit metrics) on the long channel at the
+       detection target's SNR. The windowed detector differed from the
+       full-length float Viterbi on 4.7e-5 of symbols, against a limit of
+       1e-5.
+     - medium
+     - The distance keeps its quarter-LSB fraction and saturates at 255,
+       with nine-bit branch metrics and eleven-bit path metrics.
+     - ``make model``: 3 differences in 1,000,080 symbols

@@ -21,10 +21,16 @@ Parameter            Full build   Reduced build   Meaning
 ===================  ===========  ==============  =======================================
 
 Both builds come from the same RTL. The file lists are ``rtl/hrx_full.f``
-and ``rtl/hrx_reduced.f``. The sequencer's timers count blocks and their
-defaults suit 144 symbols, so in the reduced build software multiplies them
-by 9 and sets ``LOCK_CTRL.window`` to 9 to keep the same times in UI and the
-same number of symbols per lock-monitor window.
+and ``rtl/hrx_reduced.f``. The reset value of ``LOCK_CTRL.window`` follows
+the build, so that a lock-monitor window holds about the same number of
+symbols in both. It is 6 plus ``floor(log2(144 / SYMBOLS))``, which gives 6
+(9,216 symbols) in the full build and 9 (8,192 symbols) in the reduced one.
+The sequencer's timers count blocks and their defaults suit 144 symbols, so
+in the reduced build software multiplies them by 9 to keep the same times
+in UI. The phase detector's gain grows with the symbols per block, and the
+defaults of CDR_KP and CDR_KI suit 144 symbols, so in the reduced build
+software lowers both by 3 (``floor(log2(144 / SYMBOLS))``) to keep the same
+loop gain per update.
 
 Clock
 -----
@@ -192,8 +198,21 @@ An APB access in the first cycle after ``presetn`` rises is held with
 ``pready`` low until the APB side leaves reset and then completes normally.
 For register accesses the lane counts as in reset from the cycle its reset
 request is seen, one cycle before the lane reset asserts, until it leaves
-reset. STATUS.lane_reset shows the same window, so a lane-side access in the
-first cycles after ``rst_n`` rises completes with PSLVERR until then.
+reset, and STATUS.lane_reset shows the same window. A lane-side access is
+judged in the first cycle of its access phase, the cycle in which read data
+is sampled. Number the rising edges of ``clk`` after ``rst_n`` rises 1, 2
+and 3, so the lane leaves reset on edge 3. An access whose first access
+cycle ends on edge 3 or earlier completes with PSLVERR, and one whose first
+access cycle begins on edge 3 or later completes normally. Both take the
+usual one wait state.
+
+=============================================  ===========================
+Setup phase of a lane-side access              Response
+=============================================  ===========================
+the cycle in which ``rst_n`` rises             PSLVERR
+the cycle that begins on edge 1                PSLVERR
+the cycle that begins on edge 2, or later      normal
+=============================================  ===========================
 
 The implicit commit loads on the edge that ends the first cycle out of lane
 reset. The block on ``adc_sample`` in that cycle still runs under
@@ -207,8 +226,8 @@ Register interface
 
 The register file is an APB4 completer with 32-bit data and a 12-bit byte
 address. Every transfer has one wait state (``pready`` is high in the second
-cycle of the access phase), except the histogram data read, which may add up
-to four more. ``pprot`` is ignored. Write strobes select the bytes written.
+cycle of the access phase), except the histogram data read, which adds two or
+three more and never more than four. ``pprot`` is ignored. Write strobes select the bytes written.
 A command bit acts only when its byte strobe is set.
 
 * An access to an address that is not in the map completes with PSLVERR and
@@ -272,6 +291,12 @@ is first seen                                           edge, so no capture resu
 Histogram read while accumulating                       The read waits for a free RAM cycle (at most four extra wait
                                                         states) and returns the value current in that cycle.
 Histogram read during the clear sweep                   Completes at once with PSLVERR and zero data.
+Histogram read waiting when the lane reset request      Completes in the next cycle with PSLVERR and zero data.
+is first seen
+Histogram sample and APB read on the same RAM slot      The APB read takes the slot and the sample is dropped.
+Histogram sample meeting the clear sweep                The sample is dropped and the bin reads zero after the sweep.
+CNT_CTRL snapshot and an update on the same edge        The snapshot holds the value before that edge's update.
+CNT_CTRL clear and an update on the same edge           The update is kept, so the counter restarts at its amount.
 ======================================================  ===============================================================
 
 Interrupts
@@ -291,8 +316,12 @@ Bit   Name           Set when
 3     timeout        a sequencer wait or the acquisition watchdog expired
 4     commit_done    a commit left flight
 5     ts_done        a timestamp capture completed
-6     eye_done       an eye-scan dwell completed
+6     eye_done       EYE_ERR and EYE_COUNT took the result of a completed scan
 ====  =============  ==========================================================
+
+IRQ_STATUS.eye_done sets on the edge at the end of the tenth cycle after the
+sequencer returns to LOCKED from a completed scan (STATUS.seq_state), on
+the same edge as EYE_ERR and EYE_COUNT.
 
 Register map
 ------------
@@ -351,8 +380,9 @@ Offset  Name               Type    Fields                                       
 0x074   SEQ_PHASE          RW-S    [19:0] phase acquisition time, blocks                   512
 0x078   SEQ_ADAPT          RW-S    [19:0] time per adaptation step, blocks                 256
 0x07C   SEQ_WATCHDOG       RW-S    [23:0] acquisition watchdog, blocks                     16384
-0x080   LOCK_CTRL          RW-S    [3:0] window (log2 blocks), [7:4] good windows,         0x0012_0326
-                                   [11:8] fail windows, [23:16] error magnitude
+0x080   LOCK_CTRL          RW-S    [3:0] window (log2 blocks), [7:4] good windows,         0x0012_0326,
+                                   [11:8] fail windows, [23:16] error magnitude            0x0012_0329 at
+                                                                                           16 symbols
 0x084   LOCK_LIMIT         RW-S    [15:0] errors allowed per window                        960
 0x088   TS_CTRL            RW-S    [2:0] pi_delay                                          2
 0x08C   EYE_PI_OFFSET      RW-S    [6:0] signed PI offset                                  0
@@ -364,8 +394,9 @@ Offset  Name               Type    Fields                                       
 0x180   LVL_TARGET[i]      RW-S    [9:0] target t(a, p), i = 4a + p at 0x180 + 4i           see below
 ======  =================  ======  ======================================================  ================
 
-The fields map one to one onto ``hrx_cfg_t`` in ``hrx_pkg``, whose
-``HRX_CFG_DEFAULT`` holds the reset values. A signed field alone in its
+The fields map one to one onto ``hrx_cfg_t`` in ``hrx_pkg``. Its function
+``hrx_cfg_default(SYMBOLS)`` gives the reset values of a build, which are
+``HRX_CFG_DEFAULT`` except for the lock-monitor window. A signed field alone in its
 register is read back sign-extended to 32 bits, and FFE_MAIN reads back its
 main tap value sign-extended in bits 31:25. The reset targets are -384, -128, +128 and +384 for
 levels 0 to 3 (quarter LSBs of the FFE output), the same for every
@@ -398,13 +429,51 @@ Offset  Name                 Type    Fields
 0x514   LOWCONF_COUNT        RO      low-confidence symbols at the last snapshot
 0x518   SYMERR_COUNT         RO      lock-monitor errors at the last snapshot
 0x51C   PRBS_STATUS          RO      [0] PRBS checker locked
-0x520   SNR                  RO      [15:0] SNR estimate, dB in 8.8 fixed point
+0x520   SNR                  RO      [15:0] SNR estimate, signed dB in 8.8 fixed point
 0x524   EYE_ERR              RO      eye-scan errors of the last dwell
 0x528   EYE_COUNT            RO      symbols counted in the last dwell
 0x600   HIST_CTRL            RW      write [0] clears the histograms, read [0] clearing
 0x604   HIST_ADDR            RW      [7:0] bin, [9:8] level
 0x608   HIST_DATA            RO      count of the addressed bin
 ======  ===================  ======  ======================================================
+
+The monitor registers are kept by ``hrx_mon`` and their exact arithmetic is
+in ``doc/units/mon.rst``. All of them are lane-side, so the lane reset
+returns them to zero (HIST_CTRL reads 1 while the sweep that follows the
+reset runs) and they answer PSLVERR while the lane is in reset.
+
+The counters (PRBS_ERR, PRBS_BITS, LOWCONF_COUNT, SYMERR_COUNT) run
+continuously and saturate at all ones. A read returns the value captured by
+the last CNT_CTRL snapshot, so the 64-bit halves always belong together.
+Bit 0 of CNT_CTRL copies every live counter into its snapshot and bit 1
+clears the live counters, both on the edge that completes the write. With
+both bits set the snapshot takes the values before the clear, and no block
+is lost or counted twice between two such writes. The lane reset clears
+the live counters and the snapshots.
+
+SNR reads the estimate of the last completed window of ``2^W`` blocks
+(MON_CTRL bits 7:4). It is sign-extended to 32 bits like other signed
+fields, and it reads zero until the first window after lane reset. A window
+only collects blocks under lock, and the open window is dropped whenever lock
+falls, so after a restart (a MODE commit, say) the next estimate comes from
+the new mode alone. PRBS counts are taken only while PRBS_STATUS shows lock.
+
+EYE_ERR and EYE_COUNT change only when an eye scan completes. They take the
+scan's totals on the edge that sets IRQ_STATUS.eye_done and keep them until
+the next completed scan.
+
+The histograms count every second symbol of the early decisions while the
+lane is locked, outside eye-scan bursts and outside the hold that follows
+every burst while the PI code slews back (``|pi_offset| + 8`` blocks). The
+SNR takes the same blocks. A write of 1 to HIST_CTRL bit 0
+starts a 256-cycle clear sweep on the edge that completes the write, and one
+runs after every lane reset. HIST_CTRL bit 0 reads 1 during the sweep.
+HIST_ADDR selects the bin read by HIST_DATA. A HIST_DATA read returns the
+count as it stands when the read reaches the RAM, in the second or third
+cycle of the access phase, and ``pready`` is high in the fourth or fifth
+(two or three extra wait states). A
+HIST_DATA read accepted during the sweep completes at once with PSLVERR and
+zero data. Counts saturate at 2^32 - 1.
 
 A timestamp capture is armed by TS_CAPTURE. The next block ``B`` on
 ``adc_sample`` with ``adc_valid`` high is the marked block. The marked symbol

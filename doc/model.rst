@@ -156,18 +156,54 @@ the same.
      - ``default`` (mid channel, programmed taps), ``main_pos`` (long channel,
        commits to positions 4, 0, 23, 1 and 9 under traffic, detect values and
        invalid blocks), ``swap`` (bank swaps, back to back and across
-       commits), ``saturate`` (full-scale samples, extreme taps)
+       commits), ``saturate`` (full-scale samples, extreme taps), ``reload``
+       (commits that keep the bank, such as a new first precursor or the same
+       FFE_TAP values again, and commits that reload it, by new FFE_TAP values,
+       ``ffe_en`` off, a mode change and a new main position, with swaps in
+       and next to the reload cycles)
    * - ``hrx_mlse``
      - ``default`` (reset table), ``dfe_post`` (post-cursor table that drifts
        every 10 cycles, margin commits 0, 255 and 20), ``slicer_nrz``
-       (slicer table, then NRZ thresholds), ``extreme`` (full-scale samples,
-       unordered and saturated tables, exact threshold hits)
+       (slicer forms, then an NRZ commit), ``extreme`` (full-scale samples,
+       unordered and saturated tables, exact threshold hits, forms that
+       differ), ``tables_commits`` (commits of DETECT through all three
+       settings and of MODE to pam4_26g, nrz_26g and back, the sideband
+       detect changing with the epoch, so each block is sliced in its own
+       form), ``vit_long``
+       (mlse blocks of long-channel traffic at 16 dB, branch targets that
+       move every cycle, invalid gaps), ``vit_epochs`` (commits of
+       ``lowconf_margin`` 0, 8, 255, 20, 62, 63 and 1 and of DETECT between
+       dfe1, mlse and slicer under traffic at 18 dB, gaps next to epoch
+       edges), ``vit_nrz`` (nrz_26g mlse blocks at 6 dB, margins 255 and 0,
+       ``test_mode`` high for a stretch), ``vit_heavy`` (a post-cursor of 0.7
+       in heavy noise, so that the trellis and the DFE often disagree,
+       margins 8 and 3), ``vit_fullscale`` (10,000 blocks at
+       16 symbols and 1,000 at 144 of rails held at +127 and -128,
+       alternating extremes and rail-heavy samples, reset and trellis
+       tables, margins 8, 255 and 0). The ``vit_`` files write ``-`` for an
+       input equal to the line above, which the replay leaves as it is.
    * - ``hrx_lvl``
      - ``default`` (levels, then branch targets, a sparse hang-over),
        ``commits`` (slicer form, reload with adaptation off, NRZ restart,
        main-position restart, eye freeze), ``saturate`` (step size 0 at full
-       scale). The decisions come from the early-DFE model closed around the
-       ``hrx_lvl`` model.
+       scale), ``tables`` (DETECT and MODE commits under traffic, and commits
+       with only ``lvl_en`` or only ``tgt_en`` off, which do not reload). The
+       decisions come from the early-DFE model closed around the ``hrx_lvl``
+       model, which picks the form of each block from its detect field and
+       mode. All four forms, the register view and ``lvl_adapt_err_s5`` are
+       compared.
+   * - ``hrx_adapt``
+     - ``lms`` (long channel from the reset taps, coarse then fine gear,
+       ``decim`` 4, an invalid gap), ``sign_sign`` (sign-sign LMS, leakage 6
+       and 15, ``decim`` 3, 8, 15 and 5, a load in the middle of a round),
+       ``freeze`` (mid channel, ``ffe_adapt`` low, ``eye_active``, the sparse
+       flag, ``ffe_en`` off and on again, invalid blocks and a 50-block run of
+       one level that fails the occupancy test), ``saturate`` (step shift 0
+       against full-scale samples until both rails hold, then commits that
+       reload or keep the taps, among them a reload in phase 31 and main
+       positions 0, 9 and 23). The inputs come from the FFE, early-DFE and
+       ``hrx_lvl`` models closed around the ``hrx_adapt`` model, so the FFE
+       applies every swap the engine requests.
    * - ``hrx_pd``
      - ``default``, ``masks`` (masks 0xFFFF, 0, 0x1248 and 0x8421, single-level
        blocks), ``nrz``
@@ -190,6 +226,48 @@ the same.
        by a commit, loss of lock), ``flap_restart`` (signal-detect and
        ``adc_valid`` drops, restarts, watchdog 0), ``detect_timeout``
        (``DETECT`` runs out of windows, then locks)
+   * - ``hrx_mon``
+     - ``hist`` (blocks around the four reset levels with a lock gap, an eye
+       burst and invalid blocks, about 80 reads of the bins in use, a second
+       clear sweep halfway), ``snr_pam4`` and ``snr_nrz`` (error spread
+       changed every 60 cycles, windows of 4, 8, 1 and 16 blocks by commits, a
+       stretch of zero errors, new targets, a reversed table, an eye burst),
+       ``prbs7``, ``prbs15`` and ``prbs31`` (six segments of 70 cycles with
+       Gray and precoding in every combination under raw clear and raw set,
+       then nrz_26g and pam4_26g, each with single errors, M/8 and M/8 + 1
+       errors, a burst, a two-block gap in ``pcs_valid`` and snapshots,
+       PRBS15 and PRBS31 inverted), ``counters`` (snapshots every 9 cycles,
+       clears alone and together with a snapshot, invalid blocks at the port
+       and at s5), ``eye`` (three scans of 8-block bursts, the second ended
+       early by a loss of lock, level offsets 6 and -9), ``hold`` (bursts
+       at ``pi_offset`` 40, -64, 24, -3 and -64 with histogram reads and
+       4-block SNR windows across the end of each burst and hold, a scan
+       whose gaps are shorter than the hold, a commit during a hold, and
+       commits just before the last flagged cycle that reach s4 on it or
+       after it), ``snr_lock`` (lock drops with a window open, one across a
+       MODE commit to nrz_26g, one right after a window closes), and
+       ``prbs31_stale`` (PRBS31 in nrz_26g around ``pcs_valid`` gaps, with
+       the stream continued, spliced onto the old history or restarted,
+       single blocks between gaps, a lost lock, PRBS off and on, and a
+       wrong bit in the first block after a gap)
+
+The ``hrx_mon`` files split ``csr_mon_req``, ``mon_csr_rsp`` and
+``mon_csr_status`` into one column per field (``csr_mon_req.hist_read`` and
+so on), so they do not depend on the packing of ``hrx_mon_pkg``.
+``hist_data`` is ``-`` while ``hist_valid`` is low. The PRBS stimulus is
+built like a transmitter would send it. With raw clear the PCS bits carry
+the pattern and the levels come from Gray mapping and the 1/(1+D) precoder,
+and with raw set the levels carry it and ``pcs_data`` is what ``hrx_out``
+decodes. The s56 decisions lead the port by four cycles. In ``hold`` the
+epoch reaches s4 four cycles after ``csr_lane_cfg`` changes, so the s4 copy
+and ``csr_lane_cfg`` differ in those cycles. Errors go into
+distinct bits, so every block's count is known exactly. For every SNR window
+the model also computes ``10 log10(num / den)`` in floating point, and
+``cases_mon.py`` stops without writing if the table value is more than
+13 LSBs (0.05 dB) away. The vectors are written by ``python3
+dv/model/cases_mon.py --out dv/tests/cases``. The unit test cannot reach the
+saturation of the 32-bit and 64-bit counters, so it checks exact counts
+only.
 
 Float twin
 ----------
@@ -254,17 +332,127 @@ width falls short. All figures come from ``make model``.
      - ``HRX_FREQ_W`` = 24
      - 200 ppm plus the jitter slope is 4.13 codes per block, with 20
        fraction bits
-   * - Branch metric (Viterbi, later)
-     - 8 bits
-     - not yet in the package
-     - ``min(|e| >> 4, 15)^2`` differs from a float Viterbi on 0 of 40,028
-       symbols on long at 21 dB with a 1 + 0.5D target. At 6 bits 1 to 6
-       symbols differ.
-   * - Path metric (Viterbi, later)
-     - 9 bits
-     - not yet in the package
-     - modulo, the spread of a fully connected 4-state trellis is at most one
-       branch metric
+   * - Branch metric
+     - 9 bits, quarter-LSB distance
+     - ``HRX_BM_W`` = 9
+     - 3 of 1,000,080 symbols differ from a full-length float Viterbi on long
+       at 18.81 dB (see Viterbi engines below)
+   * - Path metric
+     - 11 bits
+     - ``HRX_PM_W`` = 11
+     - modulo, every path metric stays within one branch metric (508) of
+       the smallest
+
+Viterbi engines
+---------------
+
+``dv/model/viterbi.py`` models the Viterbi engines of ``hrx_mlse`` bit for
+bit and measures what they buy. The unit model calls it for every block
+whose ``detect`` is mlse, with the two neighbouring blocks, their liveness
+and the table of the cycle in which the block is at s4.
+
+We run all windows of a stream together, one trellis step at a time across
+an array of windows, so a million symbols take a few seconds. The path
+metrics are kept as integers rebased to the smallest metric after every
+step. While every metric stays within one branch metric (508) of the
+smallest this gives the same decisions as the 11-bit modulo compare, and the
+model checks that bound on every step. Survivors are traced back from every state at the end of the
+window, which gives the same paths as register exchange. As a guard on this
+rewrite, ``make model`` also decides 300 random windows with a literal
+reading of ``doc/units/mlse.rst`` (modulo metrics, the compare on the top
+bit of the difference, register exchange), with full-scale samples, unordered tables, dead edges,
+NRZ and margins from 0 to 255. None differs.
+
+The float twin runs one Viterbi over the whole sequence with squared-error
+metrics against float targets (the mean of ``y`` for each branch), with no
+window and no quantization.
+
+Detection figures
+~~~~~~~~~~~~~~~~~
+
+The figures use the long channel with the ADC model of the vectors but no
+slice mismatch, 2,000,000 symbols per SNR point. The slicer gets the
+full-response MMSE FFE. dfe1 and mlse share the MMSE FFE that leaves the
+first post-cursor to the detector, designed at each SNR. It aims at 28 LSB
+per unit level rather than 32, because with the post-cursor left in, 32 LSB
+puts the outer branch targets at full scale and saturates 10 % of the
+outputs. Taps are rounded to 9 bits. The targets are the mean of ``4y`` over
+each branch rounded to quarter LSBs, which is where the adaptation settles,
+and the thresholds are their midpoints. dfe1 runs the early-DFE recurrence
+and mlse the bit-exact engines at 144 symbols per block. Bits are
+Gray-decoded, and the SNR at BER 1e-4 is interpolated linearly in log BER
+between the two points that bracket it.
+
+=========  ========  ========  ========  ====================
+SNR (dB)   slicer    dfe1      mlse      mlse, float metrics
+=========  ========  ========  ========  ====================
+17.5       3.39e-3   1.94e-3   7.52e-4   7.48e-4
+18.0       2.20e-3   1.10e-3   3.91e-4   3.92e-4
+18.5       1.32e-3   5.64e-4   1.65e-4   1.67e-4
+19.0       7.70e-4   2.91e-4   7.25e-5   7.25e-5
+19.5       4.28e-4   1.45e-4   3.02e-5   3.00e-5
+20.0       2.20e-4   6.97e-5   1.02e-5   1.10e-5
+20.5       1.04e-4   2.32e-5   2.75e-6   2.75e-6
+21.0       5.80e-5   1.12e-5   1.50e-6   1.50e-6
+=========  ========  ========  ========  ====================
+
+BER 1e-4 is reached at 20.54 dB by the slicer, 19.75 dB by dfe1 and
+18.81 dB by mlse, with or without quantized metrics, so mlse needs 0.95 dB
+less than dfe1. That is 0.05 dB short of the 1.0 dB required, about the
+statistical spread of the two crossings at 2,000,000 symbols per point. The
+engines lose nothing to their metric here, and a fixed ``1 + aD`` target for
+the trellis FFE (``a`` from 0.5 to 1.0) instead of the free post-cursor does
+no better at 19 dB, so the shortfall is that of the 4-state trellis on this
+channel.
+
+Branch-metric quantization
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At 18.81 dB, over 1,000,080 symbols, the engines differ from the
+full-length float Viterbi on 3 symbols (3.0e-6, against 1e-5 required) and
+make 190 bit errors where the float Viterbi makes 189. The same 48-step
+windows with float metrics differ on none, so the window is long enough and
+what is left comes from the metric. The table gives the constants we tried
+on the same samples (``u = min(|d| >> shift, max)``, ``BM = u * u >> square``).
+The first row is the package.
+
+=====  =====  ======  =======  ===========  ==========
+shift  max    square  BM bits  differences  bit errors
+=====  =====  ======  =======  ===========  ==========
+0      255    7       9        3            190
+2      63     6       6        47           212
+2      63     4       8        34           193
+1      127    6       8        15           188
+1      127    5       9        10           189
+0      255    8       8        10           189
+0      255    6       10       2            189
+=====  =====  ======  =======  ===========  ==========
+
+Truncating the distance to whole LSBs (shift 2, the constants first
+proposed) is the main cost. It shifts every metric by the fraction bits of the target, and no
+square shift repairs that: that metric put the engines at 4.7e-5. Keeping
+the quarter-LSB distance and dropping seven bits of the square gives 9-bit
+metrics, which is where the package now stands (``HRX_BM_DIST_SHIFT`` = 0,
+``HRX_BM_DIST_MAX`` = 255, ``HRX_BM_SQ_SHIFT`` = 7, ``HRX_BM_W`` = 9,
+``HRX_PM_W`` = 11). A second seed gave 9 differences for it. The model reads
+these constants and ``HRX_LOWCONF_PM_SHIFT`` from ``hrx_pkg.sv``, so the vectors
+follow the package.
+
+Trellis taps for the testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The closed-loop detection tests need an FFE that leaves the post-cursor to
+the detector. The model writes
+``dv/tests/cases/mlse/<channel>_trellis_taps.txt`` for every channel: the
+FFE above designed at 19 dB for every main position, in the format of the
+programmed taps, and one line ``targets 99 t0 .. t15`` with the 16 branch
+targets (``i = 4a + p``) that the adaptation settles on at main position 4,
+padded with zeros to 24 fields so that the taps reader of the testbench
+takes it.
+
+The figures of this section are the ``mlse`` lines of ``model_report.txt``.
+With them and the Viterbi vectors a whole ``make model`` run used 5.5
+minutes of CPU time.
 
 Clock-recovery loop
 -------------------
@@ -373,6 +561,36 @@ The 0.06 UI target is therefore missed by a few thousandths of a UI at
 SNR, and the loop has no gain setting with margin left. In the
 26.5625 GBd modes ``kp`` = 7 is better (0.12 UI against 0.15 UI at 8), which
 firmware can set per mode.
+
+Tap adaptation
+--------------
+
+``dv/model/adapt.py`` holds the cycle model of ``hrx_adapt`` and the float
+solution that the engine should approach. The unit vectors come from a
+closed loop of the FFE, early-DFE, ``hrx_lvl`` and ``hrx_adapt`` models, all
+bit-exact, so every swap the engine requests is applied by the FFE model
+and changes the errors the engine sees next.
+
+The float solution minimizes the mean squared error at the FFE output
+against adapted branch targets. Because the targets absorb the cursor and
+the first post-cursor of the equalized response, those two lags carry no
+error, and the error is the residual intersymbol interference at every other
+lag plus the noise through the taps (the channel noise at the given SNR and
+the ADC quantization). The main tap and the first precursor stay at their
+programmed values and only the 22 free taps are solved for, by linear least
+squares over the UI-spaced pulse at the chosen sampling phase.
+
+For the long channel at main position 4 (main tap 199, first precursor -2)
+and 30 dB the solution leaves 7.6 LSB^2 at the cursor phase, against
+223 LSB^2 with the free taps at 0 and 9.5 LSB^2 with the programmed taps of
+the taps file, which equalize the first post-cursor as well. The solution
+moves quickly with the phase (the first post-cursor tap goes from -102 at
+-0.1 UI to -34 at the cursor and +128 at +0.1 UI) while the error hardly
+changes, because that tap trades against the branch targets.
+``dv/tests/cases/adapt/converged_long.txt`` holds the solution and the pulse
+for every phase from -0.25 to +0.25 UI in 1/128 UI steps, for the
+``adapt_converge`` test. Its header gives the level power and the received
+signal power, from which the test computes the noise at its own SNR.
 
 Lock-monitor thresholds
 -----------------------

@@ -42,7 +42,10 @@ ADC and channel model
 
 The transmitter sends PAM4 (with optional Gray coding and 1/(1+D) mod 4
 precoding) or NRZ symbols from random data or PRBS7/15/31, at an offset of
-``PPM`` from the ADC clock. The received signal is the sum of the symbols'
+``PPM`` from the ADC clock. A test can step the offset in traffic
+(``ppm_live``) or let it follow a triangle from its present value to the
+negative and back (``ppm_ramp_ui``, the length of one leg in UI), updated
+once per block with the symbol phase kept continuous. The received signal is the sum of the symbols'
 pulse responses, read from ``dv/tests/cases/channel/<name>.txt`` and
 ``<name>_26g.txt`` with the levels (and so the nonlinearity) given in the
 file. Sinusoidal jitter (``SJ_UIPP``, ``SJ_MHZ``) moves the data edges, random
@@ -116,12 +119,14 @@ Knob               Meaning
 ``DATA_CYCLES``    length of the checked stretches, 600 blocks by default
 ``RELOCKS``        relocks per mode and main position in ``ts_relock``
 ``TS_MODES``       one mode for ``ts_relock`` instead of all three
-``CDR_KP``         CDR_KP and CDR_KI to program, reset values if not given
+``CDR_KP``         CDR_KP and CDR_KI to program, reset values (3 lower at 16 symbols) if
+                   not given
 ``ADAPT_CTRL``     ADAPT_CTRL to program (hex), reset value if not given
 ``FAST_TIMERS``    shorter sequencer timers (512, 256, 128 blocks)
-``SEQ_WATCHDOG``   acquisition watchdog of ``sigdet_flap`` (3,000 blocks)
+``SEQ_WATCHDOG``   acquisition watchdog of ``sigdet_flap`` (3,000 blocks, times 9 at 16 symbols)
 ``WATCHDOG``       testbench cycle limit
 ``VERBOSE``        1 or 2 prints STATUS, the code and the data phase while waiting
+``RAMP_US``        length of one leg of the ``pi_wrap_ramp`` triangle in us (16.7)
 ``PI_SIGN``        -1 turns the interpolator around, to diagnose a loop that
                    settles on the wrong side of the eye; tests never use it
 =================  ==================================================================
@@ -137,20 +142,28 @@ Test                  What it checks
                       against 0.06 UI in pam4_53g and reported in the 26.5625 GBd modes.
 ``pi_wrap``           Error-free data while ``pi_code`` wraps through 127 to 0 at ``+PPM``
                       and back at ``-PPM``, the transmitter frequency stepping in traffic.
-``single_level``      2,000-symbol runs of each level inside traffic. No loss of lock and
-                      error-free data after each run. CDR_FREQ around the run is reported.
+``pi_wrap_ramp``      After lock at ``+PPM`` the transmitter offset ramps linearly to
+                      ``-PPM`` and back, each leg ``RAMP_US`` long (16.7 us, a 30 kHz
+                      triangle as spread-spectrum clocking gives). No bit error, no drop of
+                      ``pcs_valid``, wraps of ``pi_code`` in both directions, and the model's
+                      offset reached both ends.
+``single_level``      See Adaptation tests.
 ``los_relock``        Signal detect and the signal drop while locked, then ``adc_valid``
                       drops. ``pcs_valid`` falls within 8 cycles and the lane relocks.
-``sigdet_flap``       A signal that arrives after the acquisition watchdog still locks.
+``sigdet_flap``       Without signal for longer than the acquisition watchdog, IRQ_STATUS
+                      holds only commit_done, because the watchdog starts on signal detect.
+                      A signal that arrives after that still locks.
                       Signal detect dropping for 2 to 10 cycles every 24 to 324 cycles ends
                       in lock or timeout within the watchdog, and the lane locks once it
                       settles.
 ``reset_lane``        Lane reset in traffic. ``pcs_valid`` low, lane registers and
-                      TS_CAPTURE give PSLVERR, STATUS.lane_reset, shadows kept, a lane
-                      access in the first cycle after release, relock, data and a timestamp
-                      counted from the new origin.
+                      TS_CAPTURE give PSLVERR, STATUS.lane_reset, shadows kept. A lane access
+                      set up in the cycle ``rst_n`` rises or the next one gives PSLVERR, and
+                      one set up a cycle later completes normally, each with one wait state.
+                      Then relock, data and a timestamp counted from the new origin.
 ``reset_apb``         APB reset in traffic. Lock and data undisturbed, shadows at their
-                      defaults, IRQ state cleared, an access in the first cycle after release.
+                      defaults (LOCK_CTRL with the build's window), IRQ state cleared, an
+                      access in the first cycle after release.
 ``commit_back2back``  Three COMMITs in a row: STATUS.commit_busy and commit_pending, one
                       held commit fires after the first leaves flight, the rest merge.
 ``commit_inflight``   A LANE_CTRL write and COMMIT during a commit in flight. The held commit
@@ -168,6 +181,337 @@ Test                  What it checks
 ``ui_pause``          ``adc_valid`` low for 1,000 cycles while locked, relock, and a
                       timestamp still within 2 PI steps.
 ====================  ==========================================================================
+
+Detector tests
+~~~~~~~~~~~~~~
+
+The detector tests run on the long channel unless ``CHANNEL`` is given. They
+need an FFE that leaves the first post-cursor to the detector, so their
+bring-up programs the trellis taps and branch targets that the model writes
+into ``dv/tests/cases/mlse/<channel>_trellis_taps.txt``. The targets go into
+LVL_TARGET with a commit that has level and target adaptation off, because
+only then does a commit without a restart reload them. A second commit
+brings the trellis taps and the programmed ADAPT_CTRL. The lane then locks at
+the run's ``SNR`` (30 dB by default) and the tests change the noise in
+traffic. DETECT is switched by commits, so dfe1 and mlse are measured on the
+same adapted lane.
+
+==================  ============================================================================
+Test                What it checks
+==================  ============================================================================
+``detect_short``    dfe1 and mlse at 19.0 dB (``SNR`` overrides it), twice each, 100,000 bits
+                    per turn. dfe1 must make at least 10 bit errors and mlse fewer than half as
+                    many. The model's figures at 19.0 dB are 2.9e-4 and 7.3e-5, a ratio of 4.0.
+``detect_ber``      dfe1 and mlse each stepped by 0.5 dB from ``BER_START_DFE1`` (19.5 dB) and
+                    ``BER_START_MLSE`` (18.5 dB) until two points bracket BER 1e-4, at least
+                    2,000,000 symbols per point. Reports the SNR of each at 1e-4 by log-linear
+                    interpolation and requires mlse to need at least 1.0 dB less. Run by
+                    ``make tb-detect-ber``, not in CI.
+``mlse_fullscale``  DETECT mlse at 30 dB with rounds of 10,000 symbols of level 3 held (the
+                    trellis FFE output at full scale), 10,000 of level 0 and 20,000 of
+                    alternating levels 0 and 3, with 5,000 random symbols after each, until
+                    10,000 blocks of these patterns have passed. No bit error and no
+                    ``pcs_valid`` drop, the engine checker's assertions on throughout. The
+                    held runs are limited because without transitions the sampling phase
+                    drifts with the residual frequency error.
+``detect_switch``   DETECT dfe1 to mlse, back, and again, by commits under traffic at 30 dB. No
+                    bit error in any 360-cycle stretch across an epoch edge, so the first mlse
+                    block is decided in full, no ``pcs_valid`` drop, and the scoreboard's
+                    alignment offset and alignment count unchanged, so the latency did not
+                    move.
+==================  ============================================================================
+
+We ran ``detect_ber`` at 16 symbols with ``make tb-detect-ber
+BUILD_SIZE=reduced`` (seed 1) and, on a second build of the working tree a
+few minutes older, with the same binary run directly for seeds 1 to 3. It
+fails the target in every run, by about as much as the reference model
+predicts (0.95 dB, ``doc/model.rst``).
+
+=======================  ====  ================  ================  =======
+Build                    Seed  mlse at 1e-4      dfe1 at 1e-4      Gain
+=======================  ====  ================  ================  =======
+``make tb-detect-ber``   1     18.91 dB          19.87 dB          0.96 dB
+older build              1     18.85 dB          19.84 dB          0.99 dB
+older build              2     18.93 dB          19.77 dB          0.84 dB
+older build              3     18.91 dB          19.82 dB          0.92 dB
+=======================  ====  ================  ================  =======
+
+The 144-symbol run has not been made. At 16 symbols ``detect_short`` passes
+with 80 dfe1 and 17 mlse bit errors in 200,000 bits each at 19.0 dB,
+``mlse_fullscale`` passes with no bit error in 441,856 bits over 10,000
+blocks of held rails and alternating extremes, and ``detect_switch`` passes.
+
+Adaptation tests
+~~~~~~~~~~~~~~~~
+
+These tests are in ``dv/tb/hrx_tb_tests_adapt.svh`` and their names in
+``TB_TESTS_ADAPT``, except ``single_level``, which keeps its place in the
+main list.
+
+``adapt_converge`` loads the long channel itself, whatever ``CHANNEL`` says,
+programs the main tap and the first precursor from ``long_taps.txt`` and
+leaves the 22 free taps at their reset value of 0. After lock it runs four
+quarters of 6,000 blocks at 144 symbols (54,000 at 16, the same time in UI)
+with every setting at its reset value. The reference is
+``dv/tests/cases/adapt/converged_long.txt``, written by ``make model``. For
+every sampling phase from -0.25 to +0.25 UI in 1/128 UI steps it holds the
+float LMS solution of the free taps and the UI-spaced pulse at that phase.
+The test takes the row nearest the mean sampling phase of the last quarter
+and computes, for the solution and for FFE_TAP_LIVE, the error power at the
+FFE output against adapted branch targets (residual intersymbol interference
+at every lag except the cursor and the first post-cursor, plus the noise
+through the taps, at the run's SNR).
+
+We measure the distance as this excess error power rather than tap by tap.
+The first post-cursor tap trades against the branch targets, so the error
+surface is almost flat along some directions and the taps can sit tens of
+LSBs from the solution at nearly the same error. In the model's closed loop
+the steady state lies 1.9 LSB^2 above the solution on the long channel
+(from the programmed taps), 0.9 on mid and 1.1 on short.
+
+================================  =========================================================  =========
+Check                             Rule                                                       Limit
+================================  =========================================================  =========
+``adapt_converge_taps``           excess error power of FFE_TAP_LIVE                         4.0 LSB^2
+``adapt_converge_phase_walk``     mean phase of the last quarter minus the third             2/128 UI
+``adapt_converge_after``          bit errors in ``DATA_CYCLES`` blocks after the run         0
+``single_level_*_freq``           change of CDR_FREQ across one run                          see below
+``single_level_*_taps``           FFE_TAP_LIVE entries read twice inside the run             unchanged
+``single_level_*_levels``         LVL_TARGET_LIVE entries read twice inside the run          unchanged
+``single_level_*_data``           bit errors while the run passes the lane                   0
+``commit_tables_*_edge``          bit errors and ``pcs_valid`` falls across a DETECT commit  0
+``commit_tables_*_first_blocks``  bit errors in the valid blocks after a MODE commit         0
+================================  =========================================================  =========
+
+The phase limit separates a walk from noise. A walk is a steady drift, and
+over a quarter (864,000 UI) the PI dither and the noise of the adapted taps
+average to well below one PI step, so two steps between the last two
+quarters mean the loop and the adaptation pull each other along.
+
+``single_level`` locks on the default channel and then, twice for every
+level, forces a 2,000-symbol run of that level into the traffic. A block
+with fewer kept detector terms than ``min_trans`` is sparse. From the
+documented timing of the sparse flag the values hold as follows:
+
+* the levels (LVL_TARGET_LIVE) from 9 cycles after the first block that
+  lies wholly inside the run to 14 cycles after the last one, through the
+  sparse flag and its 8-block hang-over,
+* the applied taps (FFE_TAP_LIVE) from 10 cycles after the first such block
+  to 45 cycles after the last, because a swap needs a whole round of 32
+  cycles without a hold.
+
+The run starts within two blocks of the request, so the test reads a set of
+entries at the start of each window and again at its end and requires them
+equal. A read takes 4 cycles. At 16 symbols one run covers 7 taps and 12
+levels. At 144 symbols a run lasts only 14 blocks and covers one tap and one
+level. The eight runs rotate through the entries.
+
+CDR_FREQ is read before the request and after the run has passed s5. Sparse
+blocks hold the integrator, so only the other blocks between the two reads
+can move it, each by at most ``|total| * 2^(20 - ki)`` in TRACK. The loop
+model's largest block total at lock on the mid channel at 30 dB is 264 at
+144 symbols and 54 at 16 (9,000 and 60,000 blocks at -0.03, 0 and
++0.03 UI), and the test allows 330 and 70 per block, times 16 for the
+default ``ki``, times the number of blocks in the read window that are not
+wholly inside the run.
+
+``commit_tables`` locks in dfe1 and commits DETECT through every ordered
+pair of slicer, dfe1 and mlse, then MODE to nrz_26g together with DETECT
+slicer, the three settings again, and back to pam4_53g with mlse. Each
+DETECT commit is followed for two flight times plus 16 cycles, and every
+valid block in that time, the first blocks of the new epoch included, must
+decode without error. A MODE commit restarts the climb. The valid blocks
+from the commit to 76 cycles after lock must be free of errors.
+
+Convergence figures
+~~~~~~~~~~~~~~~~~~~
+
+In the model's closed loop from the reset taps (144 symbols, 30 dB, phase
+fixed at the cursor, the climb of ``doc/units/seq.rst``, no clock recovery)
+the taps converge by 1,200 blocks on the short channel at the reset step size
+(``mu_ffe`` 10). On mid they need ``mu_ffe`` 7 to converge within 1,800
+blocks, and at 10 they still leave 17 % of early decisions wrong after
+5,400. On the long channel this loop does not converge within 9,000 blocks,
+because the early-DFE eye is closed before the branch targets have learned
+the first post-cursor (35 % of early decisions wrong when the FFE step
+begins). The lane itself does better, as the table shows: it locks on the
+long channel from the reset taps after several climbs, with the adapted
+state carried from one climb to the next.
+
+==================================================================  ================================================
+Run                                                                 Result
+==================================================================  ================================================
+``make adapt_converge BUILD_SIZE=reduced``                          lock after 195,359 cycles (3,125,744 UI) from
+                                                                    signal detect, excess 0.59 LSB^2 over the LMS
+                                                                    solution (7.44 LSB^2) at 0.0156 UI, largest tap
+                                                                    difference 1.8 LSB, mean phase by quarter
+                                                                    0.0317, 0.0246, 0.0210 and 0.0183 UI (walk
+                                                                    -0.0027 UI), no bit error after
+``make adapt_converge BUILD_SIZE=reduced SEED=2``                   lock after 80,151 cycles (1,282,416 UI), excess
+                                                                    0.52 LSB^2, mean phase by quarter 0.0409, 0.0287,
+                                                                    0.0225 and 0.0192 UI (walk -0.0033 UI), no bit
+                                                                    error after
+``make single_level BUILD_SIZE=reduced``                            59 checks pass. In 8 runs no FFE_TAP_LIVE or
+                                                                    LVL_TARGET_LIVE entry changed (56 tap and 96
+                                                                    level read pairs) and CDR_FREQ moved by 768 to
+                                                                    4,864 against a limit of 51,520
+``make commit_tables BUILD_SIZE=reduced``                           43 checks pass, no bit error across 11 DETECT
+                                                                    commits and 2 MODE commits, relock after 50,690
+                                                                    cycles (nrz_26g) and 21,760 (pam4_53g)
+==================================================================  ================================================
+
+These runs are at 16 symbols, the size at which CI runs them, with seed 1
+unless given. None has been run at 144 symbols.
+
+Monitor tests
+~~~~~~~~~~~~~
+
+Most of the monitor is checked below the top level. ``dv/unit/mon`` replays
+the model's ``hrx_mon`` vectors (``doc/model.rst``) at both sizes and
+compares every status field in every cycle, and the histogram answer
+whenever ``hist_valid`` is high. ``dv/unit/csr`` checks the register side
+against its own cycle model of ``hrx_csr``. There a small stand-in for
+``hrx_mon`` answers a histogram read in the cycle after the request or one
+later, which gives three or four wait states in all, and random counter
+values stand behind the status reads. The test checks the requests of
+CNT_CTRL, HIST_CTRL and HIST_ADDR writes cycle by cycle, reads during the
+clear sweep (PSLVERR), and a lane reset while a read waits.
+
+The top-level monitor tests are in ``dv/tb/hrx_tb_tests_mon.svh`` and their
+names in ``TB_TESTS_MON``.
+
+================  ===========================================================================
+Test              What it checks
+================  ===========================================================================
+``mon_prbs_los``  The transmitter sends ``PRBS`` (PRBS31 when the knob is 0) and MON_CTRL
+                  selects the same polynomial with raw clear. After lock PRBS_STATUS must show
+                  lock, and between two CNT_CTRL snapshots 400 cycles apart PRBS_BITS must grow
+                  by exactly M bits per cycle between the two writes (2 * SYMBOLS in PAM4,
+                  SYMBOLS in nrz_26g) and PRBS_ERR by the scoreboard's bit errors over the
+                  same stretch. Signal detect and the signal then go away for 160 cycles. The
+                  checker must drop lock, and after the lane relocks the same counts are
+                  checked again.
+``mon_hist_snr``  After lock on the mid channel, with an SNR window of 2^10 blocks, the
+                  histograms are cleared and collect for 24,000 cycles. Each level's mean and
+                  spread, and the SNR register, are compared with the channel model. The
+                  channel SNR then drops by 5 dB and the comparison is repeated after two
+                  whole windows.
+``mon_bringup``   Step 4 of the firmware bring-up on a locked lane. Each point commits
+                  EYE_PI_OFFSET, EYE_LVL_OFFSET and EYE_CTRL (burst 128, dwell 1024 blocks),
+                  waits for the eye_done interrupt and reads EYE_ERR and EYE_COUNT. The
+                  points run vertically at the centre (0, 8, 20, 26, 30 and -26 LSB) and
+                  horizontally at 24 LSB (-20, 0 and +20 codes). Every scan must complete
+                  with EYE_COUNT equal to the dwell times SYMBOLS, and the scoreboard must see
+                  no bit error, no new alignment and no fall of ``pcs_valid`` from before the
+                  first scan to after the last.
+================  ===========================================================================
+
+The counts of ``mon_prbs_los`` are exact because the checker is locked
+throughout the stretch and ``pcs_valid`` never falls, so every block adds M
+bits on the edge two cycles after it reaches the PCS port, and the two
+snapshot writes take the same number of cycles.
+
+The expected histogram, SNR and eye figures come from the testbench's
+channel model. It sends 32,768 random symbols at the measured data phase
+through the same pulse, noise, ADC slice errors and present trims as the
+live lane, and filters them with the taps read from FFE_TAP_LIVE in the
+FFE's integer arithmetic. The phase is the model's circular mean over the
+collection. So the model knows the true level of every output and needs
+nothing from the design but the taps and, for the eye scan, the thresholds
+of LVL_THR_LIVE. Its SNR is the square of half the mean level spacing over
+the mean square error about the mean of each (level, previous level) pair,
+which is where the adapted targets settle.
+
+For the eye scan we do not assume how the code ramps into a burst. The
+model's phase of every block sampled during the scan is kept, and the blocks
+furthest from the phase before the scan, as many as EYE_COUNT holds, stand in
+for the counted ones. The expected fraction is the mean of the model's eye
+fraction over them.
+
+The tolerances are as follows, with ``n`` the samples of a level, ``N`` the
+symbols of a scan and ``f`` the model's fraction.
+
+================  ==========================================================================
+Figure            Allowed difference from the model
+================  ==========================================================================
+Level mean        0.5 LSB + 4 sigma / sqrt(n)
+Level spread      0.3 LSB + 0.1 sigma + 3 sigma / sqrt(2 n)
+Level share       every level holds 20 % to 30 % of the samples read
+Samples read      at least 98 % of one per two collecting cycles
+SNR               0.5 dB
+Eye fraction      0.2 f + 3 sqrt(f (1 / N + 1 / 32768)) + 2 / N
+Eye centre        below 1e-4 at 0 LSB and below 1e-3 at 8 LSB
+================  ==========================================================================
+
+The terms in sigma are the counting errors of a sample mean and a sample
+deviation, on four standard errors for the mean and three for the spread.
+The 0.5 LSB of the mean is the output step of one offset trim step (a
+quarter ADC LSB through an FFE gain of two). It allows for trims that move
+while the histograms collect, because the model takes the trims of a single
+cycle. The 10 % of the spread allows for the same movement of trims and
+taps. The
+SNR register itself is within 0.05 dB of the exact figure and a window of
+16,384 symbols adds about 0.05 dB of counting error, so most of the 0.5 dB
+is left for targets that sit a step or two off the model's means. The eye
+fraction allows both counting errors on three standard errors, and 20 % for
+the first blocks of every burst, which are sampled while the code still
+ramps and are matched to model blocks by phase only.
+
+The unit results on the working tree at the time of writing were:
+
+==========================================  ==================================================
+Run                                         Result
+==========================================  ==================================================
+``make unit_mon BUILD=build/mon-verify``    47,479 compares at 144 and at 16 symbols, 0 failed
+``make unit_csr BUILD=build/mon-verify``    286,284 checks at 144 and 286,535 at 16, 0 failed
+``python3 dv/model/cases_mon.py``           448 SNR windows over both sizes, table value within
+                                            4.5 LSBs (0.02 dB) of the exact figure, exact
+                                            figures 6.0 to 37.0 dB
+``mon_prbs_los`` at 16 symbols, defaults    15 checks passed. PRBS_BITS grew by 13,440 bits
+                                            over 420 cycles before and after the loss of signal,
+                                            PRBS_ERR and the scoreboard both 0, relock after
+                                            21,779 cycles
+==========================================  ==================================================
+
+The ``mon_prbs_los`` run used the binary of ``make tb-build BUILD=build/mon-verify
+BUILD_SIZE=reduced``, run as ``build/mon-verify/tb_reduced/Vhrx_tb
++verilator+rand+reset+2 +verilator+seed+1 +TEST=mon_prbs_los``, built
+before ``hrx_lf`` gained the post-burst hold of the eye scan.
+
+CI runs
+-------
+
+``make test`` (``dv/run_tests.sh``) runs every unit test at both sizes and
+every top-level test at its defaults, at the size that ``dv/tb/tb.mk``
+gives it (``TB_TESTS_FULL`` and ``TB_TESTS_REDUCED``). A test that measures
+a target runs at 144 symbols, where the targets are defined. The other tests
+check control, register and data-path behaviour that is the same at any
+block size, so they run at 16 symbols. There the bring-up multiplies the
+sequencer timers by 9, to the same time in UI, and lowers CDR_KP and CDR_KI
+by 3, to the same loop gain per update, as ``doc/interface.rst`` asks of
+software in the reduced build. The parallelism is ``TEST_JOBS``,
+by default the number of cores.
+
+====================  ======  =======  ========================================================
+Test                  144     16       Reason
+====================  ======  =======  ========================================================
+``top_acquire``       yes     yes      acquisition target at 144, same climb in UI at 16
+``top_sj``            yes              tracking target (0.06 UI) is defined at 144 symbols
+``ts_relock``         yes     yes      timestamp target at 144, exact formula at both sizes
+``pi_wrap``           yes     yes      passes at 16, its known failure (``pi_wrap_full``) is at 144
+``detect_short``      yes              detection target, defined at 144 symbols
+``pi_wrap_ramp``              yes      loop behaviour under a slow offset ramp
+``single_level``              yes      lock monitor and loop under long runs of one level
+``los_relock``                yes      reaction to loss of signal, counted in cycles
+``sigdet_flap``               yes      sequencer watchdog and debounce, counted in blocks
+``reset_lane``                yes      reset and register behaviour
+``reset_apb``                 yes      reset and register behaviour, build's reset values
+``commit_*``                  yes      commit, epoch and bank rules
+``mode_switch``               yes      restart and relock across a mode change
+``ui_pause``                  yes      UI counter and relock over a pause of ``adc_valid``
+other tests                   yes      the rest of ``TB_TESTS_MLSE``, ``TB_TESTS_ADAPT`` and
+                                       ``TB_TESTS_MON``
+====================  ======  =======  ========================================================
 
 Measurements
 ------------
@@ -236,3 +580,32 @@ LATENCY_UI before the first capture                    Reads 0 instead of ``60 *
 The reduced build (16 symbols) gives the same picture: lock after 2,451
 blocks, exact timestamps, and the same failures at negative offsets and
 after restarting commits.
+
+The runs below are newer. They used a tree without the Viterbi engines, the
+adaptation engine and the monitor, and with the frequency detector's sized
+NRZ step, each from power-up with ``+verilator+rand+reset+2`` and seed 1
+unless a seed is given.
+
+=====================================================  ============================================================
+Run                                                    Result
+=====================================================  ============================================================
+``pi_wrap_ramp``, 144 symbols, +/-100 ppm, 16.7 us     3,606,336 bits without error, no drop of ``pcs_valid``, 44
+legs                                                   forward and 47 backward wraps of ``pi_code``
+``pi_wrap_ramp``, 16 symbols                           Passes, 125 wraps each way
+``ts_relock``, 16 symbols                              Passes, 12 captures with 0.00 PI steps worst error (it timed
+                                                       out in pam4_26g while the bring-up kept the 144-symbol gains)
+``top_acquire``, nrz_26g, mid and short, +/-100 and    17 of 24 lock on the first climb (352,944 UI), the other 7
++/-200 ppm, seeds 1-3                                  on the second (832,464 UI), all error-free. The 7 are short
+                                                       at +200 and -200 ppm in every seed and +100 ppm in seed 2.
+                                                       With the fixed NRZ step 15 of 24 locked on the first climb.
+``TB_TESTS_REDUCED`` without the mlse, adaptation        Pass
+and monitor tests, and ``top_sj``, at 16 symbols
+The tests of the table above except ``single_level``,  Pass, except ``pi_wrap`` (known issue ``pi_wrap_full``)
+at 144 symbols
+=====================================================  ============================================================
+
+On the short channel the proportional path holds part of a 200 ppm offset
+in ``FREQ``, so a UI slips in about 150 blocks instead of 35 and the slip
+period barely changes from one UI to the next. The direction rule then
+reverses on noise, the steps stay at the smallest size and largely cancel,
+and ``freq`` reaches only about 30 ppm by the end of ``FREQ``.

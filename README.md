@@ -31,15 +31,31 @@ adc_sample->| tiadc  |-->|  ffe  |-->| mlse: early DFE  |-->|  out  |--> pcs_dat
 - Per-slice TI-ADC offset and gain correction with trims for offset, gain
   and skew driven by slow saturating integrators.
 - 24-tap FFE with a programmable main position, 7x9 products into one
-  carry-save sum, rounded and saturated to 8 bits.
+  carry-save sum, rounded and saturated to 8 bits, and a coefficient bank
+  that swaps only between blocks.
+- FFE adaptation of the 22 free taps by LMS or sign-sign LMS, time
+  multiplexed over decimated symbols, with step gears, leakage, saturating
+  integrators and freeze. The main tap and first precursor stay with the
+  configuration, so the clock recovery alone owns the sampling phase.
 - Loop-unrolled 1-tap DFE with a slicer mode at the same latency, 16
-  adapted branch targets with level nonlinearity.
+  adapted branch targets with level nonlinearity, and every block sliced
+  with the table form of its own configuration.
+- 4-state MLSE: per block, SYMBOLS / 24 sliding-block Viterbi engines with
+  12 warm-up and 12 look-ahead symbols, register-exchange survivors, 11-bit
+  modulo path metrics, windows kept inside one configuration epoch, a
+  low-confidence flag per symbol, and a clock gate that runs the engines only
+  while mlse blocks are in flight.
 - Baud-rate Mueller-Muller clock recovery with transition-pattern masking,
   a 9-cycle loop, PI filter with a saturating frequency integrator, ppm
-  readout, and a PI code generator with slew limit and wrap.
+  readout, and a PI code generator with slew limit, wrap and an eye-scan
+  offset that retraces its own path.
 - Start-up sequencer with debounced signal detect, gear-shifted acquisition,
-  adaptation order, lock monitor, loss-of-signal and loss-of-lock recovery,
-  one acquisition watchdog and an eye-scan schedule of bursts.
+  adaptation order (levels, FFE taps, targets), lock monitor, loss-of-signal
+  and loss-of-lock recovery, one acquisition watchdog and an eye-scan
+  schedule of bursts.
+- Monitor with per-level histograms in single-port RAMs, an SNR estimate in
+  dB, a PRBS7/15/31 checker aware of Gray coding and precoding, saturating
+  error and low-confidence counters, and eye-scan counts.
 - Gray decode, 1/(1+D) mod 4 precode inversion, NRZ packing and a fixed
   latency of 60 cycles in every mode and detect setting.
 - A 64-bit UI counter with timestamp capture at 1/128 UI.
@@ -64,35 +80,55 @@ review in `doc/design_review.rst`. The software register header is
 | `make formal PROP=pi_slew` | one SymbiYosys proof (`pi_slew`, `one_bank`, `out_path`, `seq_bound`), or all without PROP |
 | `make mutants` | the 30 one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL |
 | `make model CH=long SNR=21` | the reference model writes the channel, ADC vectors and expected outputs |
+| `make tb-detect-ber` | the detection measurement: dfe1 and mlse BER against SNR on the long channel |
+| `make tb-acquire-seeds SEEDS=20` | the acquisition target over 20 seeds at +/-200 ppm |
+| `make synth` | each unit synthesized alone at full size for ASAP7 and timed at 2,604 ps (`UNIT=<name>` for one) |
+| `make pnr UNIT=ffe_slice` | one unit through the OpenROAD flow, with the routing and timing checks |
 
 CI runs `.ci/run`, which installs NumPy and SciPy and runs lint, elab,
-test, formal and mutants. The EDA tools (Verilator 5.052, slang, Yosys with read_slang,
+test, formal and mutants. `make synth`, `make pnr`, `make model` and the
+long measurements are not part of CI. The EDA tools (Verilator 5.052, slang, Yosys with read_slang,
 SymbiYosys, Verible) must be on the path.
 
 The full build has `SYMBOLS = 144`, `ADC_SLICES = 48` and `MLSE_BLOCK = 24`
 (`rtl/hrx_full.f`). The reduced build has 16, 16 and 8 (`rtl/hrx_reduced.f`).
+`make synth` synthesizes the full build unit by unit. `make pnr` takes one
+unit at a time from one configuration (`syn/pnr/config.mk`) and one SDC: the
+top at 16 symbols (`UNIT=top`) and every other unit at full size.
 
 ## Measured results
 
-Figures from the full build (144 symbols), each with the command that
-measured it. The targets are those of the customer's requirements.
+Each figure names the command that measured it. The targets are those of the
+customer's requirements. Figures from before the adaptation engine and the
+Viterbi engines were added are marked as such, and `dv/known_issues.txt`
+lists every open item.
 
 | Measurement | Command | Result | Target |
 | --- | --- | --- | --- |
-| Signal detect to lock, pam4_53g, mid channel, +/-200 ppm, 20 seeds | `make tb-acquire-seeds SEEDS=20` | 352,944 UI in all 40 runs, no bit error after lock | 400,000 UI |
-| Lock and data, pam4_53g, +200 ppm, seed 3 | `make test TEST=top_acquire MODE=pam4_53g PPM=200 SEED=3` | lock at 352,944 UI, 0 errors in 231,264 bits | |
-| Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g | `make test TEST=top_sj MODE=pam4_53g SJ_UIPP=0.2 SJ_MHZ=2` | 0.0502 UI (rms 0.0201) | 0.06 UI |
-| Same, pam4_26g (reported only) | `make test TEST=top_sj MODE=pam4_26g SJ_UIPP=0.2 SJ_MHZ=2` | 0.1386 UI | not built for 0.06 UI |
-| Same, nrz_26g (reported only) | `make test TEST=top_sj MODE=nrz_26g SJ_UIPP=0.2 SJ_MHZ=2` | 0.0905 UI | not built for 0.06 UI |
-| Timestamp error over 50 relocks in each mode, main positions 4 and 9 | `make test TEST=ts_relock RELOCKS=50` | 306 captures, worst error 0.00 PI steps, LATENCY_UI constant per mode and position | 2 PI steps |
-| PAM4-to-NRZ switch under traffic | `make test TEST=mode_switch FROM=pam4_53g TO=nrz_26g` | relock, data error-free | |
+| Signal detect to lock, pam4_53g, mid channel, +/-200 ppm, 20 seeds, 144 symbols | `make tb-acquire-seeds SEEDS=20` | 352,944 UI in all 40 runs, before FFE adaptation; not repeated with it | 400,000 UI |
+| Lock, pam4_53g, long channel, 16 symbols, adaptation on | `make test TEST=top_acquire BUILD_SIZE=reduced CHANNEL=long` | 348,464 UI, no bit error | |
+| Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g | `make test TEST=top_sj MODE=pam4_53g SJ_UIPP=0.2 SJ_MHZ=2` | 0.0502 UI (rms 0.0201), before the eye-scan code path changed | 0.06 UI |
+| Same, pam4_26g and nrz_26g (reported only) | `make test TEST=top_sj MODE=... SJ_UIPP=0.2 SJ_MHZ=2` | 0.1386 UI and 0.0905 UI | not built for 0.06 UI |
+| Timestamp error over 50 relocks in each mode, main positions 4 and 9 | `make test TEST=ts_relock RELOCKS=50` | 306 captures, worst 0.00 PI steps, LATENCY_UI constant | 2 PI steps |
+| SNR at BER 1e-4, long channel, closed loop, 16 symbols, 2,000,000 symbols per point | `make tb-detect-ber BUILD_SIZE=reduced` | mlse 18.91 dB, dfe1 19.87 dB, gain 0.96 dB (0.84 to 0.99 dB over seeds 1 to 3) | gain of at least 1.0 dB, missed |
+| Same in the reference model | `make model` | mlse 18.81 dB, dfe1 19.75 dB, gain 0.95 dB | |
+| Windowed fixed-point MLSE against a full-length float Viterbi, long channel, 18.81 dB | `make model` | 3 of 1,000,080 symbols differ | at most 1e-5 |
+| Bit errors at 19 dB on the long channel, 200,000 bits each, 16 symbols | `make test TEST=detect_short BUILD_SIZE=reduced` | dfe1 80, mlse 17 | |
+| FFE taps adapted from zero on the long channel, 16 symbols | `make test TEST=adapt_converge BUILD_SIZE=reduced` | error power 0.59 and 0.52 LSB^2 above the LMS solution (seeds 1, 2), phase walk -0.0027 and -0.0033 UI | stated in `doc/verification.rst` |
 | FFE against its float twin on the same taps | `make model` | within 0.500 LSB | 1 LSB |
 | Tracking error predicted by the loop model, pam4_53g, mid channel | `make model` | 0.064 UI at 25 dB, 0.082 UI at 21 dB | 0.06 UI |
 
-Lock time is set by the sequencer's default timers (frequency, phase and
-three adaptation steps), not by the loop. The loop model's prediction is
-more pessimistic than the closed-loop runs at the testbench's default
-30 dB SNR. The detection target, the histograms and eye scan, and timing
-and layout are not measured yet, because the Viterbi engines, the monitor
-and the synthesis flow are not built. `dv/known_issues.txt` lists these
-and every other open item.
+Synthesis, each unit alone at full size, ASAP7 RVT slow corner, OpenSTA at
+2,604 ps before placement (`make synth`, see `doc/synthesis.rst`):
+
+| Unit | Cells | Area (um2) | Worst setup slack |
+| --- | --- | --- | --- |
+| FFE output slice (144 per FFE) | 9,011 | 1,066.9 | +951 ps |
+| FFE without its slices | 7,516 | 1,114.1 | +401 ps |
+| Loop filter | 2,457 | 323.5 | +451 ps |
+| Trellis step (288 per detector) | 8,741 | 1,057.4 | +1,041 ps |
+
+The early DFE at 144 symbols and the other units have no figure yet. The
+FFE output slice routes on its own with no DRC violation, +533 ps of setup
+slack at the slow corner and +15.6 ps of hold slack at the fast corner
+(`make pnr UNIT=ffe_slice`). No other unit has been laid out.
