@@ -462,21 +462,18 @@ The unit results on the working tree at the time of writing were:
 ==========================================  ==================================================
 Run                                         Result
 ==========================================  ==================================================
-``make unit_mon BUILD=build/mon-verify``    47,479 compares at 144 and at 16 symbols, 0 failed
-``make unit_csr BUILD=build/mon-verify``    286,284 checks at 144 and 286,535 at 16, 0 failed
+``make unit_mon``                           65,602 compares at 144 and at 16 symbols, 0 failed
+``make unit_csr``                           286,284 checks at 144 and 286,535 at 16, 0 failed
 ``python3 dv/model/cases_mon.py``           448 SNR windows over both sizes, table value within
                                             4.5 LSBs (0.02 dB) of the exact figure, exact
                                             figures 6.0 to 37.0 dB
-``mon_prbs_los`` at 16 symbols, defaults    15 checks passed. PRBS_BITS grew by 13,440 bits
+``make mon_prbs_los BUILD_SIZE=reduced``    15 checks passed. PRBS_BITS grew by 13,440 bits
                                             over 420 cycles before and after the loss of signal,
                                             PRBS_ERR and the scoreboard both 0, relock after
                                             21,779 cycles
 ==========================================  ==================================================
 
-The ``mon_prbs_los`` run used the binary of ``make tb-build BUILD=build/mon-verify
-BUILD_SIZE=reduced``, run as ``build/mon-verify/tb_reduced/Vhrx_tb
-+verilator+rand+reset+2 +verilator+seed+1 +TEST=mon_prbs_los``, built
-before ``hrx_lf`` gained the post-burst hold of the eye scan.
+The ``mon_prbs_los`` figure predates the post-burst hold of ``hrx_lf``.
 
 CI runs
 -------
