@@ -462,6 +462,13 @@ EYE_ERR and EYE_COUNT change only when an eye scan completes. They take the
 scan's totals on the edge that sets IRQ_STATUS.eye_done and keep them until
 the next completed scan.
 
+An eye scan moves the phase of the whole data path, not of a separate
+sampler. During a burst with a nonzero EYE_PI_OFFSET the blocks on the PCS
+port are decided at the offset phase, so they can carry bit errors, while
+``pcs_valid`` stays high and no symbol is lost or duplicated. Blocks decided
+at the normal phase, and every block of a scan with EYE_PI_OFFSET zero, are
+unaffected.
+
 The histograms count every second symbol of the early decisions while the
 lane is locked, outside eye-scan bursts and outside the hold that follows
 every burst while the PI code slews back (``|pi_offset| + 8`` blocks). The

@@ -356,6 +356,9 @@ task automatic test_mon_bringup();
   mon_eye_point("mon_eye_v26", 0, 26, up, expected);
   mon_eye_point("mon_eye_vm26", 0, -26, down, expected);
   mon_eye_point("mon_eye_v30", 0, 30, outer, expected);
+  // A scan at PI offset zero leaves the PCS data untouched
+  check(hrx_sb_stat("errors") == errors_before, "mon_bringup_vertical_clean", $sformatf(
+        "%0.0f bit errors during the scans at PI offset zero", hrx_sb_stat("errors") - errors_before));
   check(near <= low && low <= up && up <= outer && outer > near && down > near,
         "mon_eye_vertical_rise", $sformatf(
         "fractions %0.5f at 8, %0.5f at 20, %0.5f at 26, %0.5f at 30, %0.5f at -26 LSB",
@@ -372,7 +375,9 @@ task automatic test_mon_bringup();
   apb_write(MonAddrEyeCtrl, 32'h0);
   mon_commit();
   run_data(200, "mon_bringup_after");
-  check(hrx_sb_stat("errors") == errors_before && hrx_sb_stat("alignments") == alignments_before &&
+  // Bursts at a PI offset decide their blocks off centre, so bit errors are
+  // allowed there, but no symbol may be lost or gained
+  check(hrx_sb_stat("alignments") == alignments_before &&
         hrx_sb_stat("unaligned") == unaligned_before && hrx_sb_stat("offset") == offset_before &&
         pcs_falls == falls_before, "mon_bringup_stream", $sformatf(
         "%0.0f errors, %0.0f alignments, %0.0f unaligned blocks, offset %0.0f to %0.0f, %0d valid falls",

@@ -37,13 +37,16 @@ TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 
 tb-build: $(TB_BIN)
 
+# The tests compile into one coroutine of about 250,000 lines, which gcc
+# takes over half an hour to optimize at -O1. At -O0 the testbench builds in
+# a few minutes, and the tests still run in seconds to minutes.
 $(TB_BIN): $(TB_SOURCES) $(RTL_FILES) $(CHECKER_FILES) rtl/hrx_$(BUILD_SIZE).f
 	@mkdir -p $(TB_DIR)
 	$(VERILATOR) --binary --timing --assert -j $(TB_JOBS) -Wno-fatal -Wno-lint -Wno-style \
 		--x-assign unique --x-initial unique -Irtl/common -Idv/tb $(TB_LIBRARY) \
 		-f rtl/hrx_$(BUILD_SIZE).f $(CHECKER_FILES) dv/tb/hrx_tb.sv $(abspath $(TB_CPP)) \
 		--top-module hrx_tb --Mdir $(TB_DIR) -o Vhrx_tb \
-		--output-split 20000 -CFLAGS "-O1 -I$(abspath dv/tb)" > $(TB_DIR)/build.log 2>&1 \
+		--output-split 20000 -CFLAGS "-O0 -I$(abspath dv/tb)" > $(TB_DIR)/build.log 2>&1 \
 		|| (tail -40 $(TB_DIR)/build.log; exit 1)
 
 $(TB_TESTS): $(TB_BIN)
