@@ -115,6 +115,9 @@ lists every open item.
 | Windowed fixed-point MLSE against a full-length float Viterbi, long channel, 18.81 dB | `make model` | 3 of 1,000,080 symbols differ | at most 1e-5 |
 | Bit errors at 19 dB on the long channel, 200,000 bits each, 16 symbols | `make test TEST=detect_short BUILD_SIZE=reduced` | dfe1 80, mlse 17 | |
 | FFE taps adapted from zero on the long channel, 16 symbols | `make test TEST=adapt_converge BUILD_SIZE=reduced` | error power 0.59 and 0.52 LSB^2 above the LMS solution (seeds 1, 2), phase walk -0.0027 and -0.0033 UI | stated in `doc/verification.rst` |
+| Monitor SNR against the model's SNR, mid channel, 16 symbols | `make test TEST=mon_hist_snr BUILD_SIZE=reduced` | 19.48 dB against 19.93 dB with the channel at 30 dB, 16.37 dB against 16.55 dB at 25 dB | 0.5 dB, stated in `doc/verification.rst` |
+| Eye scan at PI offset 0, level offsets 0, 8, 20, 26, 30 LSB, 16 symbols | `make test TEST=mon_bringup BUILD_SIZE=reduced` | error fractions 0, 0, 0.00098, 0.070, 0.307 (model 0, 0, 0.00136, 0.074, 0.313), no symbol lost or gained | |
+| Eye scan at level offset 24 LSB, PI offsets -20, 0, +20 codes | same | error fractions 0.304, 0.023, 0.218 | |
 | FFE against its float twin on the same taps | `make model` | within 0.500 LSB | 1 LSB |
 | Tracking error predicted by the loop model, pam4_53g, mid channel | `make model` | 0.064 UI at 25 dB, 0.082 UI at 21 dB | 0.06 UI |
 
