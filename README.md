@@ -106,14 +106,16 @@ lists every open item.
 | Measurement | Command | Result | Target |
 | --- | --- | --- | --- |
 | Signal detect to lock, pam4_53g, mid channel, +/-200 ppm, 20 seeds, 144 symbols | `make tb-acquire-seeds SEEDS=20` | 352,944 UI in all 40 runs, before FFE adaptation; not repeated with it | 400,000 UI |
+| Lock and data, pam4_53g, mid channel, +200 ppm, seed 1, 144 symbols, adaptation on | `make test TEST=top_acquire` | lock at 352,944 UI, 0 errors in 231,264 bits | 400,000 UI |
 | Lock, pam4_53g, long channel, 16 symbols, adaptation on | `make test TEST=top_acquire BUILD_SIZE=reduced CHANNEL=long` | 348,464 UI, no bit error | |
-| Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g | `make test TEST=top_sj MODE=pam4_53g SJ_UIPP=0.2 SJ_MHZ=2` | 0.0502 UI (rms 0.0201), before the eye-scan code path changed | 0.06 UI |
-| Same, pam4_26g and nrz_26g (reported only) | `make test TEST=top_sj MODE=... SJ_UIPP=0.2 SJ_MHZ=2` | 0.1386 UI and 0.0905 UI | not built for 0.06 UI |
+| Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, 144 symbols | `make test TEST=top_sj MODE=pam4_53g SJ_UIPP=0.2 SJ_MHZ=2` | 0.0561 UI (rms 0.0203) with adaptation on, 0.0502 UI before it | 0.06 UI |
+| Same, pam4_26g and nrz_26g (reported only) | `make test TEST=top_sj MODE=... SJ_UIPP=0.2 SJ_MHZ=2` | 0.1386 UI and 0.0905 UI, before adaptation | not built for 0.06 UI |
 | Timestamp error over 50 relocks in each mode, main positions 4 and 9 | `make test TEST=ts_relock RELOCKS=50` | 306 captures, worst 0.00 PI steps, LATENCY_UI constant | 2 PI steps |
 | SNR at BER 1e-4, long channel, closed loop, 16 symbols, 2,000,000 symbols per point | `make tb-detect-ber BUILD_SIZE=reduced` | mlse 18.91 dB, dfe1 19.87 dB, gain 0.96 dB (0.84 to 0.99 dB over seeds 1 to 3) | gain of at least 1.0 dB, missed |
 | Same in the reference model | `make model` | mlse 18.81 dB, dfe1 19.75 dB, gain 0.95 dB | |
 | Windowed fixed-point MLSE against a full-length float Viterbi, long channel, 18.81 dB | `make model` | 3 of 1,000,080 symbols differ | at most 1e-5 |
-| Bit errors at 19 dB on the long channel, 200,000 bits each, 16 symbols | `make test TEST=detect_short BUILD_SIZE=reduced` | dfe1 80, mlse 17 | |
+| Bit errors at 19 dB on the long channel, 200,448 bits each, 144 symbols | `make test TEST=detect_short` | dfe1 107, mlse 16 | |
+| Same at 16 symbols, 200,000 bits each | `make test TEST=detect_short BUILD_SIZE=reduced` | dfe1 80, mlse 17 | |
 | FFE taps adapted from zero on the long channel, 16 symbols | `make test TEST=adapt_converge BUILD_SIZE=reduced` | error power 0.59 and 0.52 LSB^2 above the LMS solution (seeds 1, 2), phase walk -0.0027 and -0.0033 UI | stated in `doc/verification.rst` |
 | Monitor SNR against the model's SNR, mid channel, 16 symbols | `make test TEST=mon_hist_snr BUILD_SIZE=reduced` | 19.48 dB against 19.93 dB with the channel at 30 dB, 16.37 dB against 16.55 dB at 25 dB | 0.5 dB, stated in `doc/verification.rst` |
 | Eye scan at PI offset 0, level offsets 0, 8, 20, 26, 30 LSB, 16 symbols | `make test TEST=mon_bringup BUILD_SIZE=reduced` | error fractions 0, 0, 0.00098, 0.070, 0.307 (model 0, 0, 0.00136, 0.074, 0.313), no symbol lost or gained | |
