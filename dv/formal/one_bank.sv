@@ -19,12 +19,14 @@ module hrx_csr_one_bank
     input hrx_ts_status_t out_csr_ts,
     input hrx_tap_t [HRX_FFE_TAPS-1:0] ffe_csr_taps,
     input hrx_lvl_tbl_t lvl_csr_tbl,
-    input hrx_trim_t [3:0] tiadc_csr_trim
+    input hrx_trim_t [3:0] tiadc_csr_trim,
+    input hrx_mon_pkg::hrx_mon_rsp_t mon_csr_rsp,
+    input hrx_mon_pkg::hrx_mon_status_t mon_csr_status
 );
 
   localparam int CFG_BITS = $bits(hrx_cfg_t);
   localparam int INDEX_W = $clog2(CFG_BITS);
-  localparam logic [CFG_BITS-1:0] DEFAULT_BITS = HRX_CFG_DEFAULT;
+  localparam logic [CFG_BITS-1:0] DEFAULT_BITS = hrx_cfg_default(16);
 
   logic both_arst_n;
   logic lane_rst_n;
@@ -58,6 +60,9 @@ module hrx_csr_one_bank
       .rst_n_out(apb_rst_n)
   );
 
+  // The monitor's answers are free inputs
+  hrx_mon_pkg::hrx_mon_req_t csr_mon_req;
+
   hrx_csr #(
       .SYMBOLS(16),
       .ADC_SLICES(4),
@@ -89,7 +94,10 @@ module hrx_csr_one_bank
       .out_csr_ts(out_csr_ts),
       .ffe_csr_taps(ffe_csr_taps),
       .lvl_csr_tbl(lvl_csr_tbl),
-      .tiadc_csr_trim(tiadc_csr_trim)
+      .tiadc_csr_trim(tiadc_csr_trim),
+      .csr_mon_req(csr_mon_req),
+      .mon_csr_rsp(mon_csr_rsp),
+      .mon_csr_status(mon_csr_status)
   );
 
   // Start from power-up with both pins low
