@@ -77,8 +77,8 @@ review in `doc/design_review.rst`. The software register header is
 | `make elab` | Yosys reads each build and finds no latch, loop, undriven or multiply driven net |
 | `make test TEST=unit_ffe` | one unit test |
 | `make test TEST=top_acquire MODE=pam4_53g PPM=200 SEED=3` | one top-level test at the full build (`BUILD_SIZE=reduced` for 16 symbols) |
-| `make formal PROP=pi_slew` | one SymbiYosys proof (`pi_slew`, `one_bank`, `out_path`, `seq_bound`), or all without PROP |
-| `make mutants` | the 30 one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL |
+| `make formal PROP=pi_slew` | one SymbiYosys proof (`pi_slew`, `one_bank`, `out_path`, `seq_bound`, `pm_modulo`, `saturation`), or all without PROP |
+| `make mutants` | the 44 one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL |
 | `make model CH=long SNR=21` | the reference model writes the channel, ADC vectors and expected outputs |
 | `make tb-detect-ber` | the detection measurement: dfe1 and mlse BER against SNR on the long channel |
 | `make tb-acquire-seeds SEEDS=20` | the acquisition target over 20 seeds at +/-200 ppm |

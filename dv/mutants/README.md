@@ -2,6 +2,15 @@
 
 `table.tsv` lists one-line faults in the unit RTL, and `hrx_mutants.py run` applies each one to a copy of `rtl/` under the build folder and runs the unit test named in its row.
 
+The first 30 rows were drawn across the units of the main path. Rows M33 to
+M46 were drawn later, by the same script with `--files`, from the new RTL
+only: the Viterbi engine files and `hrx_mlse.sv` (six rows), `hrx_adapt.sv`
+(four) and the hand-written monitor files (four).
+
+```
+python3 dv/mutants/hrx_mutants.py draw --count 6 --seed 11 --files <files>
+```
+
 ## Equivalent survivors
 
 Three survivors are proved equivalent to the original RTL, so no test can kill them: M07 (the EYE to LOCKED exit on a cleared eye_en without a state change), M10 (the loss-of-signal exit to WAIT_SD without a state change) and M24 (`lvl_update_s6` reset to one). Each proof in `equiv/` is a miter of the original module and the mutant, driven by the same free inputs from a reset in the first cycle, with `rst_n` free after it. It asserts that every output is equal in every cycle, together with the internal state that k-induction needs (the registers the mutation cannot touch, and where the two copies may differ, why that difference is never read). `equiv/run_equiv.py` applies the row of `table.tsv` to a copy of the file under the build folder, renames the module to `<module>_mutant` and runs the `.sby` file of that mutant. M24 is proved at SYMBOLS = 16, and the mutated reset value does not depend on SYMBOLS. Run it from the repository root:
