@@ -404,6 +404,16 @@ with the old value. A snapshot and a clear in one write therefore split the
 stream without losing or repeating a block. The registers read only the
 snapshots. A clear does not change them.
 
+Mapped as one 64-bit add with its saturation, the PRBS counters missed the
+clock by 222 ps at the slow corner. ``hrx_mon_counter`` therefore adds the
+block's amount to the low bits only, as many as the amount has, and steps
+each byte above them by one at most. Every byte has a registered flag that
+says it is all ones, and the carry into a byte is the low carry and the flags
+of all bytes below it. The carry out of the top byte is the saturation. The
+flags load every cycle from the value the count will hold, not only when the
+count changes, so after one cycle they agree with the count from any state
+and the k-induction of ``dv/formal/mon_counters.sby`` still holds.
+
 Eye scan
 --------
 
@@ -466,6 +476,12 @@ SNR 1 to 5    window result, products, leading-one and mantissa, tables, differe
 The PRBS checker computes each expected bit straight from the history as a
 parity of history bits, with masks worked out at elaboration, so no chain of
 XORs runs through the block.
+
+Mapped on its own at full size with ``make synth UNIT=mon`` (ASAP7 RVT, slow
+corner, 2,604 ps, before placement), the unit has 274,792 cells and
+38,819 um2, and the histogram RAMs are mapped to flops there. It meets setup
+with +314 ps. The worst path is the product of the SNR's second stage, from
+``symbols_q`` to ``ratio_q``.
 
 Reset
 -----
