@@ -1,48 +1,94 @@
-"""Per-unit synthesis summary; any missing figure fails."""
+"""Per-unit synthesis summary; a missing or unreadable figure fails."""
 
+import math
 import re
 import sys
 from pathlib import Path
 
+CELL_LINE = re.compile(r"\s+(\d+)\s+([\d.E+-]+|-)\s+(\S+)")
+STA_KEYS = ("slack", "startpoint", "endpoint", "tns")
+LIB_WARNING = re.compile(r"Warning 1212: \S+\.lib line \d+, timing group from output port\.$")
+
+
+def read_stat(text):
+    """Cell table of the top module, checked line by line against its totals."""
+    lines = text.splitlines()
+    head = [i for i, line in enumerate(lines) if re.fullmatch(r"\s+\d+\s+\S+\s+cells", line)]
+    area = re.findall(r"Chip area for (?:top )?module .*?:\s+([\d.]+)", text)
+    if len(head) != 1 or len(area) != 1:
+        raise ValueError("stat.txt: no single cell table and chip area")
+    total = int(lines[head[0]].split()[0])
+    cells = {}
+    for line in lines[head[0] + 1 :]:
+        if not line.strip():
+            break
+        match = CELL_LINE.fullmatch(line)
+        if not match:
+            raise ValueError(f"stat.txt: unparsed line {line.strip()!r}")
+        cells[match[3]] = (int(match[1]), match[2])
+    if sum(count for count, _ in cells.values()) != total:
+        raise ValueError("stat.txt: cell lines do not add up to the total")
+    units = {name: count for name, (count, cell_area) in cells.items() if name.startswith("hrx_")}
+    if any(cells[name][1] != "-" for name in units) or any(
+        cell_area == "-" for name, (_, cell_area) in cells.items() if name not in units
+    ):
+        raise ValueError("stat.txt: a library cell without area or a unit with one")
+    return total - sum(units.values()), float(area[0]), units
+
+
+def read_sta(unit_dir):
+    fields = {}
+    for line in (unit_dir / "sta.txt").read_text().splitlines():
+        key, _, value = line.partition(" ")
+        if key not in STA_KEYS or key in fields or not value.strip():
+            raise ValueError(f"sta.txt: unparsed line {line!r}")
+        fields[key] = value.strip()
+    slack, tns = float(fields["slack"]), float(fields["tns"])
+    if not (math.isfinite(slack) and math.isfinite(tns)):
+        raise ValueError("sta.txt: no constrained path")
+    for name in ("timing.txt", "endpoints.txt"):
+        if not re.search(r"\((MET|VIOLATED)\)", (unit_dir / name).read_text()):
+            raise ValueError(f"{name}: no path section")
+    # The only message allowed is the library's own warning about output timing groups
+    messages = [line for line in (unit_dir / "sta.log").read_text().splitlines() if not LIB_WARNING.match(line)]
+    if messages:
+        raise ValueError(f"sta.log: {messages[0]}")
+    return slack, tns, fields["startpoint"], fields["endpoint"]
+
 
 def figures(unit_dir):
-    stat = (unit_dir / "stat.txt").read_text()
-    sta = (unit_dir / "sta.txt").read_text()
-    cells = re.findall(r"^\s*(\d+)\s+\S+\s+cells$", stat, re.M)
-    if not cells:
-        cells = re.findall(r"Number of cells:\s+(\d+)", stat)
-    area = re.findall(r"Chip area for (?:top )?module .*?:\s+([\d.]+)", stat)
-    fields = dict(line.split(None, 1) for line in sta.splitlines() if line.strip())
-    units = re.findall(r"^\s*(\d+)\s+-\s+(hrx_\w+)$", stat, re.M)
+    cells, area, units = read_stat((unit_dir / "stat.txt").read_text())
+    slack, tns, start, end = read_sta(unit_dir)
     return {
-        "cells": int(cells[-1]) - sum(int(count) for count, _ in units),
-        "units": ", ".join(f"{count} {name}" for count, name in units) or "-",
-        "area": float(area[-1]),
-        "slack": float(fields["slack"]),
-        "start": fields["startpoint"].strip(),
-        "end": fields["endpoint"].strip(),
+        "cells": cells,
+        "area": area,
+        "units": ", ".join(f"{count} {name}" for name, count in units.items()) or "-",
+        "slack": slack,
+        "tns": tns,
+        "path": f"{start} -> {end}",
     }
 
 
 def main():
     out = Path(sys.argv[1])
     failed = []
-    rows = []
-    for unit in sys.argv[2:]:
-        try:
-            rows.append((unit, figures(out / unit)))
-        except (OSError, KeyError, IndexError, ValueError) as error:
-            failed.append(f"{unit}: {error!r}")
     lines = [
         "Cells and area exclude the instances of other units, listed under linked.",
-        f"{'unit':<12}{'cells':>10}{'area um2':>12}{'slack ps':>10}  {'linked':<24}critical path",
+        f"{'unit':<12}{'cells':>10}{'area um2':>12}{'slack ps':>10}{'tns ps':>10}  {'linked':<24}critical path",
     ]
-    for unit, fig in rows:
+    for unit in sys.argv[2:]:
+        try:
+            fig = figures(out / unit)
+        except (OSError, KeyError, ValueError) as error:
+            failed.append(f"missing {unit}: {error}")
+            continue
         lines.append(
-            f"{unit:<12}{fig['cells']:>10}{fig['area']:>12.1f}{fig['slack']:>10.1f}"
-            f"  {fig['units']:<24}{fig['start']} -> {fig['end']}"
+            f"{unit:<12}{fig['cells']:>10}{fig['area']:>12.1f}{fig['slack']:>10.1f}{fig['tns']:>10.1f}"
+            f"  {fig['units']:<24}{fig['path']}"
         )
-    lines += [f"missing {line}" for line in failed]
+        if fig["slack"] < 0:
+            failed.append(f"negative slack {unit}: {fig['slack']:.1f} ps")
+    lines += failed
     (out / "summary.txt").write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
     return 1 if failed else 0

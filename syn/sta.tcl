@@ -47,7 +47,8 @@ set unit_loads [dict create]
 foreach cell [get_cells -quiet -filter "ref_name =~ hrx_*" *] {
   foreach pin [get_pins -quiet -of_objects $cell -filter "direction == input"] {
     set net [get_nets -quiet -of_objects $pin]
-    if {$net ne "" && [get_full_name $net] ni {clk rst_n}} {
+    if {$net ne "" && ![string match {*clk} [get_full_name $net]]
+        && ![string match {*rst_n} [get_full_name $net]]} {
       dict lappend unit_loads $net $pin
     }
   }
@@ -60,14 +61,19 @@ dict for {net loads} $unit_loads {
 
 # Clock and boundary
 # Unit ports are registered on the far side, so inputs arrive at the clock edge
-# and outputs are due at the next one. The resets have no buffer tree before
-# placement, so they are false paths here.
+# and outputs are due at the next one. The resets (every port named *rst_n)
+# have no buffer tree before placement, so they are false paths here and the
+# recovery and removal checks are off. Only data pins are timed.
 create_clock -name clk -period $::env(HRX_PERIOD) [get_ports clk]
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set reset_ports [get_ports -quiet *rst_n]
+set data_inputs [delete_from_list [all_inputs] [concat [get_ports clk] $reset_ports]]
 set_input_delay 0 -clock clk $data_inputs
 set_output_delay 0 -clock clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
-set_false_path -from [get_ports rst_n]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
+set sta_recovery_removal_checks_enabled 0
 
 report_checks -path_delay max -fields {fanout cap slew} -digits 1 > $out/timing.txt
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
@@ -77,7 +83,9 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
 write_timing_model -library_name ${top}_model $out/model.lib
 
 # Summary lines for the report
-set path [lindex [find_timing_paths -path_delay max] 0]
+# One path comes back per group (the gated clock is a group of its own), so
+# we sort them to get the worst.
+set path [lindex [find_timing_paths -path_delay max -sort_by_slack] 0]
 set fd [open $out/sta.txt w]
 puts $fd "slack [get_property $path slack]"
 puts $fd "startpoint [get_full_name [get_property $path startpoint]]"

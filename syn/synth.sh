@@ -1,16 +1,17 @@
 #!/usr/bin/env bash
 # Per-unit synthesis and timing for ASAP7.
-# Usage: syn/synth.sh <build-dir> [unit]
+# Usage: syn/synth.sh <build-dir> [unit]   (SYNTH_JOBS Yosys jobs at a time)
 set -euo pipefail
 
 build=${1:?build directory}
 only=${2:-}
+jobs=${SYNTH_JOBS:-2}
 out=$build/synth
 export TMPDIR=/tmp
 
-# Units: name, top module file, parameters beyond the build's. A unit is
-# skipped until its file exists, and inside another unit it is a black box.
-# Timing runs in this order, so a contained unit must come before its parent.
+# Units: name, top module file, parameters beyond the build's. Inside another
+# unit a unit is a black box. Timing runs in this order, so a contained unit
+# must come before its parent.
 units_table() {
   cat <<'TABLE'
 ffe_slice    rtl/ffe/hrx_ffe_slice.sv
@@ -35,12 +36,13 @@ TABLE
 expand_units() {
   local name path extra
   while read -r name path extra; do
-    [[ -f $path ]] && echo "$name $(basename "$path" .sv) $path${extra:+ $extra}"
+    [[ -f $path ]] || { echo "synth: no file $path for $name" >&2; exit 1; }
+    echo "$name $(basename "$path" .sv) $path${extra:+ $extra}"
   done < <(units_table)
-  return 0
 }
 
-mapfile -t units < <(expand_units)
+table=$(expand_units)
+mapfile -t units <<< "$table"
 modules=$(printf '%s\n' "${units[@]}" | awk '{print $2}' | xargs)
 if [[ -n $only ]]; then
   mapfile -t units < <(printf '%s\n' "${units[@]}" | awk -v u="$only" '$1 == u')
@@ -61,8 +63,8 @@ export HRX_LIBS=$libs
 export HRX_DFF_LIB=$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 export HRX_PERIOD=2604
 
-# Full-size parameters from the shipped file list
-params=$(grep -o -- '-G[A-Z_]*=[0-9]*' rtl/hrx_full.f | xargs)
+# Parameters from the shipped file list, full size unless BUILD_SIZE=reduced
+params=$(grep -o -- '-G[A-Z_]*=[0-9]*' "rtl/hrx_${BUILD_SIZE:-full}.f" | xargs)
 
 # Source list, with unit files not yet in the list added
 sources=$(cat rtl/hrx_files.f)
@@ -75,6 +77,7 @@ export HRX_SOURCES=$sources
 synth_unit() {
   local name=$1 module=$2 path=$3 dir=$out/$1 gparams="" param
   mkdir -p "$dir"
+  rm -f "$dir"/{netlist.v,stat.txt,sta.txt,timing.txt,endpoints.txt,model.lib}
   for param in $params ${*:4}; do
     local key=${param#-G}
     key=${key%%=*}
@@ -92,9 +95,9 @@ synth_unit() {
 export -f synth_unit
 export out params modules
 
-# Two Yosys jobs at a time, then timing for each unit
+# Yosys jobs in parallel, then timing for each unit
 status=0
-printf '%s\n' "${units[@]}" | xargs -P 2 -L 1 bash -c 'synth_unit "$@"' _ || status=1
+printf '%s\n' "${units[@]}" | xargs -P "$jobs" -L 1 bash -c 'synth_unit "$@"' _ || status=1
 
 for unit in "${units[@]}"; do
   set -- $unit

@@ -30,8 +30,10 @@ set lib_args {}
 foreach lib $libs {
   lappend lib_args -liberty $lib
 }
-# Every asynchronous reset goes onto the set-reset flop, the only one in the library.
-yosys dfflegalize -cell \$_DFF_P_ 01 -cell \$_DFFSR_PNN_ 01
+# Every asynchronous reset goes onto the set-reset flop, the only one in the
+# library. The clock-gate latch needs its own cell, because as a set-reset flop
+# it would be timed as a setup between SETN and RESETN.
+yosys dfflegalize -cell \$_DFF_P_ 01 -cell \$_DFFSR_PNN_ 01 -cell \$_DLATCH_N_ x
 yosys rename -wire t:\$_DFF*
 yosys dfflibmap -liberty $dff_lib {*}$dont_use
 yosys opt -purge

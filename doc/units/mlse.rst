@@ -93,6 +93,14 @@ every ``p``, thresholds -256, 0, 256) and ``margin = 8``: ``y = -3`` gives ``Y =
 ``d = 1`` (only ``Y >= -256`` holds), ``esign = 0`` because -12 is above
 -128, and ``lowconf = 1`` because ``|-12 - 0| = 12 < 32``.
 
+At 144 symbols the stage has not yet been timed as a whole, because the Yosys
+abc mapping of ``make synth UNIT=mlse_dfe`` had not finished after more than
+an hour of CPU time. We mapped its two halves separately with the same Yosys
+and OpenSTA settings, each half as its own top. The 144 slicers with the form
+select deliver their maps 983 ps after the clock, and the prefix with the resolution and the selects takes
+1,091 ps from its inputs, so the stage should meet 2,604 ps at the ASAP7 RVT
+slow corner with about 0.5 ns to spare.
+
 Resolving the chain in one stage
 --------------------------------
 
@@ -126,9 +134,7 @@ Symbols  Prefix maps  Worst slack before repair  Worst slack after repair  Area 
 48       one-hot      -1,113 ps                  0 ps                      3,135
 =======  ===========  =========================  ========================  ===========
 
-The one-hot maps are what the RTL uses. The 144-symbol build adds two prefix
-levels and a deeper table fan-out and has not been timed, so it is the path
-to watch in the first full synthesis.
+The one-hot maps are what the RTL uses.
 
 Configuration
 -------------
@@ -385,8 +391,31 @@ set, the second with the package constants. The path of the second runs from
 the metric register through the candidate adders, the six pair compares, the
 final-round select and the survivor multiplexers, whose select fans out to
 48 bits per state. The metric stage itself (subtract, absolute value,
-saturation, 8 by 8 square) is shorter. The engine, the window module and the
-whole unit have not been timed.
+saturation, 8 by 8 square) is shorter.
+
+``make synth`` maps the step, the engine, the window module and the unit one
+at a time at full size, and a contained module is linked through the timing
+model of its own run. The step on its own is the module default, the last
+decided step (``STEP = 35``), which carries the longest survivors. The table
+gives the results before placement. Cells and area leave out the contained
+modules (48 steps in an engine, and the DFE, the window and six engines in
+``hrx_mlse``).
+
+===========  ======  ==========  ===========  =====================================================================
+Unit         Cells   Area (um2)  Worst slack  Worst path
+===========  ======  ==========  ===========  =====================================================================
+mlse_step    8,741   1,057.4     +1,041 ps    ``sample_early``, branch metrics, ``bm`` register
+mlse_engine  1,142   149.6       +958 ps      ``pm_out`` of step 47, best state, margin test, ``engine_lowconf``
+mlse_window  50,596  18,441.9    +2,485 ps    window register to the first stage of a delay line
+mlse         32,372  11,318.1    +788 ps      ``mlse_engine_mode_s4``, table form select, targets of step 0
+===========  ======  ==========  ===========  =====================================================================
+
+The ``hrx_mlse`` row was taken without the timing model of the early DFE,
+whose own run had not finished, so the paths that leave the DFE were timed
+separately with its outputs switching 90 to 250 ps after the clock, as a
+flop of the library does. The worst of them, from ``mlse_lvl_y_s4`` through
+the window to the branch metrics of step 0, has +941 ps. The clock-gate latch
+meets its clock-gating check with +1,242 ps.
 
 Delay path and final decisions
 ------------------------------
