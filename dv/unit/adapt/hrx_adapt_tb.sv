@@ -10,6 +10,8 @@ module hrx_adapt_tb
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam int RESET_CYCLES = 3;
 
+  `include "dv/unit/common/hrx_unit_harness.svh"
+
   typedef logic [MAX_W-1:0] wide_t;
 
   // Ports in column order, inputs first
@@ -42,8 +44,6 @@ module hrx_adapt_tb
 
   int column_width[COL_COUNT];
 
-  logic clk;
-  logic rst_n;
   hrx_sample_t [SYMBOLS-1:0] tiadc_ffe_sample_s1;
   hrx_side_t tiadc_ffe_side_s1;
   hrx_dec_t [SYMBOLS-1:0] mlse_pd_dec_s4;
@@ -53,10 +53,6 @@ module hrx_adapt_tb
   logic lf_lvl_sparse;
   hrx_tap_t [HRX_FFE_TAPS-1:0] adapt_ffe_bank;
   logic adapt_ffe_swap;
-
-  int cycle_count;
-  int passed;
-  int failed;
 
   hrx_adapt #(
       .SYMBOLS(SYMBOLS)
@@ -73,26 +69,6 @@ module hrx_adapt_tb
       .adapt_ffe_bank(adapt_ffe_bank),
       .adapt_ffe_swap(adapt_ffe_swap)
   );
-
-  // Watchdog
-  always @(posedge clk) begin
-    cycle_count <= cycle_count + 1;
-    if (cycle_count > WATCHDOG_CYCLES) begin
-      abort($sformatf("watchdog: no finish after %0d cycles", WATCHDOG_CYCLES));
-    end
-  end
-
-  task automatic abort(input string message);
-    $display("FAIL %s", message);
-    failed++;
-    $display("%0d passed, %0d failed", passed, failed);
-    $fatal(1);
-  endtask
-
-  task automatic tick();
-    #5 clk = 1'b1;
-    #5 clk = 1'b0;
-  endtask
 
   function automatic wide_t output_value(input int column);
     case (column)
@@ -115,10 +91,7 @@ module hrx_adapt_tb
     endcase
   endtask
 
-  // Reset with the inputs at their reset-time values, released between
-  // edges so that the next cycle is the first vector line
-  task automatic reset_dut();
-    rst_n = 1'b0;
+  task automatic drive_reset_values();
     tiadc_ffe_sample_s1 = '0;
     tiadc_ffe_side_s1 = '0;
     mlse_pd_dec_s4 = '0;
@@ -126,8 +99,6 @@ module hrx_adapt_tb
     csr_lane_cfg = HRX_CFG_DEFAULT;
     seq_lane_ctrl = '0;
     lf_lvl_sparse = 1'b0;
-    repeat (RESET_CYCLES) tick();
-    #2 rst_n = 1'b1;
   endtask
 
   function automatic int column_of(input string name);
@@ -187,11 +158,6 @@ module hrx_adapt_tb
         1
     };
 
-    clk = 1'b0;
-    cycle_count = 0;
-    passed = 0;
-    failed = 0;
-
     if ($value$plusargs("symbols=%d", symbols_arg) && symbols_arg != SYMBOLS) begin
       abort($sformatf("built for %0d symbols, asked for %0d", SYMBOLS, symbols_arg));
     end
@@ -202,9 +168,7 @@ module hrx_adapt_tb
     passed += replay.passed;
     failed += replay.failed;
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1);
-    $finish;
+    finish_run();
   end
 
 endmodule

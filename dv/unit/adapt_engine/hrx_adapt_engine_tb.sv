@@ -9,9 +9,11 @@ module hrx_adapt_engine_tb
   localparam int HISTORY = TAPS - 1;
   localparam longint INT_MAX = (longint'(1) << 24) - 1;
   localparam longint INT_MIN = -(longint'(1) << 24);
+  localparam int WATCHDOG_CYCLES = 200_000;
+  localparam int RESET_CYCLES = 3;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  `include "dv/unit/common/hrx_unit_harness.svh"
+
   hrx_sample_t [SYMBOLS-1:0] tiadc_ffe_sample_s1;
   hrx_side_t tiadc_ffe_side_s1;
   hrx_dec_t [SYMBOLS-1:0] mlse_pd_dec_s4;
@@ -38,8 +40,6 @@ module hrx_adapt_engine_tb
       .adapt_ffe_swap(adapt_ffe_swap)
   );
 
-  always #5 clk = ~clk;
-
   // Model state
   longint integ[TAPS];
   int phase;
@@ -55,8 +55,6 @@ module hrx_adapt_engine_tb
   bit coarse;
   int round_main;
 
-  int passed = 0;
-  int failed = 0;
   int swaps = 0;
   int updates = 0;
   int reloads = 0;
@@ -231,29 +229,31 @@ module hrx_adapt_engine_tb
       compare();
       drive();
       model_edge();
-      @(negedge clk);
+      tick();
     end
     $display("%s: %0d cycles, %0d new failures", name, cycles, failed - failed_before);
   endtask
 
-  initial begin
+  task automatic drive_reset_values();
     csr_lane_cfg = HRX_CFG_DEFAULT;
-    copy = HRX_CFG_DEFAULT;
-    copy_epoch = 1'b0;
     tiadc_ffe_side_s1 = '0;
     tiadc_ffe_sample_s1 = '0;
     mlse_pd_dec_s4 = '0;
     lvl_adapt_err_s5 = '0;
     seq_lane_ctrl = '0;
     lf_lvl_sparse = 1'b0;
+  endtask
+
+  initial begin
+    copy = HRX_CFG_DEFAULT;
+    copy_epoch = 1'b0;
     for (int j = 0; j < TAPS; j++) integ[j] = 0;
     for (int q = 0; q < HISTORY; q++) history[q] = 0;
     phase = 0;
     round_number = 0;
     live = 1'b0;
     swap = 1'b0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    reset_dut();
 
     // Plain LMS at the reset configuration, all levels present
     hold_percent = 0;
@@ -297,8 +297,7 @@ module hrx_adapt_engine_tb
              rail_hits);
     check(swaps > 50 && updates > 1000 && reloads > 20 && rail_hits > 0,
           "stimulus reached swaps, updates, reloads and the rails");
-    $display("%0d passed, %0d failed", passed, failed);
-    $finish;
+    finish_run();
   end
 
 endmodule

@@ -5,11 +5,12 @@ module hrx_ffe_tb;
 
   parameter int SYMBOLS = 144;
 
-  localparam int WatchdogCycles = 200000;
+  localparam int WATCHDOG_CYCLES = 200_000;
+  localparam int RESET_CYCLES = 2;
   localparam int MaxReports = 20;
 
-  logic clk;
-  logic rst_n;
+  `include "dv/unit/common/hrx_unit_harness.svh"
+
   hrx_sample_t [SYMBOLS-1:0] tiadc_ffe_sample_s1;
   hrx_side_t tiadc_ffe_side_s1;
   hrx_cfg_t csr_lane_cfg;
@@ -47,20 +48,7 @@ module hrx_ffe_tb;
       .slice_ffe_y_s3(sweep_y)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  int passed;
-  int failed;
-
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $display("watchdog: no result after %0d cycles", WatchdogCycles);
-    $display("%0d passed, %0d failed", passed, failed + 1);
-    $fatal(1);
-  end
-
-  task automatic drive_idle();
+  task automatic drive_reset_values();
     tiadc_ffe_sample_s1 = '0;
     tiadc_ffe_side_s1 = '0;
     csr_lane_cfg = HRX_CFG_DEFAULT;
@@ -109,14 +97,11 @@ module hrx_ffe_tb;
     endfunction
 
     virtual task start_file();
-      drive_idle();
-      rst_n = 1'b0;
-      repeat (2) @(negedge clk);
-      rst_n = 1'b1;
+      reset_dut();
     endtask
 
     virtual task advance_cycle();
-      @(negedge clk);
+      tick();
     endtask
   endclass
 
@@ -130,11 +115,9 @@ module hrx_ffe_tb;
   task automatic sweep_slice();
     int expected[$];
     int cycle;
-    rst_n = 1'b0;
     sweep_window = '0;
     sweep_taps = '0;
-    repeat (2) @(negedge clk);
-    rst_n = 1'b1;
+    reset_dut();
     for (cycle = 0; cycle < SweepCycles + RandomCycles + 2; cycle++) begin
       int total;
       total = 32;
@@ -172,7 +155,7 @@ module hrx_ffe_tb;
           end
         end
       end
-      @(negedge clk);
+      tick();
     end
     $display("slice sweep: %0d cycles", cycle);
   endtask
@@ -181,10 +164,6 @@ module hrx_ffe_tb;
     string dir;
     ffe_replay replay;
 
-    passed = 0;
-    failed = 0;
-    drive_idle();
-    rst_n = 1'b0;
     sweep_slice();
 
     if (!$value$plusargs("cases=%s", dir)) dir = "dv/tests/cases/ffe";
@@ -193,9 +172,7 @@ module hrx_ffe_tb;
     passed += replay.passed;
     failed += replay.failed;
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0 || passed == 0) $fatal(1);
-    $finish;
+    finish_run();
   end
 
 endmodule

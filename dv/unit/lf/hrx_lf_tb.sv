@@ -5,10 +5,11 @@ module hrx_lf_tb;
 
   parameter int SYMBOLS = 144;
 
-  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int WATCHDOG_CYCLES = 200_000;
+  localparam int RESET_CYCLES = 3;
 
-  logic clk;
-  logic rst_n;
+  `include "dv/unit/common/hrx_unit_harness.svh"
+
   hrx_pd_cs_t pd_lf_cs_s5;
   hrx_cfg_t csr_lane_cfg;
   hrx_seq_ctrl_t seq_lane_ctrl;
@@ -29,33 +30,10 @@ module hrx_lf_tb;
       .lf_csr_status(lf_csr_status)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  int cycles;
-  int passed;
-  int failed;
-
-  // Watchdog
-  initial begin
-    cycles = 0;
-    while (cycles < WATCHDOG_CYCLES) begin
-      @(posedge clk);
-      cycles++;
-    end
-    $fatal(1, "watchdog: test still running after %0d cycles", WATCHDOG_CYCLES);
-  end
-
-  task automatic apply_reset();
-    rst_n = 1'b0;
+  task automatic drive_reset_values();
     pd_lf_cs_s5 = '0;
     csr_lane_cfg = HRX_CFG_DEFAULT;
     seq_lane_ctrl = '0;
-    repeat (3) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
   endtask
 
   // Ports by column name
@@ -97,11 +75,11 @@ module hrx_lf_tb;
     endfunction
 
     virtual task start_file();
-      apply_reset();
+      reset_dut();
     endtask
 
     virtual task advance_cycle();
-      @(negedge clk);
+      tick();
     endtask
   endclass
 
@@ -112,12 +90,9 @@ module hrx_lf_tb;
     if (!$value$plusargs("cases=%s", cases_dir)) cases_dir = "dv/tests/cases/lf";
     replay = new();
     replay.run_all(cases_dir, $sformatf("*_s%0d.vec", SYMBOLS));
-    passed = replay.passed;
-    failed = replay.failed;
-
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0 || passed == 0) $fatal(1);
-    $finish;
+    passed += replay.passed;
+    failed += replay.failed;
+    finish_run();
   end
 
 endmodule

@@ -10,6 +10,8 @@ module hrx_lvl_tb
   localparam int WATCHDOG_CYCLES = 200_000;
   localparam int RESET_CYCLES = 3;
 
+  `include "dv/unit/common/hrx_unit_harness.svh"
+
   typedef logic [MAX_W-1:0] wide_t;
 
   // Ports in column order, inputs first
@@ -46,8 +48,6 @@ module hrx_lvl_tb
 
   int column_width[COL_COUNT];
 
-  logic clk;
-  logic rst_n;
   hrx_side_t mlse_pd_side_s4;
   hrx_dec_t [SYMBOLS-1:0] mlse_pd_dec_s4;
   hrx_y_t [SYMBOLS-1:0] mlse_lvl_y_s4;
@@ -59,10 +59,6 @@ module hrx_lvl_tb
   logic [7:0] lvl_seq_errors_s5;
   logic lvl_seq_valid_s5;
   logic [SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_adapt_err_s5;
-
-  int cycle_count;
-  int passed;
-  int failed;
 
   hrx_lvl #(
       .SYMBOLS(SYMBOLS)
@@ -81,27 +77,6 @@ module hrx_lvl_tb
       .lvl_seq_valid_s5(lvl_seq_valid_s5),
       .lvl_adapt_err_s5(lvl_adapt_err_s5)
   );
-
-  // Watchdog
-  always @(posedge clk) begin
-    cycle_count <= cycle_count + 1;
-    if (cycle_count > WATCHDOG_CYCLES) begin
-      abort($sformatf("watchdog: no finish after %0d cycles", WATCHDOG_CYCLES));
-    end
-  end
-
-  // A file that cannot be used counts as a failure and ends the run
-  task automatic abort(input string message);
-    $display("FAIL %s", message);
-    failed++;
-    $display("%0d passed, %0d failed", passed, failed);
-    $fatal(1);
-  endtask
-
-  task automatic tick();
-    #5 clk = 1'b1;
-    #5 clk = 1'b0;
-  endtask
 
   function automatic wide_t output_value(input int column);
     case (column)
@@ -126,18 +101,13 @@ module hrx_lvl_tb
     endcase
   endtask
 
-  // Reset with the inputs at their reset-time values, released between
-  // edges so that the next cycle is the first vector line
-  task automatic reset_dut();
-    rst_n = 1'b0;
+  task automatic drive_reset_values();
     mlse_pd_side_s4 = '0;
     mlse_pd_dec_s4 = '0;
     mlse_lvl_y_s4 = '0;
     csr_lane_cfg = HRX_CFG_DEFAULT;
     seq_lane_ctrl = '0;
     lf_lvl_sparse = 1'b0;
-    repeat (RESET_CYCLES) tick();
-    #2 rst_n = 1'b1;
   endtask
 
   function automatic int column_of(input string name);
@@ -202,11 +172,6 @@ module hrx_lvl_tb
         $bits(lvl_adapt_err_s5)
     };
 
-    clk = 1'b0;
-    cycle_count = 0;
-    passed = 0;
-    failed = 0;
-
     if ($value$plusargs("symbols=%d", symbols_arg) && symbols_arg != SYMBOLS) begin
       abort($sformatf("built for %0d symbols, asked for %0d", SYMBOLS, symbols_arg));
     end
@@ -219,11 +184,7 @@ module hrx_lvl_tb
     passed += replay.passed;
     failed += replay.failed;
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1);
-    end
-    $finish;
+    finish_run();
   end
 
 endmodule

@@ -11,6 +11,8 @@ module hrx_mlse_tb
   localparam int WATCHDOG_CYCLES = 200_000;
   localparam int RESET_CYCLES = 3;
 
+  `include "dv/unit/common/hrx_unit_harness.svh"
+
   typedef logic [MAX_W-1:0] wide_t;
 
   // Ports in column order, inputs first
@@ -47,8 +49,6 @@ module hrx_mlse_tb
 
   int column_width[COL_COUNT];
 
-  logic clk;
-  logic rst_n;
   logic test_mode;
   hrx_y_t [SYMBOLS-1:0] ffe_mlse_y_s3;
   hrx_side_t ffe_mlse_side_s3;
@@ -60,10 +60,6 @@ module hrx_mlse_tb
   hrx_y_t [SYMBOLS-1:0] mlse_lvl_y_s4;
   hrx_side_t mlse_out_side_s56;
   hrx_dec_t [SYMBOLS-1:0] mlse_out_dec_s56;
-
-  int cycle_count;
-  int passed;
-  int failed;
 
   hrx_mlse #(
       .SYMBOLS(SYMBOLS),
@@ -84,27 +80,6 @@ module hrx_mlse_tb
       .mlse_out_side_s56(mlse_out_side_s56),
       .mlse_out_dec_s56(mlse_out_dec_s56)
   );
-
-  // Watchdog
-  always @(posedge clk) begin
-    cycle_count <= cycle_count + 1;
-    if (cycle_count > WATCHDOG_CYCLES) begin
-      abort($sformatf("watchdog: no finish after %0d cycles", WATCHDOG_CYCLES));
-    end
-  end
-
-  // A file that cannot be used counts as a failure and ends the run
-  task automatic abort(input string message);
-    $display("FAIL %s", message);
-    failed++;
-    $display("%0d passed, %0d failed", passed, failed);
-    $fatal(1);
-  endtask
-
-  task automatic tick();
-    #5 clk = 1'b1;
-    #5 clk = 1'b0;
-  endtask
 
   function automatic wide_t output_value(input int column);
     case (column)
@@ -129,18 +104,13 @@ module hrx_mlse_tb
     endcase
   endtask
 
-  // Reset with the inputs at their reset-time values, released between
-  // edges so that the next cycle is the first vector line
-  task automatic reset_dut();
-    rst_n = 1'b0;
+  task automatic drive_reset_values();
     test_mode = 1'b0;
     ffe_mlse_y_s3 = '0;
     ffe_mlse_side_s3 = '0;
     csr_lane_cfg = HRX_CFG_DEFAULT;
     lvl_mlse_tbl = '0;
     seq_lane_ctrl = '0;
-    repeat (RESET_CYCLES) tick();
-    #2 rst_n = 1'b1;
   endtask
 
   function automatic int column_of(input string name);
@@ -205,11 +175,6 @@ module hrx_mlse_tb
         $bits(mlse_out_dec_s56)
     };
 
-    clk = 1'b0;
-    cycle_count = 0;
-    passed = 0;
-    failed = 0;
-
     if ($value$plusargs("symbols=%d", symbols_arg) && symbols_arg != SYMBOLS) begin
       abort($sformatf("built for %0d symbols, asked for %0d", SYMBOLS, symbols_arg));
     end
@@ -222,11 +187,7 @@ module hrx_mlse_tb
     passed += replay.passed;
     failed += replay.failed;
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1);
-    end
-    $finish;
+    finish_run();
   end
 
 endmodule

@@ -2,6 +2,8 @@
 // Blocks with random data, epochs, gaps, modes, margins, table forms and
 // full-scale runs go in at s3. Every block is predicted from the stimulus
 // alone with unwrapped path metrics, and compared when it leaves at s56.
+// Directed pairs of blocks follow, with a competing path exactly at the
+// low-confidence margin and one step either side of it.
 module hrx_mlse_engine_tb
   import hrx_pkg::*;
 #(
@@ -14,6 +16,12 @@ module hrx_mlse_engine_tb
   localparam int CYCLES = (SYMBOLS > 16) ? 1500 : 6000;
   localparam int RESET_CYCLES = 3;
   localparam int SPREAD_MAX = (HRX_BM_DIST_MAX * HRX_BM_DIST_MAX) >> HRX_BM_SQ_SHIFT;
+  localparam int WATCHDOG_CYCLES = 200_000;
+  localparam int TIE_CASES = 8;
+  localparam int NEAR_CASES = 4;
+  localparam int NO_GAP = 1 << 30;
+
+  `include "dv/unit/common/hrx_unit_harness.svh"
 
   typedef struct {
     hrx_y_t [SYMBOLS-1:0] y;
@@ -24,12 +32,20 @@ module hrx_mlse_engine_tb
 
   typedef struct {
     int due;
+    bit directed;
+    hrx_mode_e mode;
+    logic [7:0] margin;
     hrx_side_t side;
     hrx_dec_t [SYMBOLS-1:0] dec;
   } expect_t;
 
-  logic clk;
-  logic rst_n;
+  typedef struct {
+    hrx_y_t [SYMBOLS-1:0] y;
+    hrx_mode_e mode;
+    logic [7:0] margin;
+    bit opens_epoch;
+  } tie_block_t;
+
   logic test_mode;
   hrx_y_t [SYMBOLS-1:0] ffe_mlse_y_s3;
   hrx_side_t ffe_mlse_side_s3;
@@ -42,8 +58,6 @@ module hrx_mlse_engine_tb
   hrx_side_t mlse_out_side_s56;
   hrx_dec_t [SYMBOLS-1:0] mlse_out_dec_s56;
 
-  int passed;
-  int failed;
   int mlse_blocks;
   int lowconf_seen;
 
@@ -77,8 +91,11 @@ module hrx_mlse_engine_tb
     return (distance * distance) >> HRX_BM_SQ_SHIFT;
   endfunction
 
+  // gap[n] is the smallest metric excess over the best state of a state that
+  // decides symbol n differently, NO_GAP when every state agrees
   task automatic viterbi(input int x[], input bit live[], input int target[16], input bit nrz,
-                         input int margin, input int engine, output hrx_dec_t [MLSE_BLOCK-1:0] dec);
+                         input int margin, input int engine, output hrx_dec_t [MLSE_BLOCK-1:0] dec,
+                         output int gap[MLSE_BLOCK]);
     int pm[4];
     int pm_new[4];
     int survivor[4][MLSE_BLOCK];
@@ -88,6 +105,9 @@ module hrx_mlse_engine_tb
       pm[s] = 0;
       for (int n = 0; n < MLSE_BLOCK; n++) survivor[s][n] = 0;
     end
+    // Kept as a loop, because two inlined copies unrolled over 48 steps
+    // made the 144-symbol build several hundred megabytes of C++
+    /*verilator unroll_disable*/
     for (int j = 0; j < STEPS; j++) begin
       int i;
       i = engine * MLSE_BLOCK - HRX_MLSE_WARMUP + j;
@@ -138,9 +158,13 @@ module hrx_mlse_engine_tb
       dec[n].sym = HRX_SYM_W'(survivor[best][n]);
       dec[n].esign = 1'b0;
       dec[n].lowconf = 1'b0;
+      gap[n] = NO_GAP;
       for (int s = 0; s < 4; s++) begin
         if (nrz && (s == 1 || s == 2)) continue;
         if (pm[s] - pm[best] < margin && survivor[s][n] != survivor[best][n]) dec[n].lowconf = 1'b1;
+        if (survivor[s][n] != survivor[best][n] && pm[s] - pm[best] < gap[n]) begin
+          gap[n] = pm[s] - pm[best];
+        end
       end
     end
   endtask
@@ -265,7 +289,141 @@ module hrx_mlse_engine_tb
   block_t block_s5;
   expect_t expected[$];
 
-  task automatic predict(input int cycle);
+  // Directed blocks at the low-confidence boundary
+  tie_block_t tie_blocks[$];
+  int tie_at_margin;
+  int tie_near_margin;
+  int directed_blocks;
+  int directed_passed;
+  int directed_failed;
+
+  // On this table every state's cheapest predecessor is itself, because the
+  // cross branches sit at a saturated distance from samples near zero. The
+  // four survivors then never merge, so every decision has a competing path.
+  task automatic set_tie_table();
+    for (int form = 0; form < HRX_LVL_FORMS; form++) begin
+      for (int a = 0; a < 4; a++) begin
+        for (int p = 0; p < 4; p++) begin
+          lvl_mlse_tbl[form].target[4*a+p] = hrx_tgt_t'((a == p) ? 16 * a - 24 : 511);
+          if (a < 3) begin
+            lvl_mlse_tbl[form].thr[3*p+a] = hrx_tgt_t'((level_value(a) + level_value(a + 1)) / 2);
+          end
+        end
+      end
+    end
+  endtask
+
+  // Gaps of a block that opens its epoch, with the next block live behind it
+  task automatic block_gaps(input hrx_y_t [SYMBOLS-1:0] y, input hrx_y_t [SYMBOLS-1:0] y_next,
+                            input bit nrz, output int gap[SYMBOLS]);
+    int x[];
+    bit live[];
+    int target[16];
+    hrx_dec_t [MLSE_BLOCK-1:0] engine_dec;
+    int engine_gap[MLSE_BLOCK];
+
+    x = new[SYMBOLS + HRX_MLSE_WARMUP + HRX_MLSE_LOOKAHEAD];
+    live = new[SYMBOLS + HRX_MLSE_WARMUP + HRX_MLSE_LOOKAHEAD];
+    for (int i = 0; i < HRX_MLSE_WARMUP; i++) begin
+      x[i] = 0;
+      live[i] = 1'b0;
+    end
+    for (int k = 0; k < SYMBOLS; k++) begin
+      x[k+HRX_MLSE_WARMUP] = int'(y[k]);
+      live[k+HRX_MLSE_WARMUP] = 1'b1;
+    end
+    for (int k = 0; k < HRX_MLSE_LOOKAHEAD; k++) begin
+      x[SYMBOLS+HRX_MLSE_WARMUP+k] = int'(y_next[k]);
+      live[SYMBOLS+HRX_MLSE_WARMUP+k] = 1'b1;
+    end
+    for (int branch = 0; branch < 16; branch++) begin
+      target[branch] = int'(lvl_mlse_tbl[{1'b0, nrz}].target[branch]);
+    end
+
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      viterbi(x, live, target, nrz, 0, engine, engine_dec, engine_gap);
+      for (int n = 0; n < MLSE_BLOCK; n++) gap[engine*MLSE_BLOCK+n] = engine_gap[n];
+    end
+  endtask
+
+  // Random pairs of blocks are searched for a decision whose nearest
+  // disagreeing path lies exactly 16 * m above the best one. Such a pair is
+  // sent in three epochs of its own, with margins m - 1, m and m + 1, and the
+  // decision is flagged at m + 1 only. Pairs at 16 * m - 1 and 16 * m + 1 go
+  // once, with margin m.
+  task automatic find_tie_blocks(input hrx_mode_e mode);
+    int at_margin;
+    int near_margin;
+    bit nrz;
+    nrz = mode == HRX_MODE_NRZ_26G;
+    at_margin = 0;
+    near_margin = 0;
+
+    for (int attempt = 0; attempt < 20_000; attempt++) begin
+      tie_block_t first;
+      tie_block_t second;
+      int gap[SYMBOLS];
+      int span;
+      if (at_margin >= TIE_CASES && near_margin >= NEAR_CASES) break;
+
+      span = $urandom_range(1, 5);
+      for (int k = 0; k < SYMBOLS; k++) begin
+        first.y[k]  = hrx_y_t'($urandom_range(0, 2 * span) - span);
+        second.y[k] = hrx_y_t'($urandom_range(0, 2 * span) - span);
+      end
+      first.mode = mode;
+      second.mode = mode;
+      first.opens_epoch = 1'b1;
+      second.opens_epoch = 1'b0;
+      block_gaps(first.y, second.y, nrz, gap);
+
+      for (int k = 0; k < SYMBOLS; k++) begin
+        int m;
+        m = (gap[k] + 1) / 16;
+        if (m < 1 || m > 30) continue;
+        if (gap[k] == 16 * m && at_margin < TIE_CASES) begin
+          for (int step = -1; step <= 1; step++) begin
+            first.margin = 8'(m + step);
+            second.margin = first.margin;
+            tie_blocks.push_back(first);
+            tie_blocks.push_back(second);
+          end
+          at_margin++;
+          break;
+        end
+        if ((gap[k] == 16 * m - 1 || gap[k] == 16 * m + 1) && near_margin < NEAR_CASES) begin
+          first.margin = 8'(m);
+          second.margin = first.margin;
+          tie_blocks.push_back(first);
+          tie_blocks.push_back(second);
+          near_margin++;
+          break;
+        end
+      end
+    end
+
+    tie_at_margin += at_margin;
+    tie_near_margin += near_margin;
+    if (at_margin < TIE_CASES || near_margin < NEAR_CASES) begin
+      failed++;
+      $display("FAIL %s: %0d pairs at the margin and %0d beside it, wanted %0d and %0d",
+               mode.name(), at_margin, near_margin, TIE_CASES, NEAR_CASES);
+    end
+  endtask
+
+  task automatic drive_tie_block(input int index);
+    if (tie_blocks[index].opens_epoch) epoch_drive = !epoch_drive;
+    csr_lane_cfg.lane.mode = tie_blocks[index].mode;
+    csr_lane_cfg.lane.lowconf_margin = tie_blocks[index].margin;
+    ffe_mlse_side_s3.valid = 1'b1;
+    ffe_mlse_side_s3.epoch = epoch_drive;
+    ffe_mlse_side_s3.marker = 1'b0;
+    ffe_mlse_side_s3.detect = HRX_DETECT_MLSE;
+    test_mode = 1'b0;
+    ffe_mlse_y_s3 = tie_blocks[index].y;
+  endtask
+
+  task automatic predict(input int cycle, input bit directed);
     int x[];
     bit live[];
     int target[16];
@@ -274,7 +432,7 @@ module hrx_mlse_engine_tb
     bit live_next;
     expect_t entry;
     hrx_dec_t [MLSE_BLOCK-1:0] engine_dec;
-
+    int engine_gap[MLSE_BLOCK];
     x = new[SYMBOLS + HRX_MLSE_WARMUP + HRX_MLSE_LOOKAHEAD];
     live = new[SYMBOLS + HRX_MLSE_WARMUP + HRX_MLSE_LOOKAHEAD];
     nrz = block_s4.mode == HRX_MODE_NRZ_26G;
@@ -296,13 +454,16 @@ module hrx_mlse_engine_tb
       target[branch] = int'(lvl_mlse_tbl[{1'b0, nrz}].target[branch]);
     end
 
-    entry.due  = cycle + HRX_DET_LAT;
+    entry.due = cycle + HRX_DET_LAT;
+    entry.directed = directed;
+    entry.mode = block_s4.mode;
+    entry.margin = block_s4.margin;
     entry.side = block_s4.side;
-    entry.dec  = mlse_pd_dec_s4;
+    entry.dec = mlse_pd_dec_s4;
     if (block_s4.side.detect == HRX_DETECT_MLSE) begin
       for (int engine = 0; engine < ENGINES; engine++) begin
         viterbi(x, live, target, nrz, int'(block_s4.margin) << HRX_LOWCONF_PM_SHIFT, engine,
-                engine_dec);
+                engine_dec, engine_gap);
         for (int n = 0; n < MLSE_BLOCK; n++) begin
           entry.dec[engine*MLSE_BLOCK+n].sym = engine_dec[n].sym;
           entry.dec[engine*MLSE_BLOCK+n].lowconf = engine_dec[n].lowconf;
@@ -316,68 +477,87 @@ module hrx_mlse_engine_tb
     expect_t entry;
     if (expected.size() == 0 || expected[0].due != cycle) return;
     entry = expected.pop_front();
+    if (entry.directed) directed_blocks++;
     if (mlse_out_side_s56 !== entry.side) begin
       failed++;
+      if (entry.directed) directed_failed++;
       $display("FAIL cycle %0d: side %h, expected %h", cycle, mlse_out_side_s56, entry.side);
       return;
     end
-    if (entry.side.detect == HRX_DETECT_MLSE) mlse_blocks++;
+    if (entry.side.detect == HRX_DETECT_MLSE && !entry.directed) mlse_blocks++;
     for (int k = 0; k < SYMBOLS; k++) begin
       if (mlse_out_dec_s56[k] !== entry.dec[k]) begin
         failed++;
+        if (entry.directed) directed_failed++;
         if (failed < 20) begin
           $display("FAIL cycle %0d symbol %0d (%s, mode %0d, margin %0d): %b, expected %b", cycle,
-                   k, entry.side.detect.name(), block_s4.mode, block_s4.margin,
-                   mlse_out_dec_s56[k], entry.dec[k]);
+                   k, entry.side.detect.name(), entry.mode, entry.margin, mlse_out_dec_s56[k],
+                   entry.dec[k]);
         end
       end else begin
         passed++;
-        if (entry.side.detect == HRX_DETECT_MLSE && entry.dec[k].lowconf) lowconf_seen++;
+        if (entry.directed) begin
+          directed_passed++;
+        end else if (entry.side.detect == HRX_DETECT_MLSE && entry.dec[k].lowconf) begin
+          lowconf_seen++;
+        end
       end
     end
   endtask
 
-  initial begin
-    clk = 1'b0;
-    rst_n = 1'b0;
+  task automatic drive_reset_values();
     test_mode = 1'b0;
     seq_lane_ctrl = '0;
     csr_lane_cfg = HRX_CFG_DEFAULT;
+    ffe_mlse_side_s3 = '0;
+    ffe_mlse_y_s3 = '0;
+  endtask
+
+  initial begin
+    int drive_cycles;
+
     mode_drive = HRX_CFG_DEFAULT.lane.mode;
     margin_drive = HRX_CFG_DEFAULT.lane.lowconf_margin;
     epoch_drive = 1'b0;
     detect_drive = HRX_DETECT_MLSE;
     style_left = 0;
     previous_level = 0;
-    passed = 0;
-    failed = 0;
     mlse_blocks = 0;
     lowconf_seen = 0;
+    tie_at_margin = 0;
+    tie_near_margin = 0;
+    directed_blocks = 0;
+    directed_passed = 0;
+    directed_failed = 0;
     copy_mode = HRX_CFG_DEFAULT.lane.mode;
     copy_margin = HRX_CFG_DEFAULT.lane.lowconf_margin;
     copy_epoch = 1'b0;
     block_s4.side = '0;
     block_s5.side = '0;
-    ffe_mlse_side_s3 = '0;
-    ffe_mlse_y_s3 = '0;
+    drive_reset_values();
     draw_table();
+    reset_dut();
 
-    for (int cycle = 0; cycle < RESET_CYCLES; cycle++) begin
-      #5 clk = 1'b1;
-      #5 clk = 1'b0;
-    end
-    rst_n = 1'b1;
-
-    // Cycle t starts with the edge, then the inputs of t are driven
-    for (int cycle = 0; cycle <= CYCLES + HRX_DET_LAT; cycle++) begin
+    // Cycle t starts with the edge, then the inputs of t are driven. The
+    // random blocks come first, then the directed ones, then the drain.
+    drive_cycles = CYCLES;
+    for (int cycle = 0; cycle <= drive_cycles + HRX_DET_LAT; cycle++) begin
       if (cycle > 0) begin
-        #5 clk = 1'b1;
+        @(posedge clk);
         #1;
         block_s5 = block_s4;
         block_s4 = block_s3;
       end
+      if (cycle == CYCLES) begin
+        set_tie_table();
+        find_tie_blocks(HRX_MODE_PAM4_53G);
+        find_tie_blocks(HRX_MODE_NRZ_26G);
+        drive_cycles += tie_blocks.size();
+      end
       if (cycle < CYCLES) begin
         drive_cycle();
+      end else if (cycle < drive_cycles) begin
+        drive_tie_block(cycle - CYCLES);
       end else begin
         ffe_mlse_side_s3.valid = 1'b0;
       end
@@ -393,9 +573,8 @@ module hrx_mlse_engine_tb
       block_s3.margin = copy_margin;
       #1;
 
-      if (cycle >= 1 && cycle <= CYCLES) predict(cycle);
+      if (cycle >= 1 && cycle <= drive_cycles) predict(cycle, cycle > CYCLES);
       compare(cycle);
-      #3 clk = 1'b0;
     end
 
     if (expected.size() > 0) begin
@@ -407,10 +586,14 @@ module hrx_mlse_engine_tb
       $display("FAIL too little coverage: %0d mlse blocks, %0d low-confidence symbols",
                mlse_blocks, lowconf_seen);
     end
+    if (directed_blocks != tie_blocks.size()) begin
+      failed++;
+      $display("FAIL %0d directed blocks compared, %0d sent", directed_blocks, tie_blocks.size());
+    end
     $display("%0d mlse blocks, %0d low-confidence symbols", mlse_blocks, lowconf_seen);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed > 0) $fatal(1);
-    $finish;
+    $display("margin ties: %0d blocks from %0d pairs at the margin and %0d beside it, %0d passed, %0d failed",
+             directed_blocks, tie_at_margin, tie_near_margin, directed_passed, directed_failed);
+    finish_run();
   end
 
 endmodule

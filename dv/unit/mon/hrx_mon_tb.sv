@@ -10,10 +10,10 @@ module hrx_mon_tb
   localparam int WATCHDOG_CYCLES = 200_000;
   localparam int RESET_CYCLES = 3;
 
+  `include "dv/unit/common/hrx_unit_harness.svh"
+
   typedef hrx_replay_word_t word_t;
 
-  logic clk;
-  logic rst_n;
   hrx_cfg_t csr_lane_cfg;
   hrx_seq_ctrl_t seq_lane_ctrl;
   hrx_seq_status_t seq_csr_status;
@@ -32,10 +32,6 @@ module hrx_mon_tb
   hrx_mon_req_t csr_mon_req;
   hrx_mon_rsp_t mon_csr_rsp;
   hrx_mon_status_t mon_csr_status;
-
-  int cycle_count;
-  int passed;
-  int failed;
 
   hrx_mon #(
       .SYMBOLS(SYMBOLS)
@@ -61,26 +57,6 @@ module hrx_mon_tb
       .mon_csr_rsp(mon_csr_rsp),
       .mon_csr_status(mon_csr_status)
   );
-
-  // Watchdog
-  always @(posedge clk) begin
-    cycle_count <= cycle_count + 1;
-    if (cycle_count > WATCHDOG_CYCLES) begin
-      abort($sformatf("watchdog: no finish after %0d cycles", WATCHDOG_CYCLES));
-    end
-  end
-
-  task automatic abort(input string message);
-    $display("FAIL %s", message);
-    failed++;
-    $display("%0d passed, %0d failed", passed, failed);
-    $fatal(1);
-  endtask
-
-  task automatic tick();
-    #5 clk = 1'b1;
-    #5 clk = 1'b0;
-  endtask
 
   // Columns are the ports, with the three monitor structs split by field
   // so that the vectors do not depend on their packing order
@@ -174,10 +150,7 @@ module hrx_mon_tb
     endcase
   endfunction
 
-  // Reset with the inputs at their reset-time values, released between
-  // edges so that the next cycle is the first vector line
-  task automatic reset_dut();
-    rst_n = 1'b0;
+  task automatic drive_reset_values();
     csr_lane_cfg = HRX_CFG_DEFAULT;
     seq_lane_ctrl = '0;
     seq_csr_status = '0;
@@ -194,8 +167,6 @@ module hrx_mon_tb
     pcs_valid = 1'b0;
     out_csr_epoch = 1'b0;
     csr_mon_req = '0;
-    repeat (RESET_CYCLES) tick();
-    #2 rst_n = 1'b1;
   endtask
 
   class mon_replay extends hrx_replay;
@@ -252,11 +223,6 @@ module hrx_mon_tb
     mon_replay replay;
     int symbols_arg;
 
-    clk = 1'b0;
-    cycle_count = 0;
-    passed = 0;
-    failed = 0;
-
     if ($value$plusargs("symbols=%d", symbols_arg) && symbols_arg != SYMBOLS) begin
       abort($sformatf("built for %0d symbols, asked for %0d", SYMBOLS, symbols_arg));
     end
@@ -267,9 +233,7 @@ module hrx_mon_tb
     passed += replay.passed;
     failed += replay.failed;
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1);
-    $finish;
+    finish_run();
   end
 
 endmodule

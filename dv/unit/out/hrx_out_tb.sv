@@ -10,6 +10,8 @@ module hrx_out_tb
   localparam int WATCHDOG_CYCLES = 200_000;
   localparam int RESET_CYCLES = 3;
 
+  `include "dv/unit/common/hrx_unit_harness.svh"
+
   typedef logic [MAX_W-1:0] wide_t;
 
   // Port order of the vector columns, inputs first
@@ -56,8 +58,6 @@ module hrx_out_tb
 
   int column_width[COL_COUNT];
 
-  logic clk;
-  logic rst_n;
   logic adc_valid;
   logic csr_out_ts_arm;
   logic csr_lane_epoch;
@@ -74,10 +74,6 @@ module hrx_out_tb
   logic pcs_valid;
   logic out_csr_epoch;
   hrx_ts_status_t out_csr_ts;
-
-  int cycle_count;
-  int passed;
-  int failed;
 
   hrx_out #(
       .SYMBOLS(SYMBOLS)
@@ -101,27 +97,6 @@ module hrx_out_tb
       .out_csr_epoch(out_csr_epoch),
       .out_csr_ts(out_csr_ts)
   );
-
-  // Watchdog
-  always @(posedge clk) begin
-    cycle_count <= cycle_count + 1;
-    if (cycle_count > WATCHDOG_CYCLES) begin
-      abort($sformatf("watchdog: no finish after %0d cycles", WATCHDOG_CYCLES));
-    end
-  end
-
-  // A vector file that cannot be read is a failure, reported with the totals
-  task automatic abort(input string message);
-    $display("FAIL %s", message);
-    failed++;
-    $display("%0d passed, %0d failed", passed, failed);
-    $fatal(1);
-  endtask
-
-  task automatic tick();
-    #5 clk = 1'b1;
-    #5 clk = 1'b0;
-  endtask
 
   function automatic wide_t output_value(input int column);
     case (column)
@@ -151,10 +126,7 @@ module hrx_out_tb
     endcase
   endtask
 
-  // Apply reset while holding the inputs at zero. Release it between edges,
-  // so the next cycle is the first vector line.
-  task automatic reset_dut();
-    rst_n = 1'b0;
+  task automatic drive_reset_values();
     adc_valid = 1'b0;
     csr_out_ts_arm = 1'b0;
     csr_lane_epoch = 1'b0;
@@ -163,8 +135,6 @@ module hrx_out_tb
     seq_lane_ctrl = '0;
     mlse_out_side_s56 = '0;
     mlse_out_dec_s56 = '0;
-    repeat (RESET_CYCLES) tick();
-    #2 rst_n = 1'b1;
   endtask
 
   function automatic int column_of(input string name);
@@ -233,11 +203,6 @@ module hrx_out_tb
         $bits(hrx_ts_status_t)
     };
 
-    clk = 1'b0;
-    cycle_count = 0;
-    passed = 0;
-    failed = 0;
-
     if (!$value$plusargs("cases=%s", cases_dir)) begin
       cases_dir = "dv/tests/cases/out";
     end
@@ -247,11 +212,7 @@ module hrx_out_tb
     passed += replay.passed;
     failed += replay.failed;
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1);
-    end
-    $finish;
+    finish_run();
   end
 
 endmodule

@@ -3,11 +3,12 @@ module hrx_seq_tb;
   import hrx_pkg::*;
   import hrx_unit_pkg::*;
 
-  localparam int CYCLE_LIMIT = 1_000_000;
+  localparam int WATCHDOG_CYCLES = 1_000_000;
+  localparam int RESET_CYCLES = 3;
   localparam int RANDOM_CYCLES = 40_000;
 
-  logic clk;
-  logic rst_n;
+  `include "dv/unit/common/hrx_unit_harness.svh"
+
   logic sigdet_async;
   logic adc_valid;
   hrx_cfg_t csr_lane_cfg;
@@ -30,24 +31,7 @@ module hrx_seq_tb;
       .seq_csr_status(seq_csr_status)
   );
 
-  int passed;
-  int failed;
   int cycle;
-  string test_name;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  // Hung-test guard
-  initial begin
-    repeat (CYCLE_LIMIT) @(posedge clk);
-    $display("cycle limit of %0d reached in %s", CYCLE_LIMIT, test_name);
-    failed++;
-    $display("%0d passed, %0d failed", passed, failed);
-    $fatal(1);
-  end
 
   task automatic check(input logic ok, input string what);
     if (ok) begin
@@ -63,21 +47,17 @@ module hrx_seq_tb;
   // Inputs are driven and outputs read at the falling edge, so a line of a
   // vector file is one whole cycle between two rising edges.
   task automatic next_cycle();
-    @(negedge clk);
+    tick();
     cycle++;
   endtask
 
-  task automatic reset_dut();
-    rst_n = 1'b0;
+  task automatic drive_reset_values();
     sigdet_async = 1'b0;
     adc_valid = 1'b0;
     csr_lane_cfg = HRX_CFG_DEFAULT;
     tiadc_seq_side_s1 = '0;
     lvl_seq_errors_s5 = '0;
     lvl_seq_valid_s5 = 1'b0;
-    repeat (3) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
     cycle = 0;
   endtask
 
@@ -543,11 +523,8 @@ module hrx_seq_tb;
 
   initial begin
     string cases_dir;
-    passed = 0;
-    failed = 0;
     cycle = 0;
     test_name = "start";
-    rst_n = 1'b0;
     if (!$value$plusargs("cases=%s", cases_dir)) cases_dir = "dv/tests/cases/seq";
     replay_all(cases_dir);
     test_climb();
@@ -557,9 +534,7 @@ module hrx_seq_tb;
     test_limit();
     test_saturate();
     test_random();
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1);
-    $finish;
+    finish_run();
   end
 
 endmodule

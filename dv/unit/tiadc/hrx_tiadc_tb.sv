@@ -6,10 +6,11 @@ module hrx_tiadc_tb;
   parameter int SYMBOLS = 144;
   parameter int ADC_SLICES = SYMBOLS >= 48 ? 48 : SYMBOLS;
 
-  localparam int WatchdogCycles = 200000;
+  localparam int WATCHDOG_CYCLES = 200_000;
+  localparam int RESET_CYCLES = 2;
 
-  logic clk;
-  logic rst_n;
+  `include "dv/unit/common/hrx_unit_harness.svh"
+
   hrx_sample_t [SYMBOLS-1:0] adc_sample;
   hrx_side_t top_tiadc_side_s0;
   hrx_cfg_t csr_lane_cfg;
@@ -39,20 +40,7 @@ module hrx_tiadc_tb;
       .tiadc_csr_trim(tiadc_csr_trim)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  int passed;
-  int failed;
-
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $display("watchdog: no result after %0d cycles", WatchdogCycles);
-    $display("%0d passed, %0d failed", passed, failed + 1);
-    $fatal(1);
-  end
-
-  task automatic drive_idle();
+  task automatic drive_reset_values();
     adc_sample = '0;
     top_tiadc_side_s0 = '0;
     csr_lane_cfg = HRX_CFG_DEFAULT;
@@ -106,14 +94,11 @@ module hrx_tiadc_tb;
     endfunction
 
     virtual task start_file();
-      drive_idle();
-      rst_n = 1'b0;
-      repeat (2) @(negedge clk);
-      rst_n = 1'b1;
+      reset_dut();
     endtask
 
     virtual task advance_cycle();
-      @(negedge clk);
+      tick();
     endtask
   endclass
 
@@ -121,20 +106,13 @@ module hrx_tiadc_tb;
     string dir;
     tiadc_replay replay;
 
-    passed = 0;
-    failed = 0;
-    drive_idle();
-    rst_n = 1'b0;
-
     if (!$value$plusargs("cases=%s", dir)) dir = "dv/tests/cases/tiadc";
     replay = new();
     replay.run_all(dir, $sformatf("*_s%0d.vec", SYMBOLS));
     passed += replay.passed;
     failed += replay.failed;
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0 || passed == 0) $fatal(1);
-    $finish;
+    finish_run();
   end
 
 endmodule
