@@ -13,6 +13,16 @@ RTL_FILES := $(shell cat rtl/hrx_files.f)
 CHECKER_FILES := $(sort $(wildcard rtl/*/hrx_*_checker.sv))
 FORMAL_PROPS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 
+# Compiler cache for every Verilator build, kept in the build folder. The
+# unit, mutant and testbench builds share the runtime objects through it, and
+# the mutants of one unit share every file their faults do not touch.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR := $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Irtl/common \
 	--x-assign unique --x-initial unique -CFLAGS -O1
 
@@ -61,9 +71,12 @@ test: $(TEST)
 endif
 
 # Mutants: every row of dv/mutants/table.tsv applied to a copy of the RTL
+# The equivalence proofs run beside the mutants, and their log is printed after them
 mutants:
-	$(PYTHON) dv/mutants/equiv/run_equiv.py --build $(BUILD)
-	$(PYTHON) dv/mutants/hrx_mutants.py run --build $(BUILD) --jobs $(JOBS)
+	@mkdir -p $(BUILD)
+	@$(PYTHON) dv/mutants/equiv/run_equiv.py --build $(BUILD) > $(BUILD)/equiv.log 2>&1 & equiv=$$!; \
+	$(PYTHON) dv/mutants/hrx_mutants.py run --build $(BUILD) --jobs $(JOBS); status=$$?; \
+	wait $$equiv || status=1; cat $(BUILD)/equiv.log; exit $$status
 
 model:
 	$(PYTHON) dv/model/hrx_model.py --out dv/tests/cases $(if $(CH),--channel $(CH)) $(if $(SNR),--snr $(SNR))

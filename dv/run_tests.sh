@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# CI test list: unit tests, then the top-level runs, each at the size tb.mk gives it.
+# CI test list: the unit tests and the top-level runs, each at the size tb.mk gives it.
 # A failing test that dv/known_issues.txt lists is reported but does not fail the run.
 set -uo pipefail
 build=${1:-build}
@@ -14,10 +14,59 @@ known() {
   grep -q "^$1[[:space:]]" dv/known_issues.txt 2>/dev/null
 }
 
-# Top-level binaries build while the unit tests run
-for size in full reduced; do
-  make -s tb-build BUILD="$build" BUILD_SIZE="$size" TB_JOBS=2 >"$build/logs/tb_build_$size.log" 2>&1 &
-done
+# Wall, user and system seconds of each build and run, from the last line
+# because time puts a line about a failing exit code ahead of its figures
+timed() {
+  local record=$1
+  shift
+  /usr/bin/time -f '%e %U %S' -o "$record" "$@"
+}
+export -f timed
+figures() {
+  [ -f "$1" ] && tail -1 "$1" || echo "- - -"
+}
+
+run_top() {
+  local size=$1
+  local test=$2
+  local bin=$build/tb_$size/Vhrx_tb
+  local log=$build/logs/${test}_$size.log
+  if [ -x "$bin" ]; then
+    local start=$SECONDS
+    timed "$log.time" "$bin" +verilator+rand+reset+2 +verilator+seed+1 +TEST="$test" >"$log" 2>&1
+    echo $? >"$log.rc"
+    echo $((SECONDS - start)) >"$log.seconds"
+  else
+    echo "testbench did not build" >"$log"
+    echo 1 >"$log.rc"
+  fi
+}
+export -f run_top
+export build
+
+# The long runs start first, so that none of them is left alone at the end
+slow_first="ts_relock adapt_converge pi_wrap_ramp mon_bringup"
+by_length() {
+  local test
+  for test in $slow_first; do
+    case " $* " in *" $test "*) echo "$test" ;; esac
+  done
+  for test in "$@"; do
+    case " $slow_first " in *" $test "*) ;; *) echo "$test" ;; esac
+  done
+}
+
+# Each top-level binary builds while the unit tests run, and its runs start
+# as soon as it exists
+top_size() {
+  local size=$1
+  shift
+  timed "$build/logs/tb_build_$size.time" make -s tb-build BUILD="$build" BUILD_SIZE="$size" TB_JOBS=2 \
+    >"$build/logs/tb_build_$size.log" 2>&1
+  by_length "$@" | xargs -P "$jobs" -I{} bash -c 'run_top "$0" {}' "$size"
+}
+top_size full $top_full &
+top_size reduced $top_reduced &
 
 printf '%s\n' $units | xargs -P "$jobs" -I{} sh -c \
   "JOBS=2 bash dv/run_unit.sh {} '$build' > '$build/logs/unit_{}.log' 2>&1; echo \$? > '$build/logs/unit_{}.rc'"
@@ -47,29 +96,6 @@ for unit in $units; do
   record "unit_$unit" "$rc" "$(grep -E '^unit_' "$build/logs/unit_$unit.log" | tr '\n' ' ')"
 done
 
-run_top() {
-  local size=$1
-  local test=$2
-  local bin=$build/tb_$size/Vhrx_tb
-  local log=$build/logs/${test}_$size.log
-  if [ -x "$bin" ]; then
-    local start=$SECONDS
-    "$bin" +verilator+rand+reset+2 +verilator+seed+1 +TEST="$test" >"$log" 2>&1
-    echo $? >"$log.rc"
-    echo $((SECONDS - start)) >"$log.seconds"
-  else
-    echo "testbench did not build" >"$log"
-    echo 1 >"$log.rc"
-  fi
-}
-export -f run_top
-export build
-
-{
-  for test in $top_full; do echo "full $test"; done
-  for test in $top_reduced; do echo "reduced $test"; done
-} | xargs -P "$jobs" -L 1 bash -c 'run_top "$0" "$1"'
-
 for size in full reduced; do
   [ -x "$build/tb_$size/Vhrx_tb" ] || tail -20 "$build/logs/tb_build_$size.log"
   list=$top_full
@@ -83,6 +109,30 @@ for size in full reduced; do
     record "${test}_$size" "$rc" "$(grep -E '^RESULT' "$log" | tr '\n' ' ') ${result:-no result line} (${seconds} s)"
   done
 done
+
+# Times of every build and run (wall, user, system seconds)
+{
+  for size in full reduced; do
+    echo "tb_build_$size $(figures "$build/logs/tb_build_$size.time")"
+  done
+  for unit in $units; do
+    for dir in "$build"/unit_${unit}_s*; do
+      [ -d "$dir" ] || continue
+      name=$(basename "$dir")
+      echo "${name}_build $(figures "$dir/build.time")"
+      echo "${name}_run $(figures "$dir/run.time")"
+    done
+  done
+  for size in full reduced; do
+    list=$top_full
+    [ "$size" = reduced ] && list=$top_reduced
+    for test in $list; do
+      echo "${test}_$size $(figures "$build/logs/${test}_$size.log.time")"
+    done
+  done
+} >"$build/logs/times.txt"
+awk '$2 != "-" { wall += $2; cpu += $3 + $4 } END { printf "test times: %.0f s of CPU, %.0f s summed wall, in %s\n", cpu, wall, FILENAME }' \
+  "$build/logs/times.txt"
 
 echo "$passed passed, $failed failed"
 [ "$unexpected" = 0 ]

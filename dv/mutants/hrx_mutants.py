@@ -169,6 +169,7 @@ def run_one(row, build):
     work = os.path.join(ROOT, build, "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
+    os.symlink(os.path.join(ROOT, "dv"), os.path.join(work, "dv"))
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
@@ -177,7 +178,7 @@ def run_one(row, build):
         # The line may have moved; a unique exact match elsewhere still counts as the line
         matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
         if len(matches) != 1:
-            return "line gone"
+            return "line gone", None
         index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -185,12 +186,26 @@ def run_one(row, build):
         handle.writelines(lines)
     env = dict(os.environ, RTL_ROOT=work, JOBS="2")
     unit = row["test"].removeprefix("unit_")
-    result = subprocess.run(["bash", "dv/run_unit.sh", unit, os.path.join(work, "build")],
+    record = os.path.join(work, "time.txt")
+    result = subprocess.run(["/usr/bin/time", "-f", "%e %U %S", "-o", record,
+                             "bash", "dv/run_unit.sh", unit, os.path.join(work, "build")],
                             cwd=ROOT, env=env, capture_output=True, text=True)
     output = result.stdout + result.stderr
+    with open(os.path.join(work, "run.log"), "w") as handle:
+        handle.write(output)
     if "build failed" in output:
-        return "build error"
-    return "killed" if result.returncode != 0 else "SURVIVED"
+        return "build error", read_time(record)
+    return ("killed" if result.returncode != 0 else "SURVIVED"), read_time(record)
+
+
+def read_time(record):
+    """Wall and CPU seconds from a time record; its last line holds the figures."""
+    try:
+        with open(record) as handle:
+            wall, user, system = handle.read().split("\n")[-2].split()
+        return float(wall), float(user) + float(system)
+    except (OSError, ValueError, IndexError):
+        return None
 
 
 def read_equivalent():
@@ -211,9 +226,10 @@ def run(args):
     rows = [row for row in rows if units is None or row["unit"] in units]
     proved = read_equivalent()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(lambda row: run_one(row, args.build), rows))
+        results = list(pool.map(lambda row: run_one(row, args.build), rows))
     killed = failed = 0
-    for row, verdict in zip(rows, verdicts):
+    total_wall = total_cpu = 0.0
+    for row, (verdict, seconds) in zip(rows, results):
         note = ""
         if verdict == "killed":
             killed += 1
@@ -222,7 +238,13 @@ def run(args):
             note = f" (equivalent: {proved[row['id']]})"
         else:
             failed += 1
-        print(f"{row['id']} {row['unit']:6s} {row['class']:8s} {row['test']}: {verdict}{note}")
+        timing = ""
+        if seconds:
+            total_wall += seconds[0]
+            total_cpu += seconds[1]
+            timing = f" ({seconds[0]:.0f} s wall, {seconds[1]:.0f} s CPU)"
+        print(f"{row['id']} {row['unit']:6s} {row['class']:8s} {row['test']}: {verdict}{note}{timing}")
+    print(f"mutant times: {total_cpu:.0f} s of CPU, {total_wall:.0f} s summed wall")
     print(f"{killed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

@@ -63,7 +63,9 @@ def prove(mutant, build):
         return "setup error"
     with open(os.path.join(work, "src", name), "w") as handle:
         handle.write(text)
-    result = subprocess.run(["sby", work], cwd=ROOT, capture_output=True, text=True)
+    record = os.path.join(work, "time.txt")
+    result = subprocess.run(["/usr/bin/time", "-f", "%e %U %S", "-o", record, "sby", work],
+                            cwd=ROOT, capture_output=True, text=True)
     with open(os.path.join(work, "run.log"), "w") as handle:
         handle.write(result.stdout + result.stderr)
     status = os.path.join(work, "status")
@@ -81,7 +83,12 @@ def main():
     passed = failed = 0
     for mutant in args.mutants:
         verdict = prove(mutant, args.build)
-        print(f"{mutant}: {verdict} ({os.path.join(args.build, 'equiv', mutant)})")
+        timing = ""
+        record = os.path.join(ROOT, args.build, "equiv", mutant, "time.txt")
+        if os.path.exists(record):
+            wall, user, system = open(record).read().split("\n")[-2].split()
+            timing = f", {float(wall):.0f} s wall, {float(user) + float(system):.0f} s CPU"
+        print(f"{mutant}: {verdict} ({os.path.join(args.build, 'equiv', mutant)}{timing})")
         if verdict == "PASS":
             passed += 1
         else:
