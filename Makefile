@@ -97,3 +97,8 @@ synth:
 .PHONY: pnr
 pnr:
 	bash syn/pnr.sh $(BUILD) $(or $(UNIT),ffe_slice)
+
+# Gate level: make gate synthesizes the 16-symbol top and runs the reset and closed-loop checks on it
+.PHONY: gate
+gate:
+	bash syn/gate.sh $(BUILD)

@@ -1,0 +1,142 @@
+#!/usr/bin/env bash
+# Gate-level checks of the 16-symbol top for ASAP7.
+# Usage: syn/gate.sh <build-dir>
+set -euo pipefail
+
+build=${1:?build directory}
+out=$build/gate
+test_name=${GATE_TEST:-top_acquire}
+# asap7 maps with syn/synth.tcl. generic stops at Yosys's own gates, for
+# when abc cannot finish on the whole top.
+mapping=${GATE_MAPPING:-asap7}
+export TMPDIR=/tmp
+
+fail() {
+  echo "gate: $*" >&2
+  exit 1
+}
+
+for tool in yosys iverilog vvp verilator; do
+  command -v $tool > /dev/null || fail "$tool not found"
+done
+[[ -n ${FLOW_HOME:-} ]] || fail "FLOW_HOME is not set"
+stdcell=$FLOW_HOME/platforms/asap7/verilog/stdcell
+
+# Liberty files, unpacked once as in syn/synth.sh
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+mkdir -p "$out/lib"
+libs=""
+for lib in AO OA SIMPLE INVBUF; do
+  src=$(ls "$lib_dir"/asap7sc7p5t_${lib}_RVT_SS_nldm_*.lib.gz)
+  dst=$out/lib/$(basename "$src" .gz)
+  [[ -s $dst ]] || gunzip -c "$src" > "$dst"
+  libs+="$dst "
+done
+dff_lib=$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+
+# Synthesis of the whole top with no black box
+params=$(grep -o -- '-G[A-Z_]*=[0-9]*' rtl/hrx_reduced.f | xargs)
+sources=$(cat rtl/hrx_files.f)
+case $mapping in
+  asap7)
+    synth_dir=$out/synth
+    cell_models=("$stdcell"/*RVT*.v "$stdcell/empty.v")
+    ;;
+  generic)
+    synth_dir=$out/generic
+    cell_models=("$(yosys-config --datdir)/simcells.v")
+    ;;
+  *) fail "unknown GATE_MAPPING $mapping" ;;
+esac
+mkdir -p "$synth_dir"
+netlist=$synth_dir/netlist.v
+stale=0
+[[ -s $netlist ]] || stale=1
+for file in $sources rtl/hrx_reduced.f syn/synth.tcl; do
+  [[ $stale = 1 || $file -nt $netlist ]] && stale=1
+done
+
+# GATE_NETLIST checks a netlist made elsewhere, as it is
+if [[ -n ${GATE_NETLIST:-} ]]; then
+  netlist=$GATE_NETLIST
+  synth_dir=$(dirname "$netlist")
+  stale=0
+fi
+if [[ $stale = 1 && $mapping = asap7 ]]; then
+  rm -f "$netlist"
+  echo "gate: synthesizing hrx_top at 16 symbols, log in $synth_dir/yosys.log"
+  HRX_TOP=hrx_top HRX_OUT=$synth_dir HRX_BLACKBOX= HRX_PERIOD=2604 HRX_PARAMS=$params \
+    HRX_LIBS=$libs HRX_DFF_LIB=$dff_lib HRX_SOURCES=$(echo $sources) \
+    /usr/bin/time -f '%e s %M kB' -o "$synth_dir/yosys.time" \
+    yosys -q -l "$synth_dir/yosys.log" -c syn/synth.tcl > /dev/null ||
+    fail "synthesis failed, see $synth_dir/yosys.log"
+elif [[ $stale = 1 ]]; then
+  rm -f "$netlist"
+  echo "gate: synthesizing hrx_top at 16 symbols to generic gates, log in $synth_dir/yosys.log"
+  /usr/bin/time -f '%e s %M kB' -o "$synth_dir/yosys.time" \
+    yosys -q -l "$synth_dir/yosys.log" -p "read_slang --unroll-limit=100000 -I rtl/common $params \
+      --top hrx_top $(echo $sources); hierarchy -check -top hrx_top;
+      synth -top hrx_top -flatten -booth -noabc; setundef -zero; opt_clean -purge; check -assert;
+      tee -q -o $synth_dir/stat.txt stat; write_verilog -noattr -noexpr $netlist;
+      rename hrx_top hrx_top_netlist; write_verilog -noattr $synth_dir/netlist_expr.v" > /dev/null ||
+    fail "synthesis failed, see $synth_dir/yosys.log"
+fi
+[[ -s $netlist ]] || fail "no netlist in $netlist"
+grep -q '^module hrx_top(' "$netlist" || fail "no module hrx_top in $netlist"
+# Every flop and latch must start unknown, so an initial value is a failure.
+! grep -qw initial "$netlist" || fail "the netlist sets initial values"
+cells=$(awk '$NF == "cells" && $1 ~ /^[0-9]+$/ {print $1; exit}' "$synth_dir/stat.txt" || true)
+echo "gate: $mapping netlist $netlist, ${cells:-unknown} cells"
+
+# Reset from unknown state in Icarus with the cell models
+xcheck_dir=$out/xcheck_$mapping
+mkdir -p "$xcheck_dir"
+log=$xcheck_dir/xcheck.log
+iverilog -g2012 -o "$xcheck_dir/sim" -s hrx_gate_xcheck_tb dv/gate/hrx_gate_xcheck_tb.sv \
+  "$netlist" "${cell_models[@]}" > "$xcheck_dir/build.log" 2>&1 ||
+  fail "Icarus build failed, see $xcheck_dir/build.log"
+vvp -n "$xcheck_dir/sim" > "$log" 2>&1 || fail "Icarus run failed, see $log"
+grep -E '^(XCHECK|RESULT)' "$log" | head -25
+xcheck=fail
+grep -q '^PASS xcheck$' "$log" && grep -q '^RESULT xcheck' "$log" && xcheck=pass
+echo "gate: reset check $xcheck"
+
+# Closed-loop test in Verilator on the netlist in plain expressions, where
+# ASAP7 cells take their functions from Liberty
+tb_dir=$out/tb_$mapping
+mkdir -p "$tb_dir"
+flat=$tb_dir/netlist_flat.v
+if [[ $mapping = generic ]]; then
+  flat=$synth_dir/netlist_expr.v
+  [[ -s $flat && ! $netlist -nt $flat ]] || fail "no expression netlist in $flat"
+elif [[ ! -s $flat || $netlist -nt $flat ]]; then
+  read_libs=""
+  for lib in $libs $dff_lib; do
+    read_libs+="read_liberty -ignore_miss_func $lib; "
+  done
+  yosys -q -l "$tb_dir/flatten.log" -p "$read_libs read_verilog $netlist; hierarchy -check -top hrx_top;
+    flatten; hierarchy -top hrx_top; rename hrx_top hrx_top_netlist; write_verilog -noattr $flat" \
+    > /dev/null || fail "flattening failed, see $tb_dir/flatten.log"
+fi
+binary=$tb_dir/Vhrx_tb
+if [[ ! -x $binary || $flat -nt $binary ]]; then
+  echo "gate: building the testbench on the netlist, log in $tb_dir/build.log"
+  verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique -Irtl/common -Idv/tb \
+    $(grep -o -- '-G[A-Z_]*=[0-9]*' rtl/hrx_reduced.f | xargs) \
+    rtl/common/hrx_pkg.sv dv/gate/hrx_top_gate.sv "$flat" dv/tb/hrx_tb.sv \
+    "$PWD/dv/tb/hrx_tb_model.cpp" "$PWD/dv/tb/hrx_tb_dpi.cpp" \
+    --top-module hrx_tb --Mdir "$tb_dir" -o Vhrx_tb --output-split 20000 \
+    -CFLAGS "-O0 -I$PWD/dv/tb" > "$tb_dir/build.log" 2>&1 ||
+    fail "Verilator build failed, see $tb_dir/build.log"
+fi
+log=$tb_dir/$test_name.log
+status=0
+"$binary" +verilator+rand+reset+2 +verilator+seed+1 +TEST="$test_name" > "$log" 2>&1 || status=$?
+grep -E '^(PASS|FAIL|RESULT)' "$log" | head -20
+result=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1 || true)
+top=fail
+[[ $status = 0 && -n $result && $result =~ ^[1-9][0-9]*\ passed,\ 0\ failed$ ]] && top=pass
+echo "gate: $test_name on the netlist $top (${result:-no result line}, exit $status)"
+
+[[ $xcheck = pass && $top = pass ]]
