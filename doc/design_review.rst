@@ -39,8 +39,10 @@ test does not exist yet, the last column says so.
      - Loop of 9 cycles. TI-ADC correction straight from the port, error
        signs computed beside the early DFE, the detector's final addition
        folded into the loop filter.
-     - Loop analysis of ``make model``, ``top_sj`` in pam4_53g. The timing
-       of the loop stages in ``make synth`` is not run yet.
+     - Loop analysis of ``make model``, ``top_sj`` in pam4_53g. ``make
+       synth`` before placement: TI-ADC +451 ps, FFE slice +951 ps, FFE
+       +348 ps, phase detector +814 ps, loop filter +587 ps. The early DFE
+       at 144 symbols has no whole-stage figure.
    * - 3
      - Tracking in the 26.5625 GBd modes. The same 9 cycles last 49 ns, and
        that delay alone leaves about 0.06 UI of error.
@@ -104,8 +106,9 @@ test does not exist yet, the last column says so.
        and the lane latency at 60. The step's branch metrics are formed and
        registered in the stage before it, because metrics and
        add-compare-select together missed the cycle by 973 ps.
-     - ``make synth UNIT=mlse_step``: +781 ps before placement. The engine
-       and the whole unit are not timed yet.
+     - ``make synth`` before placement: step +1,041 ps, engine +958 ps,
+       window +2,485 ps, the unit's own level +788 ps without the early
+       DFE's timing model.
    * - 11
      - Layout of the reduced build and of the full-width FFE and MLSE.
        The machine routes about 80,000 cells, and the estimates exceed it.

@@ -267,7 +267,7 @@ the model also computes ``10 log10(num / den)`` in floating point, and
 13 LSBs (0.05 dB) away. The vectors are written by ``python3
 dv/model/cases_mon.py --out dv/tests/cases``. The unit test cannot reach the
 saturation of the 32-bit and 64-bit counters, so it checks exact counts
-only.
+only. The saturation is proved by ``make formal PROP=mon_counters``.
 
 Float twin
 ----------

@@ -496,8 +496,12 @@ Checks
 ``hrx_mon_checker`` is bound into every ``hrx_mon`` in simulation. It
 asserts:
 
-* the live counters never decrease except on a clear, and the eye
-  accumulators never decrease during a scan, so nothing wraps,
+* every live counter takes exactly the saturating sum of its value and the
+  block's amount (a clear keeps that edge's amount), a snapshot takes the
+  live value of its request cycle, the eye accumulators restart, add and
+  hold as their tags from the sequencer say, and every histogram write
+  outside the sweep stores the bin's count plus one, saturating at
+  2^32 - 1, so nothing wraps,
 * the snapshot registers change only on a snapshot request,
 * a block at s4 is taken exactly when it is valid, lock is high, the eye flag
   is 0 and at least ``|v| + 9`` cycles have passed since the eye flag was

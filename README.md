@@ -77,17 +77,24 @@ review in `doc/design_review.rst`. The software register header is
 | `make elab` | Yosys reads each build and finds no latch, loop, undriven or multiply driven net |
 | `make test TEST=unit_ffe` | one unit test |
 | `make test TEST=top_acquire MODE=pam4_53g PPM=200 SEED=3` | one top-level test at the full build (`BUILD_SIZE=reduced` for 16 symbols) |
-| `make formal PROP=pi_slew` | one SymbiYosys proof (`pi_slew`, `one_bank`, `out_path`, `seq_bound`, `pm_modulo`, `saturation`), or all without PROP |
+| `make formal PROP=pi_slew` | one SymbiYosys proof (`pi_slew`, `one_bank`, `out_path`, `seq_bound`, `pm_modulo`, `saturation`, `mon_counters`), or all without PROP |
 | `make mutants` | the 44 one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL |
 | `make model CH=long SNR=21` | the reference model writes the channel, ADC vectors and expected outputs |
 | `make tb-detect-ber` | the detection measurement: dfe1 and mlse BER against SNR on the long channel |
 | `make tb-acquire-seeds SEEDS=20` | the acquisition target over 20 seeds at +/-200 ppm |
 | `make synth` | each unit synthesized alone at full size for ASAP7 and timed at 2,604 ps (`UNIT=<name>` for one) |
 | `make pnr UNIT=ffe_slice` | one unit through the OpenROAD flow, with the routing and timing checks |
+| `make gate` | the 16-symbol top's netlist: reset from X in Icarus and one closed-loop test |
 
-CI runs `.ci/run`, which installs NumPy and SciPy and runs lint, elab,
-test, formal and mutants. `make synth`, `make pnr`, `make model` and the
-long measurements are not part of CI. The EDA tools (Verilator 5.052, slang, Yosys with read_slang,
+CI runs `.ci/run`, which installs NumPy, SciPy, ccache and GNU time and runs
+lint, elab, test, formal and mutants. It prints the wall and CPU seconds of
+each step at the end (`build/ci_times.txt`), and `make test` and
+`make mutants` print the same for every build, run and mutant
+(`build/logs/times.txt`). Every Verilator build goes through ccache, with the
+cache in `build/ccache`, so the Verilator runtime is compiled once and a
+mutant recompiles only the files its fault changes. `make synth`,
+`make pnr`, `make gate`, `make model` and the long measurements are not part
+of CI. The EDA tools (Verilator 5.052, slang, Yosys with read_slang,
 SymbiYosys, Verible) must be on the path.
 
 The full build has `SYMBOLS = 144`, `ADC_SLICES = 48` and `MLSE_BLOCK = 24`
@@ -122,6 +129,7 @@ lists every open item.
 | Eye scan at level offset 24 LSB, PI offsets -20, 0, +20 codes | same | error fractions 0.304, 0.023, 0.218 | |
 | FFE against its float twin on the same taps | `make model` | within 0.500 LSB | 1 LSB |
 | Tracking error predicted by the loop model, pam4_53g, mid channel | `make model` | 0.064 UI at 25 dB, 0.082 UI at 21 dB | 0.06 UI |
+| Monitor counters, snapshots, eye accumulators and one histogram bin saturate and never wrap, SYMBOLS 4 | `make formal PROP=mon_counters` | proved by k-induction of depth 14 in about 40 s on one core | |
 
 Synthesis, each unit alone at full size, ASAP7 RVT slow corner, OpenSTA at
 2,604 ps before placement (`make synth`, see `doc/synthesis.rst`):
@@ -129,11 +137,38 @@ Synthesis, each unit alone at full size, ASAP7 RVT slow corner, OpenSTA at
 | Unit | Cells | Area (um2) | Worst setup slack |
 | --- | --- | --- | --- |
 | FFE output slice (144 per FFE) | 9,011 | 1,066.9 | +951 ps |
-| FFE without its slices | 7,516 | 1,114.1 | +401 ps |
-| Loop filter | 2,457 | 323.5 | +451 ps |
+| FFE without its slices | 6,934 | 1,069.2 | +348 ps |
+| TI-ADC correction and calibration | 209,801 | 27,262.6 | +451 ps |
+| Phase detector | 8,986 | 1,076.1 | +814 ps |
+| Loop filter | 2,693 | 355.3 | +587 ps |
+| Sequencer | 1,809 | 266.3 | +1,278 ps |
+| Register file | 8,894 | 1,259.1 | +1,776 ps |
+| Output path and timestamps | 5,562 | 1,069.7 | +829 ps |
 | Trellis step (288 per detector) | 8,741 | 1,057.4 | +1,041 ps |
+| Viterbi engine without its steps (6 per detector) | 1,190 | 149.6 | +958 ps |
+| Detector window | 50,596 | 18,441.9 | +2,485 ps |
+| Detector without engines, window and early DFE | 32,372 | 11,318.1 | +788 ps, without the early DFE's timing model |
+| FFE adaptation | 23,186 | 3,230.3 | +308 ps |
+| Monitor | 274,792 | 38,819.2 | +314 ps |
 
-The early DFE at 144 symbols and the other units have no figure yet. The
-FFE output slice routes on its own with no DRC violation, +533 ps of setup
-slack at the slow corner and +15.6 ps of hold slack at the fast corner
-(`make pnr UNIT=ffe_slice`). No other unit has been laid out.
+The early DFE and the level unit have no full-size figure: Yosys's abc had
+not mapped either after more than an hour of CPU time. Mapped as two
+separate tops, the DFE's 144 slicers deliver their maps 983 ps after the
+clock and its prefix and selects take 1,091 ps, which puts the stage about
+0.5 ns inside the clock, but the stage as a whole is not timed. At 16 symbols
+the level unit maps at +1,047 ps. At 16 symbols every unit adds up to about
+944,000 cells (`make synth BUILD_SIZE=reduced`), too many to lay out on the
+build machine, and at full size the TI-ADC and monitor units are too large
+to lay out even alone (`doc/synthesis.rst`).
+
+The FFE output slice routes on its own with no DRC violation, +533 ps of
+setup slack at the slow corner and +15.6 ps of hold slack at the fast corner
+(`make pnr UNIT=ffe_slice`). The trellis step routes the same way with
++441 ps of setup slack and +8.1 ps of hold slack, fmax 462 MHz
+(`make pnr UNIT=mlse_step`). No other unit has been laid out.
+
+`make gate` synthesizes the 16-symbol top and runs a reset check from X in
+Icarus and one closed-loop test on the netlist. It has not completed on the
+build machine: the top is about 1,170,000 generic cells, the ASAP7 mapping
+was stopped by the out-of-memory killer, and Icarus needed more than 9 GB to
+compile the generic netlist.
