@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Place and route one unit with the OpenROAD flow and check the result.
-# Usage: syn/pnr.sh <build-dir> <unit>
+# Usage: syn/pnr.sh <build-dir> <unit>   (NUM_CORES cores, 4 unless set)
+# The abstract of every unit is written too, for the units that use it as a macro.
 set -euo pipefail
 
 build=$(realpath -m "$1")
@@ -11,22 +12,35 @@ mkdir -p "$work"
 export TMPDIR=/tmp
 
 make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
-  HRX_UNIT="$unit" HRX_ROOT="$root" WORK_HOME="$work" NUM_CORES="$(nproc)" \
-  > "$work/flow.log" 2>&1 || { tail -30 "$work/flow.log"; exit 1; }
+  HRX_UNIT="$unit" HRX_ROOT="$root" HRX_BUILD="$build" WORK_HOME="$work" \
+  NUM_CORES="${NUM_CORES:-4}" finish generate_abstract > "$work/flow.log" 2>&1 ||
+  { tail -30 "$work/flow.log"; exit 1; }
 
 reports=$work/reports/asap7/hrx_$unit/base
-finish=$reports/6_finish.rpt
+summary=$reports/6_hrx_summary.rpt
 drc=$reports/5_route_drc.rpt
-[[ -f $finish ]] || { echo "pnr: no $finish"; exit 1; }
-[[ -f $drc ]] || { echo "pnr: no $drc"; exit 1; }
+for file in "$summary" "$drc" "$reports/6_finish.rpt"; do
+  [[ -f $file ]] || { echo "pnr: no $file"; exit 1; }
+done
 
-# Setup from the slow corner's worst path, hold from the minimum-delay paths
-setup=$(sed -n 's/^worst slack max \([-0-9.]*\).*/\1/p' "$finish" | head -1)
-hold=$(awk '/^finish /{section = $0} section ~ /path_delay min/ && / slack \(/{
-  if (best == "" || $1 < best) best = $1} END {print best}' "$finish")
-fmax=$(sed -n 's/.*fmax = \([0-9.]*\).*/\1/p' "$finish" | head -1)
+# One line per corner, then cells and unrouted nets, as summary.tcl writes them
+number='-?[0-9]+\.[0-9]'
+for corner in WC BC; do
+  grep -Eq "^corner $corner setup $number hold $number\$" "$summary" ||
+    { echo "pnr: no $corner slack in $summary"; exit 1; }
+done
+grep -Eq "^cells [0-9]+ macros [0-9]+ area $number\$" "$summary" &&
+  grep -Eq '^unrouted [0-9]+$' "$summary" || { echo "pnr: unparsed $summary"; exit 1; }
+[[ $(wc -l < "$summary") -eq 4 ]] || { echo "pnr: unparsed $summary"; exit 1; }
+fmax=$(sed -n 's/.*fmax = \([0-9.]*\).*/\1/p' "$reports/6_finish.rpt" | head -1)
+[[ -n $fmax ]] || { echo "pnr: no fmax in $reports/6_finish.rpt"; exit 1; }
 violations=$(grep -c "violation" "$drc" || true)
-[[ -n $setup && -n $hold && -n $fmax ]] || { echo "pnr: unparsed report $finish"; exit 1; }
 
-echo "pnr $unit: worst setup slack $setup ps, worst hold slack $hold ps, fmax $fmax MHz, router DRC $violations"
-awk -v s="$setup" -v h="$hold" -v d="$violations" 'BEGIN { exit !(s >= 0 && h >= 0 && d == 0) }'
+echo "pnr $unit:"
+sed 's/^/  /' "$summary"
+echo "  router DRC violations $violations, fmax $fmax MHz"
+awk -v d="$violations" '
+  /^corner/ && ($4 < 0 || $6 < 0) { bad = 1 }
+  /^unrouted/ && $2 != 0 { bad = 1 }
+  END { exit bad || d != 0 }' "$summary" || { echo "pnr $unit: FAILED"; exit 1; }
+echo "pnr $unit: passed"

@@ -4,22 +4,55 @@ export DESIGN_NAME = hrx_$(HRX_UNIT)
 export DESIGN_NICKNAME = hrx_$(HRX_UNIT)
 export VERILOG_FILES = $(addprefix $(HRX_ROOT)/,$(shell cat $(HRX_ROOT)/rtl/hrx_files.f))
 export VERILOG_INCLUDE_DIRS = $(HRX_ROOT)/rtl/common
+export VERILOG_DEFINES = -D HRX_RAM_MACRO
 export SDC_FILE = $(HRX_ROOT)/syn/pnr/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 
-# The top is laid out at 16 symbols per cycle, every other unit at full size
-ifeq ($(HRX_UNIT),top)
-export VERILOG_TOP_PARAMS = SYMBOLS 16 ADC_SLICES 16 MLSE_BLOCK 8
+# Unit size: the FFE and detector units at full width, the rest of the lane at
+# 16 symbols. Only the parameters that the unit's top declares are passed.
+HRX_TOP_FILE := $(firstword $(wildcard $(HRX_ROOT)/rtl/*/hrx_$(HRX_UNIT).sv))
+ifneq ($(filter ffe_slice ffe mlse_%,$(HRX_UNIT)),)
+HRX_SIZE := full
+else
+HRX_SIZE := reduced
 endif
+export VERILOG_TOP_PARAMS = $(shell sed -n 's/^-G\([A-Z_]*\)=\([0-9]*\)$$/\1 \2/p' \
+  $(HRX_ROOT)/rtl/hrx_$(HRX_SIZE).f | while read key value; do \
+  grep -Eq "parameter +int +$$key\b" $(HRX_TOP_FILE) && echo "$$key $$value"; done)
+
+# Histogram RAMs as the platform's one-port macro
+HRX_RAM_LIB = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS = $(HRX_RAM_LIB)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Repeated sub-units are macros, each the abstract of its own layout in the
+# same build folder (HRX_BUILD). Every trellis step of an engine is the
+# abstract of the default step, the last written position, which keeps the
+# most survivor bits.
+HRX_MACROS_ffe = ffe_slice
+HRX_MACROS_mlse_engine = mlse_step
+HRX_MACROS := $(HRX_MACROS_$(HRX_UNIT))
+HRX_ABSTRACT = $(HRX_BUILD)/pnr/$(1)/results/asap7/hrx_$(1)/base/hrx_$(1)
+$(foreach macro,$(HRX_MACROS),$(if $(wildcard $(call HRX_ABSTRACT,$(macro)).lef),,\
+  $(error no abstract of $(macro) in $(HRX_BUILD), lay it out first)))
+ADDITIONAL_LEFS += $(foreach macro,$(HRX_MACROS),$(call HRX_ABSTRACT,$(macro)).lef)
+ADDITIONAL_LIBS += $(foreach macro,$(HRX_MACROS),$(call HRX_ABSTRACT,$(macro))_WC.lib)
+export ADDITIONAL_GDS = $(foreach macro,$(HRX_MACROS),$(dir $(call HRX_ABSTRACT,$(macro)))6_final.gds)
 
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.6
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(HRX_RAM_LIB) \
+  $(foreach macro,$(HRX_MACROS),$(call HRX_ABSTRACT,$(macro))_BC.lib)
 export ADDER_MAP_FILE :=
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*
+
+# Hold repair without a buffer cap, and the summary that syn/pnr.sh reads
+export PRE_CTS_TCL = $(HRX_ROOT)/syn/pnr/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(HRX_ROOT)/syn/pnr/repair.tcl
+export POST_FINAL_REPORT_TCL = $(HRX_ROOT)/syn/pnr/summary.tcl
