@@ -43,6 +43,18 @@ ADDITIONAL_LEFS += $(foreach macro,$(HRX_MACROS),$(call HRX_ABSTRACT,$(macro)).l
 ADDITIONAL_LIBS += $(foreach macro,$(HRX_MACROS),$(call HRX_ABSTRACT,$(macro))_WC.lib)
 export ADDITIONAL_GDS = $(foreach macro,$(HRX_MACROS),$(dir $(call HRX_ABSTRACT,$(macro)))6_final.gds)
 
+# A sub-unit keeps its wires to M5 under a power ring, so that its parent
+# routes over it on M6 and M7 and connects to its ring from M6.
+ifneq ($(filter ffe_slice mlse_step,$(HRX_UNIT)),)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+ifneq ($(HRX_MACROS),)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export MACRO_ROWS_HALO_X = 2
+export MACRO_ROWS_HALO_Y = 2
+endif
+
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.6
 export CORNER = WC
