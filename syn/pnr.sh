@@ -35,11 +35,14 @@ grep -Eq "^cells [0-9]+ macros [0-9]+ area $number\$" "$summary" &&
 fmax=$(sed -n 's/.*fmax = \([0-9.]*\).*/\1/p' "$reports/6_finish.rpt" | head -1)
 [[ -n $fmax ]] || { echo "pnr: no fmax in $reports/6_finish.rpt"; exit 1; }
 violations=$(grep -c "violation" "$drc" || true)
+routed=$(sed -n 's/.*DRT-0199\] *Number of violations = \([0-9]*\).*/\1/p' \
+  "$work/logs/asap7/hrx_$unit/base/5_2_route.log" | tail -1)
+[[ -n $routed ]] || { echo "pnr: no final violation count in 5_2_route.log"; exit 1; }
 
 echo "pnr $unit:"
 sed 's/^/  /' "$summary"
-echo "  router DRC violations $violations, fmax $fmax MHz"
-awk -v d="$violations" '
+echo "  router DRC violations $violations (last pass $routed), fmax $fmax MHz"
+awk -v d="$((violations + routed))" '
   /^corner/ && ($4 < 0 || $6 < 0) { bad = 1 }
   /^unrouted/ && $2 != 0 { bad = 1 }
   END { exit bad || d != 0 }' "$summary" || { echo "pnr $unit: FAILED"; exit 1; }
