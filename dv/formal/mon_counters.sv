@@ -328,10 +328,10 @@ module hrx_mon_counters
 
   always_comb begin
     unique case (watch_level)
-      2'd0: watch_stored = u_dut.u_hist.g_ram[0].u_ram.mem[watch_bin];
-      2'd1: watch_stored = u_dut.u_hist.g_ram[1].u_ram.mem[watch_bin];
-      2'd2: watch_stored = u_dut.u_hist.g_ram[2].u_ram.mem[watch_bin];
-      default: watch_stored = u_dut.u_hist.g_ram[3].u_ram.mem[watch_bin];
+      2'd0: watch_stored = u_dut.u_hist.g_ram[0].u_ram.g_array.mem[watch_bin];
+      2'd1: watch_stored = u_dut.u_hist.g_ram[1].u_ram.g_array.mem[watch_bin];
+      2'd2: watch_stored = u_dut.u_hist.g_ram[2].u_ram.g_array.mem[watch_bin];
+      default: watch_stored = u_dut.u_hist.g_ram[3].u_ram.g_array.mem[watch_bin];
     endcase
   end
 
