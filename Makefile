@@ -88,17 +88,21 @@ clean:
 
 FORCE:
 
-# Synthesis: make synth [UNIT=<name>] maps each unit for ASAP7 and times it
-.PHONY: synth
+# Synthesis: make synth [UNIT="<name> ..."] maps each unit for ASAP7 and times it
+.PHONY: synth synth-lane
 synth:
 	bash syn/synth.sh $(BUILD) $(UNIT)
+
+# The lane's figure from the unit results already in $(BUILD)/synth
+synth-lane:
+	SYNTH_LANE_ONLY=1 bash syn/synth.sh $(BUILD)
 
 # Layout: make pnr [UNIT=<name>] runs the OpenROAD flow on one unit
 .PHONY: pnr
 pnr:
 	bash syn/pnr.sh $(BUILD) $(or $(UNIT),ffe_slice)
 
-# Gate level: make gate synthesizes the 16-symbol top and runs the reset and closed-loop checks on it
+# Gate level: make gate [GATE_SIZE=small|reduced] synthesizes the top and runs the reset and closed-loop checks on it
 .PHONY: gate
 gate:
 	bash syn/gate.sh $(BUILD)

@@ -2,7 +2,7 @@
 set top $::env(HRX_TOP)
 set out $::env(HRX_OUT)
 
-foreach lib [concat $::env(HRX_LIBS) $::env(HRX_DFF_LIB)] {
+foreach lib [concat $::env(HRX_LIBS) $::env(HRX_DFF_LIB) $::env(HRX_MACRO_LIBS)] {
   read_liberty $lib
 }
 # Units below this one are linked through their timing models

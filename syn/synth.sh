@@ -1,10 +1,10 @@
 #!/usr/bin/env bash
 # Per-unit synthesis and timing for ASAP7.
-# Usage: syn/synth.sh <build-dir> [unit]   (SYNTH_JOBS Yosys jobs at a time)
+# Usage: syn/synth.sh <build-dir> [unit ...]   (SYNTH_JOBS Yosys jobs at a time)
 set -euo pipefail
 
 build=${1:?build directory}
-only=${2:-}
+only=${*:2}
 jobs=${SYNTH_JOBS:-2}
 out=$build/synth
 export TMPDIR=/tmp
@@ -30,6 +30,7 @@ csr          rtl/csr/hrx_csr.sv
 out          rtl/out/hrx_out.sv
 adapt        rtl/adapt/hrx_adapt.sv
 mon          rtl/mon/hrx_mon.sv
+top          rtl/top/hrx_top.sv
 TABLE
 }
 
@@ -43,10 +44,14 @@ expand_units() {
 
 table=$(expand_units)
 mapfile -t units <<< "$table"
+mapfile -t all_units <<< "$table"
 modules=$(printf '%s\n' "${units[@]}" | awk '{print $2}' | xargs)
 if [[ -n $only ]]; then
-  mapfile -t units < <(printf '%s\n' "${units[@]}" | awk -v u="$only" '$1 == u')
-  [[ ${#units[@]} -eq 1 ]] || { echo "synth: no unit $only" >&2; exit 1; }
+  for name in $only; do
+    printf '%s\n' "${units[@]}" | awk -v u="$name" '$1 == u' | grep -q . ||
+      { echo "synth: no unit $name" >&2; exit 1; }
+  done
+  mapfile -t units < <(printf '%s\n' "${units[@]}" | awk -v u=" $only " 'index(u, " " $1 " ")')
 fi
 
 # Liberty files, unpacked once because abc reads plain text only
@@ -61,6 +66,7 @@ for lib in AO OA SIMPLE INVBUF; do
 done
 export HRX_LIBS=$libs
 export HRX_DFF_LIB=$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+export HRX_MACRO_LIBS=$lib_dir/fakeram7_256x32.lib
 export HRX_PERIOD=2604
 
 # Parameters from the shipped file list, full size unless BUILD_SIZE=reduced
@@ -92,11 +98,55 @@ synth_unit() {
     return 1
   }
 }
-export -f synth_unit
+# Instances of other units and macros in each unit of the table, for the
+# lane's figure. Only elaboration, so a unit has its counts before its own
+# synthesis has a figure.
+count_unit() {
+  local name=$1 module=$2 path=$3 file=$out/instances/$1.txt gparams="" param source
+  if [[ -s $file ]]; then
+    local stale=0
+    for source in $HRX_SOURCES rtl/hrx_${BUILD_SIZE:-full}.f; do
+      [[ $source -nt $file ]] && stale=1
+    done
+    [[ $stale = 0 ]] && return 0
+  fi
+  rm -f "$file"
+  for param in $params ${*:4}; do
+    local key=${param#-G}
+    key=${key%%=*}
+    grep -Eq "parameter +int +$key\b" "$path" && gparams+=" $param"
+  done
+  local blackbox_args=""
+  for other in $(echo " $modules " | sed "s/ $module / /"); do
+    blackbox_args+=" --blackboxed-module $other"
+  done
+  local script="read_liberty -lib $HRX_MACRO_LIBS; read_slang --unroll-limit=100000"
+  script+=" -DHRX_RAM_MACRO -I rtl/common $gparams $blackbox_args --top $module $(echo $HRX_SOURCES);"
+  script+=" hierarchy -top $module; tee -q -o $file.tmp stat"
+  yosys -q -l "$out/instances/$name.log" -p "$script" > /dev/null || {
+    echo "synth: instance count failed for $name, see $out/instances/$name.log" >&2
+    return 1
+  }
+  mv "$file.tmp" "$file"
+}
+
+export -f synth_unit count_unit
 export out params modules
 
-# Yosys jobs in parallel, then timing for each unit
+# Instance counts, and with SYNTH_LANE_ONLY set only the lane's figure from
+# the results already in the folder
 status=0
+mkdir -p "$out/instances"
+printf '%s\n' "${all_units[@]}" | xargs -P "$jobs" -L 1 bash -c 'count_unit "$@"' _ || status=1
+lane() {
+  python3 syn/report.py --lane "$out" $(printf '%s\n' "${all_units[@]}" | awk '{print $1}')
+}
+if [[ -n ${SYNTH_LANE_ONLY:-} ]]; then
+  lane || status=1
+  exit $status
+fi
+
+# Yosys jobs in parallel, then timing for each unit
 printf '%s\n' "${units[@]}" | xargs -P "$jobs" -L 1 bash -c 'synth_unit "$@"' _ || status=1
 
 for unit in "${units[@]}"; do
@@ -110,4 +160,10 @@ for unit in "${units[@]}"; do
 done
 
 python3 syn/report.py "$out" $(printf '%s\n' "${units[@]}" | awk '{print $1}') || status=1
+# The lane's figure needs every unit, so only a run of the whole table fails on it
+if [[ -z $only ]]; then
+  lane || status=1
+else
+  lane || true
+fi
 exit $status

@@ -4,8 +4,10 @@ set out $::env(HRX_OUT)
 set libs $::env(HRX_LIBS)
 set dff_lib $::env(HRX_DFF_LIB)
 
+set macro_libs $::env(HRX_MACRO_LIBS)
+
 # Cell views, so the checks see the library pins
-foreach lib [concat $libs $dff_lib] {
+foreach lib [concat $libs $dff_lib $macro_libs] {
   yosys read_liberty -lib -ignore_miss_dir -setattr blackbox $lib
 }
 
@@ -16,7 +18,8 @@ foreach module $::env(HRX_BLACKBOX) {
 }
 
 # The 144-symbol decision prefix unrolls past the default loop limit.
-yosys read_slang --unroll-limit=100000 -I rtl/common {*}$::env(HRX_PARAMS) \
+# HRX_RAM_MACRO puts the RAM macros in place of the wrapper's arrays.
+yosys read_slang --unroll-limit=100000 -DHRX_RAM_MACRO -I rtl/common {*}$::env(HRX_PARAMS) \
   {*}$blackbox_args --top $top {*}$::env(HRX_SOURCES)
 yosys hierarchy -check -top $top
 yosys synth -top $top -flatten -booth -noabc
@@ -50,7 +53,11 @@ yosys autoname
 yosys check -assert
 
 # Results
-yosys tee -q -o $out/stat.txt stat -liberty $dff_lib {*}$lib_args -top $top
+set macro_args {}
+foreach lib $macro_libs {
+  lappend macro_args -liberty $lib
+}
+yosys tee -q -o $out/stat.txt stat -liberty $dff_lib {*}$lib_args {*}$macro_args -top $top
 yosys write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
 
 # Black boxes keep their parameter overrides, which the timing models do not

@@ -190,6 +190,15 @@ The next read of any bin comes after this write, so a bin hit by two samples
 in a row is counted twice and needs no forwarding. At most one RAM is read or
 written in any cycle, and never both in one cycle.
 
+The RAM's read data is valid only in the cycle after a read, as the PDK's
+one-port macro gives it. The write slot uses the count read in the slot just
+before it, and a HIST_DATA answer is taken in the cycle after its read, so
+nothing relies on the output holding its value. To keep it that way, the
+wrapper's behavioural array drives unknown read data after a write or an idle
+cycle, which Verilator's ``--x-assign unique`` turns into a random value.
+With ``HRX_RAM_MACRO`` defined, as synthesis and layout do, the wrapper
+instances the ASAP7 macro ``fakeram7_256x32`` for each of the four RAMs.
+
 Clear sweep
 ~~~~~~~~~~~
 
