@@ -137,8 +137,8 @@ histogram RAMs are flops here) and the 16 FFE slices 144,000. That is about
 The full-width FFE fits only unit by unit. Flat it is 1,304,518 cells. The
 slice (9,011 cells) has been laid out on its own (``make pnr UNIT=ffe_slice``).
 The FFE's own level is 6,934 cells plus 144 slice blocks, which is small
-enough, but ``syn/pnr.sh`` does not yet build the slice abstract that such a
-run needs, so it has not been tried.
+enough. ``syn/pnr.sh`` writes the abstract of every unit it lays out, and
+the FFE takes the slice's as its macro (see Layout below).
 
 The full-width MLSE is 2.6 million cells flat without the early DFE, so it too
 can only be laid out unit by unit. The trellis step (8,741 cells) and the
@@ -150,3 +150,150 @@ DFE at 144 symbols fits is open until it has a figure.
 Two units do not fit even alone at full size: the TI-ADC correction
 (209,801 cells) and the monitor (274,792 cells). They would have to be split
 into blocks, as the FFE is.
+
+Layout
+------
+
+``make pnr UNIT=<unit> BUILD=<dir>`` takes one unit through the stock
+OpenROAD flow (``$FLOW_HOME``) into ``<dir>/pnr/<unit>``, and
+``syn/pnr.sh`` then checks the reports. Every unit uses the same
+configuration (``syn/pnr/config.mk``) and constraints
+(``syn/pnr/constraint.sdc``), and the flow runs on ``NUM_CORES`` cores
+(4 unless set).
+
+.. code-block:: text
+
+   make pnr UNIT=seq BUILD=../layout
+   make pnr UNIT=ffe BUILD=../layout       # after ffe_slice in the same folder
+   NUM_CORES=8 make pnr UNIT=csr BUILD=../layout
+
+The units of the lane (``tiadc``, ``lvl``, ``pd``, ``lf``, ``seq``, ``csr``,
+``out``, ``adapt`` and ``mon``) are laid out at 16 symbols, with the
+parameters of ``rtl/hrx_reduced.f`` (``SYMBOLS = 16``, ``ADC_SLICES = 16``,
+``MLSE_BLOCK = 8``). The FFE and the detector are laid out at full width
+unit by unit (``ffe_slice``, ``ffe``, ``mlse_step``, ``mlse_engine``,
+``mlse_window``, ``mlse_dfe`` at 144 symbols and ``mlse``), with the
+parameters of ``rtl/hrx_full.f``. Only the parameters that the unit's top
+declares are passed to it.
+
+The constraints are the 2,604 ps clock, and on every data port a maximum
+delay of 20 % of the period and a minimum delay of zero. Both corners of
+the platform are timed, WC (slow) and BC (fast), and the design is sized
+at WC.
+
+Macros
+~~~~~~
+
+The histogram RAMs of the monitor are the platform's one-port macro
+``fakeram7_256x32``. The configuration defines ``HRX_RAM_MACRO``, which
+makes ``hrx_ram_sp`` instance the macro in place of its array, and lists
+the macro's LEF and Liberty. The macro has a Liberty view at one corner
+only, which is read at both. It has no GDS, so ``GDS_ALLOW_EMPTY`` lets
+the final GDS keep it as an empty cell.
+
+A unit that contains a repeated sub-unit takes that sub-unit as a macro:
+the abstract (LEF and a Liberty model per corner) that the flow's
+``generate_abstract`` writes from the sub-unit's own routed layout.
+``syn/pnr.sh`` writes the abstract of every unit it lays out, and the parent
+reads it from the same build folder, so the sub-unit must be laid out
+first. The pairs are:
+
+===============  ==========================
+Unit             Macros
+===============  ==========================
+``ffe``          144 of ``ffe_slice``
+``mlse_engine``  48 of ``mlse_step``
+``mon``          4 of ``fakeram7_256x32``
+===============  ==========================
+
+The trellis steps of an engine differ only in how many survivor positions
+they keep (the ``STEP`` parameter), and their ports are the same. Every step
+is therefore placed as the abstract of the default step, the last written
+position, which keeps all 24 positions and is the largest. A sub-unit
+routes on M2 to M5 inside a power ring, so that the parent routes over it
+on M6 and M7 and connects its own grid to the ring from M6.
+
+The detector's own level (``mlse``) would take the engines, the window and
+the early DFE as macros in the same way. None of the three has a routed
+layout yet, so the flow stops at once with a message naming the missing
+abstract.
+
+Hold repair
+~~~~~~~~~~~
+
+Every input port of a unit drives a flop through at most a little logic,
+and its minimum delay is zero. Once the clock tree is built, each such flop
+sees about one tree latency of hold violation, up to about 80 ps.
+The resizer stops by default when its new buffers reach 20 % of the cells,
+which the configuration copies alone exceed (the sequencer needed 885 hold
+buffers for 378 flops). ``syn/pnr/repair.tcl`` therefore runs the flow's
+timing repair with no such cap, after clock tree synthesis and after global
+routing. The constraint itself is unchanged.
+
+Checks
+~~~~~~
+
+After the final report, ``syn/pnr/summary.tcl`` writes
+``6_hrx_summary.rpt``: the worst setup and hold slack at each corner, the
+cell count and area (without taps, fillers and decaps, with macros counted
+as cells) and the number of signal nets with two or more pins and no wire.
+``syn/pnr.sh`` prints that file, the router's DRC count and the fmax of the
+final report, and fails when:
+
+* the flow fails, or a report (``6_hrx_summary.rpt``, ``5_route_drc.rpt``,
+  ``6_finish.rpt``) is missing,
+* a line of the summary cannot be read, a corner has no constrained path,
+  or the final report has no fmax,
+* the router's last pass has no violation count in its log,
+* any setup or hold slack at WC or BC is negative,
+* a net is unrouted, or the router's DRC report or its last pass has a
+  violation.
+
+Results
+~~~~~~~
+
+ASAP7, 2,604 ps, after detailed routing with parasitics from the flow's
+extraction. Cells and area are those of the routed netlist, including the
+clock tree and the hold buffers. Every row was measured with
+``make pnr UNIT=<unit>`` with one build folder outside the repository,
+on 4 cores, one unit at a time, while other builds shared the machine.
+
+.. layout-table
+
+========  ============  =====  ==========  ========  =======  ========  =======  ======  ===  =====================
+Unit      Size          Cells  Area (um2)  WC setup  WC hold  BC setup  BC hold  Routed  DRC  Command
+========  ============  =====  ==========  ========  =======  ========  =======  ======  ===  =====================
+``seq``   no parameter  3,903  432.3       +910.3    +29.2    +1,555.3  +5.9     yes     0    ``make pnr UNIT=seq``
+========  ============  =====  ==========  ========  =======  ========  =======  ======  ===  =====================
+
+The sequencer has no size parameter, so it is the same at every build size.
+Every hold slack above is positive only because of the hold buffers of the
+repair described above.
+
+The other units have not been laid out with this configuration. Their
+settings are in place but have not been exercised by a run:
+
+===============  ==========  ==================================================
+Unit             Size        State
+===============  ==========  ==================================================
+``lf``           16 symbols  queued behind the sequencer, not finished
+``pd``           16 symbols  not reached
+``out``          16 symbols  not reached
+``csr``          16 symbols  not reached
+``adapt``        16 symbols  not reached
+``lvl``          16 symbols  not reached
+``mon``          16 symbols  not reached, with its four RAM macros
+``tiadc``        16 symbols  not reached
+``ffe_slice``    full        laid out before with all layers and no ring
+                             (+533 ps setup at WC, +15.6 ps hold at BC),
+                             not yet as a block
+``mlse_step``    full        laid out before with all layers and no ring
+                             (+441 ps setup, +8.1 ps hold), not yet as a
+                             block
+``ffe``          full        needs the abstract of ``ffe_slice``
+``mlse_engine``  full        needs the abstract of ``mlse_step``
+``mlse_window``  full        50,596 cells, about two hours of routing alone
+``mlse_dfe``     144         not reached
+``mlse``         full        needs the abstracts of the engine, window and
+                             early DFE
+===============  ==========  ==================================================
