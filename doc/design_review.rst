@@ -115,8 +115,9 @@ test does not exist yet, the last column says so.
      - high
      - The FFE output slice and the trellis step are modules of their own
        that can be laid out alone.
-     - ``make pnr`` routes the FFE output slice alone. The reduced top and
-       the full-width units are not laid out yet.
+     - ``make pnr UNIT=<unit>`` lays out one unit, with sub-units as
+       macros from their own abstracts. The units laid out so far are
+       listed in ``doc/synthesis.rst``.
    * - 12
      - The signal first arrives 5,000 blocks after reset with a watchdog of
        4,000 blocks. A watchdog started at reset has already expired, so
