@@ -225,8 +225,9 @@ Every input port of a unit drives a flop through at most a little logic,
 and its minimum delay is zero. Once the clock tree is built, each such flop
 sees about one tree latency of hold violation, up to about 80 ps.
 The resizer stops by default when its new buffers reach 20 % of the cells,
-which the configuration copies alone exceed (the sequencer needed 885 hold
-buffers for 378 flops). ``syn/pnr/repair.tcl`` therefore runs the flow's
+which the configuration copies alone exceed. With the cap, the
+sequencer's run stopped in clock tree synthesis after 654 buffers with
+-29 ps of hold slack left. Without it, 885 buffers fixed its 378 flops. ``syn/pnr/repair.tcl`` therefore runs the flow's
 timing repair with no such cap, after clock tree synthesis and after global
 routing. The constraint itself is unchanged.
 
