@@ -265,6 +265,7 @@ on 4 cores, one unit at a time, while other builds shared the machine.
 Unit      Size          Cells  Area (um2)  WC setup  WC hold  BC setup  BC hold  Routed  DRC  Command
 ========  ============  =====  ==========  ========  =======  ========  =======  ======  ===  =====================
 ``seq``   no parameter  3,903  432.3       +910.3    +29.2    +1,555.3  +5.9     yes     0    ``make pnr UNIT=seq``
+``lf``    16 symbols    4,933  582.4       +393.8    +21.2    +1,332.9  +3.9     yes     0    ``make pnr UNIT=lf``
 ========  ============  =====  ==========  ========  =======  ========  =======  ======  ===  =====================
 
 The sequencer has no size parameter, so it is the same at every build size.
@@ -277,8 +278,7 @@ settings are in place but have not been exercised by a run:
 ===============  ==========  ==================================================
 Unit             Size        State
 ===============  ==========  ==================================================
-``lf``           16 symbols  queued behind the sequencer, not finished
-``pd``           16 symbols  not reached
+``pd``           16 symbols  running at the time of writing
 ``out``          16 symbols  not reached
 ``csr``          16 symbols  not reached
 ``adapt``        16 symbols  not reached
