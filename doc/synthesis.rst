@@ -196,7 +196,7 @@ the abstract (LEF and a Liberty model per corner) that the flow's
 ``generate_abstract`` writes from the sub-unit's own routed layout.
 ``syn/pnr.sh`` writes the abstract of every unit it lays out, and the parent
 reads it from the same build folder, so the sub-unit must be laid out
-first. The pairs are:
+first. The monitor's RAMs are the only other macros:
 
 ===============  ==========================
 Unit             Macros
@@ -223,13 +223,14 @@ Hold repair
 
 Every input port of a unit drives a flop through at most a little logic,
 and its minimum delay is zero. Once the clock tree is built, each such flop
-sees about one tree latency of hold violation, up to about 80 ps.
-The resizer stops by default when its new buffers reach 20 % of the cells,
-which the configuration copies alone exceed. With the cap, the
+sees about one tree latency of hold violation, up to about 80 ps. The
+resizer stops by default when its new buffers reach 20 % of the cells,
+which the configuration copies alone exceed. With that cap, the
 sequencer's run stopped in clock tree synthesis after 654 buffers with
--29 ps of hold slack left. Without it, 885 buffers fixed its 378 flops. ``syn/pnr/repair.tcl`` therefore runs the flow's
-timing repair with no such cap, after clock tree synthesis and after global
-routing. The constraint itself is unchanged.
+-29 ps of hold slack left, and without it 885 buffers fixed its 378 flops.
+``syn/pnr/repair.tcl`` therefore runs the flow's timing repair with no cap,
+after clock tree synthesis and after global routing. The constraint itself
+is unchanged.
 
 Checks
 ~~~~~~
