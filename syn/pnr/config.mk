@@ -55,7 +55,10 @@ export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 endif
 
-export CORE_UTILIZATION = 50
+# The phase detector has 796 ports on 168 um2 of cells. At 50 % its edge has
+# 780 pin positions, too few, so its core is made larger.
+HRX_UTILIZATION_pd = 20
+export CORE_UTILIZATION = $(or $(HRX_UTILIZATION_$(HRX_UNIT)),50)
 export PLACE_DENSITY = 0.6
 export CORNER = WC
 export CORNERS = WC BC
