@@ -55,9 +55,12 @@ export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 endif
 
-# The phase detector has 796 ports on 168 um2 of cells. At 50 % its edge has
-# 780 pin positions, too few, so its core is made larger.
+# Units with more ports than pin positions on the edge of a core at 50 %.
+# The edge holds about 9.7 positions per um (two tracks apart on M4 and M5).
+# The phase detector has 796 ports on 168 um2 of cells, with 780 positions
+# at 50 %, and the register file 2,040 ports.
 HRX_UTILIZATION_pd = 20
+HRX_UTILIZATION_csr = 25
 export CORE_UTILIZATION = $(or $(HRX_UTILIZATION_$(HRX_UNIT)),50)
 export PLACE_DENSITY = 0.6
 export CORNER = WC
