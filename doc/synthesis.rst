@@ -267,6 +267,7 @@ Unit      Size          Cells  Area (um2)  WC setup  WC hold  BC setup  BC hold 
 ========  ============  =====  ==========  ========  =======  ========  =======  ======  ===  =====================
 ``seq``   no parameter  3,903  432.3       +910.3    +29.2    +1,555.3  +5.9     yes     0    ``make pnr UNIT=seq``
 ``lf``    16 symbols    4,933  582.4       +393.8    +21.2    +1,332.9  +3.9     yes     0    ``make pnr UNIT=lf``
+``out``   16 symbols    3,406  430.9       +1,144.0  +11.6    +1,376.2  +6.3     yes     0    ``make pnr UNIT=out``
 ========  ============  =====  ==========  ========  =======  ========  =======  ======  ===  =====================
 
 The sequencer has no size parameter, so it is the same at every build size.
@@ -279,8 +280,9 @@ settings are in place but have not been exercised by a run:
 ===============  ==========  ==================================================
 Unit             Size        State
 ===============  ==========  ==================================================
-``pd``           16 symbols  running at the time of writing
-``out``          16 symbols  not reached
+``pd``           16 symbols  first run stopped at pin placement (796 ports,
+                             780 positions), second run with a larger core
+                             running at the time of writing
 ``csr``          16 symbols  not reached
 ``adapt``        16 symbols  not reached
 ``lvl``          16 symbols  not reached
