@@ -271,8 +271,12 @@ Unit      Size          Cells  Area (um2)  WC setup  WC hold  BC setup  BC hold 
 ========  ============  =====  ==========  ========  =======  ========  =======  ======  ===  =====================
 
 The sequencer has no size parameter, so it is the same at every build size.
-Every hold slack above is positive only because of the hold buffers of the
-repair described above.
+The hold slack of every unit rests on the buffers of the uncapped repair
+above. The phase detector and the register file get a larger core
+(``CORE_UTILIZATION`` 20 % and 25 %) because their ports need more pin
+positions than the edge of a core at 50 % has. The first run of the phase
+detector stopped at pin placement for that reason (796 ports, 780
+positions).
 
 The other units have not been laid out with this configuration. Their
 settings are in place but have not been exercised by a run:
@@ -280,14 +284,13 @@ settings are in place but have not been exercised by a run:
 ===============  ==========  ==================================================
 Unit             Size        State
 ===============  ==========  ==================================================
-``pd``           16 symbols  first run stopped at pin placement (796 ports,
-                             780 positions), second run with a larger core
-                             running at the time of writing
-``csr``          16 symbols  not reached
-``adapt``        16 symbols  not reached
-``lvl``          16 symbols  not reached
-``mon``          16 symbols  not reached, with its four RAM macros
-``tiadc``        16 symbols  not reached
+``pd``           16 symbols  second run with the larger core running at the
+                             time of writing
+``csr``          16 symbols  queued behind the phase detector
+``adapt``        16 symbols  not run, the build machine's time ran out
+``lvl``          16 symbols  not run, the build machine's time ran out
+``mon``          16 symbols  not run, the build machine's time ran out
+``tiadc``        16 symbols  not run, the build machine's time ran out
 ``ffe_slice``    full        laid out before with all layers and no ring
                              (+533 ps setup at WC, +15.6 ps hold at BC),
                              not yet as a block
@@ -296,8 +299,12 @@ Unit             Size        State
                              block
 ``ffe``          full        needs the abstract of ``ffe_slice``
 ``mlse_engine``  full        needs the abstract of ``mlse_step``
-``mlse_window``  full        50,596 cells, about two hours of routing alone
-``mlse_dfe``     144         not reached
+``mlse_window``  full        not run, 50,596 cells, about two hours of
+                             routing at the machine's usual rate
+``mlse_dfe``     144         not run, the build machine's time ran out
 ``mlse``         full        needs the abstracts of the engine, window and
                              early DFE
 ===============  ==========  ==================================================
+
+The level unit and the early DFE have been restructured since, and neither
+change is in the RTL that this configuration reads yet.
