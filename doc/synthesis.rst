@@ -267,6 +267,7 @@ Unit      Size          Cells  Area (um2)  WC setup  WC hold  BC setup  BC hold 
 ========  ============  =====  ==========  ========  =======  ========  =======  ======  ===  =====================
 ``seq``   no parameter  3,903  432.3       +910.3    +29.2    +1,555.3  +5.9     yes     0    ``make pnr UNIT=seq``
 ``lf``    16 symbols    4,933  582.4       +393.8    +21.2    +1,332.9  +3.9     yes     0    ``make pnr UNIT=lf``
+``pd``    16 symbols    1,549  170.4       +1,004.2  +17.2    +1,580.4  +2.8     yes     0    ``make pnr UNIT=pd``
 ``out``   16 symbols    3,406  430.9       +1,144.0  +11.6    +1,376.2  +6.3     yes     0    ``make pnr UNIT=out``
 ========  ============  =====  ==========  ========  =======  ========  =======  ======  ===  =====================
 
@@ -284,9 +285,7 @@ settings are in place but have not been exercised by a run:
 ===============  ==========  ==================================================
 Unit             Size        State
 ===============  ==========  ==================================================
-``pd``           16 symbols  second run with the larger core running at the
-                             time of writing
-``csr``          16 symbols  queued behind the phase detector
+``csr``          16 symbols  running at the time of writing
 ``adapt``        16 symbols  not run, the build machine's time ran out
 ``lvl``          16 symbols  not run, the build machine's time ran out
 ``mon``          16 symbols  not run, the build machine's time ran out
