@@ -19,7 +19,8 @@ rtl/mlse/hrx_mlse_step.sv
 rtl/mlse/hrx_mlse_engine.sv
 rtl/mlse/hrx_mlse_window.sv
 rtl/mlse/hrx_mlse.sv
-rtl/lvl/hrx_lvl_adder_tree.sv
+rtl/lvl/hrx_lvl_error.sv
+rtl/lvl/hrx_lvl_sign_sum.sv
 rtl/lvl/hrx_lvl.sv
 rtl/pd/hrx_pd.sv
 rtl/lf/hrx_lf.sv

@@ -18,6 +18,8 @@ ffe_slice    rtl/ffe/hrx_ffe_slice.sv
 mlse_dfe     rtl/mlse/hrx_mlse_dfe.sv
 ffe          rtl/ffe/hrx_ffe.sv
 lf           rtl/lf/hrx_lf.sv
+lvl_error    rtl/lvl/hrx_lvl_error.sv
+lvl_sum      rtl/lvl/hrx_lvl_sign_sum.sv
 lvl          rtl/lvl/hrx_lvl.sv
 mlse_step    rtl/mlse/hrx_mlse_step.sv
 mlse_engine  rtl/mlse/hrx_mlse_engine.sv

@@ -6,6 +6,9 @@
 // branch targets. The table register holds all four forms of the table side
 // by side (per-branch targets or level means, and thresholds halfway between
 // levels or at the outer midpoint), so every block at s3 picks its own form.
+// The error of one symbol and the sign sum of one branch are modules of their
+// own, so synthesis maps each once and links the 144 slices and 17 trees as
+// blocks.
 module hrx_lvl
   import hrx_pkg::*;
 #(
@@ -131,7 +134,6 @@ module hrx_lvl
   hrx_tgt_t [HRX_TARGETS-1:0] lvl_target_s4;
   logic [SYMBOLS-1:0][HRX_SYM_W-1:0] lvl_prev_s4;
   lvl_err_t [SYMBOLS-1:0] lvl_err_s4;
-  lvl_err_t lvl_err_mag_s4;
   logic [SYMBOLS-1:0][1:0] lvl_large_s4;
   logic [SYMBOLS-1:0][1:0] lvl_sign_s4;
   lvl_count_t lvl_large_count_s4;
@@ -145,6 +147,9 @@ module hrx_lvl
   logic [HRX_SYM_W-1:0] lvl_prev_s5;
   logic [SYMBOLS-1:0][1:0] lvl_sign_s5;
   logic [SYMBOLS-1:0][HRX_TARGETS-1:0] lvl_branch_s5;
+
+  // Sign sums of the block at s5
+  logic [HRX_TARGETS-1:0][SYMBOLS-1:0][1:0] lvl_branch_sign_s5;
   lvl_count_t [HRX_TARGETS-1:0] lvl_branch_sum_s5;
   lvl_row_t [HYPOTHESES-1:0] lvl_row_sum_s5;
   lvl_sum_t [HYPOTHESES-1:0] lvl_row_step_s5;
@@ -200,30 +205,32 @@ module hrx_lvl
       mlse_pd_side_s4.detect, HRX_MODE_PAM4_53G
   )].target;
 
-  assign lvl_err_mag_s4 = HRX_ERR_W'({lvl_err_mag_cfg_s4, {HRX_TGT_FRAC{1'b0}}});
-
   always_comb begin
     for (int k = 0; k < SYMBOLS; k++) begin
       lvl_prev_s4[k] = (k == 0) ? lvl_last_sym : mlse_pd_dec_s4[k-1].sym;
-      lvl_err_s4[k] = HRX_ERR_W'(hrx_tgt_t'({mlse_lvl_y_s4[k], {HRX_TGT_FRAC{1'b0}}})) -
-          HRX_ERR_W'(lvl_target_s4[{mlse_pd_dec_s4[k].sym, lvl_prev_s4[k]}]);
-      lvl_large_s4[k] = {
-        1'b0, (lvl_err_s4[k] > lvl_err_mag_s4) || (lvl_err_s4[k] < -lvl_err_mag_s4)
-      };
-      if (lvl_err_s4[k] > 0) begin
-        lvl_sign_s4[k] = 2'b01;
-      end else if (lvl_err_s4[k] < 0) begin
-        lvl_sign_s4[k] = 2'b11;
-      end else begin
-        lvl_sign_s4[k] = 2'b00;
-      end
     end
   end
 
-  hrx_lvl_adder_tree #(
-      .TERMS (SYMBOLS),
-      .TERM_W(2),
-      .SUM_W (COUNT_W)
+  // One error slice per symbol
+  for (genvar k = 0; k < SYMBOLS; k++) begin : g_symbol
+    hrx_lvl_error u_error (
+        .sample (mlse_lvl_y_s4[k]),
+        .sym    (mlse_pd_dec_s4[k].sym),
+        .prev   (lvl_prev_s4[k]),
+        .target (lvl_target_s4),
+        .err_mag(lvl_err_mag_cfg_s4),
+        .err    (lvl_err_s4[k]),
+        .exceeds(lvl_large_s4[k][0]),
+        .sign   (lvl_sign_s4[k])
+    );
+
+    assign lvl_large_s4[k][1] = 1'b0;
+  end
+
+  // The large errors go in as +1 terms, so the count uses the same tree as
+  // the branch sums.
+  hrx_lvl_sign_sum #(
+      .SYMBOLS(SYMBOLS)
   ) u_large_count (
       .term(lvl_large_s4),
       .sum (lvl_large_count_s4)
@@ -256,24 +263,17 @@ module hrx_lvl
     for (int k = 0; k < SYMBOLS; k++) begin
       lvl_branch_s5[k] = '0;
       lvl_branch_s5[k][{lvl_sym_s5[k], (k==0)?lvl_prev_s5 : lvl_sym_s5[k-1]}] = 1'b1;
+      for (int b = 0; b < HRX_TARGETS; b++) begin
+        lvl_branch_sign_s5[b][k] = lvl_branch_s5[k][b] ? lvl_sign_s5[k] : 2'b00;
+      end
     end
   end
 
   for (genvar b = 0; b < HRX_TARGETS; b++) begin : g_branch
-    logic [SYMBOLS-1:0][1:0] branch_sign;
-
-    always_comb begin
-      for (int k = 0; k < SYMBOLS; k++) begin
-        branch_sign[k] = lvl_branch_s5[k][b] ? lvl_sign_s5[k] : 2'b00;
-      end
-    end
-
-    hrx_lvl_adder_tree #(
-        .TERMS (SYMBOLS),
-        .TERM_W(2),
-        .SUM_W (COUNT_W)
+    hrx_lvl_sign_sum #(
+        .SYMBOLS(SYMBOLS)
     ) u_sign_sum (
-        .term(branch_sign),
+        .term(lvl_branch_sign_s5[b]),
         .sum (lvl_branch_sum_s5[b])
     );
   end
