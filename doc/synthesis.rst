@@ -7,7 +7,8 @@ The whole lane at 144 symbols is several million cells, far more than the
 build machine can map as one netlist. A unit that contains another therefore
 sees it as a black box and links it through the timing model that the inner
 unit's own run wrote, so the repeated modules (the FFE output slice, the
-trellis step and the Viterbi engine) are mapped once.
+trellis step, the Viterbi engine, and the level unit's error slice and sign
+tree) are mapped once.
 
 .. code-block:: text
 
@@ -56,7 +57,11 @@ scan and clock-gate cells).
   ``BUFx4`` with at most eight loads each, as placement would build it,
 * a contained unit is linked through its ``model.lib``, so the tap fan-out
   of the FFE, for example, is timed into the 144 slice models with their pin
-  capacitance and setup arcs.
+  capacitance and setup arcs,
+* a unit without a clock port (``lvl_error`` and ``lvl_sum``, which hold no
+  registers) is timed against a virtual clock from its inputs to its
+  outputs, so its model has combinational arcs and the paths of its parent
+  run through it from register to register.
 
 Because nothing is placed, long wires and the buffering of nets inside a
 unit are not modelled. Paths between units are timed only up to the register
@@ -100,6 +105,9 @@ ffe           6,934    1,069.2     +348 ps      ``cfg_epoch``, tap select, buffe
 tiadc         209,801  27,262.6    +451 ps      ``update_mu_s4``, gain step shift, saturating add, ``gain_res``
 pd            8,986    1,076.1     +814 ps      ``cfg_epoch``, mask select, term tree, ``pd_lf_cs_s5``
 lf            2,693    355.3       +587 ps      configuration copy (gear), frequency add, ``freq_s6``
+lvl_error     361      35.6        +1,863 ps    ``sym``, target select, error, ``exceeds``
+lvl_sum       1,635    215.6       +1,175 ps    ``term``, adder tree, ``sum``
+lvl           23,059   3,241.2     +204 ps      ``lvl_sym_s5``, branch decode, sign tree, row sum, ``lvl_row_step_s6``
 seq           1,809    266.3       +1,278 ps    acquisition watchdog increment
 csr           8,894    1,259.1     +1,776 ps    ``paddr``, read multiplexer, ``prdata``
 out           5,562    1,069.7     +829 ps      ``ts_wrap_fwd_s1``, UI counter add, ``ts_ui_s2``
@@ -111,13 +119,14 @@ mon           274,792  38,819.2    +314 ps      ``u_snr.symbols_q``, SNR ratio, 
 ============  =======  ==========  ===========  ================================================================
 
 The FFE row excludes its 144 slices, which add 1,297,584 cells and
-153,634 um2. The rows from ``mlse_step`` down were measured with the same
-flow in a separate build folder. The early DFE (``mlse_dfe``), the level
-unit (``lvl``) and the MLSE's own level (``mlse``, which needs the early
-DFE's timing model) have no full-size figure yet. The level unit enters
-``abc`` with 108,525 generic cells at full size, and ``abc`` had not
-finished after 63 CPU minutes, while at 16 symbols it maps in 50 s
-(19,801 cells, +1,047 ps).
+153,634 um2. The lvl row likewise excludes its 144 error slices and 17 sign
+trees, which add 79,779 cells and 8,790 um2. Flat, the level unit
+entered ``abc`` with 108,525 generic cells and had not finished after
+63 CPU minutes, while its own level now maps in 44 s. The rows from ``mlse_step`` down, and the three
+rows of the level unit, were measured with the same flow in separate build
+folders, with ``lvl_error`` and ``lvl_sum`` run before ``lvl`` in the same
+folder. The early DFE (``mlse_dfe``) and the MLSE's own level (``mlse``,
+which needs the early DFE's timing model) have no full-size figure yet.
 
 Fit on the build machine
 ------------------------

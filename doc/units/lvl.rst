@@ -215,6 +215,28 @@ of the block at s5 in cycle ``u``. A 2-bit register holds this form number.
 It resets to the form of ``HRX_CFG_DEFAULT`` (form 0), so the view resets to
 targets -384, -128, 128, 384 and thresholds -256, 0, 256.
 
+Structure
+---------
+
+The per-symbol and per-branch work sits in two small modules, each instanced
+by generate, so that synthesis maps each of them once and links the copies
+as blocks. Both hold no registers.
+
+=====================  =====================================  ===========================================================
+Module                 Instances                              Work
+=====================  =====================================  ===========================================================
+``hrx_lvl_error``      ``g_symbol[k].u_error``, one a symbol  target select by ``4 d_k + q_k``, error ``e_k``, large-error
+                                                              compare and error sign
+``hrx_lvl_sign_sum``   ``g_branch[b].u_sign_sum`` (16) and    balanced adder tree over ``SYMBOLS`` 2-bit signed terms
+                       ``u_large_count``
+=====================  =====================================  ===========================================================
+
+The branch decode stays in ``hrx_lvl``. At s5 the sign ``g_k`` goes to tree
+``4 d_k + q_k`` and a zero term to the other 15, so tree ``b`` gives
+``N(a, p)`` for ``b = 4a + p``. The large-error count uses the same tree, with
+every large error as a +1 term and the rest as 0. The row sums ``R(a)`` add
+four branch sums each.
+
 Timing
 ------
 
@@ -232,8 +254,15 @@ they do not fit the 2,604 ps cycle. A trial synthesis of the 16-symbol build
 with the single-stage update, mapped with Yosys to the ASAP7 RVT slow-corner
 library, placed and buffered in OpenROAD without timing repair, missed by
 966 ps on that path. With the split, the same flow with timing repair meets
-the cycle at 16 symbols, and its worst path is now the s5 stage. The
-144-symbol build, whose trees are four levels deeper, has not been timed.
+the cycle at 16 symbols, and its worst path is now the s5 stage.
+
+At 144 symbols the unit meets the cycle before placement with 204 ps of
+slack (``make synth UNIT=lvl``, with the error slice and the sign tree linked
+through their own timing models, see Synthesis and timing). The worst path
+runs from ``lvl_sym_s5`` through the branch decode, one sign tree
+(1,361 ps of it), the row sum and the step shift into ``lvl_row_step_s6``.
+The large-error count (``lvl_seq_errors_s5``), which goes through an error
+slice and a tree in the s4 stage, follows with 240 ps of slack.
 
 Tap adaptation
 --------------

@@ -7,7 +7,7 @@
 // by side (per-branch targets or level means, and thresholds halfway between
 // levels or at the outer midpoint), so every block at s3 picks its own form.
 // The error of one symbol and the sign sum of one branch are modules of their
-// own, so synthesis maps each once and links the 144 slices and 17 trees as
+// own, so synthesis maps each once and links the slices and the 17 trees as
 // blocks.
 module hrx_lvl
   import hrx_pkg::*;
