@@ -25,17 +25,35 @@ on its last line and exits non-zero on a failure, and a cycle watchdog
 The model and the DUT exchange everything at the falling clock edge, where
 every DUT output of the cycle has settled.
 
-=========================  ====================================================
-Part                       Function
-=========================  ====================================================
-``hrx_tb_model.cpp``       transmitter, channel, phase interpolator and ADC
-``hrx_tb_dpi.cpp``         DPI-C entry points, scoreboard, phase and timestamp
-                           measurements
-``hrx_tb_apb.svh``         APB4 requester tasks
-``hrx_tb_lane.svh``        resets, bring-up, lock wait, checked traffic
-``hrx_tb_tests.svh``       the tests
-``tb.mk``                  build and run rules, included by the Makefile
-=========================  ====================================================
+=============================  ====================================================
+Part                           Function
+=============================  ====================================================
+``hrx_tb_model.cpp``           transmitter, channel, phase interpolator and ADC
+``hrx_tb_dpi.cpp``             DPI-C entry points, scoreboard, phase and timestamp
+                               measurements
+``hrx_tb_apb.svh``             APB4 requester tasks
+``hrx_tb_lane.svh``            resets, bring-up, lock wait, checked traffic
+``hrx_tb_tests.svh``           the main tests and the test list
+``hrx_tb_tests_<area>.svh``    the tests of one area and their dispatcher
+``tb.mk``                      build and run rules, included by the Makefile
+=============================  ====================================================
+
+Every test is a task ``test_<name>``. The test list at the end of
+``hrx_tb_tests.svh`` starts each test in a process of its own with a line
+``HRX_TB_TEST(<name>)``, and each file of tests that keeps its own
+``run_<area>_test(name, found)`` dispatcher (``mlse``, ``adapt``, ``mon``)
+with a line ``HRX_TB_GROUP(<area>)``. The processes wait until power-up is
+done. Then the process that owns the name given by ``+TEST`` runs the test
+and ends the run, and an unknown name fails. A new test is one line in the
+list, or one line in its area's dispatcher, and its name in ``TB_TESTS`` of
+``tb.mk`` if CI is to run it.
+
+We keep one process per test because Verilator inlines every task a process
+calls into that process's coroutine. With all tests behind one dispatcher
+the coroutine had about 218,000 lines of C++, which gcc took more than half
+an hour to optimize at -O1. Split, the largest is a dispatcher of one area
+(about 48,000 lines), and the testbench and the design are compiled at -O1
+at both sizes.
 
 ADC and channel model
 ~~~~~~~~~~~~~~~~~~~~~

@@ -347,6 +347,35 @@ module hrx_tb
     hrx_tb_exit(failed == 0 ? 0 : 1);
   endfunction
 
+  // Test selection. Every test, and every file of tests with its own
+  // dispatcher, waits in a process of its own until power-up is done.
+  bit test_start = 1'b0;
+  bit test_listed[string];
+  int test_groups = 0;
+  int test_groups_declined = 0;
+
+`define HRX_TB_TEST(name) \
+  initial begin \
+    test_listed[`"name`"] = 1'b1; \
+    wait (test_start); \
+    if (test_name == `"name`") begin \
+      test_``name(); \
+      finish_test(); \
+    end \
+  end
+
+`define HRX_TB_GROUP(group) \
+  initial begin \
+    bit found; \
+    test_groups++; \
+    wait (test_start); \
+    if (!test_listed.exists(test_name)) begin \
+      run_``group``_test(test_name, found); \
+      if (found) finish_test(); \
+      test_groups_declined++; \
+    end \
+  end
+
   `include "hrx_tb_apb.svh"
   `include "hrx_tb_lane.svh"
   `include "hrx_tb_tests_mlse.svh"

@@ -711,33 +711,38 @@ function automatic logic [3:0] lock_window_default();
   return 4'(window);
 endfunction
 
+// Test list. Each test is started in a process of its own, so that Verilator
+// compiles it into a coroutine of its own: with every test in one process the
+// coroutine was too large for gcc to optimize. A test is added with one line
+// here, and a file of tests with its own run_<name>_test dispatcher with one
+// HRX_TB_GROUP line.
+`HRX_TB_TEST(top_acquire)
+`HRX_TB_TEST(top_sj)
+`HRX_TB_TEST(pi_wrap)
+`HRX_TB_TEST(pi_wrap_ramp)
+`HRX_TB_TEST(los_relock)
+`HRX_TB_TEST(sigdet_flap)
+`HRX_TB_TEST(reset_lane)
+`HRX_TB_TEST(reset_apb)
+`HRX_TB_TEST(commit_back2back)
+`HRX_TB_TEST(commit_inflight)
+`HRX_TB_TEST(commit_detect)
+`HRX_TB_TEST(commit_precode)
+`HRX_TB_TEST(commit_ffe_main)
+`HRX_TB_TEST(mode_switch)
+`HRX_TB_TEST(ts_relock)
+`HRX_TB_TEST(ui_pause)
+`HRX_TB_GROUP(mlse)
+`HRX_TB_GROUP(adapt)
+`HRX_TB_GROUP(mon)
+
+// Power-up, then the test's own process takes over. We return only when no
+// process took the name.
 task automatic run_test();
   for (int m = 0; m < 24; m++) for (int k = 0; k < 3; k++) latency_seen[k][m] = -1;
   power_up();
-  case (test_name)
-    "top_acquire": test_top_acquire();
-    "top_sj": test_top_sj();
-    "pi_wrap": test_pi_wrap();
-    "pi_wrap_ramp": test_pi_wrap_ramp();
-    "los_relock": test_los_relock();
-    "sigdet_flap": test_sigdet_flap();
-    "reset_lane": test_reset_lane();
-    "reset_apb": test_reset_apb();
-    "commit_back2back": test_commit_back2back();
-    "commit_inflight": test_commit_inflight();
-    "commit_detect": test_commit_detect();
-    "commit_precode": test_commit_precode();
-    "commit_ffe_main": test_commit_ffe_main();
-    "mode_switch": test_mode_switch();
-    "ts_relock": test_ts_relock();
-    "ui_pause": test_ui_pause();
-    default: begin
-      bit found;
-      found = 1'b0;
-      run_mlse_test(test_name, found);
-      if (!found) run_adapt_test(test_name, found);
-      if (!found) run_mon_test(test_name, found);
-      if (!found) check(1'b0, "setup", {"unknown test ", test_name});
-    end
-  endcase
+  test_start = 1'b1;
+  if (test_listed.exists(test_name)) forever @(test_start);
+  wait (test_groups_declined == test_groups);
+  check(1'b0, "setup", {"unknown test ", test_name});
 endtask

@@ -37,16 +37,10 @@ TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 
 tb-build: $(TB_BIN)
 
-# The tests compile into one coroutine of about 250,000 lines, which gcc
-# takes over half an hour to optimize at -O1. We compile the file that holds
-# it (the only generated file over 8 MB) at -O0 with the slow-path header.
-# The design is compiled at -O1 in the 16-symbol build, where the long runs
-# are, and at -O0 in the full build, whose few runs cost less than its
-# optimization would. The channel model and the runtime are always at -O1.
-TB_OPT_full := -O0
-TB_OPT_reduced := -O1
-TB_OPT ?= $(TB_OPT_$(BUILD_SIZE))
-TB_SEQUENCER_SIZE := 8M
+# Each test runs in a process of its own (hrx_tb_tests.svh), so that no
+# generated function is too large for gcc, and both sizes are compiled at
+# -O1. The slow path (constructors and the first evaluation) stays at -O0.
+TB_OPT ?= -O1
 TB_MODEL_OBJECTS := $(notdir $(TB_CPP:.cpp=.o))
 
 $(TB_BIN): $(TB_SOURCES) $(RTL_FILES) $(CHECKER_FILES) rtl/hrx_$(BUILD_SIZE).f
@@ -57,15 +51,8 @@ $(TB_BIN): $(TB_SOURCES) $(RTL_FILES) $(CHECKER_FILES) rtl/hrx_$(BUILD_SIZE).f
 		--top-module hrx_tb --Mdir $(TB_DIR) -o Vhrx_tb \
 		--output-split 20000 --output-groups 0 -CFLAGS "-I$(abspath dv/tb)" > $(TB_DIR)/build.log 2>&1 \
 		|| (tail -40 $(TB_DIR)/build.log; exit 1)
-	@cd $(TB_DIR) && sequencer=`find . -maxdepth 1 -name 'Vhrx_tb*.cpp' -size +$(TB_SEQUENCER_SIZE) \
-		| sed 's|^\./||; s|\.cpp$$|.o|' | tr '\n' ' '`; \
-	if [ -z "$$sequencer" ]; then echo "no generated file over $(TB_SEQUENCER_SIZE) in $(TB_DIR)"; exit 1; fi; \
-	echo "compiling $$sequencer at -O0" >> build.log; \
-	$(MAKE) -f Vhrx_tb.mk -j $(TB_JOBS) OPT_FAST=$(TB_OPT) OPT_GLOBAL=-O1 OPT_SLOW=-O0 \
+	@cd $(TB_DIR) && $(MAKE) -f Vhrx_tb.mk -j $(TB_JOBS) OPT_FAST=$(TB_OPT) OPT_GLOBAL=-O1 OPT_SLOW=-O0 \
 		--eval "$(TB_MODEL_OBJECTS): private override OPT_FAST = -O1" \
-		--eval "$$sequencer: Vhrx_tb__pch.h.slow.gch" \
-		--eval "$$sequencer: private override OPT_FAST = -O0" \
-		--eval "$$sequencer: private override VK_PCH_I_FAST = -include Vhrx_tb__pch.h.slow" \
 		default >> build.log 2>&1 || (tail -40 build.log; exit 1)
 
 $(TB_TESTS): $(TB_BIN)
