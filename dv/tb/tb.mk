@@ -33,7 +33,7 @@ TB_KNOBS := MODE PPM SEED SJ_UIPP SJ_MHZ RJ_UI SNR FROM TO RELOCKS CHANNEL DETEC
 TB_PLUSARGS := $(foreach knob,$(TB_KNOBS),$(if $($(knob)),+$(knob)=$($(knob))))
 TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 
-.PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds $(TB_TESTS)
+.PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds tb-sj-seeds $(TB_TESTS)
 
 tb-build: $(TB_BIN)
 
@@ -85,6 +85,24 @@ tb-acquire-seeds: $(TB_BIN)
 		done; \
 	done; \
 	echo "slowest lock $$worst UI, target 400000 UI"; exit $$status
+
+# Tracking target over seeds: top_sj in pam4_53g on the mid channel with
+# 0.2 UIpp at 2 MHz, the peak sampling-phase error of every seed and the worst
+tb-sj-seeds: $(TB_BIN)
+	@mkdir -p $(TB_DIR)/logs
+	@status=0; worst=0; \
+	for seed in `seq 1 $(SEEDS)`; do \
+		log=$(TB_DIR)/logs/sj_$${seed}.log; \
+		$(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed +TEST=top_sj +SEED=$$seed \
+			+MODE=pam4_53g +CHANNEL=mid +SJ_UIPP=0.2 +SJ_MHZ=2 > $$log 2>&1 || status=1; \
+		peak=`sed -n 's/.*RESULT phase_peak_ui=\([0-9.]*\).*/\1/p' $$log`; \
+		echo "seed $$seed: peak $${peak:-none} UI, `tail -1 $$log`"; \
+		if [ -z "$$peak" ]; then status=1; \
+		else worst=`echo $$peak $$worst | awk '{ print ($$1 > $$2) ? $$1 : $$2 }'`; fi; \
+	done; \
+	echo "worst peak sampling-phase error $$worst UI, target 0.06 UI"; \
+	awk -v worst=$$worst 'BEGIN { exit !(worst <= 0.06) }' || status=1; \
+	exit $$status
 
 # Detection target: dfe1 and mlse on the long channel, at least 2 million
 # symbols per SNR point, the SNR at BER 1e-4 of each and their difference
