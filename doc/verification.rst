@@ -112,7 +112,11 @@ one test, for example ``make test TEST=top_acquire MODE=pam4_53g PPM=200
 SEED=3``. ``make test`` runs the unit tests and every top-level test at its
 short default, as CI does, and
 ``make tb-acquire-seeds SEEDS=20`` runs the acquisition target over seeds 1
-to 20 at +200 and -200 ppm and prints the slowest lock. Without knobs a test
+to 20 at +200 and -200 ppm and prints the slowest lock.
+``make tb-sj-seeds SEEDS=5`` runs ``top_sj`` in pam4_53g on the mid channel
+(0.2 UIpp at 2 MHz, +200 ppm) for seeds 1 to 5, prints the peak phase error
+of each and the worst, and fails if a run fails or the worst is above
+0.06 UI. Without knobs a test
 runs pam4_53g on the mid channel at 30 dB SNR, main position 4, dfe1, Gray
 coding without precoding, random data, seed 1 and 100 ppm (200 ppm for
 ``top_acquire`` and ``top_sj``, which also defaults to 0.2 UIpp at 2 MHz).
@@ -241,20 +245,24 @@ Test                What it checks
 
 We ran ``detect_ber`` at 16 symbols with ``make tb-detect-ber
 BUILD_SIZE=reduced`` (seed 1) and, on a second build of the working tree a
-few minutes older, with the same binary run directly for seeds 1 to 3. It
+few minutes older, with the same binary run directly for seeds 1 to 3, and
+at 144 symbols with ``make tb-detect-ber BUILD_SIZE=full`` (seed 1). It
 fails the target in every run, by about as much as the reference model
 predicts (0.95 dB, ``doc/model.rst``).
 
-=======================  ====  ================  ================  =======
-Build                    Seed  mlse at 1e-4      dfe1 at 1e-4      Gain
-=======================  ====  ================  ================  =======
-``make tb-detect-ber``   1     18.91 dB          19.87 dB          0.96 dB
-older build              1     18.85 dB          19.84 dB          0.99 dB
-older build              2     18.93 dB          19.77 dB          0.84 dB
-older build              3     18.91 dB          19.82 dB          0.92 dB
-=======================  ====  ================  ================  =======
+=====================================================  ====  ============  ============  =======
+Build                                                  Seed  mlse at 1e-4  dfe1 at 1e-4  Gain
+=====================================================  ====  ============  ============  =======
+``make tb-detect-ber BUILD_SIZE=reduced``              1     18.91 dB      19.87 dB      0.96 dB
+older build, 16 symbols                                1     18.85 dB      19.84 dB      0.99 dB
+older build, 16 symbols                                2     18.93 dB      19.77 dB      0.84 dB
+older build, 16 symbols                                3     18.91 dB      19.82 dB      0.92 dB
+``make tb-detect-ber BUILD_SIZE=full``                 1     18.91 dB      19.89 dB      0.98 dB
+=====================================================  ====  ============  ============  =======
 
-The 144-symbol run has not been made. At 16 symbols ``detect_short`` passes
+At 144 symbols the points were 2.19e-4 and 8.40e-5 for mlse at 18.5 and
+19.0 dB, and 1.90e-4 and 8.38e-5 for dfe1 at 19.5 and 20.0 dB, each over
+4,000,032 bits with no drop of ``pcs_valid``. At 16 symbols ``detect_short`` passes
 with 80 dfe1 and 17 mlse bit errors in 200,000 bits each at 19.0 dB,
 ``mlse_fullscale`` passes with no bit error in 441,856 bits over 10,000
 blocks of held rails and alternating extremes, and ``detect_switch`` passes.
@@ -624,3 +632,39 @@ in ``FREQ``, so a UI slips in about 150 blocks instead of 35 and the slip
 period barely changes from one UI to the next. The direction rule then
 reverses on noise, the steps stay at the smallest size and largely cancel,
 and ``freq`` reaches only about 30 ppm by the end of ``FREQ``.
+
+Tracking at 144 symbols
+~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs used the full build with every unit in the lane and FFE
+adaptation on (ADAPT_CTRL at its reset value), in pam4_53g on the mid channel
+at 30 dB with 0.2 UIpp of jitter at 2 MHz and +200 ppm. The model's loop
+analysis predicts 0.064 UI peak at 25 dB.
+
+==============================================  ======  =============  ===========
+Run                                             Seed    Peak error     RMS error
+==============================================  ======  =============  ===========
+``make tb-sj-seeds SEEDS=5``                    1       0.0561 UI      0.0203 UI
+``make tb-sj-seeds SEEDS=5``                    2       0.0528 UI      0.0210 UI
+``make tb-sj-seeds SEEDS=5``                    3       0.0485 UI      0.0198 UI
+``make tb-sj-seeds SEEDS=5``                    4       0.0501 UI      0.0200 UI
+``make tb-sj-seeds SEEDS=5``                    5       0.0486 UI      0.0196 UI
+``make top_sj ADAPT_CTRL=302B``                 1       0.0478 UI      0.0197 UI
+``make top_sj MODE=pam4_26g``                   1       0.1398 UI      0.0792 UI
+``make top_sj MODE=nrz_26g``                    1       0.1006 UI      0.0483 UI
+==============================================  ======  =============  ===========
+
+Every pam4_53g run meets the specification's 0.06 UI, the worst (seed 1) by
+0.004 UI. The 26.5625 GBd modes are reported only.
+
+We checked that the sampling phase does not move while the taps adapt. A
+copy of ``hrx_ph_block`` that prints the mean data-relative phase of every
+block was linked into the testbench for this check and not kept. For seed 1,
+with FFE adaptation on and off, the block means of the 600-block window were
+fitted with a constant, a slope and the 2 MHz sinusoid. The slope moves the phase by -0.0012 UI over the window
+with adaptation and by +0.0008 UI without, the sinusoid's amplitude is 0.025
+and 0.024 UI, and the block means wander about the fit by up to 0.016 UI (two
+PI steps) in both. The peak is set where that wander meets a crest of the
+jitter, at block 40 of the window with adaptation and at block 598 without,
+so the 0.008 UI between the two runs is the loop's own wander and not a drift
+of the lock point.
