@@ -51,8 +51,8 @@ list, or one line in its area's dispatcher, and its name in ``TB_TESTS`` of
 We keep one process per test because Verilator inlines every task a process
 calls into that process's coroutine. With all tests behind one dispatcher
 the coroutine had about 218,000 lines of C++, which gcc took more than half
-an hour to optimize at -O1. Split, the largest is a dispatcher of one area
-(about 48,000 lines), and the testbench and the design are compiled at -O1
+an hour to optimize at -O1. Split, the largest is the dispatcher of one area
+(fewer than 50,000 lines), and the testbench and the design are compiled at -O1
 at both sizes.
 
 ADC and channel model
@@ -535,6 +535,37 @@ Test                  144     16       Reason
 other tests                   yes      the rest of ``TB_TESTS_MLSE``, ``TB_TESTS_ADAPT`` and
                                        ``TB_TESTS_MON``
 ====================  ======  =======  ========================================================
+
+Build and run times
+~~~~~~~~~~~~~~~~~~~
+
+We timed ``make tb-build TB_JOBS=2`` from an empty build folder at each size
+before and after the tests were given a process each, and the top-level
+runs of both CI lists (two at a time, seed 1). The machine was shared and
+heavily loaded (a load average of about 30 on 8 cores), so the wall times
+vary by a factor of two and the CPU times (user plus system, in seconds) are
+the figures to compare.
+
+=====================================  ===========  ==========  ===========  ==========
+Step                                   Wall before  CPU before  Wall after   CPU after
+=====================================  ===========  ==========  ===========  ==========
+144 symbols, Verilation                594          288         917          144
+144 symbols, C++                       1,068        430         1,313        966
+16 symbols, Verilation                 537          223         283          64
+16 symbols, C++                        857          309         1,252        484
+``TB_TESTS_FULL``, 5 runs              1,833        275         108          40
+``TB_TESTS_REDUCED``, 23 runs          1,232        211         1,042        162
+``top_acquire`` at 144 symbols         137          20.2        11.7         2.8
+``top_acquire`` at 16 symbols          12.2         2.0         11.5         1.6
+=====================================  ===========  ==========  ===========  ==========
+
+Verilation now takes half the CPU time at 144 symbols and under a third at
+16. The C++ compile takes more, because the tests and, in the full build,
+the design are now optimized, and a 144-symbol run needs about a seventh of
+the CPU time it did. For the CI's top-level work alone (both builds and both
+lists) the CPU total goes from 1,735 s to 1,859 s, so the split does not
+shorten CI by itself. The long runs at 144 symbols gain most. Every result
+line of both lists was the same before and after.
 
 Measurements
 ------------
