@@ -25,17 +25,35 @@ on its last line and exits non-zero on a failure, and a cycle watchdog
 The model and the DUT exchange everything at the falling clock edge, where
 every DUT output of the cycle has settled.
 
-=========================  ====================================================
-Part                       Function
-=========================  ====================================================
-``hrx_tb_model.cpp``       transmitter, channel, phase interpolator and ADC
-``hrx_tb_dpi.cpp``         DPI-C entry points, scoreboard, phase and timestamp
-                           measurements
-``hrx_tb_apb.svh``         APB4 requester tasks
-``hrx_tb_lane.svh``        resets, bring-up, lock wait, checked traffic
-``hrx_tb_tests.svh``       the tests
-``tb.mk``                  build and run rules, included by the Makefile
-=========================  ====================================================
+=============================  ====================================================
+Part                           Function
+=============================  ====================================================
+``hrx_tb_model.cpp``           transmitter, channel, phase interpolator and ADC
+``hrx_tb_dpi.cpp``             DPI-C entry points, scoreboard, phase and timestamp
+                               measurements
+``hrx_tb_apb.svh``             APB4 requester tasks
+``hrx_tb_lane.svh``            resets, bring-up, lock wait, checked traffic
+``hrx_tb_tests.svh``           the main tests and the test list
+``hrx_tb_tests_<area>.svh``    the tests of one area and their dispatcher
+``tb.mk``                      build and run rules, included by the Makefile
+=============================  ====================================================
+
+Every test is a task ``test_<name>``. The test list at the end of
+``hrx_tb_tests.svh`` starts each test in a process of its own with a line
+``HRX_TB_TEST(<name>)``, and each file of tests that keeps its own
+``run_<area>_test(name, found)`` dispatcher (``mlse``, ``adapt``, ``mon``)
+with a line ``HRX_TB_GROUP(<area>)``. The processes wait until power-up is
+done. Then the process that owns the name given by ``+TEST`` runs the test
+and ends the run, and an unknown name fails. A new test is one line in the
+list, or one line in its area's dispatcher, and its name in ``TB_TESTS`` of
+``tb.mk`` if CI is to run it.
+
+We keep one process per test because Verilator inlines every task a process
+calls into that process's coroutine. With all tests behind one dispatcher
+the coroutine had about 218,000 lines of C++, which gcc took more than half
+an hour to optimize at -O1. Split, the largest is the dispatcher of one area
+(fewer than 50,000 lines), and the testbench and the design are compiled at -O1
+at both sizes.
 
 ADC and channel model
 ~~~~~~~~~~~~~~~~~~~~~
@@ -94,7 +112,11 @@ one test, for example ``make test TEST=top_acquire MODE=pam4_53g PPM=200
 SEED=3``. ``make test`` runs the unit tests and every top-level test at its
 short default, as CI does, and
 ``make tb-acquire-seeds SEEDS=20`` runs the acquisition target over seeds 1
-to 20 at +200 and -200 ppm and prints the slowest lock. Without knobs a test
+to 20 at +200 and -200 ppm and prints the slowest lock.
+``make tb-sj-seeds SEEDS=5`` runs ``top_sj`` in pam4_53g on the mid channel
+(0.2 UIpp at 2 MHz, +200 ppm) for seeds 1 to 5, prints the peak phase error
+of each and the worst, and fails if a run fails or the worst is above
+0.06 UI. Without knobs a test
 runs pam4_53g on the mid channel at 30 dB SNR, main position 4, dfe1, Gray
 coding without precoding, random data, seed 1 and 100 ppm (200 ppm for
 ``top_acquire`` and ``top_sj``, which also defaults to 0.2 UIpp at 2 MHz).
@@ -223,20 +245,24 @@ Test                What it checks
 
 We ran ``detect_ber`` at 16 symbols with ``make tb-detect-ber
 BUILD_SIZE=reduced`` (seed 1) and, on a second build of the working tree a
-few minutes older, with the same binary run directly for seeds 1 to 3. It
+few minutes older, with the same binary run directly for seeds 1 to 3, and
+at 144 symbols with ``make tb-detect-ber BUILD_SIZE=full`` (seed 1). It
 fails the target in every run, by about as much as the reference model
 predicts (0.95 dB, ``doc/model.rst``).
 
-=======================  ====  ================  ================  =======
-Build                    Seed  mlse at 1e-4      dfe1 at 1e-4      Gain
-=======================  ====  ================  ================  =======
-``make tb-detect-ber``   1     18.91 dB          19.87 dB          0.96 dB
-older build              1     18.85 dB          19.84 dB          0.99 dB
-older build              2     18.93 dB          19.77 dB          0.84 dB
-older build              3     18.91 dB          19.82 dB          0.92 dB
-=======================  ====  ================  ================  =======
+=====================================================  ====  ============  ============  =======
+Build                                                  Seed  mlse at 1e-4  dfe1 at 1e-4  Gain
+=====================================================  ====  ============  ============  =======
+``make tb-detect-ber BUILD_SIZE=reduced``              1     18.91 dB      19.87 dB      0.96 dB
+older build, 16 symbols                                1     18.85 dB      19.84 dB      0.99 dB
+older build, 16 symbols                                2     18.93 dB      19.77 dB      0.84 dB
+older build, 16 symbols                                3     18.91 dB      19.82 dB      0.92 dB
+``make tb-detect-ber BUILD_SIZE=full``                 1     18.91 dB      19.89 dB      0.98 dB
+=====================================================  ====  ============  ============  =======
 
-The 144-symbol run has not been made. At 16 symbols ``detect_short`` passes
+At 144 symbols the points were 2.19e-4 and 8.40e-5 for mlse at 18.5 and
+19.0 dB, and 1.90e-4 and 8.38e-5 for dfe1 at 19.5 and 20.0 dB, each over
+4,000,032 bits with no drop of ``pcs_valid``. At 16 symbols ``detect_short`` passes
 with 80 dfe1 and 17 mlse bit errors in 200,000 bits each at 19.0 dB,
 ``mlse_fullscale`` passes with no bit error in 441,856 bits over 10,000
 blocks of held rails and alternating extremes, and ``detect_switch`` passes.
@@ -510,6 +536,37 @@ other tests                   yes      the rest of ``TB_TESTS_MLSE``, ``TB_TESTS
                                        ``TB_TESTS_MON``
 ====================  ======  =======  ========================================================
 
+Build and run times
+~~~~~~~~~~~~~~~~~~~
+
+We timed ``make tb-build TB_JOBS=2`` from an empty build folder at each size
+before and after the tests were given a process each, and the top-level
+runs of both CI lists (two at a time, seed 1). The machine was shared and
+heavily loaded (a load average of about 30 on 8 cores), so the wall times
+vary by a factor of two and the CPU times (user plus system, in seconds) are
+the figures to compare.
+
+=====================================  ===========  ==========  ===========  ==========
+Step                                   Wall before  CPU before  Wall after   CPU after
+=====================================  ===========  ==========  ===========  ==========
+144 symbols, Verilation                594          288         917          144
+144 symbols, C++                       1,068        430         1,313        966
+16 symbols, Verilation                 537          223         283          64
+16 symbols, C++                        857          309         1,252        484
+``TB_TESTS_FULL``, 5 runs              1,833        275         108          40
+``TB_TESTS_REDUCED``, 23 runs          1,232        211         1,042        162
+``top_acquire`` at 144 symbols         137          20.2        11.7         2.8
+``top_acquire`` at 16 symbols          12.2         2.0         11.5         1.6
+=====================================  ===========  ==========  ===========  ==========
+
+Verilation now takes half the CPU time at 144 symbols and under a third at
+16. The C++ compile takes more, because the tests and, in the full build,
+the design are now optimized, and a 144-symbol run needs about a seventh of
+the CPU time it did. For the CI's top-level work alone (both builds and both
+lists) the CPU total goes from 1,735 s to 1,859 s, so the split does not
+shorten CI by itself. The long runs at 144 symbols gain most. Every result
+line of both lists was the same before and after.
+
 Measurements
 ------------
 
@@ -606,3 +663,39 @@ in ``FREQ``, so a UI slips in about 150 blocks instead of 35 and the slip
 period barely changes from one UI to the next. The direction rule then
 reverses on noise, the steps stay at the smallest size and largely cancel,
 and ``freq`` reaches only about 30 ppm by the end of ``FREQ``.
+
+Tracking at 144 symbols
+~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs used the full build with every unit in the lane and FFE
+adaptation on (ADAPT_CTRL at its reset value), in pam4_53g on the mid channel
+at 30 dB with 0.2 UIpp of jitter at 2 MHz and +200 ppm. The model's loop
+analysis predicts 0.064 UI peak at 25 dB.
+
+==============================================  ======  =============  ===========
+Run                                             Seed    Peak error     RMS error
+==============================================  ======  =============  ===========
+``make tb-sj-seeds SEEDS=5``                    1       0.0561 UI      0.0203 UI
+``make tb-sj-seeds SEEDS=5``                    2       0.0528 UI      0.0210 UI
+``make tb-sj-seeds SEEDS=5``                    3       0.0485 UI      0.0198 UI
+``make tb-sj-seeds SEEDS=5``                    4       0.0501 UI      0.0200 UI
+``make tb-sj-seeds SEEDS=5``                    5       0.0486 UI      0.0196 UI
+``make top_sj ADAPT_CTRL=302B``                 1       0.0478 UI      0.0197 UI
+``make top_sj MODE=pam4_26g``                   1       0.1398 UI      0.0792 UI
+``make top_sj MODE=nrz_26g``                    1       0.1006 UI      0.0483 UI
+==============================================  ======  =============  ===========
+
+Every pam4_53g run meets the specification's 0.06 UI, the worst (seed 1) by
+0.004 UI. The 26.5625 GBd modes are reported only.
+
+We checked that the sampling phase does not move while the taps adapt. A
+copy of ``hrx_ph_block`` that prints the mean data-relative phase of every
+block was linked into the testbench for this check and not kept. For seed 1,
+with FFE adaptation on and off, the block means of the 600-block window were
+fitted with a constant, a slope and the 2 MHz sinusoid. The slope moves the phase by -0.0012 UI over the window
+with adaptation and by +0.0008 UI without, the sinusoid's amplitude is 0.025
+and 0.024 UI, and the block means wander about the fit by up to 0.016 UI (two
+PI steps) in both. The peak is set where that wander meets a crest of the
+jitter, at block 40 of the window with adaptation and at block 598 without,
+so the 0.008 UI between the two runs is the loop's own wander and not a drift
+of the lock point.

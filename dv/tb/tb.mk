@@ -33,20 +33,14 @@ TB_KNOBS := MODE PPM SEED SJ_UIPP SJ_MHZ RJ_UI SNR FROM TO RELOCKS CHANNEL DETEC
 TB_PLUSARGS := $(foreach knob,$(TB_KNOBS),$(if $($(knob)),+$(knob)=$($(knob))))
 TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 
-.PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds $(TB_TESTS)
+.PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds tb-sj-seeds $(TB_TESTS)
 
 tb-build: $(TB_BIN)
 
-# The tests compile into one coroutine of about 250,000 lines, which gcc
-# takes over half an hour to optimize at -O1. We compile the file that holds
-# it (the only generated file over 8 MB) at -O0 with the slow-path header.
-# The design is compiled at -O1 in the 16-symbol build, where the long runs
-# are, and at -O0 in the full build, whose few runs cost less than its
-# optimization would. The channel model and the runtime are always at -O1.
-TB_OPT_full := -O0
-TB_OPT_reduced := -O1
-TB_OPT ?= $(TB_OPT_$(BUILD_SIZE))
-TB_SEQUENCER_SIZE := 8M
+# Each test runs in a process of its own (hrx_tb_tests.svh), so that no
+# generated function is too large for gcc, and both sizes are compiled at
+# -O1. The slow path (constructors and the first evaluation) stays at -O0.
+TB_OPT ?= -O1
 TB_MODEL_OBJECTS := $(notdir $(TB_CPP:.cpp=.o))
 
 $(TB_BIN): $(TB_SOURCES) $(RTL_FILES) $(CHECKER_FILES) rtl/hrx_$(BUILD_SIZE).f
@@ -57,15 +51,8 @@ $(TB_BIN): $(TB_SOURCES) $(RTL_FILES) $(CHECKER_FILES) rtl/hrx_$(BUILD_SIZE).f
 		--top-module hrx_tb --Mdir $(TB_DIR) -o Vhrx_tb \
 		--output-split 20000 --output-groups 0 -CFLAGS "-I$(abspath dv/tb)" > $(TB_DIR)/build.log 2>&1 \
 		|| (tail -40 $(TB_DIR)/build.log; exit 1)
-	@cd $(TB_DIR) && sequencer=`find . -maxdepth 1 -name 'Vhrx_tb*.cpp' -size +$(TB_SEQUENCER_SIZE) \
-		| sed 's|^\./||; s|\.cpp$$|.o|' | tr '\n' ' '`; \
-	if [ -z "$$sequencer" ]; then echo "no generated file over $(TB_SEQUENCER_SIZE) in $(TB_DIR)"; exit 1; fi; \
-	echo "compiling $$sequencer at -O0" >> build.log; \
-	$(MAKE) -f Vhrx_tb.mk -j $(TB_JOBS) OPT_FAST=$(TB_OPT) OPT_GLOBAL=-O1 OPT_SLOW=-O0 \
+	@cd $(TB_DIR) && $(MAKE) -f Vhrx_tb.mk -j $(TB_JOBS) OPT_FAST=$(TB_OPT) OPT_GLOBAL=-O1 OPT_SLOW=-O0 \
 		--eval "$(TB_MODEL_OBJECTS): private override OPT_FAST = -O1" \
-		--eval "$$sequencer: Vhrx_tb__pch.h.slow.gch" \
-		--eval "$$sequencer: private override OPT_FAST = -O0" \
-		--eval "$$sequencer: private override VK_PCH_I_FAST = -include Vhrx_tb__pch.h.slow" \
 		default >> build.log 2>&1 || (tail -40 build.log; exit 1)
 
 $(TB_TESTS): $(TB_BIN)
@@ -98,6 +85,24 @@ tb-acquire-seeds: $(TB_BIN)
 		done; \
 	done; \
 	echo "slowest lock $$worst UI, target 400000 UI"; exit $$status
+
+# Tracking target over seeds: top_sj in pam4_53g on the mid channel with
+# 0.2 UIpp at 2 MHz, the peak sampling-phase error of every seed and the worst
+tb-sj-seeds: $(TB_BIN)
+	@mkdir -p $(TB_DIR)/logs
+	@status=0; worst=0; \
+	for seed in `seq 1 $(SEEDS)`; do \
+		log=$(TB_DIR)/logs/sj_$${seed}.log; \
+		$(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed +TEST=top_sj +SEED=$$seed \
+			+MODE=pam4_53g +CHANNEL=mid +SJ_UIPP=0.2 +SJ_MHZ=2 > $$log 2>&1 || status=1; \
+		peak=`sed -n 's/.*RESULT phase_peak_ui=\([0-9.]*\).*/\1/p' $$log`; \
+		echo "seed $$seed: peak $${peak:-none} UI, `tail -1 $$log`"; \
+		if [ -z "$$peak" ]; then status=1; \
+		else worst=`echo $$peak $$worst | awk '{ print ($$1 > $$2) ? $$1 : $$2 }'`; fi; \
+	done; \
+	echo "worst peak sampling-phase error $$worst UI, target 0.06 UI"; \
+	awk -v worst=$$worst 'BEGIN { exit !(worst <= 0.06) }' || status=1; \
+	exit $$status
 
 # Detection target: dfe1 and mlse on the long channel, at least 2 million
 # symbols per SNR point, the SNR at BER 1e-4 of each and their difference
