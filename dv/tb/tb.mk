@@ -38,9 +38,13 @@ TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 tb-build: $(TB_BIN)
 
 # Each test runs in a process of its own (hrx_tb_tests.svh), so that no
-# generated function is too large for gcc, and both sizes are compiled at
-# -O1. The slow path (constructors and the first evaluation) stays at -O0.
-TB_OPT ?= -O1
+# generated function is too large for gcc. The 16-symbol build, where the
+# long runs are, is compiled at -O1. The full build stays at -O0, because
+# at -O1 its C++ took about 540 s more CPU and its five CI runs saved 235 s.
+# The slow path (constructors and the first evaluation) is always at -O0.
+TB_OPT_full := -O0
+TB_OPT_reduced := -O1
+TB_OPT ?= $(TB_OPT_$(BUILD_SIZE))
 TB_MODEL_OBJECTS := $(notdir $(TB_CPP:.cpp=.o))
 
 $(TB_BIN): $(TB_SOURCES) $(RTL_FILES) $(CHECKER_FILES) rtl/hrx_$(BUILD_SIZE).f
