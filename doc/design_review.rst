@@ -8,8 +8,8 @@ reading of the plan added rows 12 to 15. The changes made while the Viterbi
 engines, the tap adaptation and the monitor were built (table forms, branch
 metrics computed per use, the NRZ state set, the eye-scan code path) had the
 same kind of review, and rows 16 to 22 are its findings. Row 23 came from the
-reference model's analysis of the branch-metric precision. Where the covering
-test does not exist yet, the last column says so.
+reference model's analysis of the branch-metric precision. Where no test
+exercises the failing case, the last column says so.
 
 .. list-table::
    :header-rows: 1
@@ -39,17 +39,18 @@ test does not exist yet, the last column says so.
      - Loop of 9 cycles. TI-ADC correction straight from the port, error
        signs computed beside the early DFE, the detector's final addition
        folded into the loop filter.
-     - Loop analysis of ``make model``, ``top_sj`` in pam4_53g. ``make
-       synth`` before placement: TI-ADC +451 ps, FFE slice +951 ps, FFE
-       +348 ps, phase detector +814 ps, loop filter +587 ps. The early DFE
-       at 144 symbols has no whole-stage figure.
+     - Loop analysis of ``make model``, and ``top_sj`` in pam4_53g at 144
+       symbols. The timing of each stage in the loop is measured per unit by
+       ``make synth``, and the figures are in ``doc/synthesis.rst``.
    * - 3
      - Tracking in the 26.5625 GBd modes. The same 9 cycles last 49 ns, and
        that delay alone leaves about 0.06 UI of error.
      - medium
      - The tracking target applies to pam4_53g. The slow modes are measured
        and reported, and the loop is not built to meet 0.06 UI there.
-     - ``top_sj`` in each mode, figures reported
+     - ``top_sj`` with ``MODE=pam4_26g`` and ``MODE=nrz_26g``, which
+       reports the peak error without a limit. CI runs ``top_sj`` in
+       pam4_53g only.
    * - 4
      - Commit that switches modes between blocks B and B + 1. The last
        Viterbi window of B traces back through branch metrics of B + 1
@@ -89,15 +90,30 @@ test does not exist yet, the last column says so.
      - medium
      - An eye-scan state masks the lock monitor and freezes adaptation while
        the loop holds its P and I updates.
-     - Unit test of ``hrx_seq``. The eye-scan counters of ``hrx_mon`` are
-       not built yet, so there is no top-level eye-scan test yet.
+     - ``unit_seq`` case ``climb_eye`` (lock held, adaptation frozen and
+       the loop held in bursts during the scan), ``unit_lf`` eye cases,
+       ``unit_mon`` eye case, and ``mon_bringup``, which scans at PI offsets
+       of 0 and +/-20 and checks that ``pcs_valid`` never falls and no
+       symbol is lost or gained. No test drives errors above the lock limit
+       during a scan, because ``climb_eye`` keeps them below it and
+       ``mon_bringup`` does not measure them, so a lock monitor left running
+       in the scan would pass both.
    * - 9
      - Histogram after power-up or lane reset. The RAMs have no reset, so
        the first update reads unknown data and old counts survive a reset.
      - medium
      - A clear sweep of all histogram RAMs after every lane reset and on
        command, with reads during the sweep answered with PSLVERR.
-     - Not built yet (``hrx_mon``)
+     - ``unit_mon`` case ``hist`` (sweep after reset from random RAM
+       contents and a commanded sweep under traffic, with the bins around
+       each level read after both and compared with the model) and the ``hist_clearing`` status
+       of every ``unit_mon`` case. ``unit_csr`` reads ``HIST_DATA`` during a
+       sweep and expects PSLVERR. ``mon_hist_snr`` clears and reads the
+       histograms at the top level. The gate-level check of ``make gate``
+       reads ``HIST_DATA`` during the sweep after reset from unknown values
+       and expects PSLVERR, but it has not run to the end. No test reads the
+       histograms after a lane reset in mid-traffic, because the unit tests
+       reset only at the start and ``reset_lane`` does not read them.
    * - 10
      - Viterbi at 384 MHz. One add-compare-select step takes about 2.3 ns,
        so two per stage do not fit.
@@ -106,17 +122,18 @@ test does not exist yet, the last column says so.
        and the lane latency at 60. The step's branch metrics are formed and
        registered in the stage before it, because metrics and
        add-compare-select together missed the cycle by 973 ps.
-     - ``make synth`` before placement: step +1,041 ps, engine +958 ps,
-       window +2,485 ps, the unit's own level +788 ps without the early
-       DFE's timing model.
+     - ``make synth`` maps the trellis step, the engine, the window and the
+       unit's own level as units of their own, and the figures are in
+       ``doc/synthesis.rst``.
    * - 11
      - Layout of the reduced build and of the full-width FFE and MLSE.
        The machine routes about 80,000 cells, and the estimates exceed it.
      - high
      - The FFE output slice and the trellis step are modules of their own
        that can be laid out alone.
-     - ``make pnr`` routes the FFE output slice alone. The reduced top and
-       the full-width units are not laid out yet.
+     - ``make pnr UNIT=<unit>`` lays out one unit, with sub-units as
+       macros from their own abstracts. The units laid out so far are
+       listed in ``doc/synthesis.rst``.
    * - 12
      - The signal first arrives 5,000 blocks after reset with a watchdog of
        4,000 blocks. A watchdog started at reset has already expired, so
@@ -133,8 +150,11 @@ test does not exist yet, the last column says so.
      - medium
      - The dwell is split into bursts at the offset, with the loop closed
        at zero offset between bursts, so the drift stays bounded.
-     - Unit test of ``hrx_seq`` for the burst schedule. The top-level
-       eye-scan test waits for ``hrx_mon``.
+     - ``unit_seq`` case ``climb_eye`` for the burst schedule, and
+       ``mon_bringup``, whose dwells of 1,024 blocks run in bursts of 128 at
+       +100 ppm with no symbol lost or gained. No test runs a dwell long
+       enough to drift a whole UI, so the slip that the bursts prevent is
+       not shown.
    * - 14
      - ``adc_valid`` low for 1,000 cycles while locked, or a mode switch.
        A counter that advances per valid block misses 144,000 UI, and
@@ -190,7 +210,8 @@ test does not exist yet, the last column says so.
      - medium
      - The monitor's exclusion after a burst is stretched over the same
        blocks.
-     - ``unit_mon`` eye and SNR cases
+     - ``unit_mon`` cases ``hold`` (bursts at offsets from -64 to +63,
+       with large errors in the blocks after each burst) and ``eye``
    * - 20
      - NRZ acquisition at +30 ppm. The frequency detector's first step uses
        a period counted from reset rather than over one UI, so it can step
