@@ -90,14 +90,15 @@ exercises the failing case, the last column says so.
      - medium
      - An eye-scan state masks the lock monitor and freezes adaptation while
        the loop holds its P and I updates.
-     - ``unit_seq`` case ``climb_eye`` (lock held, adaptation frozen and
-       the loop held in bursts during the scan), ``unit_lf`` eye cases,
-       ``unit_mon`` eye case, and ``mon_bringup``, which scans at PI offsets
-       of 0 and +/-20 and checks that ``pcs_valid`` never falls and no
-       symbol is lost or gained. No test drives errors above the lock limit
-       during a scan, because ``climb_eye`` keeps them below it and
+     - ``unit_seq`` (case ``climb_eye`` and the directed scans: lock held,
+       adaptation frozen and the loop held in bursts), ``unit_lf`` eye
+       cases, ``unit_mon`` eye case, and ``mon_bringup``, which scans at PI
+       offsets of 0 and +/-20 and checks that ``pcs_valid`` never falls and
+       no symbol is lost or gained. No test checks a scan with errors above
+       the lock limit. The checked scans of ``unit_seq`` keep the errors
+       below it, its random part has no expected states, and
        ``mon_bringup`` does not measure them, so a lock monitor left running
-       in the scan would pass both.
+       during the scan would pass every test.
    * - 9
      - Histogram after power-up or lane reset. The RAMs have no reset, so
        the first update reads unknown data and old counts survive a reset.
