@@ -105,14 +105,14 @@ exercises the failing case, the last column says so.
      - medium
      - A clear sweep of all histogram RAMs after every lane reset and on
        command, with reads during the sweep answered with PSLVERR.
-     - ``unit_mon`` case ``hist`` (sweep after reset from random RAM
-       contents and a commanded sweep under traffic, with the bins around
-       each level read after both and compared with the model) and the
-       ``hist_clearing`` status of every ``unit_mon`` case. ``unit_csr`` reads ``HIST_DATA`` during a
-       sweep and expects PSLVERR. ``mon_hist_snr`` clears and reads the
-       histograms at the top level. The gate-level check of ``make gate``
-       reads ``HIST_DATA`` during the sweep after reset from unknown values
-       and expects PSLVERR, but it has not run to the end. No test reads the
+     - ``unit_mon`` case ``hist`` (sweep after reset from random RAM contents
+       and a commanded sweep under traffic, with the bins around each level
+       read after both and compared with the model) and the ``hist_clearing``
+       status of every ``unit_mon`` case. ``unit_csr`` reads ``HIST_DATA``
+       during a sweep and expects PSLVERR. ``mon_hist_snr`` clears and reads
+       the histograms at the top level. The gate-level check of ``make gate``
+       reads ``HIST_DATA`` during the sweep after reset from unknown values and
+       expects PSLVERR, but it has not run to the end. No test reads the
        histograms after a lane reset in mid-traffic, because the unit tests
        reset only at the start and ``reset_lane`` does not read them.
    * - 10
