@@ -183,7 +183,8 @@ In every cycle, with the block at s5 and its bank ``cfg``:
    generator) is not 0. The detector error ``e`` is ``total``, or 0 when the
    block is sparse or the loop is held.
 4. The shifts follow the gear (below). ``p_step = e * 2^(20 - kp_eff)`` and
-   ``i_step = e * 2^(20 - ki_eff)``, exact integers.
+   ``i_step = e * 2^(20 - ki_eff)``, exact integers. In NRZ frequency
+   acquisition (gear ``FREQ`` and ``cfg.mode`` ``nrz_26g``) both are 0.
 5. The frequency step ``f_step`` is ``fd_step`` when the gear is ``FREQ``,
    and 0 in the other gears. The kick ``k_step`` is 2^25 when
    ``fd_kick`` is 1, the gear is ``FREQ`` and the loop is not held, and 0
@@ -197,7 +198,9 @@ In every cycle, with the block at s5 and its bank ``cfg``:
 A positive ``total`` means the block was sampled early, so it raises the
 code. A sparse block or a held loop therefore leaves the phase advancing by
 ``freq`` alone, and ``cdr_freq_hold`` alone keeps the proportional path. A
-frequency step that meets a held ``freq`` is dropped.
+frequency step that meets a held ``freq`` is dropped. In NRZ frequency
+acquisition the loop is open and only the frequency detector moves ``freq``
+(see below).
 
 =========  ===========================  ===========================
 Gear       ``kp_eff``                   ``ki_eff``
@@ -250,34 +253,65 @@ The NRZ S-curve has no dead zone. Its lobes meet at the lock point and again
 at the wrap, 0.38 to 0.45 UI from it on the model's channels. On the short
 and mid channels the wrap is steeper than the lock crossing, and on the long
 channel it has a shelf below the threshold. Nothing in the detector output
-tells the two crossings apart reliably, so in ``nrz_26g`` the
-detector steers by the slip rate instead. Every UI the phase slips brings
-exactly one change of lobe into EARLY, whichever way it slips. At each such
-change the detector steps ``freq`` in its current direction, and it reverses
-the direction first when the UI just slipped took fewer blocks than the one
-before, because the last step then made the frequency error larger. The
-steps stop when the phase stops slipping.
+tells the two crossings apart reliably, so in ``nrz_26g`` the detector
+steers by the slip rate instead.
 
-A UI slipped in ``P`` blocks means a frequency error of 128 codes per ``P``
-blocks, ``2^27 / P`` in ``freq`` LSBs, so we size the NRZ step from ``P``.
-The step is ``2^(26 - floor(log2 P))``, which lies between half the error
-and all of it and so never overshoots. A long UI saturates the period count
-at ``2^(8 + B) - 1`` blocks, where the step is the PAM4 step.
-``floor(log2 P)`` is taken as at least 4, which caps a step at 4 codes per
-block. A UI of fewer than ``8 * 2^B`` blocks would be a frequency error of
-twice the range of ``freq``. Such a change into EARLY comes from noise
-flickering the class near a crossing, so it is not counted at all. For example, at 200 ppm, 144 symbols and ``freq`` 0 a UI slips in
-about 35 blocks, so the step is 2^21 (2 codes per block, 108 ppm). The next
-UI then takes about 77 blocks and brings a step of 2^20, the one after
-about 190 blocks and 2^19, and the remaining 9 ppm is held by the
-proportional path. Had the first step gone the wrong way, the next UI would
-have taken about 23 blocks, so the detector reverses and steps 2^22 back.
+The slip rate only measures the frequency error when nothing else moves the
+phase, so in ``nrz_26g`` the ``FREQ`` gear opens the loop: ``p_step`` and
+``i_step`` are 0 and the phase advances by ``freq`` alone. With the loop
+closed, the proportional path holds part of the offset. It pushes the phase
+back in one lobe and along in the other, by up to about one code per block at
+the tracking ``kp``, which at 16 symbols is more than twice the drift at
+200 ppm. The phase then crawls through one lobe and runs through the other,
+the UI takes far longer than the frequency error gives and hardly changes
+from one step to the next, and the direction rule below follows the noise.
+The integral path would add the S-curve's mean over a UI, which the unequal
+NRZ lobes make non-zero. With the loop open the phase slips through one UI
+in exactly ``2^27 / |x|`` blocks for a frequency error of ``x`` LSBs.
+
+Every UI the phase slips brings exactly one turn of the lobe from LATE to
+EARLY, whichever way it slips. NRZ takes the lobe from votes rather than from
+the class itself. ``fd_vote`` counts EARLY blocks up and LATE blocks down and
+saturates at ``+/-2^B``, and the side ``fd_side`` turns to EARLY when the
+count reaches ``+2^B`` and to LATE when it reaches ``-2^B``. Near a crossing,
+where the phase lingers once the error is small, the class flickers between
+EARLY, NONE and LATE at 16 symbols, and each flicker would otherwise count as
+a slipped UI. Eight blocks at 16 symbols hold as many terms as one block at
+144, so the side takes about the same time in UI to turn at either size.
+
+At each turn into EARLY (a rise) the detector steps ``freq`` in its current
+direction, and it reverses the direction first when the UI just slipped took
+fewer blocks than the one before, because the last step then made the error
+larger. A UI slipped in ``P`` blocks means an error of ``2^27 / P`` LSBs, so
+the step is ``2^(26 - floor(log2 P))``, between half the error and all of
+it. A step in the right direction therefore at least halves the error and at
+least doubles the next UI, and one in the wrong direction multiplies the error
+by 1.5 to 2 and shortens the next UI to at most two thirds. ``floor(log2 P)``
+is taken as at least 4, which caps a step at 4 codes per block.
+
+Two kinds of turn are not counted as rises. A UI of fewer than ``8 * 2^B``
+blocks would be a frequency error of twice the range of ``freq``, and a UI of
+less than a quarter of the last counted one cannot follow from any step. Both
+come from noise at a crossing. When the period count saturates at
+``2^(8 + B) - 1`` blocks without a rise, the error is below ``2^27 / (2^(8 + B)
+- 1)`` LSBs (27 ppm at 144 symbols, 31 ppm at 16), less than the smallest step
+the rule could take. The detector then takes no further NRZ step until the
+next acquisition (``fd_done``), and the ``PHASE`` gear pulls in the rest with
+the loop closed.
+
+For example, at 200 ppm, 144 symbols and ``freq`` 0 a UI slips in about 35
+blocks, so the step is 2^21 (2 codes per block, 108 ppm). The next UI then
+takes about 76 blocks and brings a step of 2^20 (54 ppm), and the one after
+about 186 blocks and 2^19 (27 ppm). The remaining 10 ppm slips a UI in about
+690 blocks, so the period saturates after 255 and the steps end, about 590
+blocks into ``FREQ``. Had the first step gone the wrong way, the next UI would
+have taken about 22 blocks, so the detector reverses and steps 2^22 back.
 
 The period and the direction must be measured in the present acquisition.
 A period left from an earlier acquisition, or one counted from reset, could
 size the first step at 2^22 in the wrong direction. The start of every
-acquisition therefore clears ``fd_period``, ``fd_last_period`` and
-``fd_down``, and the first rise after the start only starts the period
+acquisition therefore clears ``fd_period``, ``fd_last_period``, ``fd_down``
+and ``fd_done``, and the first rise after the start only starts the period
 count, because the blocks before it are no whole UI. The first step comes on
 the second rise, upwards and sized by the first whole UI. The sequencer's
 waiting states hold the loop in the ``FREQ`` gear, so an acquisition starts
@@ -310,6 +344,9 @@ Register              Width                   Reset  Content
 ``fd_down``           1 bit                   0      NRZ step direction (0 up, 1 down)
 ``fd_active``         1 bit                   0      previous cycle was in ``FREQ`` with the loop not held
 ``fd_armed``          1 bit                   0      a rise was seen since entering ``FREQ``
+``fd_vote``           ``B + 2`` bits, signed  0      NRZ lobe votes, -2^B to 2^B
+``fd_side``           2 bits                  NONE   NRZ lobe side (NONE 0, EARLY 1, LATE 2)
+``fd_done``           1 bit                   0      NRZ steps ended in this acquisition
 ====================  ======================  =====  ==============================================
 
 In every cycle, with ``e`` from the filter stage:
@@ -328,7 +365,12 @@ In every cycle, with ``e`` from the filter stage:
    otherwise, ``fd_lobe`` becomes the class and ``fd_gap`` becomes 0. For
    class NONE, ``fd_gap`` becomes ``min(fd_gap + 1, 15)`` and ``fd_lobe`` and
    ``fd_span`` keep their values.
-6. A rise is a change into EARLY with ``fd_period >= 8 * 2^B``. The cycle
+6. ``fd_vote`` becomes ``min(fd_vote + 1, 2^B)`` for class EARLY,
+   ``max(fd_vote - 1, -2^B)`` for class LATE and keeps its value for NONE.
+   ``fd_side`` becomes EARLY when the new ``fd_vote`` is ``2^B``, LATE when it
+   is ``-2^B``, and keeps its value otherwise. A turn is a cycle in which
+   ``fd_side`` is LATE and becomes EARLY. A rise is a turn with
+   ``fd_period >= 8 * 2^B`` and ``4 * fd_period >= fd_last_period``. The cycle
    is active when the gear is ``FREQ`` and the loop is not held. It is an
    entry when it is active and ``fd_active`` is 0, and a rise is measured
    when ``fd_armed`` is 1 and the cycle is no entry. In an
@@ -339,15 +381,18 @@ In every cycle, with ``e`` from the filter stage:
    and without a rise it becomes ``min(fd_period + 1, 2^(8 + B) - 1)``.
    ``fd_down`` and ``fd_last_period`` keep their values unless set here.
    ``fd_armed`` becomes 0 in an entry cycle and 1 after any other rise, and
-   ``fd_active`` takes whether the cycle is active.
+   ``fd_active`` takes whether the cycle is active. ``fd_done`` becomes 0 in
+   an entry cycle and otherwise 1 when ``fd_period`` is ``2^(8 + B) - 1``,
+   and keeps its value.
 7. The PAM4 rule applies when the gear is ``FREQ`` and ``cfg.mode`` (the
    bank of the block at s5) is not ``nrz_26g``, and the NRZ rule when the
    gear is ``FREQ`` and ``cfg.mode`` is ``nrz_26g``. Under the PAM4 rule
    ``fd_step`` becomes ``+2^(19 - B)`` for a slip into EARLY and
    ``-2^(19 - B)`` for a slip into LATE. Under the NRZ rule it becomes, on a
-   measured rise, ``2^(26 - max(floor(log2 fd_period), 4))`` with
-   ``fd_period`` the value before step 6, negated if the new ``fd_down``
-   (from step 6) is 1.
+   measured rise with ``fd_done`` 0 and ``fd_period`` below ``2^(8 + B) - 1``,
+   ``2^(26 - max(floor(log2 fd_period), 4))`` with ``fd_period`` and
+   ``fd_done`` the values before step 6, negated if the new ``fd_down`` (from
+   step 6) is 1.
    It becomes 0 in any other case.
 8. ``fd_kick`` becomes 1 when the PAM4 rule applies, the loop is not held,
    the class is NONE and ``fd_quiet`` is 63, and 0 otherwise.

@@ -301,6 +301,30 @@ def acquire_nrz(symbols):
     add("LLoEE" + "o" * 6, hold=1)
     add("LoE" + "o" * 3 + "LoE" + "o" * 30 + "LoE" + "o" * 4)
 
+    # Lobe sides by vote: a run of 2 * vote_max classes turns the side and a
+    # shorter flicker does not. A rise under a quarter of the last period is
+    # not counted, and a saturated period ends the steps until the next start.
+    block_shift = (144 // symbols).bit_length() - 1
+    vote = 1 << block_shift
+    period_min = 8 << block_shift
+    period_max = (1 << (8 + block_shift)) - 1
+
+    def rise_after(spacing, flicker=0):
+        add("L" * (2 * vote) + "E" * (2 * vote) + "LE" * flicker
+            + "o" * (spacing - 4 * vote - 2 * flicker))
+
+    add("o" * 3, hold=1)
+    for spacing in (2 * period_min, 5 * period_min, period_min + vote):
+        rise_after(spacing, flicker=vote - 1)
+    add("L" * (2 * vote) + "E" * (2 * vote) + "o" * (period_min - 4 * vote))
+    rise_after(2 * period_min)
+    add("o" * period_max)
+    for spacing in (period_min, 2 * period_min):
+        rise_after(spacing)
+    add("o" * 3, hold=1)
+    for spacing in (period_min, 3 * period_min, 2 * period_min):
+        rise_after(spacing)
+
     # Gain commit that keeps the mode
     commit(nrz, kp=6, acq_gear=4)
     add("EEEoL" + "LLLoE" * 3 + "o" * 66)

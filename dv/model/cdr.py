@@ -106,6 +106,7 @@ class Lf:
         self.step_shift = 19 - block_shift
         self.period_max = (1 << (8 + block_shift)) - 1
         self.period_min = 8 << block_shift
+        self.vote_max = 1 << block_shift
         self.reset()
 
     def reset(self):
@@ -122,7 +123,8 @@ class Lf:
         self.hang = 0
         self.ppm = 0
         self.fd = dict(error=0, count=0, lobe=LOBE_NONE, span=0, gap=15, quiet=0, step=0,
-                       kick=0, period=0, last_period=0, down=0, active=0, armed=0)
+                       kick=0, period=0, last_period=0, down=0, active=0, armed=0,
+                       vote=0, side=LOBE_NONE, done=0)
 
     def step(self, inp):
         sparse_out = int(self.hang != 0)
@@ -164,9 +166,12 @@ class Lf:
         error = 0 if (sparse or hold) else total
         gear = ctrl["cdr_gear"]
         kp_eff, ki_eff = gear_shifts(block_cfg["cdr"], gear)
-        p_step = error * (1 << (FRAC_W - kp_eff))
-        i_step = error * (1 << (FRAC_W - ki_eff))
         freq_gear = gear == pkg.GEAR_FREQ
+        nrz = block_cfg["lane"]["mode"] == pkg.MODE_NRZ_26G
+        # NRZ frequency acquisition opens the proportional and integral paths
+        open_paths = freq_gear and nrz
+        p_step = 0 if open_paths else error * (1 << (FRAC_W - kp_eff))
+        i_step = 0 if open_paths else error * (1 << (FRAC_W - ki_eff))
         f_step = self.fd["step"] if freq_gear else 0
         k_step = 1 << 25 if self.fd["kick"] and freq_gear and not hold else 0
         next_phase = (self.phase + self.freq + p_step + k_step) % (1 << PHASE_W)
@@ -176,7 +181,6 @@ class Lf:
             next_freq = max(-(1 << 23), min((1 << 23) - 1, self.freq + i_step + f_step))
 
         count_used = count if not (sparse or hold) else 0
-        nrz = block_cfg["lane"]["mode"] == pkg.MODE_NRZ_26G
         self.fd = self.detect(error, count_used, freq_gear, nrz, hold)
 
         ppm = (self.freq * self.ppm_mult + (1 << 23)) >> 24
@@ -203,7 +207,15 @@ class Lf:
             lobe = LOBE_NONE
         change = lobe != LOBE_NONE and fd["lobe"] != LOBE_NONE and lobe != fd["lobe"]
         slip = change and fd["gap"] < fd["span"]
-        rise = change and lobe == LOBE_EARLY and fd["period"] >= self.period_min
+
+        # NRZ lobe side: it turns after vote_max more votes for the new lobe
+        vote = fd["vote"] + (1 if lobe == LOBE_EARLY else -1 if lobe == LOBE_LATE else 0)
+        vote = max(-self.vote_max, min(self.vote_max, vote))
+        side = (LOBE_EARLY if vote == self.vote_max else
+                LOBE_LATE if vote == -self.vote_max else fd["side"])
+        turn = fd["side"] == LOBE_LATE and side == LOBE_EARLY
+        rise = (turn and fd["period"] >= self.period_min
+                and 4 * fd["period"] >= fd["last_period"])
         active = freq_gear and not hold
         entry = active and not fd["active"]
         measured = rise and fd["armed"] and not entry
@@ -233,12 +245,16 @@ class Lf:
             result["period"] = min(fd["period"] + 1, self.period_max)
         result["armed"] = int(not entry and (fd["armed"] or rise))
         result["active"] = int(active)
+        result["vote"] = vote
+        result["side"] = side
+        result["done"] = int(not entry and (fd["done"] or fd["period"] == self.period_max))
+        stepped = measured and not fd["done"] and fd["period"] != self.period_max
 
         # The NRZ step is 2^(26 - floor(log2 P)) for a UI slipped in P blocks,
         # with floor(log2 P) taken as at least 4
         if pam4_rule and slip:
             result["step"] = (1 if lobe == LOBE_EARLY else -1) << self.step_shift
-        elif nrz_rule and measured:
+        elif nrz_rule and stepped:
             size = 1 << (26 - max(4, fd["period"].bit_length() - 1))
             result["step"] = -size if result["down"] else size
         else:

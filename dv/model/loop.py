@@ -5,7 +5,7 @@ import numpy as np
 import adc
 import channel
 import pkg
-from cdr import FRAC_W, PHASE_W
+from cdr import FRAC_W, PHASE_W, Lf
 
 MASK_DEFAULT = 0x7BDE
 
@@ -186,20 +186,18 @@ def report(name="mid", snr_db=25.0):
 # Acquisition over a whole UI, gear by gear
 
 GEAR_FREQ, GEAR_PHASE, GEAR_TRACK = 0, 1, 2
-FD_NONE, FD_EARLY, FD_LATE = 0, 1, 2
-FD_RUN_MAX = 15
-FD_QUIET = 64
-FD_PERIOD_MAX = 255
 FD_STEP = 1 << (FRAC_W - 1)
 FD_KICK = 1 << (PHASE_W - 2)
 
 
-def full_s_curve(ch, snr_db, step=1 / 64, blocks=30, nrz=False):
+def full_s_curve(ch, snr_db, step=1 / 64, blocks=30, nrz=False, symbols=144):
     """Detector mean, spread and kept-term count over one UI, -0.5 to 0.5 UI."""
     phases = np.arange(-0.5, 0.5, step)
     means, stds, counts = [], [], []
+    blocks = max(blocks, blocks * 144 // symbols // 3)
     for phase in phases:
-        totals, kept = pd_totals(ch, phase, snr_db, blocks=blocks, nrz=nrz, with_count=True)
+        totals, kept = pd_totals(ch, phase, snr_db, blocks=blocks, symbols=symbols, nrz=nrz,
+                                 with_count=True)
         means.append(totals.mean())
         stds.append(totals.std())
         counts.append(kept.mean())
@@ -208,69 +206,18 @@ def full_s_curve(ch, snr_db, step=1 / 64, blocks=30, nrz=False):
 
 
 class FreqDetector:
-    """The rotational frequency detector of hrx_lf, register for register."""
+    """The rotational frequency detector of hrx_lf, taken from the bit-exact model."""
 
-    def __init__(self, nrz=False):
+    def __init__(self, nrz=False, symbols=144):
         self.nrz = nrz
-        self.period = 0
-        self.last_period = 0
-        self.down = 0
-        self.error = 0
-        self.count = 0
-        self.lobe = FD_NONE
-        self.span = 0
-        self.gap = FD_RUN_MAX
-        self.quiet = 0
+        self.lf = Lf(symbols)
         self.step = 0
         self.kick = 0
 
     def update(self, e, n, gear, hold):
-        pair = e + self.error
-        pair_n = n + self.count
-        if pair > pair_n:
-            cls = FD_EARLY
-        elif pair < -pair_n:
-            cls = FD_LATE
-        else:
-            cls = FD_NONE
-        change = cls != FD_NONE and self.lobe != FD_NONE and cls != self.lobe
-        slip = change and self.gap < self.span
-        freq_gear = gear == GEAR_FREQ
-
-        # NRZ: one step per slipped UI, reversed when the slips speed up
-        rise = change and cls == FD_EARLY
-        period = self.period
-        if rise:
-            self.down ^= int(self.period < self.last_period)
-            self.last_period = self.period
-            self.period = 0
-        else:
-            self.period = min(self.period + 1, FD_PERIOD_MAX)
-        if freq_gear and not self.nrz and slip:
-            self.step = 1 if cls == FD_EARLY else -1
-        elif freq_gear and self.nrz and rise:
-            # The NRZ step shrinks as the slips slow down
-            size = 1 << (26 - max(4, period.bit_length() - 1))
-            self.step = -size if self.down else size
-        else:
-            self.step = 0
-        self.kick = int(freq_gear and not self.nrz and not hold and cls == FD_NONE
-                        and self.quiet == FD_QUIET - 1)
-        if cls != FD_NONE or hold or not freq_gear:
-            self.quiet = 0
-        else:
-            self.quiet = (self.quiet + 1) % FD_QUIET
-        if cls != FD_NONE:
-            if cls == self.lobe:
-                self.span = min(self.span + self.gap + 1, FD_RUN_MAX)
-            else:
-                self.span = 1
-            self.lobe = cls
-            self.gap = 0
-        else:
-            self.gap = min(self.gap + 1, FD_RUN_MAX)
-        self.error = e
-        self.count = n
+        self.lf.fd = self.lf.detect(e, n, gear == GEAR_FREQ, self.nrz, hold)
+        self.step = self.lf.fd["step"]
+        self.kick = self.lf.fd["kick"]
 
 
 def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=512,
@@ -295,7 +242,7 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
     unwrapped = 0
     codes = [0, 0, 0]
     pending = [(0, 0)] * 5
-    fd = FreqDetector(nrz)
+    fd = FreqDetector(nrz, symbols)
     blocks = t_freq + t_phase + t_track
     errors = np.zeros(blocks)
     freqs = np.zeros(blocks, dtype=np.int64)
@@ -334,10 +281,13 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
         kp_eff = min(kp, 20)
         ki_eff = min(max(ki - shift, 0), 20)
         freq_gear = gear == GEAR_FREQ and detector
-        f_step = (fd.step if nrz else fd.step * FD_STEP) if freq_gear and steps else 0
+        f_step = fd.step if freq_gear and steps else 0
         k_step = FD_KICK if freq_gear and fd.kick else 0
-        phase = (phase + freq + e * (1 << (FRAC_W - kp_eff)) + k_step) % (1 << PHASE_W)
-        freq = max(-(1 << 23), min((1 << 23) - 1, freq + e * (1 << (FRAC_W - ki_eff)) + f_step))
+        # NRZ frequency acquisition opens the proportional and integral paths
+        loop_e = 0 if nrz and detector and gear == GEAR_FREQ else e
+        phase = (phase + freq + loop_e * (1 << (FRAC_W - kp_eff)) + k_step) % (1 << PHASE_W)
+        freq = max(-(1 << 23), min((1 << 23) - 1,
+                                   freq + loop_e * (1 << (FRAC_W - ki_eff)) + f_step))
         fd.update(e, n, gear, False)
         freqs[c] = freq
 
@@ -353,27 +303,53 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
 
 def acquisition_report(channels=("short", "mid", "long"), snrs=(21.0, 30.0),
                        offsets=(-300, -250, -200, 200, 250, 300), seeds=(1, 2, 3),
-                       t_freq=1024, detector=True, start_ppm=None, nrz=False):
-    """Pass counts of gear-sequenced acquisition, one line per channel and SNR."""
+                       t_freq=1024, detector=True, start_ppm=None, nrz=False, symbols=144):
+    """Pass counts of gear-sequenced acquisition, one line per channel and SNR.
+
+    A smaller block runs the same times in UI, with the timers scaled up and
+    both shifts lowered by log2 of the scale, as the testbench does. A run
+    passes when it ends within 20 ppm and 0.1 UI of the eye centre. It also
+    counts as settled in FREQ when freq is within 40 ppm of the offset at the
+    end of FREQ.
+    """
     lines = []
     baud = channel.BAUD / 2 if nrz else channel.BAUD
+    scale = 144 // symbols
+    shift = scale.bit_length() - 1
     for name in channels:
         for snr in snrs:
-            curve = full_s_curve(channel.get(name, baud), snr, nrz=nrz)
-            passed, runs, misses = 0, 0, []
+            curve = full_s_curve(channel.get(name, baud), snr, nrz=nrz, symbols=symbols)
+            passed, settled, runs, misses = 0, 0, 0, []
             for ppm in offsets:
                 for seed in seeds:
                     start = 0.0 if start_ppm is None else start_ppm * ppm
-                    result = acquire(curve, ppm, t_freq=t_freq, seed=seed, detector=detector,
-                                     start_ui=(0.23 * seed + 0.05) % 1.0, start_ppm=start,
-                                     nrz=nrz)
+                    result = acquire(curve, ppm, kp=8 - shift, ki=16 - shift,
+                                     t_freq=t_freq * scale, t_phase=512 * scale,
+                                     t_track=1500 * scale, symbols=symbols, seed=seed,
+                                     detector=detector, start_ui=(0.23 * seed + 0.05) % 1.0,
+                                     start_ppm=start, nrz=nrz)
                     good = abs(result["final"] - ppm) < 20 and abs(result["offset"]) < 0.1
                     passed += good
+                    settled += abs(result["freq_end"] - ppm) < 40
                     runs += 1
                     if not good:
                         misses.append(f"{ppm:+d} ppm seed {seed}: {result['final']:.0f} ppm, "
                                       f"{result['offset']:+.2f} UI")
-            lines.append(f"acquire {'nrz_26g ' if nrz else ''}{name} {snr:g} dB t_freq {t_freq}: "
-                         f"{passed} of {runs}"
+            lines.append(f"acquire {'nrz_26g ' if nrz else ''}{name} {snr:g} dB t_freq {t_freq}"
+                         f"{'' if symbols == 144 else f' at {symbols} symbols'}: "
+                         f"{passed} of {runs}, {settled} settled in FREQ"
                          + (" (" + "; ".join(misses[:3]) + ")" if misses else ""))
     return lines
+
+
+if __name__ == "__main__":
+    # NRZ acquisition at both block sizes, as quoted in the clock-recovery spec
+    import sys
+
+    for size in (144, 16):
+        for text in acquisition_report(nrz=True, symbols=size):
+            print(text, flush=True)
+        for text in acquisition_report(nrz=True, symbols=size, offsets=(-100, 0, 100),
+                                       channels=("short", "mid")):
+            print(text, flush=True)
+    sys.exit(0)

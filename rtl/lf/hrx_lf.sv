@@ -4,7 +4,7 @@
 // accumulator. In the FREQ gear a rotational frequency detector watches the
 // detector's lobes and steps the integrator on each slip, by their order in
 // PAM4 (with a kick out of the dead zone) and in NRZ by the slip rate, with a
-// step sized from the length of the slipped UI. The
+// step sized from the length of the slipped UI and the loop itself open. The
 // code stage keeps a tracking code that follows the accumulator's integer part
 // the short way round and a linear eye-scan offset beside it, and pi_code is
 // their sum modulo 128, moved by at most the programmed slew per cycle.
@@ -64,6 +64,10 @@ module hrx_lf
   // so it is noise flickering the class at a crossing and is not counted
   localparam logic [FD_PERIOD_W-1:0] FD_NRZ_PERIOD_MIN = FD_PERIOD_W'(8 << FD_BLOCK_SHIFT);
   localparam int FD_NRZ_SHIFT_TOP = PHASE_W - 1;
+  // The NRZ lobe side turns after 2^B more votes for the new lobe than for
+  // the old one, so a class flickering at a crossing cannot fake a slip
+  localparam int FD_VOTE_W = FD_BLOCK_SHIFT + 2;
+  localparam logic signed [FD_VOTE_W-1:0] FD_VOTE_MAX = FD_VOTE_W'(1 << FD_BLOCK_SHIFT);
 
   typedef enum logic [1:0] {
     FD_NONE  = 2'd0,
@@ -185,16 +189,29 @@ module hrx_lf
   logic [PHASE_W-1:0] p_step_s5;
   logic signed [STEP_W-1:0] i_step_s5;
 
+  logic gear_freq_s5;
+  hrx_mode_e block_mode_s5;
+  logic fd_nrz_s5;
+  logic nrz_open_s5;
+
+  assign gear_freq_s5 = seq_lane_ctrl.cdr_gear == HRX_GEAR_FREQ;
+  assign block_mode_s5 = cfg_load_s5 ? cfg_active_s5.mode : cfg_s6.mode;
+  assign fd_nrz_s5 = block_mode_s5 == HRX_MODE_NRZ_26G;
+
   assign p_hold_s5 = loop_hold_s5 || block_sparse_s5;
   assign freq_hold_s5 = p_hold_s5 || seq_lane_ctrl.cdr_freq_hold;
 
+  // NRZ frequency acquisition runs with the proportional and integral paths
+  // open, so the phase slips at exactly the frequency error the detector
+  // measures
+  assign nrz_open_s5 = gear_freq_s5 && fd_nrz_s5;
+
   // Only the bits the phase keeps modulo 2^27 are formed
   assign p_shifted_s5 = PHASE_W'(STEP_W'(pd_total_s5) <<< kp_left_s5);
-  assign p_step_s5 = p_hold_s5 ? '0 : p_shifted_s5;
-  assign i_step_s5 = STEP_W'(pd_total_s5) <<< ki_left_s5;
+  assign p_step_s5 = (p_hold_s5 || nrz_open_s5) ? '0 : p_shifted_s5;
+  assign i_step_s5 = nrz_open_s5 ? '0 : STEP_W'(pd_total_s5) <<< ki_left_s5;
 
   // Frequency detector: lobe class of the last two blocks
-  logic gear_freq_s5;
   logic signed [HRX_PD_W-1:0] fd_error_s5;
   logic [HRX_PD_CNT_W-1:0] fd_count_s5;
   logic signed [HRX_PD_W-1:0] fd_error_s6;
@@ -203,16 +220,10 @@ module hrx_lf
   logic signed [PAIR_W:0] fd_pair_count_s5;
   fd_lobe_e fd_class_s5;
 
-  assign gear_freq_s5 = seq_lane_ctrl.cdr_gear == HRX_GEAR_FREQ;
-
   // The NRZ S-curve has no dead zone to tell the lock crossing from the wrap,
   // so NRZ steers by the slip rate instead and never kicks.
   logic fd_enable_s5;
-  logic fd_nrz_s5;
-  hrx_mode_e block_mode_s5;
 
-  assign block_mode_s5 = cfg_load_s5 ? cfg_active_s5.mode : cfg_s6.mode;
-  assign fd_nrz_s5 = block_mode_s5 == HRX_MODE_NRZ_26G;
   assign fd_enable_s5 = gear_freq_s5 && !fd_nrz_s5;
   assign fd_error_s5 = p_hold_s5 ? '0 : pd_total_s5;
   assign fd_count_s5 = p_hold_s5 ? '0 : pd_count_s5;
@@ -284,8 +295,34 @@ module hrx_lf
   logic [FD_PERIOD_W-1:0] fd_last_period_next_s5;
   logic fd_down_s6;
   logic fd_down_next_s5;
+  logic fd_done_s6;
+  logic fd_done_next_s5;
+  logic fd_nrz_stepped_s5;
 
-  assign fd_rise_s5 = fd_change_s5 && fd_class_s5 == FD_EARLY && fd_period_s6 >= FD_NRZ_PERIOD_MIN;
+  // Lobe side by votes of the class
+  logic signed [FD_VOTE_W-1:0] fd_vote_s6;
+  logic signed [FD_VOTE_W-1:0] fd_vote_next_s5;
+  fd_lobe_e fd_side_s6;
+  fd_lobe_e fd_side_next_s5;
+  logic fd_turn_s5;
+
+  always_comb begin
+    fd_vote_next_s5 = fd_vote_s6;
+    if (fd_class_s5 == FD_EARLY && fd_vote_s6 != FD_VOTE_MAX) begin
+      fd_vote_next_s5 = fd_vote_s6 + 1'b1;
+    end else if (fd_class_s5 == FD_LATE && fd_vote_s6 != -FD_VOTE_MAX) begin
+      fd_vote_next_s5 = fd_vote_s6 - 1'b1;
+    end
+  end
+
+  assign fd_side_next_s5 = (fd_vote_next_s5 == FD_VOTE_MAX) ? FD_EARLY :
+      (fd_vote_next_s5 == -FD_VOTE_MAX) ? FD_LATE : fd_side_s6;
+  assign fd_turn_s5 = fd_side_s6 == FD_LATE && fd_side_next_s5 == FD_EARLY;
+
+  // No step can more than double the error, so a UI slipped in under a
+  // quarter of the last one is noise and is not counted either
+  assign fd_rise_s5 = fd_turn_s5 && fd_period_s6 >= FD_NRZ_PERIOD_MIN &&
+      {fd_period_s6, 2'b00} >= (FD_PERIOD_W + 2)'(fd_last_period_s6);
 
   // Starting an acquisition clears the period, its predecessor and the
   // direction. The sequencer's waiting states hold the loop in the FREQ gear,
@@ -295,6 +332,11 @@ module hrx_lf
   assign fd_entry_s5 = fd_active_s5 && !fd_active_s6;
   assign fd_measured_s5 = fd_rise_s5 && fd_armed_s6 && !fd_entry_s5;
   assign fd_armed_next_s5 = !fd_entry_s5 && (fd_armed_s6 || fd_rise_s5);
+
+  // A full period without a rise means the error is below the smallest step,
+  // so the NRZ steps end for the rest of the acquisition
+  assign fd_done_next_s5 = !fd_entry_s5 && (fd_done_s6 || fd_period_s6 == FD_PERIOD_MAX);
+  assign fd_nrz_stepped_s5 = fd_measured_s5 && !fd_done_s6 && fd_period_s6 != FD_PERIOD_MAX;
 
   always_comb begin
     if (fd_entry_s5) begin
@@ -326,7 +368,7 @@ module hrx_lf
     if (fd_enable_s5 && fd_slip_s5) begin
       fd_step_next_s5 = (fd_class_s5 == FD_EARLY) ? HRX_FREQ_W'(1) <<< FD_STEP_SHIFT :
           -(HRX_FREQ_W'(1) <<< FD_STEP_SHIFT);
-    end else if (gear_freq_s5 && fd_nrz_s5 && fd_measured_s5) begin
+    end else if (gear_freq_s5 && fd_nrz_s5 && fd_nrz_stepped_s5) begin
       fd_step_next_s5 = fd_down_next_s5 ? -fd_nrz_step_s5 : fd_nrz_step_s5;
     end else begin
       fd_step_next_s5 = '0;
@@ -353,6 +395,9 @@ module hrx_lf
       fd_down_s6 <= 1'b0;
       fd_active_s6 <= 1'b0;
       fd_armed_s6 <= 1'b0;
+      fd_vote_s6 <= '0;
+      fd_side_s6 <= FD_NONE;
+      fd_done_s6 <= 1'b0;
     end else begin
       fd_error_s6 <= fd_error_s5;
       fd_count_s6 <= fd_count_s5;
@@ -369,6 +414,9 @@ module hrx_lf
       fd_down_s6 <= fd_down_next_s5;
       fd_active_s6 <= fd_active_s5;
       fd_armed_s6 <= fd_armed_next_s5;
+      fd_vote_s6 <= fd_vote_next_s5;
+      fd_side_s6 <= fd_side_next_s5;
+      fd_done_s6 <= fd_done_next_s5;
     end
   end
 

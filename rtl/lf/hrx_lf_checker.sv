@@ -21,6 +21,7 @@ module hrx_lf_checker
     input logic signed [STEP_W-1:0] f_step_s5,
     input logic [PHASE_W-1:0] k_step_s5,
     input logic gear_freq,
+    input logic nrz_open,
     input logic [PHASE_W-1:0] p_step_s5,
     input logic freq_hold_s5,
     input logic block_sparse_s5,
@@ -137,6 +138,26 @@ module hrx_lf_checker
   assert property (@(posedge clk) disable iff (!rst_n) !gear_freq || loop_hold |-> k_step_s5 == '0)
   else $error("lf: phase kick outside the FREQ gear or under hold");
 
+  // NRZ frequency acquisition moves the phase by freq and a pending kick only,
+  // and freq by the detector's step only
+  logic [PHASE_W-1:0] past_phase_kicked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_phase_kicked <= '0;
+    end else begin
+      past_phase_kicked <= phase_free_next + k_step_s5;
+    end
+  end
+
+  a_nrz_open_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) nrz_open |=> phase_s6 == past_phase_kicked)
+  else $error("lf: proportional step in NRZ frequency acquisition");
+
+  a_nrz_open_freq :
+  assert property (@(posedge clk) disable iff (!rst_n) nrz_open |-> i_step_s5 == '0)
+  else $error("lf: integral step in NRZ frequency acquisition");
+
   // Loop hold keeps only the frequency advance
   a_hold_phase :
   assert property (@(posedge clk) disable iff (!rst_n) loop_hold |=> phase_s6 == past_phase_free)
@@ -211,6 +232,7 @@ bind hrx_lf hrx_lf_checker #(
     .f_step_s5(f_step_s5),
     .k_step_s5(k_step_s5),
     .gear_freq(gear_freq_s5),
+    .nrz_open(nrz_open_s5),
     .p_step_s5(p_step_s5),
     .freq_hold_s5(freq_hold_s5),
     .block_sparse_s5(block_sparse_s5),
