@@ -33,7 +33,8 @@ TB_KNOBS := MODE PPM SEED SJ_UIPP SJ_MHZ RJ_UI SNR FROM TO RELOCKS CHANNEL DETEC
 TB_PLUSARGS := $(foreach knob,$(TB_KNOBS),$(if $($(knob)),+$(knob)=$($(knob))))
 TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 
-.PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds $(TB_TESTS)
+.PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds tb-nrz-acquire \
+	$(TB_TESTS)
 
 tb-build: $(TB_BIN)
 
@@ -98,6 +99,30 @@ tb-acquire-seeds: $(TB_BIN)
 		done; \
 	done; \
 	echo "slowest lock $$worst UI, target 400000 UI"; exit $$status
+
+# NRZ acquisition: short and mid channel, +/-100 and +/-200 ppm, seeds 1 to 3.
+# Every run must lock on its first climb and within the bound, and each
+# lock time is printed. Runs go TB_JOBS at a time.
+NRZ_SEEDS ?= 1 2 3
+tb-nrz-acquire: $(TB_BIN)
+	@mkdir -p $(TB_DIR)/logs
+	@for channel in short mid; do for ppm in 100 -100 200 -200; do for seed in $(NRZ_SEEDS); do \
+		echo "$$channel $$ppm $$seed"; done; done; done | \
+	xargs -P $(TB_JOBS) -L 1 sh -c '$(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$$2 \
+		+TEST=nrz_acquire +MODE=nrz_26g +CHANNEL=$$0 +PPM=$$1 +SEED=$$2 \
+		> $(TB_DIR)/logs/nrz_acquire_$$0_$$1_$$2.log 2>&1; true'
+	@status=0; worst=0; \
+	for channel in short mid; do for ppm in 100 -100 200 -200; do for seed in $(NRZ_SEEDS); do \
+		log=$(TB_DIR)/logs/nrz_acquire_$${channel}_$${ppm}_$${seed}.log; \
+		lock=`sed -n 's/.*RESULT lock_ui=\(-*[0-9]*\) climbs=\([0-9]*\) bound_ui=\([0-9]*\).*/\1 \2 \3/p' $$log`; \
+		set -- $$lock; last=`tail -1 $$log`; \
+		if [ -z "$$lock" ]; then climb="no result"; status=1; \
+		elif [ "$$2" = 1 ]; then climb="first climb"; else climb="climb $$2"; status=1; fi; \
+		case "$$last" in *" passed, 0 failed") ;; *) status=1 ;; esac; \
+		if [ -n "$$lock" ] && [ $$1 -gt $$worst ]; then worst=$$1; fi; \
+		echo "$$channel $$ppm ppm seed $$seed: lock $${1:-none} UI, $$climb, bound $${3:-none} UI, $$last"; \
+	done; done; done; \
+	echo "slowest lock $$worst UI"; exit $$status
 
 # Detection target: dfe1 and mlse on the long channel, at least 2 million
 # symbols per SNR point, the SNR at BER 1e-4 of each and their difference
