@@ -26,7 +26,7 @@ endif
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Irtl/common \
 	--x-assign unique --x-initial unique -CFLAGS -O1
 
-.PHONY: all lint lint-header test elab formal mutants model clean FORCE
+.PHONY: all lint lint-header test elab formal mutants model model-acquire clean FORCE
 
 all: lint test elab
 
@@ -80,6 +80,10 @@ mutants:
 
 model:
 	$(PYTHON) dv/model/hrx_model.py --out dv/tests/cases $(if $(CH),--channel $(CH)) $(if $(SNR),--snr $(SNR))
+
+# NRZ acquisition in the loop model at 144 and 16 symbols
+model-acquire:
+	$(PYTHON) dv/model/loop.py
 
 -include dv/tb/tb.mk
 

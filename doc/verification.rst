@@ -595,14 +595,20 @@ legs                                                   forward and 47 backward w
 +/-200 ppm, seeds 1-3                                  on the second (832,464 UI), all error-free. The 7 are short
                                                        at +200 and -200 ppm in every seed and +100 ppm in seed 2.
                                                        With the fixed NRZ step 15 of 24 locked on the first climb.
+                                                       Superseded by ``make tb-nrz-acquire`` below.
 ``TB_TESTS_REDUCED`` without the mlse, adaptation        Pass
 and monitor tests, and ``top_sj``, at 16 symbols
 The tests of the table above except ``single_level``,  Pass, except ``pi_wrap`` (known issue ``pi_wrap_full``)
 at 144 symbols
 =====================================================  ============================================================
 
-On the short channel the proportional path holds part of a 200 ppm offset
-in ``FREQ``, so a UI slips in about 150 blocks instead of 35 and the slip
-period barely changes from one UI to the next. The direction rule then
-reverses on noise, the steps stay at the smallest size and largely cancel,
-and ``freq`` reaches only about 30 ppm by the end of ``FREQ``.
+On the short channel the proportional path held part of a 200 ppm offset
+in ``FREQ``, so a UI slipped in about 150 blocks instead of 35 and the slip
+period barely changed from one UI to the next. The direction rule then
+reversed on noise, the steps stayed at the smallest size and largely
+cancelled, and ``freq`` reached only about 30 ppm by the end of ``FREQ``.
+In ``nrz_26g`` the ``FREQ`` gear now opens the loop and the detector takes
+its lobes from votes (``doc/units/cdr.rst``, Frequency detector). With that,
+``make tb-nrz-acquire BUILD_SIZE=reduced`` (test ``nrz_acquire`` on the same
+24 cases) locks every run on its first climb after 348,464 UI, against the
+bound of 463,152 UI.

@@ -595,25 +595,56 @@ misses are at 250 ppm and above, so the default of 1024 blocks stays.
 In ``nrz_26g`` the same report (``acquisition_report(nrz=True)``) runs the
 channels at half the baud rate with NRZ data. Without the detector the
 integrator follows the S-curve's mean over a UI, which the unequal lobes
-make -48 on the mid channel and +9 on the short one at 25 dB, so one sign of offset
-drifts to the wrong end on mid and long and short misses both. The figures
-below use the same pass rule and gains. The last column is the earlier NRZ
-rule with a fixed step of 27 ppm, for comparison.
+make -48 on the mid channel and +9 on the short one at 25 dB, so one sign of
+offset drifts to the wrong end on mid and long and short misses both (45 of
+108 pass, measured before the loop was opened in ``FREQ``, which needs the
+detector). The report also runs at 16 symbols, with the timers scaled by 9
+and both shifts lowered by 3 as the testbench does, because the closed-loop
+runs are made at that size. A run also counts as settled when ``freq`` is
+within 40 ppm of the offset at the end of ``FREQ``, which is what a lock on
+the first climb needs. ``make model-acquire`` prints these figures.
 
-======================================  ==========  ========  ===========
-Case (``nrz_26g``)                      Runs        Passed    Fixed step
-======================================  ==========  ========  ===========
-without the detector, ``t_freq`` 1024   108         45        45
-with the detector, ``t_freq`` 1024      108         108       108
-with the detector, ``t_freq`` 512       108         107       92
-``freq`` starting at minus the offset   108         107       105
-0 ppm                                   18          18        18
-======================================  ==========  ========  ===========
+==========================================  ====  ===========  =======  ===========  =======
+Case (``nrz_26g``, with the detector)       Runs  144 symbols  settled  16 symbols   settled
+==========================================  ====  ===========  =======  ===========  =======
+``t_freq`` 1024                             108   108          108      108          108
+``t_freq`` 512                              108   106          85       108          108
+``freq`` starting at minus the offset       108   108          108      102          98
+-100, 0 and +100 ppm, short and mid         36    36           36       36           36
+==========================================  ====  ===========  =======  ===========  =======
 
-The sized step reaches the offset in fewer slipped UIs, so it passes with
-half the frequency time. Its two misses are on the long channel at 30 dB,
--200 ppm with ``t_freq`` 512 (ends at -95 ppm) and -300 ppm starting from
-+300 ppm (ends at -433 ppm).
+The two misses with ``t_freq`` 512 are on the long channel at -300 ppm (seed
+3, ending at -398 and -434 ppm). At 16 symbols a start at minus the offset
+misses on the short channel at -300 ppm, where the first step goes up and
+the error of about 1,100 ppm slips a UI in 57 blocks. We have not traced
+these runs, but the LATE lobe then lasts about 20 blocks, close to the 16
+votes the side needs to turn, so a missed turn would make the periods read
+long and the steps run away. At 144 symbols one vote turns the side and the
+same case passes.
+
+The earlier NRZ rule kept the loop closed in ``FREQ``. It passed the 144-symbol
+report (108 of 108 with ``t_freq`` 1024) because ``PHASE`` pulled in what
+``FREQ`` left, but at 16 symbols the proportional path held most of the
+offset, and in the closed loop 7 of 24 runs on the short channel timed out
+their first climb.
+
+NRZ acquisition bound
+~~~~~~~~~~~~~~~~~~~~~
+
+In ``nrz_26g`` on the short and mid channels, at offsets up to 200 ppm either
+way and with ``freq`` starting at 0, the lane must lock on its first climb.
+Signal detect to lock is then at most ``SD + 3 + TF + TP + 3 TA + 16 *
+2^LW`` blocks (the sequencer's names), the climb that ``DETECT`` ends at its
+last window plus two cycles of synchronizer and one of status. With the
+reset values at 144 symbols this is 3,347 blocks (481,968 UI). With the
+16-symbol testbench's timers (``TF`` 9,216, ``TP`` 4,608, ``TA`` 2,304,
+``LW`` 9, ``SD`` 16) it is 28,947 blocks (463,152 UI).
+
+``make tb-nrz-acquire BUILD_SIZE=reduced`` runs the closed-loop test
+``nrz_acquire`` on the short and mid channels at +/-100 and +/-200 ppm with
+seeds 1 to 3 and fails when a run misses its first climb or the bound. All
+24 runs locked on the first climb after 348,464 UI (21,779 blocks), which is
+a clean climb. The 144-symbol build has not run it.
 
 ``PHASE`` has no kick, because in lock a kick would move the phase every 64
 blocks while the adaptation starts in that gear. We checked the handover

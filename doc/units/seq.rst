@@ -200,6 +200,11 @@ must be larger than the clean climb with room for retries, or the lane can
 never lock. With the reset values a clean climb is ``1024 + 512 + 768 + 128 =
 2432`` blocks against ``W = 16384``.
 
+In ``nrz_26g`` on the short and mid channels at up to 200 ppm the lane must
+lock on its first climb, as ``doc/units/cdr.rst`` states under NRZ
+acquisition bound, so signal detect to lock is at most
+``SD + 3 + TF + TP + 3 TA + 16 * 2^LW`` blocks there.
+
 Lock monitor
 ------------
 

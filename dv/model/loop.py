@@ -346,10 +346,12 @@ if __name__ == "__main__":
     # NRZ acquisition at both block sizes, as quoted in the clock-recovery spec
     import sys
 
+    cases = (dict(), dict(t_freq=512), dict(start_ppm=-1.0),
+             dict(offsets=(-100, 0, 100), channels=("short", "mid")))
     for size in (144, 16):
-        for text in acquisition_report(nrz=True, symbols=size):
-            print(text, flush=True)
-        for text in acquisition_report(nrz=True, symbols=size, offsets=(-100, 0, 100),
-                                       channels=("short", "mid")):
-            print(text, flush=True)
+        for options in cases:
+            label = ", ".join(f"{key} {value}" for key, value in options.items()
+                              if key != "channels")
+            for text in acquisition_report(nrz=True, symbols=size, **options):
+                print(text + (f" [{label}]" if label else ""), flush=True)
     sys.exit(0)
