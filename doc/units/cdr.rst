@@ -58,7 +58,7 @@ Field                   Stage   Use
 ``cdr.kp``              s5      proportional shift
 ``cdr.ki``              s5      integral shift
 ``cdr.acq_gear``        s5      integral gain raise in the acquisition gears
-``lane.mode``           s5      ``nrz_26g`` selects the NRZ step rule and turns the kick off
+``lane.mode``           s5      ``nrz_26g`` selects the NRZ rule, no kick, open loop in ``FREQ``
 ``cdr.slew``            s6      largest code step per cycle (0 freezes the code)
 ``mon.pi_offset``       s6      signed eye-scan offset applied beside the tracking code
 ======================  ======  ==================================================================
