@@ -356,8 +356,9 @@ Run                                                                 Result
                                                                     level read pairs) and CDR_FREQ moved by 768 to
                                                                     4,864 against a limit of 51,520
 ``make commit_tables BUILD_SIZE=reduced``                           43 checks pass, no bit error across 11 DETECT
-                                                                    commits and 2 MODE commits, relock after 50,690
-                                                                    cycles (nrz_26g) and 21,760 (pam4_53g)
+                                                                    commits and 2 MODE commits, relock after 21,760
+                                                                    cycles in both nrz_26g and pam4_53g (50,690 in
+                                                                    nrz_26g before the NRZ loop was opened in FREQ)
 ==================================================================  ================================================
 
 These runs are at 16 symbols, the size at which CI runs them, with seed 1
@@ -611,4 +612,8 @@ In ``nrz_26g`` the ``FREQ`` gear now opens the loop and the detector takes
 its lobes from votes (``doc/units/cdr.rst``, Frequency detector). With that,
 ``make tb-nrz-acquire BUILD_SIZE=reduced`` (test ``nrz_acquire`` on the same
 24 cases) locks every run on its first climb after 348,464 UI, against the
-bound of 463,152 UI.
+bound of 463,152 UI. The tree just before that change, with the adaptation
+engine and the monitor in place, did worse than the table above in
+``make top_acquire BUILD_SIZE=reduced MODE=nrz_26g`` on the 24 cases. 14 runs
+locked on the first climb, 9 on a later one (811,344 to 6,828,784 UI) and
+one (mid, -100 ppm, seed 3) not within the testbench's 540,000 cycles.
