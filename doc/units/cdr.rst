@@ -290,7 +290,8 @@ by 1.5 to 2 and shortens the next UI to at most two thirds. ``floor(log2 P)``
 is taken as at least 4, which caps a step at 4 codes per block.
 
 Two kinds of turn are not counted as rises. A UI of fewer than ``8 * 2^B``
-blocks would be a frequency error of twice the range of ``freq``, and a UI of
+blocks would be a frequency error of ``2^(24 - B)`` LSBs or more, which is
+twice the range of ``freq`` at 144 symbols and about 980 ppm at 16. A UI of
 less than a quarter of the last counted one cannot follow from any step. Both
 come from noise at a crossing. When the period count saturates at
 ``2^(8 + B) - 1`` blocks without a rise, the error is below ``2^27 / (2^(8 + B)
