@@ -94,7 +94,14 @@ one test, for example ``make test TEST=top_acquire MODE=pam4_53g PPM=200
 SEED=3``. ``make test`` runs the unit tests and every top-level test at its
 short default, as CI does, and
 ``make tb-acquire-seeds SEEDS=20`` runs the acquisition target over seeds 1
-to 20 at +200 and -200 ppm and prints the slowest lock. Without knobs a test
+to 20 at +200 and -200 ppm and prints the slowest lock.
+``make tb-nrz-acquire`` runs the test ``nrz_acquire`` in nrz_26g on the short
+and mid channels at +/-100 and +/-200 ppm with seeds 1 to 3 (``NRZ_SEEDS``),
+two runs at a time (``TB_JOBS``). The test counts the sequencer's climbs from
+signal detect to lock through the top's hierarchy, and each run must lock on
+its first climb and within the NRZ acquisition bound of
+``doc/units/cdr.rst``. The target prints every lock time and is not in CI.
+Without knobs a test
 runs pam4_53g on the mid channel at 30 dB SNR, main position 4, dfe1, Gray
 coding without precoding, random data, seed 1 and 100 ppm (200 ppm for
 ``top_acquire`` and ``top_sj``, which also defaults to 0.2 UIpp at 2 MHz).
