@@ -107,7 +107,9 @@ module saturation_lf
       default: ki_raised = int'(bank_cdr.ki);
     endcase
     ki_eff = (ki_raised < 0) ? 0 : (ki_raised > 20) ? 20 : ki_raised;
-    step_integral = WIDE_W'(error) <<< (20 - ki_eff);
+    // NRZ frequency acquisition opens the integral path
+    if (seq_lane_ctrl.cdr_gear == HRX_GEAR_FREQ && bank_nrz) step_integral = '0;
+    else step_integral = WIDE_W'(error) <<< (20 - ki_eff);
     if (seq_lane_ctrl.cdr_gear != HRX_GEAR_FREQ) step_detector = '0;
     else if (bank_nrz || bank_nrz_last_q) step_detector = FD_STEP_NRZ;
     else step_detector = FD_STEP;
