@@ -99,7 +99,7 @@ ffe_slice     9,011    1,066.9     +951 ps      tap input, product, compressor t
 ffe           6,934    1,069.2     +348 ps      ``cfg_epoch``, tap select, buffer tree, slice tap input
 tiadc         209,801  27,262.6    +451 ps      ``update_mu_s4``, gain step shift, saturating add, ``gain_res``
 pd            8,986    1,076.1     +814 ps      ``cfg_epoch``, mask select, term tree, ``pd_lf_cs_s5``
-lf            2,693    355.3       +587 ps      configuration copy (gear), frequency add, ``freq_s6``
+lf            2,676    356.0       +592 ps      configuration copy (gear), frequency add, ``freq_s6``
 seq           1,809    266.3       +1,278 ps    acquisition watchdog increment
 csr           8,894    1,259.1     +1,776 ps    ``paddr``, read multiplexer, ``prdata``
 out           5,562    1,069.7     +829 ps      ``ts_wrap_fwd_s1``, UI counter add, ``ts_ui_s2``
