@@ -314,7 +314,7 @@ def acquire_nrz(symbols):
             + "o" * (spacing - 4 * vote - 2 * flicker))
 
     add("o" * 3, hold=1)
-    for spacing in (2 * period_min, 5 * period_min, period_min + vote):
+    for spacing in (2 * period_min, 6 * period_min, period_min + 3 * vote):
         rise_after(spacing, flicker=vote - 1)
     add("L" * (2 * vote) + "E" * (2 * vote) + "o" * (period_min - 4 * vote))
     rise_after(2 * period_min)
