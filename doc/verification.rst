@@ -117,6 +117,13 @@ to 20 at +200 and -200 ppm and prints the slowest lock.
 (0.2 UIpp at 2 MHz, +200 ppm) for seeds 1 to 5, prints the peak phase error
 of each and the worst, and fails if a run fails or the worst is above
 0.06 UI. Without knobs a test
+``make tb-nrz-acquire`` runs the test ``nrz_acquire`` in nrz_26g on the short
+and mid channels at +/-100 and +/-200 ppm with seeds 1 to 3 (``NRZ_SEEDS``),
+two runs at a time (``TB_JOBS``). The test counts the sequencer's climbs from
+signal detect to lock through the top's hierarchy, and each run must lock on
+its first climb and within the NRZ acquisition bound of
+``doc/units/cdr.rst``. The target prints every lock time and is not in CI.
+Without knobs a test
 runs pam4_53g on the mid channel at 30 dB SNR, main position 4, dfe1, Gray
 coding without precoding, random data, seed 1 and 100 ppm (200 ppm for
 ``top_acquire`` and ``top_sj``, which also defaults to 0.2 UIpp at 2 MHz).
@@ -382,8 +389,9 @@ Run                                                                 Result
                                                                     level read pairs) and CDR_FREQ moved by 768 to
                                                                     4,864 against a limit of 51,520
 ``make commit_tables BUILD_SIZE=reduced``                           43 checks pass, no bit error across 11 DETECT
-                                                                    commits and 2 MODE commits, relock after 50,690
-                                                                    cycles (nrz_26g) and 21,760 (pam4_53g)
+                                                                    commits and 2 MODE commits, relock after 21,760
+                                                                    cycles in both nrz_26g and pam4_53g (50,690 in
+                                                                    nrz_26g before the NRZ loop was opened in FREQ)
 ==================================================================  ================================================
 
 These runs are at 16 symbols, the size at which CI runs them, with seed 1
@@ -652,27 +660,13 @@ legs                                                   forward and 47 backward w
 +/-200 ppm, seeds 1-3                                  on the second (832,464 UI), all error-free. The 7 are short
                                                        at +200 and -200 ppm in every seed and +100 ppm in seed 2.
                                                        With the fixed NRZ step 15 of 24 locked on the first climb.
+                                                       Superseded by ``make tb-nrz-acquire`` below.
 ``TB_TESTS_REDUCED`` without the mlse, adaptation        Pass
 and monitor tests, and ``top_sj``, at 16 symbols
 The tests of the table above except ``single_level``,  Pass, except ``pi_wrap`` (known issue ``pi_wrap_full``)
 at 144 symbols
 =====================================================  ============================================================
 
-On the short channel the proportional path holds part of a 200 ppm offset
-in ``FREQ``, so a UI slips in about 150 blocks instead of 35 and the slip
-period barely changes from one UI to the next. The direction rule then
-reverses on noise, the steps stay at the smallest size and largely cancel,
-and ``freq`` reaches only about 30 ppm by the end of ``FREQ``.
-
-Tracking at 144 symbols
-~~~~~~~~~~~~~~~~~~~~~~~
-
-These runs used the full build with every unit in the lane and FFE
-adaptation on (ADAPT_CTRL at its reset value), in pam4_53g on the mid channel
-at 30 dB with 0.2 UIpp of jitter at 2 MHz and +200 ppm. The model's loop
-analysis predicts 0.064 UI peak at 25 dB.
-
-==============================================  ======  =============  ===========
 Run                                             Seed    Peak error     RMS error
 ==============================================  ======  =============  ===========
 ``make tb-sj-seeds SEEDS=5``                    1       0.0561 UI      0.0203 UI
@@ -699,3 +693,32 @@ PI steps) in both. The peak is set where that wander meets a crest of the
 jitter, at block 40 of the window with adaptation and at block 598 without,
 so the 0.008 UI between the two runs is the loop's own wander and not a drift
 of the lock point.
+=======
+On the short channel the proportional path held part of a 200 ppm offset
+in ``FREQ``, so a UI slipped in about 150 blocks instead of 35 and the slip
+period barely changed from one UI to the next. The direction rule then
+reversed on noise, the steps stayed at the smallest size and largely
+cancelled, and ``freq`` reached only about 30 ppm by the end of ``FREQ``.
+In ``nrz_26g`` the ``FREQ`` gear now opens the loop and the detector takes
+its lobes from votes (``doc/units/cdr.rst``, Frequency detector). With that,
+``make tb-nrz-acquire BUILD_SIZE=reduced`` (test ``nrz_acquire`` on the same
+24 cases) locks every run on its first climb after 348,464 UI, against the
+bound of 463,152 UI. The tree just before that change, with the adaptation
+engine and the monitor in place, did worse than the table above in
+``make top_acquire BUILD_SIZE=reduced MODE=nrz_26g`` on the 24 cases. 14 runs
+locked on the first climb, 9 on a later one (811,344 to 6,828,784 UI) and
+one (mid, -100 ppm, seed 3) not within the testbench's 540,000 cycles.
+On the short channel the proportional path holds part of a 200 ppm offset
+in ``FREQ``, so a UI slips in about 150 blocks instead of 35 and the slip
+period barely changes from one UI to the next. The direction rule then
+reverses on noise, the steps stay at the smallest size and largely cancel,
+and ``freq`` reaches only about 30 ppm by the end of ``FREQ``.
+
+Tracking at 144 symbols
+~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs used the full build with every unit in the lane and FFE
+adaptation on (ADAPT_CTRL at its reset value), in pam4_53g on the mid channel
+at 30 dB with 0.2 UIpp of jitter at 2 MHz and +200 ppm. The model's loop
+analysis predicts 0.064 UI peak at 25 dB.
+
