@@ -1,10 +1,12 @@
 #!/usr/bin/env bash
-# Gate-level checks of the 16-symbol top for ASAP7.
-# Usage: syn/gate.sh <build-dir>
+# Gate-level checks of the synthesized top for ASAP7.
+# Usage: syn/gate.sh <build-dir>   (GATE_SIZE picks rtl/hrx_<size>.f, small by default)
 set -euo pipefail
 
 build=${1:?build directory}
-out=$build/gate
+size=${GATE_SIZE:-small}
+size_file=rtl/hrx_$size.f
+out=$build/gate/$size
 test_name=${GATE_TEST:-top_acquire}
 # asap7 maps with syn/synth.tcl. generic stops at Yosys's own gates, for
 # when abc cannot finish on the whole top.
@@ -20,6 +22,7 @@ for tool in yosys iverilog vvp verilator; do
   command -v $tool > /dev/null || fail "$tool not found"
 done
 [[ -n ${FLOW_HOME:-} ]] || fail "FLOW_HOME is not set"
+[[ -f $size_file ]] || fail "no file list $size_file for GATE_SIZE=$size"
 stdcell=$FLOW_HOME/platforms/asap7/verilog/stdcell
 
 # Liberty files, unpacked once as in syn/synth.sh
@@ -33,9 +36,20 @@ for lib in AO OA SIMPLE INVBUF; do
   libs+="$dst "
 done
 dff_lib=$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+macro_lib=$lib_dir/fakeram7_256x32.lib
+macro_models=(dv/gate/fakeram7_256x32.v)
 
 # Synthesis of the whole top with no black box
-params=$(grep -o -- '-G[A-Z_]*=[0-9]*' rtl/hrx_reduced.f | xargs)
+params=$(grep -o -- '-G[A-Z_]*=[0-9]*' "$size_file" | xargs)
+size_value() {
+  echo "$params" | tr ' ' '\n' | sed -n "s/^-G$1=//p"
+}
+symbols=$(size_value SYMBOLS)
+adc_slices=$(size_value ADC_SLICES)
+mlse_block=$(size_value MLSE_BLOCK)
+acs_per_stage=$(size_value ACS_PER_STAGE)
+[[ -n $symbols && -n $adc_slices && -n $mlse_block && -n $acs_per_stage ]] ||
+  fail "$size_file does not set SYMBOLS, ADC_SLICES, MLSE_BLOCK and ACS_PER_STAGE"
 sources=$(cat rtl/hrx_files.f)
 case $mapping in
   asap7)
@@ -52,7 +66,7 @@ mkdir -p "$synth_dir"
 netlist=$synth_dir/netlist.v
 stale=0
 [[ -s $netlist ]] || stale=1
-for file in $sources rtl/hrx_reduced.f syn/synth.tcl; do
+for file in $sources $size_file syn/synth.tcl; do
   [[ $stale = 1 || $file -nt $netlist ]] && stale=1
 done
 
@@ -64,17 +78,18 @@ if [[ -n ${GATE_NETLIST:-} ]]; then
 fi
 if [[ $stale = 1 && $mapping = asap7 ]]; then
   rm -f "$netlist"
-  echo "gate: synthesizing hrx_top at 16 symbols, log in $synth_dir/yosys.log"
+  echo "gate: synthesizing hrx_top ($params), log in $synth_dir/yosys.log"
   HRX_TOP=hrx_top HRX_OUT=$synth_dir HRX_BLACKBOX= HRX_PERIOD=2604 HRX_PARAMS=$params \
-    HRX_LIBS=$libs HRX_DFF_LIB=$dff_lib HRX_SOURCES=$(echo $sources) \
+    HRX_LIBS=$libs HRX_DFF_LIB=$dff_lib HRX_MACRO_LIBS=$macro_lib HRX_SOURCES=$(echo $sources) \
     /usr/bin/time -f '%e s %M kB' -o "$synth_dir/yosys.time" \
     yosys -q -l "$synth_dir/yosys.log" -c syn/synth.tcl > /dev/null ||
     fail "synthesis failed, see $synth_dir/yosys.log"
 elif [[ $stale = 1 ]]; then
   rm -f "$netlist"
-  echo "gate: synthesizing hrx_top at 16 symbols to generic gates, log in $synth_dir/yosys.log"
+  echo "gate: synthesizing hrx_top ($params) to generic gates, log in $synth_dir/yosys.log"
   /usr/bin/time -f '%e s %M kB' -o "$synth_dir/yosys.time" \
-    yosys -q -l "$synth_dir/yosys.log" -p "read_slang --unroll-limit=100000 -I rtl/common $params \
+    yosys -q -l "$synth_dir/yosys.log" -p "read_liberty -lib $macro_lib;
+      read_slang --unroll-limit=100000 -DHRX_RAM_MACRO -I rtl/common $params \
       --top hrx_top $(echo $sources); hierarchy -check -top hrx_top;
       synth -top hrx_top -flatten -booth -noabc; setundef -zero; opt_clean -purge; check -assert;
       tee -q -o $synth_dir/stat.txt stat; write_verilog -noattr -noexpr $netlist;
@@ -92,10 +107,13 @@ echo "gate: $mapping netlist $netlist, ${cells:-unknown} cells"
 xcheck_dir=$out/xcheck_$mapping
 mkdir -p "$xcheck_dir"
 log=$xcheck_dir/xcheck.log
-iverilog -g2012 -o "$xcheck_dir/sim" -s hrx_gate_xcheck_tb dv/gate/hrx_gate_xcheck_tb.sv \
-  "$netlist" "${cell_models[@]}" > "$xcheck_dir/build.log" 2>&1 ||
-  fail "Icarus build failed, see $xcheck_dir/build.log"
-vvp -n "$xcheck_dir/sim" > "$log" 2>&1 || fail "Icarus run failed, see $log"
+/usr/bin/time -v -o "$xcheck_dir/iverilog.memory" \
+  iverilog -g2012 -o "$xcheck_dir/sim" -s hrx_gate_xcheck_tb \
+  -P hrx_gate_xcheck_tb.Symbols="$symbols" -P hrx_gate_xcheck_tb.AdcSlices="$adc_slices" \
+  dv/gate/hrx_gate_xcheck_tb.sv "$netlist" "${cell_models[@]}" "${macro_models[@]}" \
+  > "$xcheck_dir/build.log" 2>&1 || fail "Icarus build failed, see $xcheck_dir/build.log"
+/usr/bin/time -v -o "$xcheck_dir/vvp.memory" vvp -n "$xcheck_dir/sim" > "$log" 2>&1 ||
+  fail "Icarus run failed, see $log"
 grep -E '^(XCHECK|RESULT)' "$log" | head -25
 xcheck=fail
 grep -q '^PASS xcheck$' "$log" && grep -q '^RESULT xcheck' "$log" && xcheck=pass
@@ -114,6 +132,7 @@ elif [[ ! -s $flat || $netlist -nt $flat ]]; then
   for lib in $libs $dff_lib; do
     read_libs+="read_liberty -ignore_miss_func $lib; "
   done
+  read_libs+="read_liberty -lib $macro_lib; "
   yosys -q -l "$tb_dir/flatten.log" -p "$read_libs read_verilog $netlist; hierarchy -check -top hrx_top;
     flatten; hierarchy -top hrx_top; rename hrx_top hrx_top_netlist; write_verilog -noattr $flat" \
     > /dev/null || fail "flattening failed, see $tb_dir/flatten.log"
@@ -123,8 +142,9 @@ if [[ ! -x $binary || $flat -nt $binary ]]; then
   echo "gate: building the testbench on the netlist, log in $tb_dir/build.log"
   verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique -Irtl/common -Idv/tb \
-    $(grep -o -- '-G[A-Z_]*=[0-9]*' rtl/hrx_reduced.f | xargs) \
-    rtl/common/hrx_pkg.sv dv/gate/hrx_top_gate.sv "$flat" dv/tb/hrx_tb.sv \
+    $params -DHRX_GATE_SYMBOLS="$symbols" -DHRX_GATE_ADC_SLICES="$adc_slices" \
+    -DHRX_GATE_MLSE_BLOCK="$mlse_block" -DHRX_GATE_ACS_PER_STAGE="$acs_per_stage" \
+    rtl/common/hrx_pkg.sv dv/gate/hrx_top_gate.sv "$flat" "${macro_models[@]}" dv/tb/hrx_tb.sv \
     "$PWD/dv/tb/hrx_tb_model.cpp" "$PWD/dv/tb/hrx_tb_dpi.cpp" \
     --top-module hrx_tb --Mdir "$tb_dir" -o Vhrx_tb --output-split 20000 \
     -CFLAGS "-O0 -I$PWD/dv/tb" > "$tb_dir/build.log" 2>&1 ||

@@ -1,10 +1,11 @@
 // Reset check of the synthesized top from unknown flop and latch values
 `timescale 1ns / 1ps
 
-module hrx_gate_xcheck_tb;
+module hrx_gate_xcheck_tb #(
+    parameter int Symbols = 16,
+    parameter int AdcSlices = 16
+);
 
-  localparam int Symbols = 16;
-  localparam int AdcSlices = 16;
   localparam int ClockHalf = 5;
   localparam int ResetCycles = 6;
   localparam int RunCycles = 400;

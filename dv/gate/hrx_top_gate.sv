@@ -1,4 +1,5 @@
-// The synthesized 16-symbol netlist behind the RTL top's name and parameters
+// The synthesized netlist behind the RTL top's name and parameters
+// The build passes the netlist's own size as the HRX_GATE_* defines.
 module hrx_top
   import hrx_pkg::*;
 #(
@@ -38,9 +39,11 @@ module hrx_top
 
   // The netlist holds one build only
   initial begin
-    if (SYMBOLS != 16 || ADC_SLICES != 16 || MLSE_BLOCK != 8 || ACS_PER_STAGE != 1) begin
-      $fatal(1, "hrx_top_gate: netlist is the 16/16/8/1 build, got %0d/%0d/%0d/%0d", SYMBOLS,
-             ADC_SLICES, MLSE_BLOCK, ACS_PER_STAGE);
+    if (SYMBOLS != `HRX_GATE_SYMBOLS || ADC_SLICES != `HRX_GATE_ADC_SLICES ||
+        MLSE_BLOCK != `HRX_GATE_MLSE_BLOCK || ACS_PER_STAGE != `HRX_GATE_ACS_PER_STAGE) begin
+      $fatal(1, "hrx_top_gate: netlist is the %0d/%0d/%0d/%0d build, got %0d/%0d/%0d/%0d",
+             `HRX_GATE_SYMBOLS, `HRX_GATE_ADC_SLICES, `HRX_GATE_MLSE_BLOCK,
+             `HRX_GATE_ACS_PER_STAGE, SYMBOLS, ADC_SLICES, MLSE_BLOCK, ACS_PER_STAGE);
     end
   end
 

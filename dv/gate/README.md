@@ -1,11 +1,25 @@
 # Gate-level checks
 
-We check the synthesized top of the reduced build (16 symbols, 16 ADC
-slices, `MLSE_BLOCK` 8, as `rtl/hrx_reduced.f` gives) in two simulators.
-`syn/gate.sh <build-dir>` synthesizes `hrx_top` with the unit recipe
-`syn/synth.tcl`, with no black box, and then runs both checks on the netlist.
-It exits non-zero when a check fails or cannot run, so a missing netlist,
-tool or result line is a failure.
+We check the synthesized top in two simulators. `syn/gate.sh <build-dir>`
+(`make gate`) synthesizes `hrx_top` with the unit recipe `syn/synth.tcl`,
+with no black box, and then runs both checks on the netlist. It exits
+non-zero when a check fails or cannot run, so a missing netlist, tool or
+result line is a failure.
+
+`GATE_SIZE` picks the parameters from `rtl/hrx_<size>.f`:
+
+| `GATE_SIZE` | `SYMBOLS` | `ADC_SLICES` | `MLSE_BLOCK` | Trellis steps |
+| --- | --- | --- | --- | --- |
+| `small` (default) | 16 | 1 | 16 | 1 engine of 40 |
+| `reduced` | 16 | 16 | 8 | 2 engines of 32 |
+
+`small` is the smallest set the RTL takes. `SYMBOLS` must be a multiple of
+the adaptation's lane spacing (8) and at least the Viterbi warm-up and
+look-ahead (12 each), because the window takes them from the blocks on either
+side, and the testbench needs it to divide 144. That leaves 16. `MLSE_BLOCK`
+16 gives one engine, and one ADC slice is the smallest correction. The set
+passes Verilator's lint and slang and runs `top_acquire` in RTL
+(`make top_acquire BUILD_SIZE=small`). Results go to `$(BUILD)/gate/<size>/`.
 
 ## Reset from unknown values
 
@@ -49,8 +63,13 @@ code 0.
 
 ## Mapping
 
-The histogram RAM wrappers have no memory macro, so `memory_map` turns each
-of the four 256 x 32 arrays into flops with a registered read port. The
+The recipe defines `HRX_RAM_MACRO`, so each of the four histogram RAMs is
+an instance of the ASAP7 macro `fakeram7_256x32`, read as a Liberty cell.
+The platform gives the macro only as a black box, so both simulators take our
+own model `fakeram7_256x32.v`. Like the macro it does one read or write per
+cycle with no write mask, and read data is valid only in the cycle after a
+read. The model drives unknown read data after a write or an idle cycle, so
+a netlist that relies on the output holding sees unknown values. The
 recipe keeps the ICG cells out, so the latch of `hrx_clock_gate` is mapped
 to `DLLx1` and its gating to ordinary cells.
 
