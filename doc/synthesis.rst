@@ -7,19 +7,24 @@ The whole lane at 144 symbols is several million cells, far more than the
 build machine can map as one netlist. A unit that contains another therefore
 sees it as a black box and links it through the timing model that the inner
 unit's own run wrote, so the repeated modules (the FFE output slice, the
-trellis step and the Viterbi engine) are mapped once.
+trellis step and the Viterbi engine) are mapped once. The four histogram RAMs
+of the monitor (256 x 32 each) are the PDK's RAM macro, and every other array
+is built from flops.
 
 .. code-block:: text
 
    make synth                                   # every unit, full size
    make synth UNIT=lvl                          # one unit
+   make synth UNIT="mlse_step mlse_engine"      # several units, in table order
+   make synth-lane                              # the lane's figure from the results in the folder
    make synth SYNTH_JOBS=1                      # one Yosys job at a time (default 2)
    make synth BUILD_SIZE=reduced BUILD=build/s16   # every unit at 16 symbols
 
 Results go to ``$(BUILD)/synth/<unit>/`` (``stat.txt``, ``timing.txt``,
 ``endpoints.txt``, ``sta.log``, ``yosys.log`` and the timing model
-``model.lib``) and the table of the units of the run to
-``$(BUILD)/synth/summary.txt``. The full size is ``SYMBOLS = 144``,
+``model.lib``), the table of the units of the run to
+``$(BUILD)/synth/summary.txt`` and the lane's figure to
+``$(BUILD)/synth/lane.txt``. The full size is ``SYMBOLS = 144``,
 ``ADC_SLICES = 48`` and ``MLSE_BLOCK = 24``, taken from ``rtl/hrx_full.f``.
 ``BUILD_SIZE=reduced`` takes ``rtl/hrx_reduced.f`` instead.
 
@@ -29,13 +34,19 @@ Flow
 ``syn/synth.sh`` holds the table of units, each a name, the file of its top
 module and any parameter it needs beyond the build's. A unit that contains
 another comes after it in the table, because its timing needs the inner
-unit's model. The build's parameters are passed to the units that declare
+unit's model. The last row, ``top``, is the top's own level (the reset
+synchronizers and glue) with every unit as a black box. The build's parameters are passed to the units that declare
 them. Yosys runs with ``TMPDIR=/tmp``, because ``abc`` hangs on a long
 temporary path.
 
 ``syn/synth.tcl`` reads the sources with ``read_slang``, with every other unit
 of the table marked as a black box, and runs the generic ``synth`` with Booth
-multipliers and flattening. Every flop with an asynchronous reset becomes
+multipliers and flattening. It defines ``HRX_RAM_MACRO``, so the RAM wrapper
+``hrx_ram_sp`` instances ``fakeram7_256x32`` for each 256 x 32 RAM. The
+macro's Liberty file (``lib/NLDM/fakeram7_256x32.lib`` of the ASAP7 platform)
+is read as a cell library, so the macro stays a cell, its area comes from the
+Liberty file and ``syn/sta.tcl`` times its pins. The layout flow uses the same
+define. Every flop with an asynchronous reset becomes
 ``DFFASRHQNx1``, the only such cell in the library, and the clock-gate latch
 of ``hrx_clock_gate`` becomes ``DLLx1``. Mapped as a set-reset flop, the
 latch would be timed as a setup check between its set and reset pins. The
@@ -65,15 +76,15 @@ at each end.
 Checks
 ------
 
-``syn/report.py`` writes one line per unit with the cells and area (both
-without the instances of other units), the worst setup slack over all path
-groups (the gated clock of the Viterbi engines is a group of its own), the
+``syn/report.py`` writes one line per unit with the standard cells, the area
+(with the macros) and the macros, all without the instances of other units,
+the worst setup slack over all path groups (the gated clock of the Viterbi engines is a group of its own), the
 total negative slack and the start and end of the worst path. ``make synth``
 fails when any of these holds for a unit of the run:
 
 * Yosys or OpenSTA fails, or one of the result files is missing,
 * a line of the cell table in ``stat.txt`` cannot be read, or the lines do
-  not add up to the cell total,
+  not add up to the cell total, or a library cell or macro has no area,
 * ``sta.txt`` has a line other than the four figures, or no constrained
   path (an infinite slack),
 * ``timing.txt`` or ``endpoints.txt`` has no path,
@@ -89,35 +100,70 @@ Results
 -------
 
 Each unit alone at full size, ASAP7 RVT slow corner, 2,604 ps, before
-placement. Every row was measured with ``make synth UNIT=<unit>`` on its own
-build folder, with the scripts as described above.
+placement. Every row was measured in one run of ``make synth`` over the
+units below (``make synth UNIT="ffe_slice ffe lf mlse_step mlse_engine
+mlse_window tiadc pd seq csr out adapt mon top"``, ``SYNTH_JOBS=2``), with
+the scripts as described above. Cells are standard cells and exclude the
+instances of other units, and the area includes the macros.
 
-============  =======  ==========  ===========  ================================================================
-Unit          Cells    Area (um2)  Worst slack  Worst path
-============  =======  ==========  ===========  ================================================================
-ffe_slice     9,011    1,066.9     +951 ps      tap input, product, compressor tree, ``sum_s2``
-ffe           6,934    1,069.2     +348 ps      ``cfg_epoch``, tap select, buffer tree, slice tap input
-tiadc         209,801  27,262.6    +451 ps      ``update_mu_s4``, gain step shift, saturating add, ``gain_res``
-pd            8,986    1,076.1     +814 ps      ``cfg_epoch``, mask select, term tree, ``pd_lf_cs_s5``
-lf            2,693    355.3       +587 ps      configuration copy (gear), frequency add, ``freq_s6``
-seq           1,809    266.3       +1,278 ps    acquisition watchdog increment
-csr           8,894    1,259.1     +1,776 ps    ``paddr``, read multiplexer, ``prdata``
-out           5,562    1,069.7     +829 ps      ``ts_wrap_fwd_s1``, UI counter add, ``ts_ui_s2``
-mlse_step     8,741    1,057.4     +1,041 ps    early sample, branch metric, ``bm``
-mlse_engine   1,190    149.6       +958 ps      last step's path metric, ``engine_lowconf``
-mlse_window   50,596   18,441.9    +2,485 ps    ``window_y``, delay line
-adapt         23,186   3,230.3     +308 ps      configuration copy, integrator update, ``integrator_q``
-mon           274,792  38,819.2    +314 ps      ``u_snr.symbols_q``, SNR ratio, ``u_snr.ratio_q``
-============  =======  ==========  ===========  ================================================================
+============  =======  ======  ==========  ===========  ===============================================================
+Unit          Cells    Macros  Area (um2)  Worst slack  Worst path (start, end)
+============  =======  ======  ==========  ===========  ===============================================================
+ffe_slice     9,011    0       1,066.9     +952 ps      ``ffe_slice_tap_s1`` input, ``sum_s2``
+ffe           6,934    0       1,069.2     +348 ps      ``u_cfg_copy.cfg_epoch``, slice tap input ``ffe_slice_tap_s1``
+tiadc         209,801  0       27,262.6    +451 ps      ``update_mu_s4``, ``gain_res``
+pd            8,986    0       1,076.1     +814 ps      ``u_cfg_copy.cfg_epoch``, ``pd_lf_cs_s5``
+lf            2,693    0       355.3       +586 ps      ``u_cfg_copy.cfg_local``, ``freq_s6``
+seq           1,809    0       266.3       +1,278 ps    ``watchdog_count_q``, ``watchdog_count_q``
+csr           8,894    0       1,259.1     +1,776 ps    ``paddr`` input, ``prdata``
+out           5,562    0       1,069.7     +829 ps      ``u_ts.ts_wrap_fwd_s1``, ``u_ts.ts_ui_s2``
+mlse_step     8,741    0       1,057.4     +1,041 ps    ``sample_early`` input, ``bm``
+mlse_engine   1,142    0       149.6       +958 ps      last step's ``pm_out``, ``engine_lowconf``
+mlse_window   50,596   0       18,441.9    +2,485 ps    ``window_y``, delay line ``delayed``
+adapt         23,186   0       3,230.3     +308 ps      ``u_cfg_copy.cfg_local``, ``integrator_q``
+mon           129,908  4       17,860.9    +404 ps      ``u_snr.symbols_q``, ``u_snr.ratio_q``
+top           16       0       2.8         (+264 ps)    ``u_tiadc`` side output, ``u_ffe`` side input
+============  =======  ======  ==========  ===========  ===============================================================
 
-The FFE row excludes its 144 slices, which add 1,297,584 cells and
-153,634 um2. The rows from ``mlse_step`` down were measured with the same
-flow in a separate build folder. The early DFE (``mlse_dfe``), the level
-unit (``lvl``) and the MLSE's own level (``mlse``, which needs the early
-DFE's timing model) have no full-size figure yet. The level unit enters
-``abc`` with 108,525 generic cells at full size, and ``abc`` had not
-finished after 63 CPU minutes, while at 16 symbols it maps in 50 s
-(19,801 cells, +1,047 ps).
+The FFE row excludes its 144 slices, and the engine row its 48 trellis
+steps. The monitor's four macros take 1,375.9 um2 of its area. Before the
+RAMs became macros the monitor was 274,792 cells and 38,819.2 um2, of which
+the four arrays as flops were about 145,000 cells. The ``top`` row is the
+top's own level (reset synchronizers and glue). Its timing is not a result
+yet, because the level unit and the MLSE's own level have no timing model,
+so OpenSTA links them as empty black boxes and the run fails on that warning.
+
+The early DFE (``mlse_dfe``), the level unit (``lvl``) and the MLSE's own
+level (``mlse``, which needs the early DFE's timing model) have no full-size
+figure in this run. The level unit enters ``abc`` with 108,525 generic cells
+at full size, and ``abc`` had not finished after 63 CPU minutes, while at 16
+symbols it maps in 50 s (19,801 cells, +1,047 ps).
+
+The lane
+~~~~~~~~
+
+``syn/report.py --lane`` multiplies each unit's own cells, area and macros by
+the number of its instances under ``top`` and adds them up. The instance
+counts come from an elaboration of every unit of the table with the other
+units as black boxes (``$(BUILD)/synth/instances/<unit>.txt``), so they are
+known even for a unit without a figure. At full size the lane holds 144 FFE
+slices, 6 Viterbi engines with 288 trellis steps in all, 4 RAM macros and
+one of every other unit. ``make synth`` over the whole table and
+``make synth-lane`` fail when a unit of the lane has no figure. The line then
+gives the sum of the other units, marked partial, and names the missing
+ones. A run with ``UNIT`` set prints the line without failing on it.
+
+From the results above (``make synth-lane`` on the same folder):
+
+==============================  ==========  ==========  ======
+Lane                            Cells       Area (um2)  Macros
+==============================  ==========  ==========  ======
+Partial, without ``lvl``,       4,270,229   530,961.8   4
+``mlse`` and ``mlse_dfe``
+==============================  ==========  ==========  ======
+
+The 144 FFE slices are 1,297,584 of these cells and the 288 trellis steps
+2,517,408.
 
 Fit on the build machine
 ------------------------
@@ -128,11 +174,14 @@ cells therefore cannot be laid out here, and one near it needs the machine
 to itself.
 
 The 16-symbol top does not fit. Every unit at 16 symbols
-(``make synth BUILD_SIZE=reduced``) adds up to about 944,000 cells, counting
-each contained unit as often as it is instantiated. The 64 trellis steps
-of the two Viterbi engines are 506,000 of them, the monitor 168,000 (its
-histogram RAMs are flops here) and the 16 FFE slices 144,000. That is about
-16 times the memory limit and some 30 hours of routing.
+(``make synth BUILD_SIZE=reduced``) added up to about 944,000 cells, counting
+each contained unit as often as it is instantiated, when the histogram RAMs
+were flops. The 64 trellis steps of the two Viterbi engines are 506,000 of
+them and the 16 FFE slices 144,000. The monitor was 168,000, and with the
+RAMs as macros it is 23,747 cells and 4 macros (4,451.4 um2, +361 ps,
+``make synth BUILD_SIZE=reduced UNIT="ffe_slice mon"``), which brings the sum
+to about 800,000 cells. That is still some 13 times the memory limit and
+more than 25 hours of routing.
 
 The full-width FFE fits only unit by unit. Flat it is 1,304,518 cells. The
 slice (9,011 cells) has been laid out on its own (``make pnr UNIT=ffe_slice``).
@@ -142,11 +191,11 @@ run needs, so it has not been tried.
 
 The full-width MLSE is 2.6 million cells flat without the early DFE, so it too
 can only be laid out unit by unit. The trellis step (8,741 cells) and the
-engine's own level (1,190 cells plus 48 step blocks) are small. The window
+engine's own level (1,142 cells plus 48 step blocks) are small. The window
 (50,596 cells) is close to the memory limit and would take about two hours,
 and the MLSE's own level is 32,380 cells plus its blocks. Whether the early
 DFE at 144 symbols fits is open until it has a figure.
 
 Two units do not fit even alone at full size: the TI-ADC correction
-(209,801 cells) and the monitor (274,792 cells). They would have to be split
-into blocks, as the FFE is.
+(209,801 cells) and the monitor (129,908 cells and 4 RAM macros). They would
+have to be split into blocks, as the FFE is.
