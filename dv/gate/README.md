@@ -39,7 +39,7 @@ edge, these outputs must be 0 or 1 in every bit:
 | --- | --- |
 | `pi_code` | 7 |
 | `adc_rate` | 1 |
-| `trim_offset`, `trim_gain`, `trim_skew` | 96 each |
+| `trim_offset`, `trim_gain`, `trim_skew` | 6 per ADC slice each |
 | `pcs_valid`, `pcs_marker` | 1 each |
 | `irq`, `pready`, `pslverr` | 1 each |
 
@@ -81,16 +81,33 @@ routed one.
 
 ## Size and resources
 
-The 16-symbol top is about 1,170,000 generic cells before abc, with about
-74,400 flops and one latch, and the histogram RAMs alone are 32,768 flops. Yosys
-needs about 5.5 GB and 24 minutes for the generic netlist, and Icarus needed
-more than 9 GB to compile it with `simcells.v`. Run `make gate` on an
-otherwise idle machine.
+Measured with `make gate` (`GATE_SIZE=small`) on the shared build machine,
+with `/usr/bin/time` around each tool:
 
-Neither check has run to the end yet. On a shared machine the ASAP7
-synthesis was stopped by the out-of-memory killer as abc started, and
-Icarus needed more memory than was free to compile the generic netlist.
-The pieces were run on small designs only: the recipe's mapping, the ASAP7
-cell models in Icarus from unknown values, the Liberty flattening in
-Verilator, a lint of the testbench on the netlist wrapper, and the reset
-check against a stub top with and without a flop left unreset.
+| Step | Figure |
+| --- | --- |
+| Netlist | 526,003 cells (35,499 flops, 1 latch, 4 RAM macros), 69,996 um2 |
+| Yosys mapping | 3,802 s, 5.2 GB peak |
+| Icarus compile (`iverilog`) | 140 s, 6.3 GB peak |
+| Icarus run, 400 cycles (`vvp`) | 224 s, 2.6 GB peak |
+
+The reset check passes at this size: 400 edges checked, no unknown bit on a
+control output, no PCS data with `pcs_valid` low and no APB error
+(`RESULT xcheck cycles=400 checked_from=1 checked=400 x_samples=0`).
+
+The closed-loop test on the netlist has not run. The Liberty flattening
+wrote a 1.95 GB expression netlist (Yosys, 8.7 GB peak), because every
+flattened cell keeps its long hierarchical names, and Verilator had reached
+11.2 GB after 90 s of reading it, still growing, when we stopped it to keep
+the shared machine's layout run alive. Shorter net and cell names before
+the flattening, or a cell library built from Liberty instead of a flat
+netlist, are the next steps to try, on an otherwise idle machine.
+
+The 16-symbol reduced build does not fit on this machine while it is shared.
+Its generic netlist is about 1,170,000 cells with 74,400 flops, and with the
+RAMs as macros about 41,600 flops remain. From the Icarus compile of unit
+netlists (13.6 kB per ASAP7 cell, and 6.3 GB for the 526,003 cells above) its
+ASAP7 netlist of about 800,000 cells needs some 11 GB to compile, and the
+mapping was stopped by the out-of-memory killer at 5.4 GB when the RAMs were
+still flops.
+
