@@ -155,12 +155,11 @@ ones. A run with ``UNIT`` set prints the line without failing on it.
 
 From the results above (``make synth-lane`` on the same folder):
 
-==============================  ==========  ==========  ======
-Lane                            Cells       Area (um2)  Macros
-==============================  ==========  ==========  ======
-Partial, without ``lvl``,       4,270,229   530,961.8   4
-``mlse`` and ``mlse_dfe``
-==============================  ==========  ==========  ======
+====================================================  ==========  ==========  ======
+Lane                                                  Cells       Area (um2)  Macros
+====================================================  ==========  ==========  ======
+Partial, without ``lvl``, ``mlse`` and ``mlse_dfe``   4,270,229   530,961.8   4
+====================================================  ==========  ==========  ======
 
 The 144 FFE slices are 1,297,584 of these cells and the 288 trellis steps
 2,517,408.

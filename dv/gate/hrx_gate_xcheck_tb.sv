@@ -2,7 +2,7 @@
 `timescale 1ns / 1ps
 
 module hrx_gate_xcheck_tb #(
-    parameter int Symbols = 16,
+    parameter int Symbols   = 16,
     parameter int AdcSlices = 16
 );
 
