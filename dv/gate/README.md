@@ -1,11 +1,25 @@
 # Gate-level checks
 
-We check the synthesized top of the reduced build (16 symbols, 16 ADC
-slices, `MLSE_BLOCK` 8, as `rtl/hrx_reduced.f` gives) in two simulators.
-`syn/gate.sh <build-dir>` synthesizes `hrx_top` with the unit recipe
-`syn/synth.tcl`, with no black box, and then runs both checks on the netlist.
-It exits non-zero when a check fails or cannot run, so a missing netlist,
-tool or result line is a failure.
+We check the synthesized top in two simulators. `syn/gate.sh <build-dir>`
+(`make gate`) synthesizes `hrx_top` with the unit recipe `syn/synth.tcl`,
+with no black box, and then runs both checks on the netlist. It exits
+non-zero when a check fails or cannot run, so a missing netlist, tool or
+result line is a failure.
+
+`GATE_SIZE` picks the parameters from `rtl/hrx_<size>.f`:
+
+| `GATE_SIZE` | `SYMBOLS` | `ADC_SLICES` | `MLSE_BLOCK` | Trellis steps |
+| --- | --- | --- | --- | --- |
+| `small` (default) | 16 | 1 | 16 | 1 engine of 40 |
+| `reduced` | 16 | 16 | 8 | 2 engines of 32 |
+
+`small` is the smallest set the RTL takes. `SYMBOLS` must be a multiple of
+the adaptation's lane spacing (8) and at least the Viterbi warm-up and
+look-ahead (12 each), because the window takes them from the blocks on either
+side, and the testbench needs it to divide 144. That leaves 16. `MLSE_BLOCK`
+16 gives one engine, and one ADC slice is the smallest correction. The set
+passes Verilator's lint and slang and runs `top_acquire` in RTL
+(`make top_acquire BUILD_SIZE=small`). Results go to `$(BUILD)/gate/<size>/`.
 
 ## Reset from unknown values
 
@@ -25,7 +39,7 @@ edge, these outputs must be 0 or 1 in every bit:
 | --- | --- |
 | `pi_code` | 7 |
 | `adc_rate` | 1 |
-| `trim_offset`, `trim_gain`, `trim_skew` | 96 each |
+| `trim_offset`, `trim_gain`, `trim_skew` | 6 per ADC slice each |
 | `pcs_valid`, `pcs_marker` | 1 each |
 | `irq`, `pready`, `pslverr` | 1 each |
 
@@ -49,8 +63,13 @@ code 0.
 
 ## Mapping
 
-The histogram RAM wrappers have no memory macro, so `memory_map` turns each
-of the four 256 x 32 arrays into flops with a registered read port. The
+The recipe defines `HRX_RAM_MACRO`, so each of the four histogram RAMs is
+an instance of the ASAP7 macro `fakeram7_256x32`, read as a Liberty cell.
+The platform gives the macro only as a black box, so both simulators take our
+own model `fakeram7_256x32.v`. Like the macro it does one read or write per
+cycle with no write mask, and read data is valid only in the cycle after a
+read. The model drives unknown read data after a write or an idle cycle, so
+a netlist that relies on the output holding sees unknown values. The
 recipe keeps the ICG cells out, so the latch of `hrx_clock_gate` is mapped
 to `DLLx1` and its gating to ordinary cells.
 
@@ -62,16 +81,33 @@ routed one.
 
 ## Size and resources
 
-The 16-symbol top is about 1,170,000 generic cells before abc, with about
-74,400 flops and one latch, and the histogram RAMs alone are 32,768 flops. Yosys
-needs about 5.5 GB and 24 minutes for the generic netlist, and Icarus needed
-more than 9 GB to compile it with `simcells.v`. Run `make gate` on an
-otherwise idle machine.
+Measured with `make gate` (`GATE_SIZE=small`) on the shared build machine,
+with `/usr/bin/time` around each tool:
 
-Neither check has run to the end yet. On a shared machine the ASAP7
-synthesis was stopped by the out-of-memory killer as abc started, and
-Icarus needed more memory than was free to compile the generic netlist.
-The pieces were run on small designs only: the recipe's mapping, the ASAP7
-cell models in Icarus from unknown values, the Liberty flattening in
-Verilator, a lint of the testbench on the netlist wrapper, and the reset
-check against a stub top with and without a flop left unreset.
+| Step | Figure |
+| --- | --- |
+| Netlist | 526,003 cells (35,499 flops, 1 latch, 4 RAM macros), 69,996 um2 |
+| Yosys mapping | 3,802 s, 5.2 GB peak |
+| Icarus compile (`iverilog`) | 140 s, 6.3 GB peak |
+| Icarus run, 400 cycles (`vvp`) | 224 s, 2.6 GB peak |
+
+The reset check passes at this size: 400 edges checked, no unknown bit on a
+control output, no PCS data with `pcs_valid` low and no APB error
+(`RESULT xcheck cycles=400 checked_from=1 checked=400 x_samples=0`).
+
+The closed-loop test on the netlist has not run. The Liberty flattening
+wrote a 1.95 GB expression netlist (Yosys, 8.7 GB peak), because every
+flattened cell keeps its long hierarchical names, and Verilator had reached
+11.2 GB after 90 s of reading it, still growing, when we stopped it to keep
+the shared machine's layout run alive. Shorter net and cell names before
+the flattening, or a cell library built from Liberty instead of a flat
+netlist, are the next steps to try, on an otherwise idle machine.
+
+The 16-symbol reduced build does not fit on this machine while it is shared.
+Its generic netlist is about 1,170,000 cells with 74,400 flops, and with the
+RAMs as macros about 41,600 flops remain. From the Icarus compile of unit
+netlists (13.6 kB per ASAP7 cell, and 6.3 GB for the 526,003 cells above) its
+ASAP7 netlist of about 800,000 cells needs some 11 GB to compile, and the
+mapping was stopped by the out-of-memory killer at 5.4 GB when the RAMs were
+still flops.
+
