@@ -11,6 +11,8 @@ rtl/tiadc/hrx_tiadc.sv
 rtl/ffe/hrx_ffe_slice.sv
 rtl/ffe/hrx_ffe.sv
 rtl/mlse/hrx_mlse_slicer.sv
+rtl/mlse/hrx_mlse_dfe_cell.sv
+rtl/mlse/hrx_mlse_dfe_prefix.sv
 rtl/mlse/hrx_mlse_dfe.sv
 rtl/mlse/hrx_mlse_argmin.sv
 rtl/mlse/hrx_mlse_bm.sv

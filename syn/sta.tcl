@@ -64,9 +64,12 @@ dict for {net loads} $unit_loads {
 # and outputs are due at the next one. The resets (every port named *rst_n)
 # have no buffer tree before placement, so they are false paths here and the
 # recovery and removal checks are off. Only data pins are timed.
-create_clock -name clk -period $::env(HRX_PERIOD) [get_ports clk]
+# A purely combinational unit (the early DFE's slicer and prefix cell) has no
+# clock port and is timed against a virtual clock.
+set clock_ports [get_ports -quiet clk]
+create_clock -name clk -period $::env(HRX_PERIOD) $clock_ports
 set reset_ports [get_ports -quiet *rst_n]
-set data_inputs [delete_from_list [all_inputs] [concat [get_ports clk] $reset_ports]]
+set data_inputs [delete_from_list [all_inputs] [concat $clock_ports $reset_ports]]
 set_input_delay 0 -clock clk $data_inputs
 set_output_delay 0 -clock clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

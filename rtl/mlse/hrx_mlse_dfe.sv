@@ -1,8 +1,9 @@
 // Early loop-unrolled 1-tap DFE, one register stage from s3 to s4.
 // Every symbol is sliced under all four hypotheses of the previous decision,
-// which gives a map from previous to current decision per symbol. A Sklansky
-// prefix composes these maps across the block so each decision follows from
-// the registered carry (the previous block's last decision) in log depth.
+// which gives a one-hot map from previous to current decision per symbol. A
+// Sklansky prefix of composition cells composes these maps across the block,
+// so each decision follows from the registered carry (the previous block's
+// last decision) in log depth.
 // The speculative error signs and low-confidence flags are then picked by the
 // resolved previous decision. Each block is sliced with the table form of its
 // own detect field and mode, so a commit never meets a table of the old form.
@@ -25,9 +26,7 @@ module hrx_mlse_dfe
 
   localparam int HYPOTHESES = 1 << HRX_SYM_W;
   localparam int BOUND_W = HRX_TGT_W + 2;
-  localparam int PREFIX_LEVELS = $clog2(SYMBOLS);
 
-  typedef logic [HYPOTHESES-1:0][HRX_SYM_W-1:0] sym_map_t;
   typedef logic [HYPOTHESES-1:0][HYPOTHESES-1:0] onehot_map_t;
 
   typedef logic [HRX_THRESHOLDS-1:0][BOUND_W-1:0] bound_t;
@@ -50,7 +49,7 @@ module hrx_mlse_dfe
   bound_t bound_high;
 
   // Speculative slicer outputs and the resolved chain
-  sym_map_t [SYMBOLS-1:0] sym_map;
+  onehot_map_t [SYMBOLS-1:0] dec_map;
   logic [SYMBOLS-1:0][HYPOTHESES-1:0] esign_map;
   logic [SYMBOLS-1:0][HYPOTHESES-1:0] lowconf_map;
   onehot_map_t [SYMBOLS-1:0] prefix_map;
@@ -103,42 +102,20 @@ module hrx_mlse_dfe
         .tbl(tbl_s3),
         .bound_low(bound_low),
         .bound_high(bound_high),
-        .sym_map(sym_map[k]),
+        .dec_map(dec_map[k]),
         .esign_map(esign_map[k]),
         .lowconf_map(lowconf_map[k])
     );
   end
 
-  // Sklansky prefix of the decision maps, one-hot so that a composition is
-  // one AND-OR per bit rather than a 4:1 select behind a select decode. At
-  // each level the upper half of every group of 2^(level+1) symbols composes
-  // with the last map of the lower half, which that level leaves untouched,
-  // so the update is in place.
-  always_comb begin
-    onehot_map_t composed;
-    onehot_map_t earlier;
-    composed = '0;
-    earlier  = '0;
-    for (int k = 0; k < SYMBOLS; k++) begin
-      for (int p = 0; p < HYPOTHESES; p++) begin
-        prefix_map[k][p] = HYPOTHESES'(1) << sym_map[k][p];
-      end
-    end
-    for (int level = 0; level < PREFIX_LEVELS; level++) begin
-      for (int k = 0; k < SYMBOLS; k++) begin
-        if (((k >> level) & 1) == 1) begin
-          earlier = prefix_map[((k>>level)<<level)-1];
-          for (int p = 0; p < HYPOTHESES; p++) begin
-            composed[p] = '0;
-            for (int q = 0; q < HYPOTHESES; q++) begin
-              composed[p] = composed[p] | (earlier[p][q] ? prefix_map[k][q] : '0);
-            end
-          end
-          prefix_map[k] = composed;
-        end
-      end
-    end
-  end
+  // Decision prefix, composed across the block
+  hrx_mlse_dfe_prefix #(
+      .SYMBOLS(SYMBOLS),
+      .HYPOTHESES(HYPOTHESES)
+  ) u_prefix (
+      .dec_map(dec_map),
+      .prefix_map(prefix_map)
+  );
 
   // Resolution from the carry
   assign carry_onehot = HYPOTHESES'(1) << mlse_carry_sym;

@@ -9,10 +9,11 @@ module hrx_mlse_slicer
     input hrx_lvl_tbl_t tbl,
     input logic [HRX_THRESHOLDS-1:0][BOUND_W-1:0] bound_low,
     input logic [HRX_THRESHOLDS-1:0][BOUND_W-1:0] bound_high,
-    output logic [HYPOTHESES-1:0][HRX_SYM_W-1:0] sym_map,
+    output logic [HYPOTHESES-1:0][HYPOTHESES-1:0] dec_map,
     output logic [HYPOTHESES-1:0] esign_map,
     output logic [HYPOTHESES-1:0] lowconf_map
 );
+  /*verilator no_inline_module*/
 
   localparam int LEVEL_THRESHOLDS = HRX_THRESHOLDS / HYPOTHESES;
 
@@ -20,6 +21,7 @@ module hrx_mlse_slicer
   logic signed [BOUND_W-1:0] y_wide;
   logic [HYPOTHESES-1:0][LEVEL_THRESHOLDS-1:0] above;
   logic [HYPOTHESES-1:0][LEVEL_THRESHOLDS-1:0] near;
+  logic [HYPOTHESES-1:0][HRX_SYM_W-1:0] sym_map;
 
   assign y_scaled = {y, {HRX_TGT_FRAC{1'b0}}};
   assign y_wide   = BOUND_W'(y_scaled);
@@ -43,6 +45,13 @@ module hrx_mlse_slicer
       end
       esign_map[p]   = y_scaled < tbl.target[HYPOTHESES*sym_map[p]+p];
       lowconf_map[p] = |near[p];
+    end
+  end
+
+  // One-hot decision per hypothesis, the form the prefix composes
+  always_comb begin
+    for (int p = 0; p < HYPOTHESES; p++) begin
+      dec_map[p] = HYPOTHESES'(1) << sym_map[p];
     end
   end
 
