@@ -1,7 +1,8 @@
-// Sklansky prefix of the early DFE decision maps. Map k takes the decision
-// before symbol 0 (the carry) to the decision of symbol k. At each level the
-// upper half of every group of 2^(level+1) symbols composes with the last map
-// of the lower half, in log2(SYMBOLS) levels of composition cells.
+// Kogge-Stone prefix of the early DFE decision maps. Map k takes the decision
+// before symbol 0 (the carry) to the decision of symbol k. At each level every
+// map composes with the one 2^level symbols before it, in log2(SYMBOLS) levels
+// of composition cells. No map feeds more than eight cells, where a Sklansky
+// prefix fans out to 64, so the prefix needs no buffer trees.
 module hrx_mlse_dfe_prefix #(
     parameter int SYMBOLS = 144,
     parameter int HYPOTHESES = 4
@@ -25,11 +26,11 @@ module hrx_mlse_dfe_prefix #(
 
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
     for (genvar k = 0; k < SYMBOLS; k++) begin : g_symbol
-      if (((k >> level) & 1) == 1) begin : g_cell
+      if (k >= (1 << level)) begin : g_cell
         hrx_mlse_dfe_cell #(
             .HYPOTHESES(HYPOTHESES)
         ) u_cell (
-            .earlier_map(level_map[level][((k>>level)<<level)-1]),
+            .earlier_map(level_map[level][k-(1<<level)]),
             .later_map(level_map[level][k]),
             .composed_map(level_map[level+1][k])
         );
