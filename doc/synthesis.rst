@@ -56,7 +56,11 @@ scan and clock-gate cells).
   ``BUFx4`` with at most eight loads each, as placement would build it,
 * a contained unit is linked through its ``model.lib``, so the tap fan-out
   of the FFE, for example, is timed into the 144 slice models with their pin
-  capacitance and setup arcs.
+  capacitance and setup arcs,
+* a unit without a clock port (the early DFE's slicer and prefix cell) is
+  timed against a virtual clock of the same period, and its model keeps a
+  combinational arc from every input to every output it reaches, so a path
+  through several such units is timed as one path.
 
 Because nothing is placed, long wires and the buffering of nets inside a
 unit are not modelled. Paths between units are timed only up to the register
@@ -106,15 +110,19 @@ out           5,562    1,069.7     +829 ps      ``ts_wrap_fwd_s1``, UI counter a
 mlse_step     8,741    1,057.4     +1,041 ps    early sample, branch metric, ``bm``
 mlse_engine   1,190    149.6       +958 ps      last step's path metric, ``engine_lowconf``
 mlse_window   50,596   18,441.9    +2,485 ps    ``window_y``, delay line
+mlse_slicer   1,004    108.0       +1,773 ps    ``y``, threshold compares, ``esign_map``
+mlse_dfe_cell 32       4.2         +2,502 ps    ``later_map``, ``composed_map``
+mlse_dfe      9,918    1,529.5     +304 ps      mode copy, form select, slicer, 7 prefix cells, resolution
 adapt         23,186   3,230.3     +308 ps      configuration copy, integrator update, ``integrator_q``
 mon           274,792  38,819.2    +314 ps      ``u_snr.symbols_q``, SNR ratio, ``u_snr.ratio_q``
 ============  =======  ==========  ===========  ================================================================
 
 The FFE row excludes its 144 slices, which add 1,297,584 cells and
 153,634 um2. The rows from ``mlse_step`` down were measured with the same
-flow in a separate build folder. The early DFE (``mlse_dfe``), the level
-unit (``lvl``) and the MLSE's own level (``mlse``, which needs the early
-DFE's timing model) have no full-size figure yet. The level unit enters
+flow in a separate build folder, and the early DFE rows (``mlse_slicer``,
+``mlse_dfe_cell`` and ``mlse_dfe``) in a third. The ``mlse_dfe`` row
+excludes its 144 slicers and 897 prefix cells, which add 173,280 cells and
+19,313 um2. The level unit (``lvl``) has no full-size figure yet. The level unit enters
 ``abc`` with 108,525 generic cells at full size, and ``abc`` had not
 finished after 63 CPU minutes, while at 16 symbols it maps in 50 s
 (19,801 cells, +1,047 ps).
@@ -144,8 +152,9 @@ The full-width MLSE is 2.6 million cells flat without the early DFE, so it too
 can only be laid out unit by unit. The trellis step (8,741 cells) and the
 engine's own level (1,190 cells plus 48 step blocks) are small. The window
 (50,596 cells) is close to the memory limit and would take about two hours,
-and the MLSE's own level is 32,380 cells plus its blocks. Whether the early
-DFE at 144 symbols fits is open until it has a figure.
+and the MLSE's own level is 32,380 cells plus its blocks. The early
+DFE at 144 symbols is 183,198 cells flat, so it too would be laid out
+block by block, with its own level at 9,918 cells.
 
 Two units do not fit even alone at full size: the TI-ADC correction
 (209,801 cells) and the monitor (274,792 cells). They would have to be split

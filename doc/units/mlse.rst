@@ -93,14 +93,6 @@ every ``p``, thresholds -256, 0, 256) and ``margin = 8``: ``y = -3`` gives ``Y =
 ``d = 1`` (only ``Y >= -256`` holds), ``esign = 0`` because -12 is above
 -128, and ``lowconf = 1`` because ``|-12 - 0| = 12 < 32``.
 
-At 144 symbols the stage has not yet been timed as a whole, because the Yosys
-abc mapping of ``make synth UNIT=mlse_dfe`` had not finished after more than
-an hour of CPU time. We mapped its two halves separately with the same Yosys
-and OpenSTA settings, each half as its own top. The 144 slicers with the form
-select deliver their maps 983 ps after the clock, and the prefix with the resolution and the selects takes
-1,091 ps from its inputs, so the stage should meet 2,604 ps at the ASAP7 RVT
-slow corner with about 0.5 ns to spare.
-
 Resolving the chain in one stage
 --------------------------------
 
@@ -108,7 +100,7 @@ The recurrence above is what the unit computes. A serial chain of 144
 selects does not fit in a 2.6 ns cycle, so we resolve it with a parallel
 prefix. Each symbol's slicers give a map ``f_k: p -> d(p)`` with four
 entries. Two maps compose as ``(g o f)(p) = g(f(p))``, and the composition is
-associative, so a Sklansky prefix over ``ceil(log2 SYMBOLS)`` levels (8 at
+associative, so a parallel prefix over ``ceil(log2 SYMBOLS)`` levels (8 at
 144 symbols) gives every ``F_k = f_k o ... o f_0``. Then ``d_k = F_k(C)``, and
 ``esign_k`` and ``lowconf_k`` are the speculative ``s(p)`` and ``c(p)`` of
 symbol ``k`` selected by ``d_{k-1}``. We carry the map entries one-hot
@@ -120,10 +112,35 @@ The low-confidence test needs no subtraction per symbol. We form the bounds
 four forms, pick the block's form after the adders, and compare ``Y`` against
 them, so ``c(p) = OR_j (H(p, j) - M < Y < H(p, j) + M)``.
 
+The stage is built from three small modules, so that ``make synth`` maps each
+of them once and Verilator compiles each once instead of inlining every
+instance. Each repeated module has ``/*verilator no_inline_module*/`` in its
+body.
+
+=======================  =======================  ==========================================================
+Module                   Instances (144 symbols)  Contents
+=======================  =======================  ==========================================================
+``hrx_mlse_slicer``      144                      the four slicers of one symbol, giving ``f_k`` one-hot
+                                                  and the speculative ``s(p)`` and ``c(p)``
+``hrx_mlse_dfe_prefix``  1                        the prefix network of composition cells
+``hrx_mlse_dfe_cell``    897                      one composition ``g o f`` of two one-hot maps
+=======================  =======================  ==========================================================
+
+The form select, the bounds, the resolution from the carry, the selects of
+the error sign and the low-confidence flag, and the registers stay in
+``hrx_mlse_dfe``.
+
+The prefix is a Kogge-Stone network. At level ``l`` every map ``k >= 2^l``
+composes with the map ``2^l`` symbols before it, and the others pass
+unchanged, so after 8 levels map ``k`` covers symbols 0 to ``k``. It takes
+897 cells at 144 symbols, where a Sklansky network takes 496, but no map feeds
+more than nine loads. In the Sklansky form the last map of each lower half
+feeds every cell of the upper half (64 at the last full level), and each of
+the upper levels then costs a buffer tree on top of the cell.
+
 The critical path at 384 MHz in ASAP7 runs from the sample and the table
-through the threshold compares, the prefix levels with buffering for their
-fan-out, the carry select and the error-sign or low-confidence select. Trial
-syntheses of the early DFE, mapped with Yosys to the ASAP7 RVT slow-corner
+through the threshold compares, the prefix levels, the carry select and the
+error-sign or low-confidence select. Trial syntheses of the early DFE, mapped with Yosys to the ASAP7 RVT slow-corner
 library and placed, buffered and repaired in OpenROAD, give these results.
 
 =======  ===========  =========================  ========================  ===========
@@ -135,6 +152,41 @@ Symbols  Prefix maps  Worst slack before repair  Worst slack after repair  Area 
 =======  ===========  =========================  ========================  ===========
 
 The one-hot maps are what the RTL uses.
+
+``make synth UNIT=mlse_dfe`` times the whole stage at 144 symbols, from the
+registers and ports at s3 through the slicers, the prefix and the resolution
+into ``mlse_pd_dec_s4`` and the carry register. The slicer and the cell are
+units of their own in ``syn/synth.sh`` (``make synth UNIT=mlse_slicer`` and
+``make synth UNIT=mlse_dfe_cell``), listed ahead of ``mlse_dfe``, and are
+linked into it through the timing models of their own runs. The models of
+these purely combinational modules keep an arc from every input to every
+output it reaches, so the path crosses a slicer and eight cells as one timed
+path. The figures below are at the slow corner before placement.
+
+==================  =======  ==========  ===========  =====================================
+Unit                Cells    Area (um2)  Worst slack  Worst path
+==================  =======  ==========  ===========  =====================================
+``mlse_slicer``     1,004    108.0       +1,773 ps    ``y``, compares, ``esign_map``
+``mlse_dfe_cell``   32       4.2         +2,502 ps    ``later_map``, ``composed_map``
+``mlse_dfe``        9,918    1,529.5     +304 ps      mode copy epoch, form select, slicer
+                                                      0, 7 cells, resolution, decision of
+                                                      symbol 128
+==================  =======  ==========  ===========  =====================================
+
+The ``mlse_dfe`` row leaves out its 144 slicers and 897 cells, which add
+173,280 cells and 19,313 um2. Its worst path, on the decision register of
+symbol 128, takes 590 ps from the mode copy through the form select and the
+buffered table and bound selects, 516 ps in the slicer of symbol 0, 989 ps
+in seven prefix levels and 197 ps in the resolution and the flag select. The
+carry register itself has +419 ps, through the slicer of symbol 78 and all
+eight levels. With a Sklansky prefix the same run gives +5 ps, because the
+upper levels each add a buffer tree of their fan-out.
+
+The stage has about 300 ps for wires after placement, so we keep the prefix
+in the carry's cycle. The fallback would register the prefix maps one stage
+earlier and leave only the resolution and the carry update in the carry's
+cycle, at one more cycle of early-decision latency in the clock recovery
+loop.
 
 Configuration
 -------------

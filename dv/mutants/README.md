@@ -5,7 +5,9 @@
 The first 30 rows were drawn across the units of the main path. Rows M33 to
 M46 were drawn later, by the same script with `--files`, from the new RTL
 only: the Viterbi engine files and `hrx_mlse.sv` (six rows), `hrx_adapt.sv`
-(four) and the hand-written monitor files (four).
+(four) and the hand-written monitor files (four). Rows M47 and M48 come from
+the early DFE's prefix network and composition cell, drawn with `--count 2
+--seed 47`.
 
 ```
 python3 dv/mutants/hrx_mutants.py draw --count 6 --seed 11 --files <files>
