@@ -96,26 +96,26 @@ Each unit alone at full size, ASAP7 RVT slow corner, 2,604 ps, before
 placement. Every row was measured with ``make synth UNIT=<unit>`` on its own
 build folder, with the scripts as described above.
 
-============  =======  ==========  ===========  ================================================================
-Unit          Cells    Area (um2)  Worst slack  Worst path
-============  =======  ==========  ===========  ================================================================
-ffe_slice     9,011    1,066.9     +951 ps      tap input, product, compressor tree, ``sum_s2``
-ffe           6,934    1,069.2     +348 ps      ``cfg_epoch``, tap select, buffer tree, slice tap input
-tiadc         209,801  27,262.6    +451 ps      ``update_mu_s4``, gain step shift, saturating add, ``gain_res``
-pd            8,986    1,076.1     +814 ps      ``cfg_epoch``, mask select, term tree, ``pd_lf_cs_s5``
-lf            2,693    355.3       +587 ps      configuration copy (gear), frequency add, ``freq_s6``
-seq           1,809    266.3       +1,278 ps    acquisition watchdog increment
-csr           8,894    1,259.1     +1,776 ps    ``paddr``, read multiplexer, ``prdata``
-out           5,562    1,069.7     +829 ps      ``ts_wrap_fwd_s1``, UI counter add, ``ts_ui_s2``
-mlse_step     8,741    1,057.4     +1,041 ps    early sample, branch metric, ``bm``
-mlse_engine   1,190    149.6       +958 ps      last step's path metric, ``engine_lowconf``
-mlse_window   50,596   18,441.9    +2,485 ps    ``window_y``, delay line
-mlse_slicer   1,004    108.0       +1,773 ps    ``y``, threshold compares, ``esign_map``
-mlse_dfe_cell 32       4.2         +2,502 ps    ``later_map``, ``composed_map``
-mlse_dfe      9,918    1,529.5     +304 ps      mode copy, form select, slicer, 7 prefix cells, resolution
-adapt         23,186   3,230.3     +308 ps      configuration copy, integrator update, ``integrator_q``
-mon           274,792  38,819.2    +314 ps      ``u_snr.symbols_q``, SNR ratio, ``u_snr.ratio_q``
-============  =======  ==========  ===========  ================================================================
+=============  =======  ==========  ===========  ================================================================
+Unit           Cells    Area (um2)  Worst slack  Worst path
+=============  =======  ==========  ===========  ================================================================
+ffe_slice      9,011    1,066.9     +951 ps      tap input, product, compressor tree, ``sum_s2``
+ffe            6,934    1,069.2     +348 ps      ``cfg_epoch``, tap select, buffer tree, slice tap input
+tiadc          209,801  27,262.6    +451 ps      ``update_mu_s4``, gain step shift, saturating add, ``gain_res``
+pd             8,986    1,076.1     +814 ps      ``cfg_epoch``, mask select, term tree, ``pd_lf_cs_s5``
+lf             2,693    355.3       +587 ps      configuration copy (gear), frequency add, ``freq_s6``
+seq            1,809    266.3       +1,278 ps    acquisition watchdog increment
+csr            8,894    1,259.1     +1,776 ps    ``paddr``, read multiplexer, ``prdata``
+out            5,562    1,069.7     +829 ps      ``ts_wrap_fwd_s1``, UI counter add, ``ts_ui_s2``
+mlse_step      8,741    1,057.4     +1,041 ps    early sample, branch metric, ``bm``
+mlse_engine    1,190    149.6       +958 ps      last step's path metric, ``engine_lowconf``
+mlse_window    50,596   18,441.9    +2,485 ps    ``window_y``, delay line
+mlse_slicer    1,004    108.0       +1,773 ps    ``y``, threshold compares, ``esign_map``
+mlse_dfe_cell  32       4.2         +2,502 ps    ``later_map``, ``composed_map``
+mlse_dfe       9,918    1,529.5     +304 ps      mode copy, form select, slicer, 7 prefix cells, resolution
+adapt          23,186   3,230.3     +308 ps      configuration copy, integrator update, ``integrator_q``
+mon            274,792  38,819.2    +314 ps      ``u_snr.symbols_q``, SNR ratio, ``u_snr.ratio_q``
+=============  =======  ==========  ===========  ================================================================
 
 The FFE row excludes its 144 slices, which add 1,297,584 cells and
 153,634 um2. The rows from ``mlse_step`` down were measured with the same
