@@ -1,9 +1,9 @@
 // Early loop-unrolled 1-tap DFE, one register stage from s3 to s4.
 // Every symbol is sliced under all four hypotheses of the previous decision,
 // which gives a one-hot map from previous to current decision per symbol. A
-// Sklansky prefix of composition cells composes these maps across the block,
-// so each decision follows from the registered carry (the previous block's
-// last decision) in log depth.
+// Kogge-Stone prefix of composition cells composes these maps across the
+// block, so each decision follows from the registered carry (the previous
+// block's last decision) in log depth.
 // The speculative error signs and low-confidence flags are then picked by the
 // resolved previous decision. Each block is sliced with the table form of its
 // own detect field and mode, so a commit never meets a table of the old form.
