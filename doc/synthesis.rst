@@ -113,6 +113,7 @@ mlse_window    50,596   18,441.9    +2,485 ps    ``window_y``, delay line
 mlse_slicer    1,004    108.0       +1,773 ps    ``y``, threshold compares, ``esign_map``
 mlse_dfe_cell  32       4.2         +2,502 ps    ``later_map``, ``composed_map``
 mlse_dfe       9,918    1,529.5     +304 ps      mode copy, form select, slicer, 7 prefix cells, resolution
+mlse           32,372   11,318.1    +374 ps      ``ffe_mlse_side_s3.epoch``, early DFE model (setup 2,218 ps)
 adapt          23,186   3,230.3     +308 ps      configuration copy, integrator update, ``integrator_q``
 mon            274,792  38,819.2    +314 ps      ``u_snr.symbols_q``, SNR ratio, ``u_snr.ratio_q``
 =============  =======  ==========  ===========  ================================================================
@@ -120,9 +121,13 @@ mon            274,792  38,819.2    +314 ps      ``u_snr.symbols_q``, SNR ratio,
 The FFE row excludes its 144 slices, which add 1,297,584 cells and
 153,634 um2. The rows from ``mlse_step`` down were measured with the same
 flow in a separate build folder, and the early DFE rows (``mlse_slicer``,
-``mlse_dfe_cell`` and ``mlse_dfe``) in a third. The ``mlse_dfe`` row
-excludes its 144 slicers and 897 prefix cells, which add 173,280 cells and
-19,313 um2. The level unit (``lvl``) has no full-size figure yet. The level unit enters
+``mlse_dfe_cell``, ``mlse_dfe``, and ``mlse`` with the DFE's model) in a
+third. The ``mlse_dfe`` row excludes its 144 slicers and 897 prefix cells,
+which add 173,280 cells and 19,313 um2. Its Yosys run takes 95 s, but its
+timing run took 65 minutes (about 35 minutes of CPU time on a shared
+machine), nearly all of it in ``write_timing_model``, which times each of
+its 2,300 or so input bits through the slicer and cell models. The level
+unit (``lvl``) has no full-size figure yet. The level unit enters
 ``abc`` with 108,525 generic cells at full size, and ``abc`` had not
 finished after 63 CPU minutes, while at 16 symbols it maps in 50 s
 (19,801 cells, +1,047 ps).

@@ -459,15 +459,16 @@ Unit         Cells   Area (um2)  Worst slack  Worst path
 mlse_step    8,741   1,057.4     +1,041 ps    ``sample_early``, branch metrics, ``bm`` register
 mlse_engine  1,142   149.6       +958 ps      ``pm_out`` of step 47, best state, margin test, ``engine_lowconf``
 mlse_window  50,596  18,441.9    +2,485 ps    window register to the first stage of a delay line
-mlse         32,372  11,318.1    +788 ps      ``mlse_engine_mode_s4``, table form select, targets of step 0
+mlse         32,372  11,318.1    +374 ps      ``ffe_mlse_side_s3.epoch`` into the early DFE's mode copy and form select
 ===========  ======  ==========  ===========  =====================================================================
 
-The ``hrx_mlse`` row was taken without the timing model of the early DFE,
-whose own run had not finished, so the paths that leave the DFE were timed
-separately with its outputs switching 90 to 250 ps after the clock, as a
-flop of the library does. The worst of them, from ``mlse_lvl_y_s4`` through
-the window to the branch metrics of step 0, has +941 ps. The clock-gate latch
-meets its clock-gating check with +1,242 ps.
+The ``hrx_mlse`` row links the early DFE through its own model. Its worst
+path is the epoch bit of the block at s3, which the DFE's model gives a setup
+time of 2,218 ps, because it decides between the mode copy and the live mode
+ahead of the form select, the slicers and the prefix. The worst path that
+leaves the DFE, from ``mlse_lvl_y_s4`` through the window to the early
+samples of the engines, has +942 ps. The clock-gate latch meets its
+clock-gating check with +1,242 ps.
 
 Delay path and final decisions
 ------------------------------
