@@ -112,8 +112,8 @@ The low-confidence test needs no subtraction per symbol. We form the bounds
 four forms, pick the block's form after the adders, and compare ``Y`` against
 them, so ``c(p) = OR_j (H(p, j) - M < Y < H(p, j) + M)``.
 
-The stage is built from three small modules, so that ``make synth`` maps each
-of them once and Verilator compiles each once instead of inlining every
+The stage is built from three modules, so that ``make synth`` maps each of
+them once and Verilator compiles each once instead of inlining every
 instance. Each repeated module has ``/*verilator no_inline_module*/`` in its
 body.
 
@@ -140,8 +140,9 @@ the upper levels then costs a buffer tree on top of the cell.
 
 The critical path at 384 MHz in ASAP7 runs from the sample and the table
 through the threshold compares, the prefix levels, the carry select and the
-error-sign or low-confidence select. Trial syntheses of the early DFE, mapped with Yosys to the ASAP7 RVT slow-corner
-library and placed, buffered and repaired in OpenROAD, give these results.
+error-sign or low-confidence select. Trial syntheses of the early DFE,
+mapped with Yosys to the ASAP7 RVT slow-corner library and placed, buffered
+and repaired in OpenROAD, give these results.
 
 =======  ===========  =========================  ========================  ===========
 Symbols  Prefix maps  Worst slack before repair  Worst slack after repair  Area (um2)
