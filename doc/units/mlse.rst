@@ -180,7 +180,8 @@ symbol 128, takes 590 ps from the mode copy through the form select and the
 buffered table and bound selects, 516 ps in the slicer of symbol 0, 989 ps
 in seven prefix levels and 197 ps in the resolution and the flag select. The
 carry register itself has +419 ps, through the slicer of symbol 78 and all
-eight levels. With a Sklansky prefix the same run gives +5 ps, because the
+eight levels (``report_checks -to`` the carry register on the netlist and
+models of the same run, with the constraints of ``syn/sta.tcl``). With a Sklansky prefix the same run gives +5 ps, because the
 upper levels each add a buffer tree of their fan-out.
 
 The stage has about 300 ps for wires after placement, so we keep the prefix
@@ -468,7 +469,8 @@ path is the epoch bit of the block at s3, which the DFE's model gives a setup
 time of 2,218 ps, because it decides between the mode copy and the live mode
 ahead of the form select, the slicers and the prefix. The worst path that
 leaves the DFE, from ``mlse_lvl_y_s4`` through the window to the early
-samples of the engines, has +942 ps. The clock-gate latch meets its
+samples of the engines, has +942 ps (``report_checks -through`` the DFE's
+output pins on the netlist and models of the same run). The clock-gate latch meets its
 clock-gating check with +1,242 ps.
 
 Delay path and final decisions
