@@ -69,10 +69,12 @@ scan and clock-gate cells).
 * a contained unit is linked through its ``model.lib``, so the tap fan-out
   of the FFE, for example, is timed into the 144 slice models with their pin
   capacitance and setup arcs,
-* a unit without a clock port (``lvl_error`` and ``lvl_sum``, which hold no
-  registers) is timed against a virtual clock from its inputs to its
-  outputs, so its model has combinational arcs and the paths of its parent
-  run through it from register to register.
+* a unit without a clock port (``lvl_error``, ``lvl_sum``, and the early
+  DFE's slicer and prefix cell, which hold no registers) is timed against a
+  virtual clock of the same period, and its model keeps a combinational arc
+  from every input to every output it reaches, so a path of its parent
+  through several such units is timed as one path from register to
+  register.
 
 Because nothing is placed, long wires and the buffering of nets inside a
 unit are not modelled. Paths between units are timed only up to the register
@@ -128,6 +130,10 @@ out           5,562    0       1,069.7     +829 ps      ``u_ts.ts_wrap_fwd_s1``,
 mlse_step     8,741    0       1,057.4     +1,041 ps    ``sample_early`` input, ``bm``
 mlse_engine   1,142    0       149.6       +958 ps      last step's ``pm_out``, ``engine_lowconf``
 mlse_window   50,596   0       18,441.9    +2,485 ps    ``window_y``, delay line ``delayed``
+mlse_slicer   1,004    0       108.0       +1,773 ps    ``y``, ``esign_map`` (threshold compares)
+mlse_dfe_cell 32       0       4.2         +2,502 ps    ``later_map``, ``composed_map``
+mlse_dfe      9,918    0       1,529.5     +304 ps      mode copy, decision of symbol 128 (form select, slicer, 7 prefix cells, resolution)
+mlse          32,372   0       11,318.1    +374 ps      ``ffe_mlse_side_s3.epoch``, early DFE model (setup 2,218 ps)
 adapt         23,186   0       3,230.3     +308 ps      ``u_cfg_copy.cfg_local``, ``integrator_q``
 mon           129,908  4       17,860.9    +404 ps      ``u_snr.symbols_q``, ``u_snr.ratio_q``
 top           16       0       2.8         (+264 ps)    ``u_tiadc`` side output, ``u_ffe`` side input
@@ -146,9 +152,16 @@ The lvl row excludes its 144 error slices and 17 sign trees, which add
 108,525 generic cells and had not finished after 63 CPU minutes, while its
 own level now maps in 44 s. The three rows of the level unit were measured
 in a separate build folder, with ``lvl_error`` and ``lvl_sum`` run before
-``lvl``, and the ``lf`` row after the change to NRZ acquisition. The early
-DFE (``mlse_dfe``) and the MLSE's own level (``mlse``, which needs the early
-DFE's timing model) have no full-size figure in this run.
+``lvl``, and the ``lf`` row after the change to NRZ acquisition.
+
+The early DFE rows (``mlse_slicer``, ``mlse_dfe_cell``, ``mlse_dfe``, and
+``mlse`` with the DFE's model) were measured in a third folder. The
+``mlse_dfe`` row excludes its 144 slicers and 897 prefix cells, which add
+173,280 cells and 19,313 um2. Its Yosys run takes 95 s, but its timing run
+took 65 minutes (about 35 minutes of CPU time on a shared machine), nearly
+all of it in ``write_timing_model``, which times each of its 2,300 or so
+input bits through the slicer and cell models. Flat, the early DFE had not
+finished ``abc`` after more than two CPU hours.
 
 The lane
 ~~~~~~~~
@@ -203,8 +216,9 @@ The full-width MLSE is 2.6 million cells flat without the early DFE, so it too
 can only be laid out unit by unit. The trellis step (8,741 cells) and the
 engine's own level (1,142 cells plus 48 step blocks) are small. The window
 (50,596 cells) is close to the memory limit and would take about two hours,
-and the MLSE's own level is 32,380 cells plus its blocks. Whether the early
-DFE at 144 symbols fits is open until it has a figure.
+and the MLSE's own level is 32,380 cells plus its blocks. The early
+DFE at 144 symbols is 183,198 cells flat, so it too would be laid out
+block by block, with its own level at 9,918 cells.
 
 Two units do not fit even alone at full size: the TI-ADC correction
 (209,801 cells) and the monitor (129,908 cells and 4 RAM macros). They would
