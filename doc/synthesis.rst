@@ -69,7 +69,7 @@ scan and clock-gate cells).
 * a contained unit is linked through its ``model.lib``, so the tap fan-out
   of the FFE, for example, is timed into the 144 slice models with their pin
   capacitance and setup arcs,
-* a unit without a clock port (``lvl_error``, ``lvl_sum``, and the early
+* a unit without a clock port (``lvl_error``, ``lvl_sign_sum``, and the early
   DFE's slicer and prefix cell, which hold no registers) is timed against a
   virtual clock of the same period, and its model keeps a combinational arc
   from every input to every output it reaches, so a path of its parent
@@ -121,7 +121,7 @@ ffe           6,934    0       1,069.2     +348 ps      ``u_cfg_copy.cfg_epoch``
 tiadc         209,801  0       27,262.6    +451 ps      ``update_mu_s4``, ``gain_res``
 pd            8,986    0       1,076.1     +814 ps      ``u_cfg_copy.cfg_epoch``, ``pd_lf_cs_s5``
 lvl_error     361      0       35.6        +1,863 ps    ``sym``, ``exceeds`` (target select, error, compare)
-lvl_sum       1,635    0       215.6       +1,175 ps    ``term``, ``sum`` (adder tree)
+lvl_sign_sum  1,635    0       215.6       +1,175 ps    ``term``, ``sum`` (adder tree)
 lvl           23,059   0       3,241.2     +204 ps      ``lvl_sym_s5``, ``lvl_row_step_s6`` (branch decode, sign tree, row sum)
 lf            2,676    0       356.0       +592 ps      ``u_cfg_copy.cfg_local``, ``freq_s6``
 seq           1,809    0       266.3       +1,278 ps    ``watchdog_count_q``, ``watchdog_count_q``
@@ -151,7 +151,7 @@ The lvl row excludes its 144 error slices and 17 sign trees, which add
 79,779 cells and 8,790 um2. Flat, the level unit entered ``abc`` with
 108,525 generic cells and had not finished after 63 CPU minutes, while its
 own level now maps in 44 s. The three rows of the level unit were measured
-in a separate build folder, with ``lvl_error`` and ``lvl_sum`` run before
+in a separate build folder, with ``lvl_error`` and ``lvl_sign_sum`` run before
 ``lvl``, and the ``lf`` row after the change to NRZ acquisition.
 
 The early DFE rows (``mlse_slicer``, ``mlse_dfe_cell``, ``mlse_dfe``, and

@@ -21,7 +21,7 @@ mlse_dfe     rtl/mlse/hrx_mlse_dfe.sv
 ffe          rtl/ffe/hrx_ffe.sv
 lf           rtl/lf/hrx_lf.sv
 lvl_error    rtl/lvl/hrx_lvl_error.sv
-lvl_sum      rtl/lvl/hrx_lvl_sign_sum.sv
+lvl_sign_sum rtl/lvl/hrx_lvl_sign_sum.sv
 lvl          rtl/lvl/hrx_lvl.sv
 mlse_step    rtl/mlse/hrx_mlse_step.sv
 mlse_engine  rtl/mlse/hrx_mlse_engine.sv
@@ -126,7 +126,7 @@ count_unit() {
   done
   local script="read_liberty -lib $HRX_MACRO_LIBS; read_slang --unroll-limit=100000"
   script+=" -DHRX_RAM_MACRO -I rtl/common $gparams $blackbox_args --top $module $(echo $HRX_SOURCES);"
-  script+=" hierarchy -top $module; tee -q -o $file.tmp stat"
+  script+=" hierarchy -top $module; flatten; tee -q -o $file.tmp stat"
   yosys -q -l "$out/instances/$name.log" -p "$script" > /dev/null || {
     echo "synth: instance count failed for $name, see $out/instances/$name.log" >&2
     return 1
