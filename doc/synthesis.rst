@@ -107,11 +107,13 @@ Results
 -------
 
 Each unit alone at full size, ASAP7 RVT slow corner, 2,604 ps, before
-placement. Every row was measured in one run of ``make synth`` over the
-units below (``make synth UNIT="ffe_slice ffe lf mlse_step mlse_engine
-mlse_window tiadc pd seq csr out adapt mon top"``, ``SYNTH_JOBS=2``), with
-the scripts as described above. Cells are standard cells and exclude the
-instances of other units, and the area includes the macros.
+placement, from ``make synth UNIT=<unit>`` with the scripts as described
+above. The rows were measured in three build folders (the level unit's
+rows, the early DFE's rows with ``mlse``, and every other unit in one run
+with ``SYNTH_JOBS=2``), which were then put together in one folder, where
+``make synth UNIT="lf top"`` ran again and ``make synth-lane`` added up the
+lane. Cells are standard cells and exclude the instances of other units,
+and the area includes the macros.
 
 ============  =======  ======  ==========  ===========  ===============================================================
 Unit          Cells    Macros  Area (um2)  Worst slack  Worst path (start, end)
@@ -136,16 +138,16 @@ mlse_dfe      9,918    0       1,529.5     +304 ps      mode copy, decision of s
 mlse          32,372   0       11,318.1    +374 ps      ``ffe_mlse_side_s3.epoch``, early DFE model (setup 2,218 ps)
 adapt         23,186   0       3,230.3     +308 ps      ``u_cfg_copy.cfg_local``, ``integrator_q``
 mon           129,908  4       17,860.9    +404 ps      ``u_snr.symbols_q``, ``u_snr.ratio_q``
-top           16       0       2.8         (+264 ps)    ``u_tiadc`` side output, ``u_ffe`` side input
+top           16       0       2.8         +264 ps      ``u_tiadc`` side output, ``u_ffe`` side input
 ============  =======  ======  ==========  ===========  ===============================================================
 
 The FFE row excludes its 144 slices, and the engine row its 48 trellis
 steps. The monitor's four macros take 1,375.9 um2 of its area. Before the
 RAMs became macros the monitor was 274,792 cells and 38,819.2 um2, of which
 the four arrays as flops were about 145,000 cells. The ``top`` row is the
-top's own level (reset synchronizers and glue). Its timing is not a result
-yet, because the level unit and the MLSE's own level have no timing model,
-so OpenSTA links them as empty black boxes and the run fails on that warning.
+top's own level (reset synchronizers and glue), timed with every unit linked
+through its model, so its worst path runs from one unit's output register
+into the next unit's input logic.
 
 The lvl row excludes its 144 error slices and 17 sign trees, which add
 79,779 cells and 8,790 um2. Flat, the level unit entered ``abc`` with
@@ -177,16 +179,20 @@ one of every other unit. ``make synth`` over the whole table and
 gives the sum of the other units, marked partial, and names the missing
 ones. A run with ``UNIT`` set prints the line without failing on it.
 
-From the results above (``make synth-lane`` on the same folder):
+From the results above (``make synth-lane`` on the same folder), with 144
+FFE slices, 144 level error slices, 17 sign trees, 144 DFE slicers, 897
+prefix cells, 6 engines and 288 trellis steps:
 
-====================================================  ==========  ==========  ======
-Lane                                                  Cells       Area (um2)  Macros
-====================================================  ==========  ==========  ======
-Partial, without ``lvl``, ``mlse`` and ``mlse_dfe``   4,270,229   530,961.8   4
-====================================================  ==========  ==========  ======
+=================================  ==========  ==========  ======
+Lane                               Cells       Area (um2)  Macros
+=================================  ==========  ==========  ======
+Whole lane, 144 symbols            4,588,620   575,154.5   4
+=================================  ==========  ==========  ======
 
 The 144 FFE slices are 1,297,584 of these cells and the 288 trellis steps
-2,517,408.
+2,517,408. Every unit meets 2,604 ps before placement, the thinnest being
+the level unit (+204 ps), the top's own level (+264 ps), the early DFE
+(+304 ps) and the adaptation engine (+308 ps).
 
 Fit on the build machine
 ------------------------
