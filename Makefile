@@ -26,7 +26,7 @@ endif
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Irtl/common \
 	--x-assign unique --x-initial unique -CFLAGS -O1
 
-.PHONY: all lint lint-header test elab formal mutants model clean FORCE
+.PHONY: all lint lint-header test elab formal mutants model coverage clean FORCE
 
 all: lint test elab
 
@@ -75,8 +75,17 @@ endif
 mutants:
 	@mkdir -p $(BUILD)
 	@$(PYTHON) dv/mutants/equiv/run_equiv.py --build $(BUILD) > $(BUILD)/equiv.log 2>&1 & equiv=$$!; \
-	$(PYTHON) dv/mutants/hrx_mutants.py run --build $(BUILD) --jobs $(JOBS); status=$$?; \
+	COVERAGE=0 $(PYTHON) dv/mutants/hrx_mutants.py run --build $(BUILD) --jobs $(JOBS); status=$$?; \
 	wait $$equiv || status=1; cat $(BUILD)/equiv.log; exit $$status
+
+# Coverage: make test COVERAGE=1 builds and runs the CI tests instrumented in
+# $(BUILD)/coverage, and make coverage merges their data, reports it and checks it
+COVERAGE ?= 0
+export COVERAGE
+TB_COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/coverage/hrx_coverage.vlt)
+
+coverage:
+	$(PYTHON) dv/coverage/hrx_coverage.py --build $(BUILD)/coverage
 
 model:
 	$(PYTHON) dv/model/hrx_model.py --out dv/tests/cases $(if $(CH),--channel $(CH)) $(if $(SNR),--snr $(SNR))

@@ -4,6 +4,16 @@
 set -uo pipefail
 build=${1:-build}
 jobs=${TEST_JOBS:-$(nproc)}
+
+# COVERAGE=1 builds every test instrumented in its own folder, and each run
+# writes its data to dat/<test>.dat there for make coverage
+coverage=${COVERAGE:-0}
+tb_flags=()
+if [ "$coverage" = 1 ]; then
+  build=$build/coverage
+  tb_flags=(COVERAGE=1 ${CCACHE_DIR:+CCACHE_DIR="$CCACHE_DIR"})
+  mkdir -p "$build/dat"
+fi
 mkdir -p "$build/logs"
 
 units="ffe tiadc mlse mlse_engine lvl pd lf seq out csr adapt adapt_engine mon"
@@ -31,9 +41,14 @@ run_top() {
   local test=$2
   local bin=$build/tb_$size/Vhrx_tb
   local log=$build/logs/${test}_$size.log
+  local output=()
+  if [ "$coverage" = 1 ]; then
+    rm -f "$build/dat/${test}_$size.dat"
+    output=(+verilator+coverage+file+"$build/dat/${test}_$size.dat")
+  fi
   if [ -x "$bin" ]; then
     local start=$SECONDS
-    timed "$log.time" "$bin" +verilator+rand+reset+2 +verilator+seed+1 +TEST="$test" >"$log" 2>&1
+    timed "$log.time" "$bin" +verilator+rand+reset+2 +verilator+seed+1 "${output[@]}" +TEST="$test" >"$log" 2>&1
     echo $? >"$log.rc"
     echo $((SECONDS - start)) >"$log.seconds"
   else
@@ -42,7 +57,7 @@ run_top() {
   fi
 }
 export -f run_top
-export build
+export build coverage
 
 # The long runs start first, so that none of them is left alone at the end
 slow_first="ts_relock adapt_converge pi_wrap_ramp mon_bringup"
@@ -61,7 +76,7 @@ by_length() {
 top_size() {
   local size=$1
   shift
-  timed "$build/logs/tb_build_$size.time" make -s tb-build BUILD="$build" BUILD_SIZE="$size" TB_JOBS=2 \
+  timed "$build/logs/tb_build_$size.time" make -s tb-build BUILD="$build" BUILD_SIZE="$size" TB_JOBS=2 "${tb_flags[@]}" \
     >"$build/logs/tb_build_$size.log" 2>&1
   by_length "$@" | xargs -P "$jobs" -I{} bash -c 'run_top "$0" {}' "$size"
 }
@@ -75,8 +90,10 @@ wait
 passed=0
 failed=0
 unexpected=0
+[ "$coverage" = 0 ] || : >"$build/dat/runs.txt"
 record() {
   local name=$1 rc=$2 detail=$3
+  [ "$coverage" = 0 ] || echo "$name $rc" >>"$build/dat/runs.txt"
   if [ "$rc" = 0 ]; then
     passed=$((passed + 1))
     echo "PASS  $name  $detail"

@@ -32,13 +32,20 @@ timed() {
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
+# Coverage build (COVERAGE=1): each run writes its data to dat/unit_<unit>_s<size>.dat
+coverage=()
+if [ "${COVERAGE:-0}" = 1 ]; then
+  coverage=(--coverage-line --coverage-user dv/coverage/hrx_coverage.vlt)
+  mkdir -p "$build/dat"
+fi
+
 for size in $sizes; do
   dir=$build/unit_${unit}_s$size
   mkdir -p "$dir"
   params=()
   [ "$size" = 0 ] || params=(-GSYMBOLS="$size")
   if ! (cd "$rtl_root" && timed "$dir/build.time" verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Irtl/common \
-      --x-assign unique --x-initial unique -CFLAGS -O0 --output-groups 0 \
+      --x-assign unique --x-initial unique -CFLAGS -O0 --output-groups 0 "${coverage[@]}" \
       --top-module "hrx_${unit}_tb" "${params[@]}" -Mdir "$dir" -o Vunit \
       $(cat rtl/hrx_files.f) $(ls rtl/*/hrx_*_checker.sv 2>/dev/null) dv/unit/common/*.sv dv/unit/$unit/*.sv \
       >"$dir/build.log" 2>&1); then
@@ -46,7 +53,13 @@ for size in $sizes; do
     echo "unit_$unit s$size: build failed"
     exit 1
   fi
-  (cd "$dir" && timed run.time ./Vunit +verilator+rand+reset+2 +verilator+seed+1 \
+  output=()
+  if [ "${#coverage[@]}" != 0 ]; then
+    dat=$build/dat/unit_${unit}_s$size.dat
+    rm -f "$dat"
+    output=(+verilator+coverage+file+"$dat")
+  fi
+  (cd "$dir" && timed run.time ./Vunit +verilator+rand+reset+2 +verilator+seed+1 "${output[@]}" \
       +cases="$root/dv/tests/cases/$unit" +symbols="$size") >"$dir/run.log" 2>&1 && rc=0 || rc=$?
   last=$(grep -E '^[A-Za-z]*:? ?[0-9]+ passed, [0-9]+ failed' "$dir/run.log" | tail -1 || true)
   echo "unit_$unit s$size: ${last:-no result line}"

@@ -8,6 +8,9 @@
 #include "hrx_tb_model.h"
 #include "svdpi.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 using hrx_tb::lane;
 
@@ -398,6 +401,10 @@ double hrx_tb_eye_fraction(int lvl_offset, double phase) {
 int hrx_tb_assert_errors() { return int(Verilated::threadContextp()->errorCount()); }
 
 void hrx_tb_exit(int code) {
+#if VM_COVERAGE
+  // _Exit skips the coverage write of the generated main
+  Verilated::threadContextp()->coveragep()->write();
+#endif
   std::fflush(stdout);
   std::fflush(stderr);
   std::_Exit(code);

@@ -52,7 +52,7 @@ TB_MODEL_OBJECTS := $(notdir $(TB_CPP:.cpp=.o))
 $(TB_BIN): $(TB_SOURCES) $(RTL_FILES) $(CHECKER_FILES) rtl/hrx_$(BUILD_SIZE).f
 	@mkdir -p $(TB_DIR)
 	$(VERILATOR) --cc --exe --main --timing --assert -j $(TB_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-		--x-assign unique --x-initial unique -Irtl/common -Idv/tb $(TB_LIBRARY) \
+		--x-assign unique --x-initial unique -Irtl/common -Idv/tb $(TB_LIBRARY) $(TB_COVERAGE_FLAGS) \
 		-f rtl/hrx_$(BUILD_SIZE).f $(CHECKER_FILES) dv/tb/hrx_tb.sv $(abspath $(TB_CPP)) \
 		--top-module hrx_tb --Mdir $(TB_DIR) -o Vhrx_tb \
 		--output-split 20000 --output-groups 0 -CFLAGS "-I$(abspath dv/tb)" > $(TB_DIR)/build.log 2>&1 \
