@@ -19,7 +19,8 @@ module hrx_adapt_checker
     input logic cfg_reload,
     input logic hold,
     input hrx_tap_t [HRX_FFE_TAPS-1:0] adapt_ffe_bank,
-    input logic adapt_ffe_swap
+    input logic adapt_ffe_swap,
+    input logic tap_commit
 );
 
   localparam int ROUND = 1 << PHASE_W;
@@ -124,6 +125,10 @@ module hrx_adapt_checker
       {adapt_ffe_bank, adapt_ffe_swap}
   ));
 
+  // Cover point: a swap in the cycle that a commit writing FFE_TAP loads
+  c_swap_meets_tap_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) adapt_ffe_swap && tap_commit);
+
 endmodule
 
 bind hrx_adapt hrx_adapt_checker #(
@@ -144,5 +149,6 @@ bind hrx_adapt hrx_adapt_checker #(
     .cfg_reload(cfg_reload),
     .hold(hold),
     .adapt_ffe_bank(adapt_ffe_bank),
-    .adapt_ffe_swap(adapt_ffe_swap)
+    .adapt_ffe_swap(adapt_ffe_swap),
+    .tap_commit(cfg_load && cfg_q.tap != cfg_incoming.tap)
 );

@@ -27,9 +27,19 @@ module hrx_csr_checker
     input logic [HRX_APB_AW-1:0] paddr,
     input logic pwrite,
     input logic apb_waiting,
-    input logic hist_clearing
+    input logic hist_clearing,
+    input logic hist_done,
+    input logic [6:0] irq_events,
+    input logic decode_aligned,
+    input logic decode_apb_reg,
+    input logic decode_read_only,
+    input logic decode_shadow,
+    input logic decode_reserved,
+    input logic decode_lane_reg,
+    input logic decode_lane_writable
 );
 
+  localparam logic [HRX_APB_AW-1:0] ADDR_TS_CAPTURE = 12'h200;
   localparam logic [HRX_APB_AW-1:0] ADDR_HIST_DATA = 12'h608;
   localparam int HIST_WAIT_MAX = 4;
 
@@ -143,6 +153,79 @@ module hrx_csr_checker
   a_irq_level :
   assert property (disable iff (!apb_rst_n) irq == |(irq_status_q & irq_enable_q));
 
+  // Cover points: every interrupt source
+  c_irq_lock :
+  cover property (disable iff (!apb_rst_n) irq_events[0]);
+
+  c_irq_lol :
+  cover property (disable iff (!apb_rst_n) irq_events[1]);
+
+  c_irq_los :
+  cover property (disable iff (!apb_rst_n) irq_events[2]);
+
+  c_irq_timeout :
+  cover property (disable iff (!apb_rst_n) irq_events[3]);
+
+  c_irq_commit_done :
+  cover property (disable iff (!apb_rst_n) irq_events[4]);
+
+  c_irq_ts_done :
+  cover property (disable iff (!apb_rst_n) irq_events[5]);
+
+  c_irq_eye_done :
+  cover property (disable iff (!apb_rst_n) irq_events[6]);
+
+  // Cover points: every cause of PSLVERR, in the decode's order of priority
+  logic lane_access;
+
+  assign lane_access = apb_accept && decode_aligned && !decode_apb_reg && !decode_shadow &&
+      decode_lane_reg;
+
+  c_err_misaligned :
+  cover property (disable iff (!apb_rst_n) apb_accept && !decode_aligned);
+
+  c_err_unmapped :
+  cover property (disable iff (!apb_rst_n)
+    apb_accept && decode_aligned && !decode_apb_reg && !decode_shadow && !decode_lane_reg);
+
+  c_err_read_only :
+  cover property (disable iff (!apb_rst_n)
+    apb_accept && decode_aligned && decode_apb_reg && pwrite && decode_read_only);
+
+  c_err_reserved :
+  cover property (disable iff (!apb_rst_n)
+    apb_accept && decode_aligned && !decode_apb_reg && decode_shadow && pwrite && decode_reserved);
+
+  c_err_lane_reset :
+  cover property (disable iff (!apb_rst_n) lane_access && lane_rst_req && paddr != ADDR_TS_CAPTURE);
+
+  c_err_ts_capture_reset :
+  cover property (disable iff (!apb_rst_n)
+    lane_access && lane_rst_req && pwrite && paddr == ADDR_TS_CAPTURE);
+
+  c_err_lane_read_only :
+  cover property (disable iff (!apb_rst_n)
+    lane_access && !lane_rst_req && pwrite && !decode_lane_writable);
+
+  c_err_hist_sweep :
+  cover property (disable iff (!apb_rst_n)
+    lane_access && !lane_rst_req && !pwrite && paddr == ADDR_HIST_DATA && hist_clearing);
+
+  c_err_hist_wait_reset :
+  cover property (disable iff (!apb_rst_n) apb_waiting && hist_done && lane_rst_req);
+
+  // Cover points: the first access after each reset ends. The APB one is
+  // held from before the release, and the lane ones meet the edge of the
+  // lane's reset window from both sides.
+  c_apb_first_access :
+  cover property (@(posedge clk) apb_rst_n && apb_accept && $past(apb_rst_req));
+
+  c_lane_last_error_access :
+  cover property (disable iff (!apb_rst_n) lane_access && lane_rst_req ##1 !lane_rst_req);
+
+  c_lane_first_access :
+  cover property (disable iff (!apb_rst_n) lane_access && !lane_rst_req && $past(lane_rst_req));
+
 endmodule
 
 bind hrx_csr hrx_csr_checker u_checker (
@@ -171,5 +254,14 @@ bind hrx_csr hrx_csr_checker u_checker (
     .paddr(paddr),
     .pwrite(pwrite),
     .apb_waiting(apb_state_q == APB_WAIT),
-    .hist_clearing(mon_csr_status.hist_clearing)
+    .hist_clearing(mon_csr_status.hist_clearing),
+    .hist_done(hist_done),
+    .irq_events(irq_events),
+    .decode_aligned(decode_aligned),
+    .decode_apb_reg(decode_apb_reg),
+    .decode_read_only(decode_read_only),
+    .decode_shadow(decode_shadow),
+    .decode_reserved(decode_reserved),
+    .decode_lane_reg(decode_lane_reg),
+    .decode_lane_writable(decode_lane_writable)
 );

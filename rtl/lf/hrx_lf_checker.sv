@@ -189,6 +189,15 @@ module hrx_lf_checker
       !block_sparse_s5 && !lf_lvl_sparse |=> !lf_lvl_sparse)
   else $error("lf: sparse flag rose without a sparse block");
 
+  // Cover points: the code wraps forward (127 to 0 side) and backward
+  c_pi_wrap_forward :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    past_valid && code_move > 0 && pi_code < past_code);
+
+  c_pi_wrap_backward :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    past_valid && code_move < 0 && pi_code > past_code);
+
 endmodule
 
 bind hrx_lf hrx_lf_checker #(

@@ -29,6 +29,8 @@ module hrx_mlse_checker
   localparam int LEVEL_THRESHOLDS = HRX_THRESHOLDS / HYPOTHESES;
   localparam int AGE_MAX = HRX_DET_LAT + 1;
   localparam int SPREAD_MAX = (HRX_BM_DIST_MAX * HRX_BM_DIST_MAX) >> HRX_BM_SQ_SHIFT;
+  // Three quarters of the bound counts as near it for the cover point
+  localparam int SPREAD_NEAR = SPREAD_MAX - SPREAD_MAX / 4;
 
   // Cycles since reset release, saturating past the delay line
   int unsigned age;
@@ -222,25 +224,37 @@ module hrx_mlse_checker
   // After step j the metrics belong to the block at s(6 + j). Every metric
   // must lie within the largest branch metric of the smallest, so that the modulo compare is exact.
   logic spread_error;
+  logic spread_near_bound;
 
   always_comb begin
     spread_error = 1'b0;
+    spread_near_bound = 1'b0;
     for (int step = 0; step < STEPS; step++) begin
       for (int engine = 0; engine < ENGINES; engine++) begin
         logic anchored;
+        logic near;
         anchored = 1'b0;
+        near = 1'b0;
         for (int anchor = 0; anchor < HRX_STATES; anchor++) begin
           logic inside_spread;
+          logic reaches;
           inside_spread = 1'b1;
+          reaches = 1'b0;
           for (int state = 0; state < HRX_STATES; state++) begin
             if (HRX_PM_W'(mlse_engine_pm[engine][step][state] -
                           mlse_engine_pm[engine][step][anchor]) > HRX_PM_W'(SPREAD_MAX)) begin
               inside_spread = 1'b0;
             end
+            if (HRX_PM_W'(mlse_engine_pm[engine][step][state] -
+                          mlse_engine_pm[engine][step][anchor]) >= HRX_PM_W'(SPREAD_NEAR)) begin
+              reaches = 1'b1;
+            end
           end
           anchored = anchored || inside_spread;
+          near = near || (inside_spread && reaches);
         end
         if (side_history[step+2].detect == HRX_DETECT_MLSE && !anchored) spread_error = 1'b1;
+        if (side_history[step+2].detect == HRX_DETECT_MLSE && near) spread_near_bound = 1'b1;
       end
     end
   end
@@ -248,6 +262,10 @@ module hrx_mlse_checker
   mlse_pm_spread :
   assert property (@(posedge clk) disable iff (!rst_n) !spread_error)
   else $error("path metric spread above the largest branch metric");
+
+  // Cover point: path-metric spread near its bound
+  c_pm_spread_near_bound :
+  cover property (@(posedge clk) disable iff (!rst_n) spread_near_bound);
 
 endmodule
 

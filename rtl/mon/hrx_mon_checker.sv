@@ -42,6 +42,8 @@ module hrx_mon_checker
     input logic eye_flag_s4,
     input logic take_s4,
     input logic signed [HRX_PI_W-1:0] pi_offset_s4,
+    input logic signed [HRX_Y_W-1:0] lvl_offset_s4,
+    input logic sample_live,
     input logic prbs_block_ok,
     input hrx_prbs_e prbs_pattern,
     input logic prbs_locked,
@@ -353,6 +355,27 @@ module hrx_mon_checker
   a_answer_zero_when_idle :
   assert property (disable iff (!rst_n) !mon_csr_rsp.hist_valid |-> mon_csr_rsp.hist_data == '0);
 
+  // Cover points: eye-scan bursts at both signs of each offset
+  c_eye_pi_offset_negative :
+  cover property (@(posedge clk) disable iff (!rst_n) eye_flag_s4 && pi_offset_s4 < 0);
+
+  c_eye_pi_offset_positive :
+  cover property (@(posedge clk) disable iff (!rst_n) eye_flag_s4 && pi_offset_s4 > 0);
+
+  c_eye_lvl_offset_negative :
+  cover property (@(posedge clk) disable iff (!rst_n) eye_flag_s4 && lvl_offset_s4 < 0);
+
+  c_eye_lvl_offset_positive :
+  cover property (@(posedge clk) disable iff (!rst_n) eye_flag_s4 && lvl_offset_s4 > 0);
+
+  // Cover points: a histogram sample meets an APB read on its RAM slot, and
+  // meets the clear sweep
+  c_hist_sample_meets_read :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_read && sample_live);
+
+  c_hist_sample_meets_sweep :
+  cover property (@(posedge clk) disable iff (!rst_n) sweep && sample_live);
+
 endmodule
 
 bind hrx_mon hrx_mon_checker #(
@@ -394,6 +417,8 @@ bind hrx_mon hrx_mon_checker #(
     .eye_flag_s4(eye_view_s4.active),
     .take_s4(take_s4),
     .pi_offset_s4(cfg_s4.mon.pi_offset),
+    .lvl_offset_s4(cfg_s4.mon.lvl_offset),
+    .sample_live(u_hist.sample_s5.live),
     .prbs_block_ok(u_prbs.block_ok),
     .prbs_pattern(u_prbs.mon_prbs_pattern_s60),
     .prbs_locked(u_prbs.prbs_cnt_locked),

@@ -17,7 +17,8 @@ module hrx_seq_checker
     input logic cfg_load,
     input logic sigdet_present,
     input logic watchdog_run_q,
-    input logic [WATCHDOG_W-1:0] watchdog_count_q
+    input logic [WATCHDOG_W-1:0] watchdog_count_q,
+    input logic watchdog_expired
 );
 
   localparam int COUNT_W = WATCHDOG_W + 2;
@@ -230,6 +231,33 @@ module hrx_seq_checker
     seq_lane_ctrl.ffe_coarse |->
       seq_lane_ctrl.ffe_adapt && state_q inside {HRX_SEQ_ADAPT_FFE, HRX_SEQ_ADAPT_TGT});
 
+  // Loss of lock seen since the last lock
+  logic lol_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lol_seen_q <= 1'b0;
+    end else if (seq_csr_status.lock_event) begin
+      lol_seen_q <= 1'b0;
+    end else if (seq_csr_status.lol_event) begin
+      lol_seen_q <= 1'b1;
+    end
+  end
+
+  // Cover points
+  c_los_while_locked :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_csr_status.los_event && $past(locked));
+
+  c_lol :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_csr_status.lol_event);
+
+  c_lol_relock :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_csr_status.lock_event && lol_seen_q);
+
+  c_watchdog_fires :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    watchdog_expired && !(state_q inside {HRX_SEQ_RESET, HRX_SEQ_TIMEOUT}));
+
 endmodule
 
 bind hrx_seq hrx_seq_checker u_checker (
@@ -244,5 +272,6 @@ bind hrx_seq hrx_seq_checker u_checker (
     .cfg_load(cfg_load),
     .sigdet_present(sigdet_present),
     .watchdog_run_q(watchdog_run_q),
-    .watchdog_count_q(watchdog_count_q)
+    .watchdog_count_q(watchdog_count_q),
+    .watchdog_expired(watchdog_expired)
 );
