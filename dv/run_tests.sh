@@ -20,6 +20,11 @@ units="ffe tiadc mlse mlse_engine lvl pd lf seq out csr adapt adapt_engine mon"
 top_full=$(make -s tb-tests-full)
 top_reduced=$(make -s tb-tests-reduced)
 
+# Runs of a listed test with other knobs, as name=test:plusarg:..., for cover
+# points that no default run reaches
+variants="commit_tables_pam4_26g=commit_tables:+MODE=pam4_26g"
+top_reduced="$top_reduced commit_tables_pam4_26g"
+
 known() {
   grep -q "^$1[[:space:]]" dv/known_issues.txt 2>/dev/null
 }
@@ -36,6 +41,18 @@ figures() {
   [ -f "$1" ] && tail -1 "$1" || echo "- - -"
 }
 
+run_args() {
+  local entry
+  for entry in $variants; do
+    if [ "${entry%%=*}" = "$1" ]; then
+      entry=${entry#*=}
+      echo "+TEST=${entry//:/ }"
+      return
+    fi
+  done
+  echo "+TEST=$1"
+}
+
 run_top() {
   local size=$1
   local test=$2
@@ -48,7 +65,7 @@ run_top() {
   fi
   if [ -x "$bin" ]; then
     local start=$SECONDS
-    timed "$log.time" "$bin" +verilator+rand+reset+2 +verilator+seed+1 "${output[@]}" +TEST="$test" >"$log" 2>&1
+    timed "$log.time" "$bin" +verilator+rand+reset+2 +verilator+seed+1 "${output[@]}" $(run_args "$test") >"$log" 2>&1
     echo $? >"$log.rc"
     echo $((SECONDS - start)) >"$log.seconds"
   else
@@ -56,8 +73,8 @@ run_top() {
     echo 1 >"$log.rc"
   fi
 }
-export -f run_top
-export build coverage
+export -f run_top run_args
+export build coverage variants
 
 # The long runs start first, so that none of them is left alone at the end
 slow_first="ts_relock adapt_converge pi_wrap_ramp mon_bringup"
