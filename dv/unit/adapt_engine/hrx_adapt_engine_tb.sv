@@ -60,6 +60,7 @@ module hrx_adapt_engine_tb
   int reloads = 0;
   int rail_hits = 0;
   int swaps_before;
+  int tap_reload_swaps = 0;
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -129,6 +130,8 @@ module hrx_adapt_engine_tb
     hold = !seq_lane_ctrl.ffe_adapt || seq_lane_ctrl.eye_active || lf_lvl_sparse ||
         !copy.adapt.ffe_en;
 
+    if (swap && reload && copy.ffe.tap != csr_lane_cfg.ffe.tap) tap_reload_swaps++;
+
     if (phase == 0) begin
       for (int q = 0; q < SYMBOLS + HISTORY; q++) z[q] = stream[q];
     end
@@ -191,6 +194,7 @@ module hrx_adapt_engine_tb
   int commit_percent;
   int error_span;
   int levels_used;
+  bit tap_at_round_end = 1'b0;
 
   task automatic drive();
     for (int k = 0; k < SYMBOLS; k++) begin
@@ -218,6 +222,12 @@ module hrx_adapt_engine_tb
         6: csr_lane_cfg.adapt.leak = 4'($urandom_range(15));
         default: csr_lane_cfg.adapt.decim = 4'($urandom_range(9));
       endcase
+      tiadc_ffe_side_s1.epoch = ~tiadc_ffe_side_s1.epoch;
+    end
+    if (tap_at_round_end && phase == 31) begin
+      int tap;
+      tap = $urandom_range(TAPS - 1);
+      csr_lane_cfg.ffe.tap[tap] = csr_lane_cfg.ffe.tap[tap] + 1'b1;
       tiadc_ffe_side_s1.epoch = ~tiadc_ffe_side_s1.epoch;
     end
   endtask
@@ -286,6 +296,14 @@ module hrx_adapt_engine_tb
     swaps_before = swaps;
     run_section("two_levels", 2000);
     check(swaps == swaps_before, "no swap from blocks with two levels");
+
+    // A new FFE_TAP committed in the last phase of every round, so the
+    // reload meets the round's swap
+    levels_used = 4;
+    tap_at_round_end = 1'b1;
+    run_section("tap_commit_at_swap", 2000);
+    tap_at_round_end = 1'b0;
+    check(tap_reload_swaps > 10, $sformatf("%0d FFE_TAP commits met a swap", tap_reload_swaps));
 
     // Holds and commits of every kind
     levels_used = 4;
