@@ -215,7 +215,14 @@ def main():
                 handle.write(f"branch {name}:{line}:{column} {comment}\n")
     report.append(f"missed lines and branches: {missed}")
 
-    # Cover points and the runs that hit each
+    # Cover points and the runs that hit each. Every labelled cover property
+    # of the checkers must be in the data, so a checker that no run built
+    # cannot drop its points silently.
+    for name in sorted(glob.glob("rtl/*/hrx_*_checker.sv")):
+        with open(name) as handle:
+            labels = re.findall(r"^\s*(c_\w+)\s*:\s*\n?\s*cover\s+property", handle.read(), re.M)
+        for label in labels:
+            covers.setdefault((name, label), 0)
     if not covers:
         problems.append("no cover point in the merged data")
     hit_by = defaultdict(list)
