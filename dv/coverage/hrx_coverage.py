@@ -237,8 +237,10 @@ def main():
     for (name, label), count in sorted(covers.items(), key=lambda item: (item[0][0], item[0][1])):
         runs_hit = hit_by.get((name, label), [])
         status = "hit" if count else "MISSED"
-        report.append(f"  {label:40s} {status:6s} {count:10d}  {os.path.basename(name)}  "
-                      f"{', '.join(runs_hit) if runs_hit else '-'}")
+        shown = ", ".join(runs_hit[:5]) if runs_hit else "-"
+        if len(runs_hit) > 5:
+            shown += f" and {len(runs_hit) - 5} more"
+        report.append(f"  {label:28s} {status:6s} {count:10d}  {os.path.basename(name)}  {shown}")
         if not count:
             problems.append(f"cover point {label} ({name}) is not hit by any CI run")
 
