@@ -510,6 +510,175 @@ other tests                   yes      the rest of ``TB_TESTS_MLSE``, ``TB_TESTS
                                        ``TB_TESTS_MON``
 ====================  ======  =======  ========================================================
 
+Coverage
+--------
+
+``make test COVERAGE=1`` builds every CI test with Verilator's line coverage
+(``--coverage-line``, which also gives the branch points) and user coverage
+(``--coverage-user``, the cover properties), in ``build/coverage``. Each run
+writes its own data file to ``build/coverage/dat``, named after the test and
+the size (``unit_csr_s16.dat``, ``reset_lane_reduced.dat``). The
+configuration file ``dv/coverage/hrx_coverage.vlt`` turns line coverage off
+in the bound checkers and the testbenches, so only the design is
+instrumented and its lines are the only ones counted. Cover properties in the
+checkers are kept, because ``coverage_off`` leaves user coverage alone. The
+top-level testbench ends through ``_Exit``, so ``hrx_tb_exit`` writes the
+data itself in a coverage build.
+
+``make coverage`` (``dv/coverage/hrx_coverage.py``) merges the data files
+with ``verilator_coverage --write`` and reports from the merged file.
+
+* A line is covered when a coverage point whose span holds it was hit in
+  any instance and any run, as ``verilator_coverage --write-info`` counts
+  lines.
+* A branch is a point of Verilator's branch type (the arms of an ``if`` and
+  of a conditional operator), counted once per source position over every
+  instance.
+* Both figures are given per unit (the folder under ``rtl``) and for the
+  whole RTL, with and without the exclusions, and the target applies to the
+  whole RTL with them: at least 90 % of the lines and 90 % of the branches.
+* Every cover point must be hit by at least one CI run. The report names the
+  runs that hit each one.
+
+The target fails when a figure is below 90 %, a cover point is missed, a
+run that passed wrote no data, a design file with a process has no points,
+an exclusion has no reason or names a line without points, or every line of
+a file is excluded. A test that failed and wrote no data is noted and its
+failure is left to ``make test``. The outputs are ``report.txt``,
+``missed.txt`` (every line and branch that no run reached, outside the
+exclusions), ``merged.dat`` and the lcov file ``merged.info`` in
+``build/coverage``.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds one design line a line, as
+``file:line`` followed by the reason. An excluded line leaves the line
+figure together with every branch point that starts on it. So far only the
+bodies of constant functions are excluded, which Verilator instruments but
+which run only at elaboration, for a localparam.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements in the bound checkers,
+named ``c_*``, and there are 42 of them. ``rtl/top/hrx_top_checker.sv`` is
+bound to ``hrx_top`` and holds the points that need the whole lane. The
+report lists the CI runs that hit each point, and the runs recorded below
+are summarized after the table.
+
+=============================  =======  =============================================================
+Cover point                    Checker  Hit when
+=============================  =======  =============================================================
+``c_<mode>_<detector>``        top      locked data of a bank that is not in flight, with the active
+                                        MODE and DETECT, for each of the 3 modes and 3 detectors
+``c_pi_wrap_forward``          lf       ``pi_code`` moves forward from the top of the code to the bottom
+``c_pi_wrap_backward``         lf       ``pi_code`` moves backward from the bottom to the top
+``c_swap_meets_tap_commit``    adapt    ``adapt_ffe_swap`` in the load cycle of a commit that changes
+                                        FFE_TAP
+``c_hist_sample_meets_read``   mon      a live histogram sample loses its RAM slot to an APB read
+``c_hist_sample_meets_sweep``  mon      a live histogram sample during the clear sweep
+``c_pm_spread_near_bound``     mlse     the path-metric spread of an mlse block reaches three quarters
+                                        of the largest branch metric
+``c_eye_pi_offset_*``          mon      eye-scan burst blocks with EYE_PI_OFFSET below and above 0
+``c_eye_lvl_offset_*``         mon      eye-scan burst blocks with EYE_LVL_OFFSET below and above 0
+``c_los_while_locked``         seq      loss of signal in LOCKED or EYE
+``c_lol``                      seq      loss of lock
+``c_lol_relock``               seq      the first lock after a loss of lock
+``c_watchdog_fires``           seq      the acquisition watchdog expires during a climb
+``c_irq_<name>``               csr      the event of each of the 7 IRQ_STATUS bits
+``c_err_misaligned``           csr      PSLVERR: ``paddr[1:0]`` not zero
+``c_err_unmapped``             csr      PSLVERR: address not in the map
+``c_err_read_only``            csr      PSLVERR: write to an APB-side read-only register
+``c_err_reserved``             csr      PSLVERR: reserved MODE, DETECT or FFE_MAIN encoding
+``c_err_lane_reset``           csr      PSLVERR: lane-side access while the lane counts as in reset
+``c_err_ts_capture_reset``     csr      PSLVERR: TS_CAPTURE write during lane reset
+``c_err_lane_read_only``       csr      PSLVERR: write to a lane-side read-only register
+``c_err_hist_sweep``           csr      PSLVERR: HIST_DATA read during the clear sweep
+``c_err_hist_wait_reset``      csr      PSLVERR: waiting HIST_DATA read as the lane reset request
+                                        is seen
+``c_apb_first_access``         csr      an APB access taken in the first cycle after the APB side
+                                        leaves reset
+``c_lane_last_error_access``   csr      a lane-side access taken in the last cycle of the lane's
+                                        reset window (PSLVERR)
+``c_lane_first_access``        csr      a lane-side access taken in the first cycle after it (normal)
+=============================  =======  =============================================================
+
+The mode and detector points need locked data of a bank that is not in
+flight. ``commit_tables`` commits every detector in pam4_53g and nrz_26g,
+so CI also runs it from pam4_26g (``commit_tables_pam4_26g``, the only run
+that ``dv/run_tests.sh`` adds to the lists of ``dv/tb/tb.mk``). The path
+metric counts as near its bound at three quarters of the largest branch
+metric.
+
+Results and cost
+~~~~~~~~~~~~~~~~
+
+The run below is ``make test COVERAGE=1 TEST_JOBS=3`` followed by ``make
+coverage``, on the working tree of this section, with every unit test at both
+sizes and the 29 top-level runs of the CI lists (41 passed, ``pi_wrap`` at 144
+symbols failed as its known issue says, and its data is counted). Every one
+of the 42 cover points was hit, and the target passed.
+
+======  ==================  ==================  ================  ================
+Unit    Lines               Lines, excl.        Branches          Branches, excl.
+======  ==================  ==================  ================  ================
+adapt   116/118 (98.3 %)    116/118 (98.3 %)    36/38 (94.7 %)    36/38 (94.7 %)
+common  26/26 (100 %)       26/26 (100 %)       12/12 (100 %)     12/12 (100 %)
+csr     333/335 (99.4 %)    333/333 (100 %)     53/54 (98.1 %)    53/54 (98.1 %)
+ffe     90/100 (90.0 %)     90/90 (100 %)       34/34 (100 %)     34/34 (100 %)
+lf      154/156 (98.7 %)    154/156 (98.7 %)    70/72 (97.2 %)    70/72 (97.2 %)
+lvl     145/145 (100 %)     145/145 (100 %)     26/26 (100 %)     26/26 (100 %)
+mlse    149/156 (95.5 %)    149/149 (100 %)     28/32 (87.5 %)    28/28 (100 %)
+mon     660/710 (93.0 %)    660/698 (94.6 %)    116/120 (96.7 %)  116/120 (96.7 %)
+out     147/147 (100 %)     147/147 (100 %)     46/46 (100 %)     46/46 (100 %)
+pd      36/51 (70.6 %)      36/36 (100 %)       12/14 (85.7 %)    12/12 (100 %)
+seq     251/252 (99.6 %)    251/251 (100 %)     55/58 (94.8 %)    55/58 (94.8 %)
+tiadc   176/180 (97.8 %)    176/180 (97.8 %)    34/38 (89.5 %)    34/38 (89.5 %)
+RTL     2283/2376 (96.1 %)  2283/2329 (98.0 %)  522/544 (96.0 %)  522/538 (97.0 %)
+======  ==================  ==================  ================  ================
+
+``hrx_top`` has no process of its own, so it has no row. There are 47
+exclusions. What is left in ``missed.txt`` is mostly saturation: the rails
+of the TI-ADC integrators, the phase step clamp of ``hrx_lf``, the
+sequencer's saturating counters, the SNR register's limits and the entries
+of the decibel table for SNRs outside about 6 to 37 dB. Two lines of the
+sign function of ``hrx_adapt`` are missed as well. The cover points that
+only unit tests hit are the APB error causes other than lane reset, the swap
+that meets an FFE_TAP commit and the first lock after a loss of lock. The
+only top-level loss of lock is in ``pi_wrap`` at 144 symbols, which ends
+before the lane relocks.
+
+Instrumentation costs between a quarter and two fifths more build time. We
+measured the compiler cost without the compiler cache on three units at both
+sizes, each built both ways in the same period.
+
+=============================  ===========  ===========================
+Build                          Plain        Instrumented
+=============================  ===========  ===========================
+``unit_pd`` at 16 and 144      21 s, 23 s   26 s, 29 s
+``unit_lf`` at 16 and 144      22 s, 23 s   30 s, 28 s
+``unit_out`` at 16 and 144     20 s, 19 s   26 s, 26 s
+testbench at 16 symbols        BASE_TB      725 s (Verilation 255 s)
+testbench at 144 symbols       not run      885 s (Verilation 351 s)
+=============================  ===========  ===========================
+
+The figures are CPU seconds (user plus system). The unit runs of 1 to 4 s differed by -20 % to +35 % between
+the two builds, which is within the noise of the shared machine. RUN_COST
+Over the whole instrumented ``make test`` the CPU time was 2,076 s for the
+unit builds, 327 s for the unit runs, 1,610 s for the two testbench builds
+and 652 s for the top-level runs, 4,665 s in all. The machine was shared and
+heavily loaded during that run (a load of about 30 on 8 cores), so its wall
+times (65 minutes) say nothing about CI, and its unit builds partly hit the
+compiler cache of an earlier, stopped run. ``make coverage`` itself takes
+about 2 s. Note that with coverage the reduced testbench has four generated
+files over the 8 MB limit of ``dv/tb/tb.mk``, so three design files besides
+the test sequencer are compiled at -O0 there.
+
+In CI the tests run once, instrumented (``make test COVERAGE=1`` in
+``.ci/run``), and ``make coverage`` follows. The mutants build their own
+units without coverage (``make mutants`` sets ``COVERAGE=0``).
+
 Measurements
 ------------
 
