@@ -67,6 +67,9 @@ ifeq ($(TEST),all)
 test:
 	bash dv/run_tests.sh $(BUILD)
 else
+ifeq ($(COVERAGE),1)
+$(error COVERAGE=1 builds and runs the whole CI list in $(BUILD)/coverage, so leave TEST unset)
+endif
 test: $(TEST)
 endif
 
