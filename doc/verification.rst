@@ -649,31 +649,35 @@ that meets an FFE_TAP commit and the first lock after a loss of lock. The
 only top-level loss of lock is in ``pi_wrap`` at 144 symbols, which ends
 before the lane relocks.
 
-Instrumentation costs between a quarter and two fifths more build time. We
-measured the compiler cost without the compiler cache on three units at both
-sizes, each built both ways in the same period.
+Instrumentation costs a quarter to two fifths more CPU time in the unit
+builds, and more in the testbench. We built three units at both sizes both
+ways in the same period without the compiler cache, and the reduced
+testbench both ways, and ran the reduced top-level list with each build.
 
-=============================  ===========  ===========================
-Build                          Plain        Instrumented
-=============================  ===========  ===========================
-``unit_pd`` at 16 and 144      21 s, 23 s   26 s, 29 s
-``unit_lf`` at 16 and 144      22 s, 23 s   30 s, 28 s
-``unit_out`` at 16 and 144     20 s, 19 s   26 s, 26 s
-testbench at 16 symbols        BASE_TB      725 s (Verilation 255 s)
-testbench at 144 symbols       not run      885 s (Verilation 351 s)
-=============================  ===========  ===========================
+==============================  ========================  ========================
+Build or run                    Plain                     Instrumented
+==============================  ========================  ========================
+``unit_pd`` at 16 and 144       21 s, 23 s                26 s, 29 s
+``unit_lf`` at 16 and 144       22 s, 23 s                30 s, 28 s
+``unit_out`` at 16 and 144      20 s, 19 s                26 s, 26 s
+testbench at 16 symbols         405 s (Verilation 149 s)  725 s (Verilation 255 s)
+testbench at 144 symbols        not built                 885 s (Verilation 351 s)
+24 top-level runs at 16         234 s                     377 s
+==============================  ========================  ========================
 
-The figures are CPU seconds (user plus system). The unit runs of 1 to 4 s differed by -20 % to +35 % between
-the two builds, which is within the noise of the shared machine. RUN_COST
-Over the whole instrumented ``make test`` the CPU time was 2,076 s for the
-unit builds, 327 s for the unit runs, 1,610 s for the two testbench builds
-and 652 s for the top-level runs, 4,665 s in all. The machine was shared and
-heavily loaded during that run (a load of about 30 on 8 cores), so its wall
-times (65 minutes) say nothing about CI, and its unit builds partly hit the
-compiler cache of an earlier, stopped run. ``make coverage`` itself takes
-about 2 s. Note that with coverage the reduced testbench has four generated
-files over the 8 MB limit of ``dv/tb/tb.mk``, so three design files besides
-the test sequencer are compiled at -O0 there.
+The figures are CPU seconds (user plus system). The unit runs of 1 to 4 s
+differed by -20 % to +35 % between the two builds, which is within the noise
+of the shared machine. The instrumented testbench was built while the
+machine carried a load of about 30 on 8 cores, and the plain one at about 7,
+which inflates the first pair, and the plain runs also met a lighter load.
+Part of the run cost is likely the 8 MB rule of ``dv/tb/tb.mk``. With
+coverage the reduced testbench has four generated files above it instead of
+one, so three design files are compiled at -O0 there. Over the whole instrumented ``make test`` the CPU time was 2,076 s for
+the unit builds, 327 s for the unit runs, 1,610 s for the two testbench
+builds and 652 s for the top-level runs, 4,665 s in all. Its wall time
+(65 minutes, at that load) says nothing about CI, and its unit builds partly
+hit the compiler cache of an earlier, stopped run. ``make coverage`` itself
+takes about 2 s.
 
 In CI the tests run once, instrumented (``make test COVERAGE=1`` in
 ``.ci/run``), and ``make coverage`` follows. The mutants build their own
