@@ -642,8 +642,10 @@ RTL     2283/2376 (96.1 %)  2283/2329 (98.0 %)  522/544 (96.0 %)  522/538 (97.0 
 exclusions. What is left in ``missed.txt`` is mostly saturation: the rails
 of the TI-ADC integrators, the phase step clamp of ``hrx_lf``, the
 sequencer's saturating counters, the SNR register's limits and the entries
-of the decibel table for SNRs outside about 6 to 37 dB. Two lines of the
-sign function of ``hrx_adapt`` are missed as well. The cover points that
+of the decibel table for SNRs outside about 6 to 37 dB. Two lines of
+``sign_of`` in ``hrx_adapt`` are reported missed, although the sign-sign
+branch that calls it runs in both adaptation unit tests, where the cycle
+model checks its result. We have not found why. The cover points that
 only unit tests hit are the APB error causes other than lane reset, the swap
 that meets an FFE_TAP commit and the first lock after a loss of lock. The
 only top-level loss of lock is in ``pi_wrap`` at 144 symbols, which ends
