@@ -652,9 +652,10 @@ only top-level loss of lock is in ``pi_wrap`` at 144 symbols, which ends
 before the lane relocks.
 
 Instrumentation costs a quarter to two fifths more CPU time in the unit
-builds, and more in the testbench. We built three units at both sizes both
-ways in the same period without the compiler cache, and the reduced
-testbench both ways, and ran the reduced top-level list with each build.
+builds and in the 144-symbol testbench, and more in the 16-symbol one. We
+built three units at both sizes both ways in the same period without the
+compiler cache, and both testbenches both ways, and ran the CI lists with
+each testbench build.
 
 ==============================  ========================  ========================
 Build or run                    Plain                     Instrumented
@@ -663,23 +664,26 @@ Build or run                    Plain                     Instrumented
 ``unit_lf`` at 16 and 144       22 s, 23 s                30 s, 28 s
 ``unit_out`` at 16 and 144      20 s, 19 s                26 s, 26 s
 testbench at 16 symbols         405 s (Verilation 149 s)  725 s (Verilation 255 s)
-testbench at 144 symbols        not built                 885 s (Verilation 351 s)
+testbench at 144 symbols        666 s (Verilation 281 s)  885 s (Verilation 351 s)
 24 top-level runs at 16         234 s                     377 s
+5 top-level runs at 144         257 s                     275 s
 ==============================  ========================  ========================
 
 The figures are CPU seconds (user plus system). The unit runs of 1 to 4 s
 differed by -20 % to +35 % between the two builds, which is within the noise
-of the shared machine. The instrumented testbench was built while the
-machine carried a load of about 30 on 8 cores, and the plain one at about 7,
-which inflates the first pair, and the plain runs also met a lighter load.
-Part of the run cost is likely the 8 MB rule of ``dv/tb/tb.mk``. With
-coverage the reduced testbench has four generated files above it instead of
-one, so three design files are compiled at -O0 there. Over the whole instrumented ``make test`` the CPU time was 2,076 s for
-the unit builds, 327 s for the unit runs, 1,610 s for the two testbench
-builds and 652 s for the top-level runs, 4,665 s in all. Its wall time
-(65 minutes, at that load) says nothing about CI, and its unit builds partly
-hit the compiler cache of an earlier, stopped run. ``make coverage`` itself
-takes about 2 s.
+of the shared machine. The instrumented testbenches were built while the
+machine carried a load of about 30 on 8 cores, and the plain ones at 4 to 7,
+which inflates those pairs, and the plain runs also met a lighter load. At
+144 symbols, where the design is compiled at -O0 in both builds, the runs
+cost 7 % more. At 16 symbols they cost 61 % more, and most of that is likely
+the 8 MB rule of ``dv/tb/tb.mk``. With coverage the reduced testbench has
+four generated files above it instead of one, so three design files are
+compiled at -O0 there instead of -O1. Over the whole instrumented ``make
+test`` the CPU time was 2,076 s for the unit builds, 327 s for the unit
+runs, 1,610 s for the two testbench builds and 652 s for the top-level runs,
+4,665 s in all. Its wall time (65 minutes, at that load) says nothing about
+CI, and its unit builds partly hit the compiler cache of an earlier, stopped
+run. ``make coverage`` itself takes about 2 s.
 
 In CI the tests run once, instrumented (``make test COVERAGE=1`` in
 ``.ci/run``), and ``make coverage`` follows. The mutants build their own
