@@ -4,11 +4,26 @@
 set -uo pipefail
 build=${1:-build}
 jobs=${TEST_JOBS:-$(nproc)}
+
+# COVERAGE=1 builds every test instrumented in its own folder, and each run
+# writes its data to dat/<test>.dat there for make coverage
+coverage=${COVERAGE:-0}
+tb_flags=()
+if [ "$coverage" = 1 ]; then
+  build=$build/coverage
+  tb_flags=(COVERAGE=1 ${CCACHE_DIR:+CCACHE_DIR="$CCACHE_DIR"})
+  mkdir -p "$build/dat"
+fi
 mkdir -p "$build/logs"
 
 units="ffe tiadc mlse mlse_engine lvl pd lf seq out csr adapt adapt_engine mon"
 top_full=$(make -s tb-tests-full)
 top_reduced=$(make -s tb-tests-reduced)
+
+# Runs of a listed test with other knobs, as name=test:plusarg:..., for cover
+# points that no default run reaches
+variants="commit_tables_pam4_26g=commit_tables:+MODE=pam4_26g"
+top_reduced="$top_reduced commit_tables_pam4_26g"
 
 known() {
   grep -q "^$1[[:space:]]" dv/known_issues.txt 2>/dev/null
@@ -26,14 +41,31 @@ figures() {
   [ -f "$1" ] && tail -1 "$1" || echo "- - -"
 }
 
+run_args() {
+  local entry
+  for entry in $variants; do
+    if [ "${entry%%=*}" = "$1" ]; then
+      entry=${entry#*=}
+      echo "+TEST=${entry//:/ }"
+      return
+    fi
+  done
+  echo "+TEST=$1"
+}
+
 run_top() {
   local size=$1
   local test=$2
   local bin=$build/tb_$size/Vhrx_tb
   local log=$build/logs/${test}_$size.log
+  local output=()
+  if [ "$coverage" = 1 ]; then
+    rm -f "$build/dat/${test}_$size.dat"
+    output=(+verilator+coverage+file+"$build/dat/${test}_$size.dat")
+  fi
   if [ -x "$bin" ]; then
     local start=$SECONDS
-    timed "$log.time" "$bin" +verilator+rand+reset+2 +verilator+seed+1 +TEST="$test" >"$log" 2>&1
+    timed "$log.time" "$bin" +verilator+rand+reset+2 +verilator+seed+1 "${output[@]}" $(run_args "$test") >"$log" 2>&1
     echo $? >"$log.rc"
     echo $((SECONDS - start)) >"$log.seconds"
   else
@@ -41,8 +73,8 @@ run_top() {
     echo 1 >"$log.rc"
   fi
 }
-export -f run_top
-export build
+export -f run_top run_args
+export build coverage variants
 
 # The long runs start first, so that none of them is left alone at the end
 slow_first="ts_relock adapt_converge pi_wrap_ramp mon_bringup"
@@ -61,7 +93,7 @@ by_length() {
 top_size() {
   local size=$1
   shift
-  timed "$build/logs/tb_build_$size.time" make -s tb-build BUILD="$build" BUILD_SIZE="$size" TB_JOBS=2 \
+  timed "$build/logs/tb_build_$size.time" make -s tb-build BUILD="$build" BUILD_SIZE="$size" TB_JOBS=2 "${tb_flags[@]}" \
     >"$build/logs/tb_build_$size.log" 2>&1
   by_length "$@" | xargs -P "$jobs" -I{} bash -c 'run_top "$0" {}' "$size"
 }
@@ -75,8 +107,10 @@ wait
 passed=0
 failed=0
 unexpected=0
+[ "$coverage" = 0 ] || : >"$build/dat/runs.txt"
 record() {
   local name=$1 rc=$2 detail=$3
+  [ "$coverage" = 0 ] || echo "$name $rc" >>"$build/dat/runs.txt"
   if [ "$rc" = 0 ]; then
     passed=$((passed + 1))
     echo "PASS  $name  $detail"
