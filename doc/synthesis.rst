@@ -7,19 +7,25 @@ The whole lane at 144 symbols is several million cells, far more than the
 build machine can map as one netlist. A unit that contains another therefore
 sees it as a black box and links it through the timing model that the inner
 unit's own run wrote, so the repeated modules (the FFE output slice, the
-trellis step and the Viterbi engine) are mapped once.
+trellis step, the Viterbi engine, and the level unit's error slice and sign
+tree) are mapped once. The four histogram RAMs
+of the monitor (256 x 32 each) are the PDK's RAM macro, and every other array
+is built from flops.
 
 .. code-block:: text
 
    make synth                                   # every unit, full size
    make synth UNIT=lvl                          # one unit
+   make synth UNIT="mlse_step mlse_engine"      # several units, in table order
+   make synth-lane                              # the lane's figure from the results in the folder
    make synth SYNTH_JOBS=1                      # one Yosys job at a time (default 2)
    make synth BUILD_SIZE=reduced BUILD=build/s16   # every unit at 16 symbols
 
 Results go to ``$(BUILD)/synth/<unit>/`` (``stat.txt``, ``timing.txt``,
 ``endpoints.txt``, ``sta.log``, ``yosys.log`` and the timing model
-``model.lib``) and the table of the units of the run to
-``$(BUILD)/synth/summary.txt``. The full size is ``SYMBOLS = 144``,
+``model.lib``), the table of the units of the run to
+``$(BUILD)/synth/summary.txt`` and the lane's figure to
+``$(BUILD)/synth/lane.txt``. The full size is ``SYMBOLS = 144``,
 ``ADC_SLICES = 48`` and ``MLSE_BLOCK = 24``, taken from ``rtl/hrx_full.f``.
 ``BUILD_SIZE=reduced`` takes ``rtl/hrx_reduced.f`` instead.
 
@@ -29,13 +35,19 @@ Flow
 ``syn/synth.sh`` holds the table of units, each a name, the file of its top
 module and any parameter it needs beyond the build's. A unit that contains
 another comes after it in the table, because its timing needs the inner
-unit's model. The build's parameters are passed to the units that declare
+unit's model. The last row, ``top``, is the top's own level (the reset
+synchronizers and glue) with every unit as a black box. The build's parameters are passed to the units that declare
 them. Yosys runs with ``TMPDIR=/tmp``, because ``abc`` hangs on a long
 temporary path.
 
 ``syn/synth.tcl`` reads the sources with ``read_slang``, with every other unit
 of the table marked as a black box, and runs the generic ``synth`` with Booth
-multipliers and flattening. Every flop with an asynchronous reset becomes
+multipliers and flattening. It defines ``HRX_RAM_MACRO``, so the RAM wrapper
+``hrx_ram_sp`` instances ``fakeram7_256x32`` for each 256 x 32 RAM. The
+macro's Liberty file (``lib/NLDM/fakeram7_256x32.lib`` of the ASAP7 platform)
+is read as a cell library, so the macro stays a cell, its area comes from the
+Liberty file and ``syn/sta.tcl`` times its pins. The layout flow uses the same
+define. Every flop with an asynchronous reset becomes
 ``DFFASRHQNx1``, the only such cell in the library, and the clock-gate latch
 of ``hrx_clock_gate`` becomes ``DLLx1``. Mapped as a set-reset flop, the
 latch would be timed as a setup check between its set and reset pins. The
@@ -56,7 +68,13 @@ scan and clock-gate cells).
   ``BUFx4`` with at most eight loads each, as placement would build it,
 * a contained unit is linked through its ``model.lib``, so the tap fan-out
   of the FFE, for example, is timed into the 144 slice models with their pin
-  capacitance and setup arcs.
+  capacitance and setup arcs,
+* a unit without a clock port (``lvl_error``, ``lvl_sign_sum``, and the early
+  DFE's slicer and prefix cell, which hold no registers) is timed against a
+  virtual clock of the same period, and its model keeps a combinational arc
+  from every input to every output it reaches, so a path of its parent
+  through several such units is timed as one path from register to
+  register.
 
 Because nothing is placed, long wires and the buffering of nets inside a
 unit are not modelled. Paths between units are timed only up to the register
@@ -65,15 +83,15 @@ at each end.
 Checks
 ------
 
-``syn/report.py`` writes one line per unit with the cells and area (both
-without the instances of other units), the worst setup slack over all path
-groups (the gated clock of the Viterbi engines is a group of its own), the
+``syn/report.py`` writes one line per unit with the standard cells, the area
+(with the macros) and the macros, all without the instances of other units,
+the worst setup slack over all path groups (the gated clock of the Viterbi engines is a group of its own), the
 total negative slack and the start and end of the worst path. ``make synth``
 fails when any of these holds for a unit of the run:
 
 * Yosys or OpenSTA fails, or one of the result files is missing,
 * a line of the cell table in ``stat.txt`` cannot be read, or the lines do
-  not add up to the cell total,
+  not add up to the cell total, or a library cell or macro has no area,
 * ``sta.txt`` has a line other than the four figures, or no constrained
   path (an infinite slack),
 * ``timing.txt`` or ``endpoints.txt`` has no path,
@@ -89,35 +107,92 @@ Results
 -------
 
 Each unit alone at full size, ASAP7 RVT slow corner, 2,604 ps, before
-placement. Every row was measured with ``make synth UNIT=<unit>`` on its own
-build folder, with the scripts as described above.
+placement, from ``make synth UNIT=<unit>`` with the scripts as described
+above. The rows were measured in three build folders (the level unit's
+rows, the early DFE's rows with ``mlse``, and every other unit in one run
+with ``SYNTH_JOBS=2``), which were then put together in one folder, where
+``make synth UNIT="lf top"`` ran again and ``make synth-lane`` added up the
+lane. Cells are standard cells and exclude the instances of other units,
+and the area includes the macros.
 
-============  =======  ==========  ===========  ================================================================
-Unit          Cells    Area (um2)  Worst slack  Worst path
-============  =======  ==========  ===========  ================================================================
-ffe_slice     9,011    1,066.9     +951 ps      tap input, product, compressor tree, ``sum_s2``
-ffe           6,934    1,069.2     +348 ps      ``cfg_epoch``, tap select, buffer tree, slice tap input
-tiadc         209,801  27,262.6    +451 ps      ``update_mu_s4``, gain step shift, saturating add, ``gain_res``
-pd            8,986    1,076.1     +814 ps      ``cfg_epoch``, mask select, term tree, ``pd_lf_cs_s5``
-lf            2,693    355.3       +587 ps      configuration copy (gear), frequency add, ``freq_s6``
-seq           1,809    266.3       +1,278 ps    acquisition watchdog increment
-csr           8,894    1,259.1     +1,776 ps    ``paddr``, read multiplexer, ``prdata``
-out           5,562    1,069.7     +829 ps      ``ts_wrap_fwd_s1``, UI counter add, ``ts_ui_s2``
-mlse_step     8,741    1,057.4     +1,041 ps    early sample, branch metric, ``bm``
-mlse_engine   1,190    149.6       +958 ps      last step's path metric, ``engine_lowconf``
-mlse_window   50,596   18,441.9    +2,485 ps    ``window_y``, delay line
-adapt         23,186   3,230.3     +308 ps      configuration copy, integrator update, ``integrator_q``
-mon           274,792  38,819.2    +314 ps      ``u_snr.symbols_q``, SNR ratio, ``u_snr.ratio_q``
-============  =======  ==========  ===========  ================================================================
+============  =======  ======  ==========  ===========  ===============================================================
+Unit          Cells    Macros  Area (um2)  Worst slack  Worst path (start, end)
+============  =======  ======  ==========  ===========  ===============================================================
+ffe_slice     9,011    0       1,066.9     +952 ps      ``ffe_slice_tap_s1`` input, ``sum_s2``
+ffe           6,934    0       1,069.2     +348 ps      ``u_cfg_copy.cfg_epoch``, slice tap input ``ffe_slice_tap_s1``
+tiadc         209,801  0       27,262.6    +451 ps      ``update_mu_s4``, ``gain_res``
+pd            8,986    0       1,076.1     +814 ps      ``u_cfg_copy.cfg_epoch``, ``pd_lf_cs_s5``
+lvl_error     361      0       35.6        +1,863 ps    ``sym``, ``exceeds`` (target select, error, compare)
+lvl_sign_sum  1,635    0       215.6       +1,175 ps    ``term``, ``sum`` (adder tree)
+lvl           23,059   0       3,241.2     +204 ps      ``lvl_sym_s5``, ``lvl_row_step_s6`` (branch decode, sign tree, row sum)
+lf            2,676    0       356.0       +592 ps      ``u_cfg_copy.cfg_local``, ``freq_s6``
+seq           1,809    0       266.3       +1,278 ps    ``watchdog_count_q``, ``watchdog_count_q``
+csr           8,894    0       1,259.1     +1,776 ps    ``paddr`` input, ``prdata``
+out           5,562    0       1,069.7     +829 ps      ``u_ts.ts_wrap_fwd_s1``, ``u_ts.ts_ui_s2``
+mlse_step     8,741    0       1,057.4     +1,041 ps    ``sample_early`` input, ``bm``
+mlse_engine   1,142    0       149.6       +958 ps      last step's ``pm_out``, ``engine_lowconf``
+mlse_window   50,596   0       18,441.9    +2,485 ps    ``window_y``, delay line ``delayed``
+mlse_slicer   1,004    0       108.0       +1,773 ps    ``y``, ``esign_map`` (threshold compares)
+mlse_dfe_cell 32       0       4.2         +2,502 ps    ``later_map``, ``composed_map``
+mlse_dfe      9,918    0       1,529.5     +304 ps      mode copy, decision of symbol 128 (form select, slicer, 7 prefix cells, resolution)
+mlse          32,372   0       11,318.1    +374 ps      ``ffe_mlse_side_s3.epoch``, early DFE model (setup 2,218 ps)
+adapt         23,186   0       3,230.3     +308 ps      ``u_cfg_copy.cfg_local``, ``integrator_q``
+mon           129,908  4       17,860.9    +404 ps      ``u_snr.symbols_q``, ``u_snr.ratio_q``
+top           16       0       2.8         +264 ps      ``u_tiadc`` side output, ``u_ffe`` side input
+============  =======  ======  ==========  ===========  ===============================================================
 
-The FFE row excludes its 144 slices, which add 1,297,584 cells and
-153,634 um2. The rows from ``mlse_step`` down were measured with the same
-flow in a separate build folder. The early DFE (``mlse_dfe``), the level
-unit (``lvl``) and the MLSE's own level (``mlse``, which needs the early
-DFE's timing model) have no full-size figure yet. The level unit enters
-``abc`` with 108,525 generic cells at full size, and ``abc`` had not
-finished after 63 CPU minutes, while at 16 symbols it maps in 50 s
-(19,801 cells, +1,047 ps).
+The FFE row excludes its 144 slices, and the engine row its 48 trellis
+steps. The monitor's four macros take 1,375.9 um2 of its area. Before the
+RAMs became macros the monitor was 274,792 cells and 38,819.2 um2, of which
+the four arrays as flops were about 145,000 cells. The ``top`` row is the
+top's own level (reset synchronizers and glue), timed with every unit linked
+through its model, so its worst path runs from one unit's output register
+into the next unit's input logic.
+
+The lvl row excludes its 144 error slices and 17 sign trees, which add
+79,779 cells and 8,790 um2. Flat, the level unit entered ``abc`` with
+108,525 generic cells and had not finished after 63 CPU minutes, while its
+own level now maps in 44 s. The three rows of the level unit were measured
+in a separate build folder, with ``lvl_error`` and ``lvl_sign_sum`` run before
+``lvl``, and the ``lf`` row after the change to NRZ acquisition.
+
+The early DFE rows (``mlse_slicer``, ``mlse_dfe_cell``, ``mlse_dfe``, and
+``mlse`` with the DFE's model) were measured in a third folder. The
+``mlse_dfe`` row excludes its 144 slicers and 897 prefix cells, which add
+173,280 cells and 19,313 um2. Its Yosys run takes 95 s, but its timing run
+took 65 minutes (about 35 minutes of CPU time on a shared machine), nearly
+all of it in ``write_timing_model``, which times each of its 2,300 or so
+input bits through the slicer and cell models. Flat, the early DFE had not
+finished ``abc`` after more than two CPU hours.
+
+The lane
+~~~~~~~~
+
+``syn/report.py --lane`` multiplies each unit's own cells, area and macros by
+the number of its instances under ``top`` and adds them up. The instance
+counts come from an elaboration of every unit of the table with the other
+units as black boxes (``$(BUILD)/synth/instances/<unit>.txt``), so they are
+known even for a unit without a figure. At full size the lane holds 144 FFE
+slices, 6 Viterbi engines with 288 trellis steps in all, 4 RAM macros and
+one of every other unit. ``make synth`` over the whole table and
+``make synth-lane`` fail when a unit of the lane has no figure. The line then
+gives the sum of the other units, marked partial, and names the missing
+ones. A run with ``UNIT`` set prints the line without failing on it.
+
+From the results above (``make synth-lane`` on the same folder), with 144
+FFE slices, 144 level error slices, 17 sign trees, 144 DFE slicers, 897
+prefix cells, 6 engines and 288 trellis steps:
+
+=================================  ==========  ==========  ======
+Lane                               Cells       Area (um2)  Macros
+=================================  ==========  ==========  ======
+Whole lane, 144 symbols            4,588,620   575,154.5   4
+=================================  ==========  ==========  ======
+
+The 144 FFE slices are 1,297,584 of these cells and the 288 trellis steps
+2,517,408. Every unit meets 2,604 ps before placement, the thinnest being
+the level unit (+204 ps), the top's own level (+264 ps), the early DFE
+(+304 ps) and the adaptation engine (+308 ps).
 
 Fit on the build machine
 ------------------------
@@ -128,11 +203,14 @@ cells therefore cannot be laid out here, and one near it needs the machine
 to itself.
 
 The 16-symbol top does not fit. Every unit at 16 symbols
-(``make synth BUILD_SIZE=reduced``) adds up to about 944,000 cells, counting
-each contained unit as often as it is instantiated. The 64 trellis steps
-of the two Viterbi engines are 506,000 of them, the monitor 168,000 (its
-histogram RAMs are flops here) and the 16 FFE slices 144,000. That is about
-16 times the memory limit and some 30 hours of routing.
+(``make synth BUILD_SIZE=reduced``) added up to about 944,000 cells, counting
+each contained unit as often as it is instantiated, when the histogram RAMs
+were flops. The 64 trellis steps of the two Viterbi engines are 506,000 of
+them and the 16 FFE slices 144,000. The monitor was 168,000, and with the
+RAMs as macros it is 23,747 cells and 4 macros (4,451.4 um2, +361 ps,
+``make synth BUILD_SIZE=reduced UNIT="ffe_slice mon"``), which brings the sum
+to about 800,000 cells. That is still some 13 times the memory limit and
+more than 25 hours of routing.
 
 The full-width FFE fits only unit by unit. Flat it is 1,304,518 cells. The
 slice (9,011 cells) has been laid out on its own (``make pnr UNIT=ffe_slice``).
@@ -142,14 +220,15 @@ the FFE takes the slice's as its macro (see Layout below).
 
 The full-width MLSE is 2.6 million cells flat without the early DFE, so it too
 can only be laid out unit by unit. The trellis step (8,741 cells) and the
-engine's own level (1,190 cells plus 48 step blocks) are small. The window
+engine's own level (1,142 cells plus 48 step blocks) are small. The window
 (50,596 cells) is close to the memory limit and would take about two hours,
-and the MLSE's own level is 32,380 cells plus its blocks. Whether the early
-DFE at 144 symbols fits is open until it has a figure.
+and the MLSE's own level is 32,380 cells plus its blocks. The early
+DFE at 144 symbols is 183,198 cells flat, so it too would be laid out
+block by block, with its own level at 9,918 cells.
 
 Two units do not fit even alone at full size: the TI-ADC correction
-(209,801 cells) and the monitor (274,792 cells). They would have to be split
-into blocks, as the FFE is.
+(209,801 cells) and the monitor (129,908 cells and 4 RAM macros). They would
+have to be split into blocks, as the FFE is.
 
 Layout
 ------
@@ -300,10 +379,13 @@ Unit             Size        State
 ``mlse_engine``  full        needs the abstract of ``mlse_step``
 ``mlse_window``  full        not run, 50,596 cells, about two hours of
                              routing at the machine's usual rate
-``mlse_dfe``     144         not run, the build machine's time ran out
+``mlse_dfe``     144         not run, 183,198 cells flat, so its slicers
+                             and prefix cells would be macros, which the
+                             configuration does not list yet
 ``mlse``         full        needs the abstracts of the engine, window and
                              early DFE
 ===============  ==========  ==================================================
 
-The level unit and the early DFE have been restructured since, and neither
-change is in the RTL that this configuration reads yet.
+The level unit and the early DFE were restructured on their own branches
+while these layouts ran. Their RTL is merged here, but no layout has been
+run on it.

@@ -25,17 +25,35 @@ on its last line and exits non-zero on a failure, and a cycle watchdog
 The model and the DUT exchange everything at the falling clock edge, where
 every DUT output of the cycle has settled.
 
-=========================  ====================================================
-Part                       Function
-=========================  ====================================================
-``hrx_tb_model.cpp``       transmitter, channel, phase interpolator and ADC
-``hrx_tb_dpi.cpp``         DPI-C entry points, scoreboard, phase and timestamp
-                           measurements
-``hrx_tb_apb.svh``         APB4 requester tasks
-``hrx_tb_lane.svh``        resets, bring-up, lock wait, checked traffic
-``hrx_tb_tests.svh``       the tests
-``tb.mk``                  build and run rules, included by the Makefile
-=========================  ====================================================
+=============================  ====================================================
+Part                           Function
+=============================  ====================================================
+``hrx_tb_model.cpp``           transmitter, channel, phase interpolator and ADC
+``hrx_tb_dpi.cpp``             DPI-C entry points, scoreboard, phase and timestamp
+                               measurements
+``hrx_tb_apb.svh``             APB4 requester tasks
+``hrx_tb_lane.svh``            resets, bring-up, lock wait, checked traffic
+``hrx_tb_tests.svh``           the main tests and the test list
+``hrx_tb_tests_<area>.svh``    the tests of one area and their dispatcher
+``tb.mk``                      build and run rules, included by the Makefile
+=============================  ====================================================
+
+Every test is a task ``test_<name>``. The test list at the end of
+``hrx_tb_tests.svh`` starts each test in a process of its own with a line
+``HRX_TB_TEST(<name>)``, and each file of tests that keeps its own
+``run_<area>_test(name, found)`` dispatcher (``mlse``, ``adapt``, ``mon``)
+with a line ``HRX_TB_GROUP(<area>)``. The processes wait until power-up is
+done. Then the process that owns the name given by ``+TEST`` runs the test
+and ends the run, and an unknown name fails. A new test is one line in the
+list, or one line in its area's dispatcher, and its name in ``TB_TESTS`` of
+``tb.mk`` if CI is to run it.
+
+We keep one process per test because Verilator inlines every task a process
+calls into that process's coroutine. With all tests behind one dispatcher
+the coroutine had about 218,000 lines of C++, which gcc took more than half
+an hour to optimize at -O1. Split, the largest is the dispatcher of one area
+(fewer than 50,000 lines), and the testbench and the design are compiled at -O1
+at both sizes.
 
 ADC and channel model
 ~~~~~~~~~~~~~~~~~~~~~
@@ -94,7 +112,18 @@ one test, for example ``make test TEST=top_acquire MODE=pam4_53g PPM=200
 SEED=3``. ``make test`` runs the unit tests and every top-level test at its
 short default, as CI does, and
 ``make tb-acquire-seeds SEEDS=20`` runs the acquisition target over seeds 1
-to 20 at +200 and -200 ppm and prints the slowest lock. Without knobs a test
+to 20 at +200 and -200 ppm and prints the slowest lock.
+``make tb-sj-seeds SEEDS=5`` runs ``top_sj`` in pam4_53g on the mid channel
+(0.2 UIpp at 2 MHz, +200 ppm) for seeds 1 to 5, prints the peak phase error
+of each and the worst, and fails if a run fails or the worst is above
+0.06 UI.
+``make tb-nrz-acquire`` runs the test ``nrz_acquire`` in nrz_26g on the short
+and mid channels at +/-100 and +/-200 ppm with seeds 1 to 3 (``NRZ_SEEDS``),
+two runs at a time (``TB_JOBS``). The test counts the sequencer's climbs from
+signal detect to lock through the top's hierarchy, and each run must lock on
+its first climb and within the NRZ acquisition bound of
+``doc/units/cdr.rst``. The target prints every lock time and is not in CI.
+Without knobs a test
 runs pam4_53g on the mid channel at 30 dB SNR, main position 4, dfe1, Gray
 coding without precoding, random data, seed 1 and 100 ppm (200 ppm for
 ``top_acquire`` and ``top_sj``, which also defaults to 0.2 UIpp at 2 MHz).
@@ -223,20 +252,24 @@ Test                What it checks
 
 We ran ``detect_ber`` at 16 symbols with ``make tb-detect-ber
 BUILD_SIZE=reduced`` (seed 1) and, on a second build of the working tree a
-few minutes older, with the same binary run directly for seeds 1 to 3. It
+few minutes older, with the same binary run directly for seeds 1 to 3, and
+at 144 symbols with ``make tb-detect-ber BUILD_SIZE=full`` (seed 1). It
 fails the target in every run, by about as much as the reference model
 predicts (0.95 dB, ``doc/model.rst``).
 
-=======================  ====  ================  ================  =======
-Build                    Seed  mlse at 1e-4      dfe1 at 1e-4      Gain
-=======================  ====  ================  ================  =======
-``make tb-detect-ber``   1     18.91 dB          19.87 dB          0.96 dB
-older build              1     18.85 dB          19.84 dB          0.99 dB
-older build              2     18.93 dB          19.77 dB          0.84 dB
-older build              3     18.91 dB          19.82 dB          0.92 dB
-=======================  ====  ================  ================  =======
+=====================================================  ====  ============  ============  =======
+Build                                                  Seed  mlse at 1e-4  dfe1 at 1e-4  Gain
+=====================================================  ====  ============  ============  =======
+``make tb-detect-ber BUILD_SIZE=reduced``              1     18.91 dB      19.87 dB      0.96 dB
+older build, 16 symbols                                1     18.85 dB      19.84 dB      0.99 dB
+older build, 16 symbols                                2     18.93 dB      19.77 dB      0.84 dB
+older build, 16 symbols                                3     18.91 dB      19.82 dB      0.92 dB
+``make tb-detect-ber BUILD_SIZE=full``                 1     18.91 dB      19.89 dB      0.98 dB
+=====================================================  ====  ============  ============  =======
 
-The 144-symbol run has not been made. At 16 symbols ``detect_short`` passes
+At 144 symbols the points were 2.19e-4 and 8.40e-5 for mlse at 18.5 and
+19.0 dB, and 1.90e-4 and 8.38e-5 for dfe1 at 19.5 and 20.0 dB, each over
+4,000,032 bits with no drop of ``pcs_valid``. At 16 symbols ``detect_short`` passes
 with 80 dfe1 and 17 mlse bit errors in 200,000 bits each at 19.0 dB,
 ``mlse_fullscale`` passes with no bit error in 441,856 bits over 10,000
 blocks of held rails and alternating extremes, and ``detect_switch`` passes.
@@ -356,8 +389,9 @@ Run                                                                 Result
                                                                     level read pairs) and CDR_FREQ moved by 768 to
                                                                     4,864 against a limit of 51,520
 ``make commit_tables BUILD_SIZE=reduced``                           43 checks pass, no bit error across 11 DETECT
-                                                                    commits and 2 MODE commits, relock after 50,690
-                                                                    cycles (nrz_26g) and 21,760 (pam4_53g)
+                                                                    commits and 2 MODE commits, relock after 21,760
+                                                                    cycles in both nrz_26g and pam4_53g (50,690 in
+                                                                    nrz_26g before the NRZ loop was opened in FREQ)
 ==================================================================  ================================================
 
 These runs are at 16 symbols, the size at which CI runs them, with seed 1
@@ -510,6 +544,215 @@ other tests                   yes      the rest of ``TB_TESTS_MLSE``, ``TB_TESTS
                                        ``TB_TESTS_MON``
 ====================  ======  =======  ========================================================
 
+Build and run times
+~~~~~~~~~~~~~~~~~~~
+
+We timed ``make tb-build TB_JOBS=2`` from an empty build folder at each size
+before and after the tests were given a process each, and the top-level
+runs of both CI lists (two at a time, seed 1). The machine was shared and
+heavily loaded (a load average of about 30 on 8 cores), so the wall times
+vary by a factor of two and the CPU times (user plus system, in seconds) are
+the figures to compare.
+
+=====================================  ===========  ==========  ===========  ==========
+Step                                   Wall before  CPU before  Wall after   CPU after
+=====================================  ===========  ==========  ===========  ==========
+144 symbols, Verilation                594          288         917          144
+144 symbols, C++                       1,068        430         1,313        966
+16 symbols, Verilation                 537          223         283          64
+16 symbols, C++                        857          309         1,252        484
+``TB_TESTS_FULL``, 5 runs              1,833        275         108          40
+``TB_TESTS_REDUCED``, 23 runs          1,232        211         1,042        162
+``top_acquire`` at 144 symbols         137          20.2        11.7         2.8
+``top_acquire`` at 16 symbols          12.2         2.0         11.5         1.6
+=====================================  ===========  ==========  ===========  ==========
+
+Verilation now takes half the CPU time at 144 symbols and under a third at
+16. The C++ compile takes more, because the tests and, in the full build,
+the design are now optimized, and a 144-symbol run needs about a seventh of
+the CPU time it did. For the CI's top-level work alone (both builds and both
+lists) the CPU total goes from 1,735 s to 1,859 s, so the split does not
+shorten CI by itself. The long runs at 144 symbols gain most. Every result
+line of both lists was the same before and after.
+Coverage
+--------
+
+``make test COVERAGE=1`` builds every CI test with Verilator's line coverage
+(``--coverage-line``, which also gives the branch points) and user coverage
+(``--coverage-user``, the cover properties), in ``build/coverage``. Each run
+writes its own data file to ``build/coverage/dat``, named after the test and
+the size (``unit_csr_s16.dat``, ``reset_lane_reduced.dat``). The
+configuration file ``dv/coverage/hrx_coverage.vlt`` turns line coverage off
+in the bound checkers and the testbenches, so only the design is
+instrumented and its lines are the only ones counted. Cover properties in the
+checkers are kept, because ``coverage_off`` leaves user coverage alone. The
+top-level testbench ends through ``_Exit``, so ``hrx_tb_exit`` writes the
+data itself in a coverage build.
+
+``make coverage`` (``dv/coverage/hrx_coverage.py``) merges the data files
+with ``verilator_coverage --write`` and reports from the merged file.
+
+* A line is covered when a coverage point whose span holds it was hit in
+  any instance and any run, as ``verilator_coverage --write-info`` counts
+  lines.
+* A branch is a point of Verilator's branch type (the arms of an ``if`` and
+  of a conditional operator), counted once per source position over every
+  instance.
+* Both figures are given per unit (the folder under ``rtl``) and for the
+  whole RTL, with and without the exclusions, and the target applies to the
+  whole RTL with them: at least 90 % of the lines and 90 % of the branches.
+* Every cover point must be hit by at least one CI run. The report names the
+  runs that hit each one.
+
+The target fails when a figure is below 90 %, a cover point is missed, a
+run that passed wrote no data, a design file with a process has no points,
+an exclusion has no reason or names a line without points, or every line of
+a file is excluded. A test that failed and wrote no data is noted and its
+failure is left to ``make test``. The outputs are ``report.txt``,
+``missed.txt`` (every line and branch that no run reached, outside the
+exclusions), ``merged.dat`` and the lcov file ``merged.info`` in
+``build/coverage``.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds one design line a line, as
+``file:line`` followed by the reason. An excluded line leaves the line
+figure together with every branch point that starts on it. So far only the
+bodies of constant functions are excluded, which Verilator instruments but
+which run only at elaboration, for a localparam.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements in the bound checkers,
+named ``c_*``, and there are 42 of them. ``rtl/top/hrx_top_checker.sv`` is
+bound to ``hrx_top`` and holds the points that need the whole lane. The
+report lists the CI runs that hit each point, and the runs recorded below
+are summarized after the table.
+
+=============================  =======  =============================================================
+Cover point                    Checker  Hit when
+=============================  =======  =============================================================
+``c_<mode>_<detector>``        top      locked data of a bank that is not in flight, with the active
+                                        MODE and DETECT, for each of the 3 modes and 3 detectors
+``c_pi_wrap_forward``          lf       ``pi_code`` moves forward from the top of the code to the bottom
+``c_pi_wrap_backward``         lf       ``pi_code`` moves backward from the bottom to the top
+``c_swap_meets_tap_commit``    adapt    ``adapt_ffe_swap`` in the load cycle of a commit that changes
+                                        FFE_TAP
+``c_hist_sample_meets_read``   mon      a live histogram sample loses its RAM slot to an APB read
+``c_hist_sample_meets_sweep``  mon      a live histogram sample during the clear sweep
+``c_pm_spread_near_bound``     mlse     the path-metric spread of an mlse block reaches three quarters
+                                        of the largest branch metric
+``c_eye_pi_offset_*``          mon      eye-scan burst blocks with EYE_PI_OFFSET below and above 0
+``c_eye_lvl_offset_*``         mon      eye-scan burst blocks with EYE_LVL_OFFSET below and above 0
+``c_los_while_locked``         seq      loss of signal in LOCKED or EYE
+``c_lol``                      seq      loss of lock
+``c_lol_relock``               seq      the first lock after a loss of lock
+``c_watchdog_fires``           seq      the acquisition watchdog expires during a climb
+``c_irq_<name>``               csr      the event of each of the 7 IRQ_STATUS bits
+``c_err_misaligned``           csr      PSLVERR: ``paddr[1:0]`` not zero
+``c_err_unmapped``             csr      PSLVERR: address not in the map
+``c_err_read_only``            csr      PSLVERR: write to an APB-side read-only register
+``c_err_reserved``             csr      PSLVERR: reserved MODE, DETECT or FFE_MAIN encoding
+``c_err_lane_reset``           csr      PSLVERR: lane-side access while the lane counts as in reset
+``c_err_ts_capture_reset``     csr      PSLVERR: TS_CAPTURE write during lane reset
+``c_err_lane_read_only``       csr      PSLVERR: write to a lane-side read-only register
+``c_err_hist_sweep``           csr      PSLVERR: HIST_DATA read during the clear sweep
+``c_err_hist_wait_reset``      csr      PSLVERR: waiting HIST_DATA read as the lane reset request
+                                        is seen
+``c_apb_first_access``         csr      an APB access taken in the first cycle after the APB side
+                                        leaves reset
+``c_lane_last_error_access``   csr      a lane-side access taken in the last cycle of the lane's
+                                        reset window (PSLVERR)
+``c_lane_first_access``        csr      a lane-side access taken in the first cycle after it (normal)
+=============================  =======  =============================================================
+
+The mode and detector points need locked data of a bank that is not in
+flight. ``commit_tables`` commits every detector in pam4_53g and nrz_26g,
+so CI also runs it from pam4_26g (``commit_tables_pam4_26g``, the only run
+that ``dv/run_tests.sh`` adds to the lists of ``dv/tb/tb.mk``). The path
+metric counts as near its bound at three quarters of the largest branch
+metric.
+
+Results and cost
+~~~~~~~~~~~~~~~~
+
+The run below is ``make test COVERAGE=1 TEST_JOBS=3`` followed by ``make
+coverage``, on the working tree of this section, with every unit test at both
+sizes and the 29 top-level runs of the CI lists (41 passed, ``pi_wrap`` at 144
+symbols failed as its known issue says, and its data is counted). Every one
+of the 42 cover points was hit, and the target passed.
+
+======  ==================  ==================  ================  ================
+Unit    Lines               Lines, excl.        Branches          Branches, excl.
+======  ==================  ==================  ================  ================
+adapt   116/118 (98.3 %)    116/118 (98.3 %)    36/38 (94.7 %)    36/38 (94.7 %)
+common  26/26 (100 %)       26/26 (100 %)       12/12 (100 %)     12/12 (100 %)
+csr     333/335 (99.4 %)    333/333 (100 %)     53/54 (98.1 %)    53/54 (98.1 %)
+ffe     90/100 (90.0 %)     90/90 (100 %)       34/34 (100 %)     34/34 (100 %)
+lf      154/156 (98.7 %)    154/156 (98.7 %)    70/72 (97.2 %)    70/72 (97.2 %)
+lvl     145/145 (100 %)     145/145 (100 %)     26/26 (100 %)     26/26 (100 %)
+mlse    149/156 (95.5 %)    149/149 (100 %)     28/32 (87.5 %)    28/28 (100 %)
+mon     660/710 (93.0 %)    660/698 (94.6 %)    116/120 (96.7 %)  116/120 (96.7 %)
+out     147/147 (100 %)     147/147 (100 %)     46/46 (100 %)     46/46 (100 %)
+pd      36/51 (70.6 %)      36/36 (100 %)       12/14 (85.7 %)    12/12 (100 %)
+seq     251/252 (99.6 %)    251/251 (100 %)     55/58 (94.8 %)    55/58 (94.8 %)
+tiadc   176/180 (97.8 %)    176/180 (97.8 %)    34/38 (89.5 %)    34/38 (89.5 %)
+RTL     2283/2376 (96.1 %)  2283/2329 (98.0 %)  522/544 (96.0 %)  522/538 (97.0 %)
+======  ==================  ==================  ================  ================
+
+``hrx_top`` has no process of its own, so it has no row. There are 47
+exclusions. What is left in ``missed.txt`` is mostly saturation: the rails
+of the TI-ADC integrators, the phase step clamp of ``hrx_lf``, the
+sequencer's saturating counters, the SNR register's limits and the entries
+of the decibel table for SNRs outside about 6 to 37 dB. Two lines of
+``sign_of`` in ``hrx_adapt`` are reported missed, although the sign-sign
+branch that calls it runs in both adaptation unit tests, where the cycle
+model checks its result. We have not found why. The cover points that
+only unit tests hit are the APB error causes other than lane reset, the swap
+that meets an FFE_TAP commit and the first lock after a loss of lock. The
+only top-level loss of lock is in ``pi_wrap`` at 144 symbols, which ends
+before the lane relocks.
+
+Instrumentation costs a quarter to two fifths more CPU time in the unit
+builds and in the 144-symbol testbench, and more in the 16-symbol one. We
+built three units at both sizes both ways in the same period without the
+compiler cache, and both testbenches both ways, and ran the CI lists with
+each testbench build.
+
+==============================  ========================  ========================
+Build or run                    Plain                     Instrumented
+==============================  ========================  ========================
+``unit_pd`` at 16 and 144       21 s, 23 s                26 s, 29 s
+``unit_lf`` at 16 and 144       22 s, 23 s                30 s, 28 s
+``unit_out`` at 16 and 144      20 s, 19 s                26 s, 26 s
+testbench at 16 symbols         405 s (Verilation 149 s)  725 s (Verilation 255 s)
+testbench at 144 symbols        666 s (Verilation 281 s)  885 s (Verilation 351 s)
+24 top-level runs at 16         234 s                     377 s
+5 top-level runs at 144         257 s                     275 s
+==============================  ========================  ========================
+
+The figures are CPU seconds (user plus system). The unit runs of 1 to 4 s
+differed by -20 % to +35 % between the two builds, which is within the noise
+of the shared machine. The instrumented testbenches were built while the
+machine carried a load of about 30 on 8 cores, and the plain ones at 4 to 7,
+which inflates those pairs, and the plain runs also met a lighter load. At
+144 symbols, where the design is compiled at -O0 in both builds, the runs
+cost 7 % more. At 16 symbols they cost 61 % more. Those runs were made
+before the top-level tests got a process each, when every generated file
+over 8 MB was compiled at -O0, and with coverage four files were above that
+size instead of one. Over the whole instrumented ``make
+test`` the CPU time was 2,076 s for the unit builds, 327 s for the unit
+runs, 1,610 s for the two testbench builds and 652 s for the top-level runs,
+4,665 s in all. Its wall time (65 minutes, at that load) says nothing about
+CI, and its unit builds partly hit the compiler cache of an earlier, stopped
+run. ``make coverage`` itself takes about 2 s.
+
+In CI the tests run once, instrumented (``make test COVERAGE=1`` in
+``.ci/run``), and ``make coverage`` follows. The mutants build their own
+units without coverage (``make mutants`` sets ``COVERAGE=0``).
+
 Measurements
 ------------
 
@@ -595,14 +838,60 @@ legs                                                   forward and 47 backward w
 +/-200 ppm, seeds 1-3                                  on the second (832,464 UI), all error-free. The 7 are short
                                                        at +200 and -200 ppm in every seed and +100 ppm in seed 2.
                                                        With the fixed NRZ step 15 of 24 locked on the first climb.
+                                                       Superseded by ``make tb-nrz-acquire`` below.
 ``TB_TESTS_REDUCED`` without the mlse, adaptation        Pass
 and monitor tests, and ``top_sj``, at 16 symbols
 The tests of the table above except ``single_level``,  Pass, except ``pi_wrap`` (known issue ``pi_wrap_full``)
 at 144 symbols
 =====================================================  ============================================================
 
-On the short channel the proportional path holds part of a 200 ppm offset
-in ``FREQ``, so a UI slips in about 150 blocks instead of 35 and the slip
-period barely changes from one UI to the next. The direction rule then
-reverses on noise, the steps stay at the smallest size and largely cancel,
-and ``freq`` reaches only about 30 ppm by the end of ``FREQ``.
+On the short channel the proportional path held part of a 200 ppm offset
+in ``FREQ``, so a UI slipped in about 150 blocks instead of 35 and the slip
+period barely changed from one UI to the next. The direction rule then
+reversed on noise, the steps stayed at the smallest size and largely
+cancelled, and ``freq`` reached only about 30 ppm by the end of ``FREQ``.
+In ``nrz_26g`` the ``FREQ`` gear now opens the loop and the detector takes
+its lobes from votes (``doc/units/cdr.rst``, Frequency detector). With that,
+``make tb-nrz-acquire BUILD_SIZE=reduced`` (test ``nrz_acquire`` on the same
+24 cases) locks every run on its first climb after 348,464 UI, against the
+bound of 463,152 UI. The tree just before that change, with the adaptation
+engine and the monitor in place, did worse than the table above in
+``make top_acquire BUILD_SIZE=reduced MODE=nrz_26g`` on the 24 cases. 14 runs
+locked on the first climb, 9 on a later one (811,344 to 6,828,784 UI) and
+one (mid, -100 ppm, seed 3) not within the testbench's 540,000 cycles.
+
+Tracking at 144 symbols
+~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs used the full build with every unit in the lane and FFE
+adaptation on (ADAPT_CTRL at its reset value), in pam4_53g on the mid channel
+at 30 dB with 0.2 UIpp of jitter at 2 MHz and +200 ppm. The model's loop
+analysis predicts 0.064 UI peak at 25 dB.
+
+==============================================  ======  =============  ===========
+Run                                             Seed    Peak error     RMS error
+==============================================  ======  =============  ===========
+``make tb-sj-seeds SEEDS=5``                    1       0.0561 UI      0.0203 UI
+``make tb-sj-seeds SEEDS=5``                    2       0.0528 UI      0.0210 UI
+``make tb-sj-seeds SEEDS=5``                    3       0.0485 UI      0.0198 UI
+``make tb-sj-seeds SEEDS=5``                    4       0.0501 UI      0.0200 UI
+``make tb-sj-seeds SEEDS=5``                    5       0.0486 UI      0.0196 UI
+``make top_sj ADAPT_CTRL=302B``                 1       0.0478 UI      0.0197 UI
+``make top_sj MODE=pam4_26g``                   1       0.1398 UI      0.0792 UI
+``make top_sj MODE=nrz_26g``                    1       0.1006 UI      0.0483 UI
+==============================================  ======  =============  ===========
+
+Every pam4_53g run meets the specification's 0.06 UI, the worst (seed 1) by
+0.004 UI. The 26.5625 GBd modes are reported only.
+
+We checked that the sampling phase does not move while the taps adapt. A
+copy of ``hrx_ph_block`` that prints the mean data-relative phase of every
+block was linked into the testbench for this check and not kept. For seed 1,
+with FFE adaptation on and off, the block means of the 600-block window were
+fitted with a constant, a slope and the 2 MHz sinusoid. The slope moves the phase by -0.0012 UI over the window
+with adaptation and by +0.0008 UI without, the sinusoid's amplitude is 0.025
+and 0.024 UI, and the block means wander about the fit by up to 0.016 UI (two
+PI steps) in both. The peak is set where that wander meets a crest of the
+jitter, at block 40 of the window with adaptation and at block 598 without,
+so the 0.008 UI between the two runs is the loop's own wander and not a drift
+of the lock point.

@@ -11,6 +11,8 @@ rtl/tiadc/hrx_tiadc.sv
 rtl/ffe/hrx_ffe_slice.sv
 rtl/ffe/hrx_ffe.sv
 rtl/mlse/hrx_mlse_slicer.sv
+rtl/mlse/hrx_mlse_dfe_cell.sv
+rtl/mlse/hrx_mlse_dfe_prefix.sv
 rtl/mlse/hrx_mlse_dfe.sv
 rtl/mlse/hrx_mlse_argmin.sv
 rtl/mlse/hrx_mlse_bm.sv
@@ -19,7 +21,8 @@ rtl/mlse/hrx_mlse_step.sv
 rtl/mlse/hrx_mlse_engine.sv
 rtl/mlse/hrx_mlse_window.sv
 rtl/mlse/hrx_mlse.sv
-rtl/lvl/hrx_lvl_adder_tree.sv
+rtl/lvl/hrx_lvl_error.sv
+rtl/lvl/hrx_lvl_sign_sum.sv
 rtl/lvl/hrx_lvl.sv
 rtl/pd/hrx_pd.sv
 rtl/lf/hrx_lf.sv

@@ -5,7 +5,10 @@
 The first 30 rows were drawn across the units of the main path. Rows M33 to
 M46 were drawn later, by the same script with `--files`, from the new RTL
 only: the Viterbi engine files and `hrx_mlse.sv` (six rows), `hrx_adapt.sv`
-(four) and the hand-written monitor files (four).
+(four) and the hand-written monitor files (four). Rows M47 to M50 come from
+the level unit's error slice and sign tree (`--count 4 --seed 47`), and rows
+M51 and M52 from the early DFE's prefix network and composition cell
+(`--count 2 --seed 47`).
 
 ```
 python3 dv/mutants/hrx_mutants.py draw --count 6 --seed 11 --files <files>
