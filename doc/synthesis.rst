@@ -339,8 +339,6 @@ clock tree and the hold buffers. Every row was measured with
 ``make pnr UNIT=<unit>`` with one build folder outside the repository,
 on 4 cores, one unit at a time, while other builds shared the machine.
 
-.. layout-table
-
 ========  ============  =====  ==========  ========  =======  ========  =======  ======  ===  =====================
 Unit      Size          Cells  Area (um2)  WC setup  WC hold  BC setup  BC hold  Routed  DRC  Command
 ========  ============  =====  ==========  ========  =======  ========  =======  ======  ===  =====================
@@ -354,6 +352,7 @@ The sequencer has no size parameter, so it is the same at every build size.
 The loop filter was laid out before the change that opens its loop in NRZ
 frequency acquisition, and has not been laid out again since. The RTL of
 the other three is unchanged.
+
 The hold slack of every unit rests on the buffers of the uncapped repair
 above. The phase detector and the register file get a larger core
 (``CORE_UTILIZATION`` 20 % and 25 %) because their ports need more pin
@@ -361,13 +360,14 @@ positions than the edge of a core at 50 % has. The first run of the phase
 detector stopped at pin placement for that reason (796 ports, 780
 positions).
 
-The other units have not been laid out with this configuration. Their
-settings are in place but have not been exercised by a run:
+The other units have no finished layout with this configuration:
 
 ===============  ==========  ==================================================
 Unit             Size        State
 ===============  ==========  ==================================================
-``csr``          16 symbols  running at the time of writing
+``csr``          16 symbols  not finished: in the first pass of detailed
+                             routing when these results were written, after
+                             1,048 hold buffers at clock tree synthesis
 ``adapt``        16 symbols  not run, the build machine's time ran out
 ``lvl``          16 symbols  not run, the build machine's time ran out
 ``mon``          16 symbols  not run, the build machine's time ran out
