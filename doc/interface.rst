@@ -262,7 +262,8 @@ until its epoch reaches the PCS port, which is ``HRX_LANE_LAT`` cycles.
 
 A commit that changes MODE or the FFE main position restarts the start-up
 sequence at that block, and ``pcs_valid`` stays low until lock. The same
-commit reloads the adapted targets and FFE taps from LVL_TARGET and FFE_TAP.
+commit reloads the adapted targets and FFE taps from LVL_TARGET and FFE_TAP
+(or the FFE taps from their preset, see Register map).
 Other commits keep the adapted values, except that a unit whose adaptation
 is disabled in ADAPT_CTRL follows its registers at every commit. Blocks
 already in flight finish under the old bank.
@@ -403,6 +404,18 @@ levels 0 to 3 (quarter LSBs of the FFE output), the same for every
 previous-symbol hypothesis ``p``. FFE_TAP entries at the main position and the
 first precursor are ignored, because FFE_MAIN and FFE_PRE1 set those taps.
 The meaning of each field is given in the unit documents.
+
+While FFE adaptation is on and every free FFE_TAP entry is zero, as after
+reset, the free taps do not start from zero. They start from a preset that
+follows FFE_MAIN: the first post-cursor tap (position plus one) is
+``-floor(3 * value / 8)`` of the main tap value in pam4_53g and
+``-floor(value / 8)`` in the 26.5625 GBd modes, and the others are zero. So
+FFE_TAP_LIVE reads -48 at tap 5 after reset, and a bring-up that writes
+FFE_MAIN with 199 at position 4 starts the taps at -74 there. The preset
+lets the lane lock on a long reach from the registers' reset values and
+the bring-up writes alone. Programming any free entry, or turning FFE
+adaptation off, loads FFE_TAP as written. The exact rule is in
+``doc/units/ffe.rst``.
 
 Lane side
 ~~~~~~~~~

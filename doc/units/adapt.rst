@@ -49,7 +49,8 @@ Field                     Use
 ========================  ==========================================================
 ``lane.mode``             level-occupancy test, reload on change
 ``ffe.main_pos``          taps that are never adapted, reload on change
-``ffe.tap``               reload values, reload on change
+``ffe.tap``               start taps, reload on change
+``ffe.main_tap``          start taps while the preset is in use
 ``adapt.ffe_en``          enables adaptation, reload at every commit when 0
 ``adapt.ffe_sign_sign``   sign-sign LMS instead of LMS
 ``adapt.decim``           symbol decimation
@@ -65,9 +66,11 @@ the tap with 16 more fraction bits. The bank is its upper part::
 
     adapt_ffe_bank[j] = floor(I[j] / 2^16)         # bits 24 to 16
 
-At reset ``I[j] = HRX_CFG_DEFAULT.ffe.tap[j] * 2^16``, which is 0. The
-entries at the main position ``m`` and at ``m - 1`` are never updated, and
-the FFE ignores them because FFE_MAIN and FFE_PRE1 set those taps.
+At reset ``I[j] = S[j] * 2^16``, where ``S`` is the start taps of
+``HRX_CFG_DEFAULT`` (``hrx_ffe_start_taps``, see ``doc/units/ffe.rst``), so
+tap 5 starts at -48 and the others at 0. The entries at the main position
+``m`` and at ``m - 1`` are never updated, and the FFE ignores them because
+FFE_MAIN and FFE_PRE1 set those taps.
 
 Rounds
 ------
@@ -193,18 +196,21 @@ A load cycle is a reload cycle when any of these holds:
 * ``hrx_cfg_restarts`` of ``cfg`` and ``csr_lane_cfg`` (MODE or the FFE main
   position changed),
 * ``csr_lane_cfg.adapt.ffe_en`` is 0,
-* ``csr_lane_cfg.ffe.tap`` differs from ``cfg.ffe.tap`` in any entry.
+* the start taps of ``csr_lane_cfg`` differ from those of ``cfg`` in any
+  entry.
 
-On the edge at the end of a reload cycle, ``I[j] = csr_lane_cfg.ffe.tap[j] *
-2^16`` for every ``j``. The FFE applies the same rule on the same edge (see
-``doc/units/ffe.rst``), so its bank and our integrators agree again. Other
-commits keep the adapted taps. With ``ffe_en`` at 0 the taps follow FFE_TAP
+On the edge at the end of a reload cycle, ``I[j] = S[j] * 2^16`` for every
+``j``, with ``S`` the start taps of ``csr_lane_cfg``. The FFE applies the
+same rule on the same edge (see ``doc/units/ffe.rst``), so its bank and our
+integrators agree again. Other commits keep the adapted taps. With ``ffe_en`` at 0 the taps follow FFE_TAP
 at every commit, and the unit holds.
 
-Note that FFE_TAP counts as written only when its value changes. Writing
-the same values again and committing keeps the adapted taps, so firmware
-that wants the registered taps back writes them with ``ffe_en`` at 0 for one
-commit.
+Note that FFE_TAP counts as written only when the start taps change.
+Writing the same values again and committing keeps the adapted taps, so
+firmware that wants the registered taps back writes them with ``ffe_en`` at
+0 for one commit. While every free FFE_TAP entry is zero, the start taps are
+the post-cursor preset, and a commit that only changes the main tap value
+reloads the preset for the new value.
 
 A load cycle in phases 1 to 30 ends the round (the live flag falls on its
 edge), because its block may have been taken under the old epoch. A load in
@@ -214,7 +220,8 @@ round's swap, and the FFE drops the swap while both reload.
 Reset values
 ------------
 
-All integrators 0, phase and round number 0, live flag 0, history 0,
+Integrators at the start taps of ``HRX_CFG_DEFAULT`` (see Integrators and
+taps), phase and round number 0, live flag 0, history 0,
 ``adapt_ffe_swap`` 0, and the configuration copy at ``HRX_CFG_DEFAULT`` with
 epoch 0.
 

@@ -68,22 +68,45 @@ The taps applied to a block are::
 ``m``, ``main_tap`` and ``pre1_tap`` are the block's configuration (see
 Configuration). The bank entries at ``m`` and ``m - 1`` are ignored.
 
-The bank has an active and a staged copy of 24 taps. Both reset to
-``HRX_CFG_DEFAULT.ffe.tap`` (all zero). The adaptation engine writes the
-staged copy and the registers overwrite both only on a reload, so adapted
-taps survive ordinary commits.
+The bank has an active and a staged copy of 24 taps. The adaptation engine
+writes the staged copy, and the registers overwrite both only on a reload,
+so adapted taps survive ordinary commits. A reload loads the start taps of
+the incoming configuration, and both copies reset to the start taps of
+``HRX_CFG_DEFAULT``.
+
+The start taps are normally ``ffe.tap`` (FFE_TAP) as programmed. When FFE
+adaptation is on (``adapt.ffe_en``), every free entry of ``ffe.tap`` is zero
+(the entries at ``m`` and ``m - 1`` do not count) and ``m`` is at most 22,
+they are a preset instead: zero except for the first post-cursor tap::
+
+    c[m + 1] = -floor(3 * main_tap / 8)     # pam4_53g
+    c[m + 1] = -floor(main_tap / 8)         # pam4_26g and nrz_26g
+
+On a long reach the first post-cursor after a bare main tap is about half the
+cursor at 53.125 GBd, which closes the early DFE's eye before the targets
+carry it, and decision-directed LMS then hardly moves. The preset cancels
+most of it, so a lane brought up with only FFE_MAIN programmed starts
+adapting from an open eye. For example, with the reset value of FFE_MAIN
+(128 at position 4) the start taps are -48 at tap 5 and zero elsewhere, and
+after FFE_MAIN is written with 199 they are -74 at tap 5. The 26.5625 GBd
+channels have a much smaller first post-cursor, hence the smaller preset.
+``hrx_pkg::hrx_ffe_start_taps`` computes the start taps, and ``hrx_adapt``
+uses the same function.
 
 A cycle in which the block at s1 starts a new epoch is a reload cycle when
 the commit restarts the lane (``hrx_cfg_restarts`` of the previous epoch's
 and the incoming configuration), when the incoming ``adapt.ffe_en`` is 0, or
-when the incoming ``ffe.tap`` differs in any entry from that of the previous
-epoch. We keep ``lane.mode``, ``ffe.main_pos`` and ``ffe.tap`` of the
-previous epoch in a second ``hrx_cfg_copy`` for this test.
+when the start taps of the incoming configuration differ in any entry from
+those of the previous epoch. A new main tap value therefore reloads the
+preset while the preset is in use, and a change from the preset to
+programmed taps (or back) reloads too. We keep ``lane.mode``,
+``ffe.main_pos`` and the start taps of the previous epoch in a second
+``hrx_cfg_copy`` for this test.
 
-* In a reload cycle the block uses ``csr_lane_cfg.ffe.tap`` as its bank. At
-  the end of that cycle the active and the staged copies load
-  ``csr_lane_cfg.ffe.tap``, and a swap that is pending or requested in that
-  cycle is dropped, so FFE_TAP wins over the engine.
+* In a reload cycle the block uses the incoming start taps as its bank. At
+  the end of that cycle the active and the staged copies load them, and a
+  swap that is pending or requested in that cycle is dropped, so the
+  registers win over the engine.
 * Otherwise, ``adapt_ffe_swap`` high in cycle ``t`` loads ``adapt_ffe_bank``
   into the staged copy at the end of cycle ``t``. The active copy takes the
   staged copy at the end of cycle ``t + 1``, so the block at s1 in cycle
@@ -93,8 +116,8 @@ previous epoch in a second ``hrx_cfg_copy`` for this test.
 
 ``ffe_csr_taps`` in cycle ``t + 1`` holds the 24 taps ``c[j]`` that were
 applied to the block at s1 in cycle ``t``, that is the block now at s2. After
-reset it holds the taps of ``HRX_CFG_DEFAULT`` (128 at position 4, zero
-elsewhere).
+reset it holds the taps of ``HRX_CFG_DEFAULT`` with its start taps (128 at
+position 4, -48 at position 5, zero elsewhere).
 
 Timing and sideband
 -------------------
@@ -135,7 +158,7 @@ Field                     Use
 ``ffe.main_pos``          main position ``m``, 0 to 23
 ``ffe.main_tap``          tap value at ``m``
 ``ffe.pre1_tap``          tap value at ``m - 1``, unused for ``m = 0``
-``ffe.tap``               bank loaded on a reload
+``ffe.tap``               start taps, loaded into the bank on a reload
 ========================  ======================================================
 
 The register file refuses a ``main_pos`` above 23. Should one arrive anyway,
@@ -151,8 +174,8 @@ cycle we place two candidate tap sets for the block that will be at s1 in the
 next cycle and register them. One assumes that block continues the epoch
 (the copy's configuration and the bank as it will be after this edge). The
 other assumes it opens an epoch (``csr_lane_cfg.ffe`` and, if the reload
-test passes against the copies as they will be, ``csr_lane_cfg.ffe.tap`` as
-the bank). At s1 the epoch compare picks one of the two with a single 2:1
+test passes against the copies as they will be, the start taps of
+``csr_lane_cfg`` as the bank). At s1 the epoch compare picks one of the two with a single 2:1
 select. The property above makes the result the same as forming the taps at
 s1 from the rules in Taps and Configuration.
 
