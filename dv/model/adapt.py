@@ -114,7 +114,7 @@ class Adapt:
     def reset(self):
         self.cfg = pkg.cfg_default()
         self.cfg_epoch = 0
-        self.integ = [pkg.signed(v, pkg.TAP_W) << INT_FRAC for v in self.cfg["ffe"]["tap"]]
+        self.integ = [pkg.signed(v, pkg.TAP_W) << INT_FRAC for v in pkg.ffe_start_taps(self.cfg)]
         self.phase = 0
         self.round = 0
         self.live = 0
@@ -138,10 +138,11 @@ class Adapt:
         block = [pkg.signed(v, pkg.ADC_W) for v in inp["tiadc_ffe_sample_s1"]]
         phase = self.phase
 
+        start = pkg.ffe_start_taps(live_cfg)
         load = side["epoch"] != self.cfg_epoch
         reload = load and (pkg.cfg_restarts(cfg, live_cfg)
                            or not live_cfg["adapt"]["ffe_en"]
-                           or list(live_cfg["ffe"]["tap"]) != list(cfg["ffe"]["tap"]))
+                           or start != pkg.ffe_start_taps(cfg))
         hold = (not ctrl["ffe_adapt"] or ctrl["eye_active"] or inp["lf_lvl_sparse"]
                 or not cfg["adapt"]["ffe_en"])
 
@@ -157,7 +158,7 @@ class Adapt:
         # One tap per cycle from phase 7
         tap = phase - FIRST_UPDATE_PHASE
         if reload:
-            next_integ = [pkg.signed(v, pkg.TAP_W) << INT_FRAC for v in live_cfg["ffe"]["tap"]]
+            next_integ = [pkg.signed(v, pkg.TAP_W) << INT_FRAC for v in start]
         else:
             next_integ = list(self.integ)
             if 0 <= tap < pkg.FFE_TAPS and self.live and tap not in self.terms["frozen"]:

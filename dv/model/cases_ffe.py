@@ -82,7 +82,7 @@ def cases(symbols):
         {5: dict(ffe=extreme), 40: dict(ffe=dict(main_tap=-256, pre1_tap=255, main_pos=0))},
         samples=samples, swaps={10, 11, 45})
 
-    # Bank reload only on a restart, with ffe_en off, or when FFE_TAP changes
+    # Bank reload only on a restart, with ffe_en off, or when the start taps change
     mid_taps = channel_taps(mid, 4)
     nudged = list(mid_taps["tap"])
     nudged[9] += 3
@@ -98,6 +98,30 @@ def cases(symbols):
          115: dict(ffe=dict(main_pos=6, main_tap=150, pre1_tap=9))},
         lag=2, swaps={10, 11, 20, 31, 32, 33, 46, 47, 61, 62, 70, 77, 90, 101, 110, 117, 125},
         invalid=[(50, 53)])
+
+    # Post-cursor preset while no free tap is programmed: a new main value
+    # reloads it, ignored entries at m and m - 1 do not count, the 26.5625 GBd
+    # preset, ffe_en off and on, a programmed tap and back, and the last
+    # positions
+    ignored = [0] * pkg.FFE_TAPS
+    ignored[3] = 11
+    ignored[4] = -9
+    one_free = [0] * pkg.FFE_TAPS
+    one_free[17] = 2
+    result["preset"] = build(
+        symbols, 150, 26, "long",
+        {2: dict(ffe=dict(main_tap=199)),
+         16: dict(ffe=dict(pre1_tap=-2, tap=ignored)),
+         30: dict(ffe=dict(main_tap=-93)),
+         44: dict(lane=dict(mode=pkg.MODE_PAM4_26G)),
+         58: dict(adapt=dict(ffe_en=0)),
+         70: dict(adapt=dict(ffe_en=1)),
+         84: dict(ffe=dict(tap=one_free)),
+         98: dict(ffe=dict(tap=[0] * pkg.FFE_TAPS), lane=dict(mode=pkg.MODE_PAM4_53G)),
+         112: dict(ffe=dict(main_pos=22, main_tap=-256)),
+         126: dict(ffe=dict(main_pos=23, main_tap=255)),
+         138: dict(ffe=dict(main_pos=0, main_tap=255))},
+        lag=2, swaps={8, 9, 20, 34, 35, 47, 60, 72, 73, 86, 100, 114, 115, 128, 140, 141})
     return result
 
 

@@ -39,20 +39,21 @@ class Ffe:
 
     def reset(self):
         default = pkg.cfg_default()["ffe"]
+        start = pkg.ffe_start_taps(pkg.cfg_default())
         self.cfg = dict(main_pos=default["main_pos"], main_tap=default["main_tap"],
                         pre1_tap=default["pre1_tap"])
         self.cfg_epoch = 0
         self.bank_cfg = dict(mode=pkg.cfg_default()["lane"]["mode"], main_pos=default["main_pos"],
-                             tap=list(default["tap"]))
-        self.active = list(default["tap"])
-        self.staged = list(default["tap"])
+                             tap=list(start))
+        self.active = list(start)
+        self.staged = list(start)
         self.pending = 0
         self.history = np.zeros(HISTORY, dtype=np.int64)
         self.prev_marker = 0
         self.s2 = None
         self.s3 = dict(y=[0] * self.symbols, side=pkg.side(0, 0, 0, 0))
         self.live = applied_taps(default["main_pos"], default["main_tap"],
-                                 default["pre1_tap"], default["tap"])
+                                 default["pre1_tap"], start)
         self.float_out = None
 
     def step(self, inp):
@@ -63,25 +64,26 @@ class Ffe:
         cfg = live["ffe"]
         side = inp["tiadc_ffe_side_s1"]
 
+        start = pkg.ffe_start_taps(live)
         load = side["epoch"] != self.cfg_epoch
         reload = load and (live["lane"]["mode"] != self.bank_cfg["mode"]
                            or cfg["main_pos"] != self.bank_cfg["main_pos"]
                            or not live["adapt"]["ffe_en"]
-                           or list(cfg["tap"]) != self.bank_cfg["tap"])
+                           or start != self.bank_cfg["tap"])
         if load:
             block_cfg = dict(main_pos=cfg["main_pos"], main_tap=cfg["main_tap"],
                              pre1_tap=cfg["pre1_tap"])
             self.cfg = dict(block_cfg)
             self.cfg_epoch = side["epoch"]
             self.bank_cfg = dict(mode=live["lane"]["mode"], main_pos=cfg["main_pos"],
-                                 tap=list(cfg["tap"]))
+                                 tap=list(start))
         else:
             block_cfg = self.cfg
 
         if reload:
-            bank = list(cfg["tap"])
-            self.active = list(cfg["tap"])
-            self.staged = list(cfg["tap"])
+            bank = list(start)
+            self.active = list(start)
+            self.staged = list(start)
             self.pending = 0
         else:
             bank = self.active

@@ -201,6 +201,20 @@ def cfg_restarts(old, new):
             or old["ffe"]["main_pos"] != new["ffe"]["main_pos"])
 
 
+def ffe_start_taps(cfg):
+    """Free taps a reload loads: FFE_TAP, or the first post-cursor preset."""
+    ffe = cfg["ffe"]
+    main = ffe["main_pos"]
+    free = [j for j in range(FFE_TAPS) if j not in (main, main - 1)]
+    if (not cfg["adapt"]["ffe_en"] or main > FFE_TAPS - 2
+            or any(signed(ffe["tap"][j], TAP_W) for j in free)):
+        return list(ffe["tap"])
+    scale = 3 if cfg["lane"]["mode"] == MODE_PAM4_53G else 1
+    taps = [0] * FFE_TAPS
+    taps[main + 1] = -((scale * signed(ffe["main_tap"], TAP_W)) >> 3)
+    return taps
+
+
 def seq_ctrl(**fields):
     value = dict(cdr_gear=GEAR_TRACK, cdr_hold=0, cdr_freq_hold=0,
                  tiadc_adapt=0, lvl_adapt=0, ffe_adapt=0, tgt_adapt=0,
