@@ -105,6 +105,11 @@ The climb adapts the levels first, then the FFE taps, then the branch
 targets, each step adding to the ones before. The FFE taps adapt in the
 coarse gear (``ffe_coarse``) during their own step and the target step, and
 in the fine gear from ``DETECT`` on, as ``doc/units/adapt.rst`` describes.
+The order relies on an open early-DFE eye when the FFE step begins, because
+the taps adapt on the early decisions. When firmware programs no free FFE
+tap, the taps start from the first post-cursor preset of
+``doc/units/ffe.rst``, which gives that eye on every channel of the model,
+the long one included.
 
 Signal detect
 -------------

@@ -80,7 +80,7 @@ module hrx_adapt
   localparam adapt_cfg_t CFG_RESET = '{
       mode: HRX_CFG_DEFAULT.lane.mode,
       main_pos: HRX_CFG_DEFAULT.ffe.main_pos,
-      tap: HRX_CFG_DEFAULT.ffe.tap,
+      tap: hrx_ffe_start_taps(HRX_CFG_DEFAULT),
       ffe_en: HRX_CFG_DEFAULT.adapt.ffe_en,
       ffe_sign_sign: HRX_CFG_DEFAULT.adapt.ffe_sign_sign,
       decim: HRX_CFG_DEFAULT.adapt.decim,
@@ -110,7 +110,7 @@ module hrx_adapt
   assign cfg_incoming = '{
           mode: csr_lane_cfg.lane.mode,
           main_pos: csr_lane_cfg.ffe.main_pos,
-          tap: csr_lane_cfg.ffe.tap,
+          tap: hrx_ffe_start_taps(csr_lane_cfg),
           ffe_en: csr_lane_cfg.adapt.ffe_en,
           ffe_sign_sign: csr_lane_cfg.adapt.ffe_sign_sign,
           decim: csr_lane_cfg.adapt.decim,
@@ -131,8 +131,8 @@ module hrx_adapt
       .cfg_load(cfg_load)
   );
 
-  // The FFE reloads its bank from FFE_TAP on exactly these cycles, so we do
-  // the same to keep the integrators and the bank in step.
+  // The FFE reloads its bank with the start taps on exactly these cycles, so
+  // we do the same to keep the integrators and the bank in step.
   assign cfg_reload = cfg_load && (cfg_q.mode != cfg_incoming.mode ||
       cfg_q.main_pos != cfg_incoming.main_pos || !cfg_incoming.ffe_en ||
       cfg_q.tap != cfg_incoming.tap);
@@ -372,9 +372,9 @@ module hrx_adapt
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        integrator_q[j] <= int_from_tap(HRX_CFG_DEFAULT.ffe.tap[j]);
+        integrator_q[j] <= int_from_tap(CFG_RESET.tap[j]);
       end else if (integrator_en) begin
-        integrator_q[j] <= cfg_reload ? int_from_tap(csr_lane_cfg.ffe.tap[j]) : integrator_new;
+        integrator_q[j] <= cfg_reload ? int_from_tap(cfg_incoming.tap[j]) : integrator_new;
       end
     end
 

@@ -92,7 +92,7 @@ module hrx_ffe
   taps_t bank_active_next;
   taps_t bank_staged_next;
 
-  // Bank reload on a restart, with adaptation off, or on new FFE_TAP values
+  // Bank reload on a restart, with adaptation off, or on new start taps
   typedef struct packed {
     hrx_mode_e mode;
     logic [HRX_FFE_POS_W-1:0] main_pos;
@@ -102,7 +102,7 @@ module hrx_ffe
   localparam bank_cfg_t BankCfgDefault = '{
       mode: HRX_CFG_DEFAULT.lane.mode,
       main_pos: HRX_CFG_DEFAULT.ffe.main_pos,
-      tap: HRX_CFG_DEFAULT.ffe.tap
+      tap: hrx_ffe_start_taps(HRX_CFG_DEFAULT)
   };
 
   bank_cfg_t bank_cfg_incoming;
@@ -116,7 +116,7 @@ module hrx_ffe
   assign bank_cfg_incoming = '{
           mode: csr_lane_cfg.lane.mode,
           main_pos: csr_lane_cfg.ffe.main_pos,
-          tap: csr_lane_cfg.ffe.tap
+          tap: hrx_ffe_start_taps(csr_lane_cfg)
       };
 
   hrx_cfg_copy #(
@@ -138,12 +138,12 @@ module hrx_ffe
 
   assign bank_active_en = bank_reload | bank_pending;
   assign bank_staged_en = bank_reload | adapt_ffe_swap;
-  assign bank_active_next = bank_reload ? csr_lane_cfg.ffe.tap : bank_staged;
-  assign bank_staged_next = bank_reload ? csr_lane_cfg.ffe.tap : adapt_ffe_bank;
+  assign bank_active_next = bank_reload ? bank_cfg_incoming.tap : bank_staged;
+  assign bank_staged_next = bank_reload ? bank_cfg_incoming.tap : adapt_ffe_bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_active <= HRX_CFG_DEFAULT.ffe.tap;
+      bank_active <= BankCfgDefault.tap;
     end else if (bank_active_en) begin
       bank_active <= bank_active_next;
     end
@@ -151,7 +151,7 @@ module hrx_ffe
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_staged <= HRX_CFG_DEFAULT.ffe.tap;
+      bank_staged <= BankCfgDefault.tap;
     end else if (bank_staged_en) begin
       bank_staged <= bank_staged_next;
     end
@@ -188,14 +188,14 @@ module hrx_ffe
       bank_cfg_next.main_pos != bank_cfg_incoming.main_pos ||
       !csr_lane_cfg.adapt.ffe_en || bank_cfg_next.tap != bank_cfg_incoming.tap;
   assign taps_open_next = place_taps(
-      bank_reload_next ? csr_lane_cfg.ffe.tap : bank_active_hold, csr_ctl
+      bank_reload_next ? bank_cfg_incoming.tap : bank_active_hold, csr_ctl
   );
   assign taps_same_next = place_taps(bank_active_hold, ctl_local_next);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      taps_open_s1 <= place_taps(HRX_CFG_DEFAULT.ffe.tap, CtlDefault);
-      taps_same_s1 <= place_taps(HRX_CFG_DEFAULT.ffe.tap, CtlDefault);
+      taps_open_s1 <= place_taps(BankCfgDefault.tap, CtlDefault);
+      taps_same_s1 <= place_taps(BankCfgDefault.tap, CtlDefault);
     end else begin
       taps_open_s1 <= taps_open_next;
       taps_same_s1 <= taps_same_next;
@@ -206,7 +206,7 @@ module hrx_ffe
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ffe_csr_taps <= place_taps(HRX_CFG_DEFAULT.ffe.tap, CtlDefault);
+      ffe_csr_taps <= place_taps(BankCfgDefault.tap, CtlDefault);
     end else begin
       ffe_csr_taps <= taps_s1;
     end

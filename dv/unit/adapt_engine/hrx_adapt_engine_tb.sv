@@ -58,6 +58,7 @@ module hrx_adapt_engine_tb
   int swaps = 0;
   int updates = 0;
   int reloads = 0;
+  int preset_reloads = 0;
   int rail_hits = 0;
   int swaps_before;
 
@@ -110,6 +111,30 @@ module hrx_adapt_engine_tb
     return sum;
   endfunction
 
+  // Start taps as the FFE document gives them: FFE_TAP, or with adaptation on
+  // and no free entry programmed, the first post-cursor preset
+  function automatic longint start_tap(input hrx_cfg_t cfg, input int j);
+    int main;
+    int scaled;
+    bit programmed;
+    main = int'(cfg.ffe.main_pos);
+    programmed = 1'b0;
+    for (int i = 0; i < TAPS; i++) begin
+      if (i != main && i != main - 1 && cfg.ffe.tap[i] != 0) programmed = 1'b1;
+    end
+    if (!cfg.adapt.ffe_en || programmed || main > TAPS - 2) return longint'(cfg.ffe.tap[j]);
+    if (j != main + 1) return 0;
+    scaled = int'(cfg.ffe.main_tap) * (cfg.lane.mode == HRX_MODE_PAM4_53G ? 3 : 1);
+    return -longint'(floor_div(scaled, 3));
+  endfunction
+
+  function automatic bit start_differs(input hrx_cfg_t old_cfg, input hrx_cfg_t new_cfg);
+    for (int j = 0; j < TAPS; j++) begin
+      if (start_tap(old_cfg, j) != start_tap(new_cfg, j)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // One clock edge of the model, with the inputs of the cycle now ending
   task automatic model_edge();
     bit load;
@@ -125,7 +150,7 @@ module hrx_adapt_engine_tb
 
     load = tiadc_ffe_side_s1.epoch != copy_epoch;
     reload = load && (hrx_cfg_restarts(copy, csr_lane_cfg) || !csr_lane_cfg.adapt.ffe_en ||
-                      copy.ffe.tap != csr_lane_cfg.ffe.tap);
+                      start_differs(copy, csr_lane_cfg));
     hold = !seq_lane_ctrl.ffe_adapt || seq_lane_ctrl.eye_active || lf_lvl_sparse ||
         !copy.adapt.ffe_en;
 
@@ -154,7 +179,10 @@ module hrx_adapt_engine_tb
       end
     end
     if (reload) begin
-      for (int j = 0; j < TAPS; j++) integ[j] = longint'(csr_lane_cfg.ffe.tap[j]) <<< 16;
+      for (int j = 0; j < TAPS; j++) begin
+        integ[j] = start_tap(csr_lane_cfg, j) <<< 16;
+        if (start_tap(csr_lane_cfg, j) != longint'(csr_lane_cfg.ffe.tap[j])) preset_reloads++;
+      end
       reloads++;
     end
 
@@ -207,7 +235,7 @@ module hrx_adapt_engine_tb
     lf_lvl_sparse = $urandom_range(999) < 5 * hold_percent;
     if ($urandom_range(999) < commit_percent) begin
       case ($urandom_range(
-          7
+          9
       ))
         0: csr_lane_cfg.ffe.tap[$urandom_range(TAPS-1)] = hrx_tap_t'($urandom_range(511));
         1: csr_lane_cfg.ffe.main_pos = 5'($urandom_range(TAPS - 1));
@@ -216,6 +244,8 @@ module hrx_adapt_engine_tb
         4: csr_lane_cfg.adapt.ffe_sign_sign = ~csr_lane_cfg.adapt.ffe_sign_sign;
         5: csr_lane_cfg.adapt.mu_ffe = 4'($urandom_range(15));
         6: csr_lane_cfg.adapt.leak = 4'($urandom_range(15));
+        7: csr_lane_cfg.ffe.tap = '0;
+        8: csr_lane_cfg.ffe.main_tap = hrx_tap_t'($urandom_range(511));
         default: csr_lane_cfg.adapt.decim = 4'($urandom_range(9));
       endcase
       tiadc_ffe_side_s1.epoch = ~tiadc_ffe_side_s1.epoch;
@@ -247,7 +277,7 @@ module hrx_adapt_engine_tb
   initial begin
     copy = HRX_CFG_DEFAULT;
     copy_epoch = 1'b0;
-    for (int j = 0; j < TAPS; j++) integ[j] = 0;
+    for (int j = 0; j < TAPS; j++) integ[j] = start_tap(HRX_CFG_DEFAULT, j) <<< 16;
     for (int q = 0; q < HISTORY; q++) history[q] = 0;
     phase = 0;
     round_number = 0;
@@ -293,10 +323,10 @@ module hrx_adapt_engine_tb
     commit_percent = 20;
     run_section("holds_commits", 20000);
 
-    $display("swaps %0d, tap updates %0d, reloads %0d, rail hits %0d", swaps, updates, reloads,
-             rail_hits);
-    check(swaps > 50 && updates > 1000 && reloads > 20 && rail_hits > 0,
-          "stimulus reached swaps, updates, reloads and the rails");
+    $display("swaps %0d, tap updates %0d, reloads %0d (%0d preset taps), rail hits %0d", swaps,
+             updates, reloads, preset_reloads, rail_hits);
+    check(swaps > 50 && updates > 1000 && reloads > 20 && preset_reloads > 5 && rail_hits > 0,
+          "stimulus reached swaps, updates, reloads, the preset and the rails");
     finish_run();
   end
 
