@@ -408,10 +408,10 @@ The meaning of each field is given in the unit documents.
 While FFE adaptation is on and every free FFE_TAP entry is zero, as after
 reset, the free taps do not start from zero. They start from a preset that
 follows FFE_MAIN: the first post-cursor tap (position plus one) is
-``-floor(3 * value / 8)`` of the main tap value in pam4_53g and
+``-floor(value / 2)`` of the main tap value in pam4_53g and
 ``-floor(value / 8)`` in the 26.5625 GBd modes, and the others are zero. So
-FFE_TAP_LIVE reads -48 at tap 5 after reset, and a bring-up that writes
-FFE_MAIN with 199 at position 4 starts the taps at -74 there. The preset
+FFE_TAP_LIVE reads -64 at tap 5 after reset, and a bring-up that writes
+FFE_MAIN with 199 at position 4 starts the taps at -99 there. The preset
 lets the lane lock on a long reach from the registers' reset values and
 the bring-up writes alone. Programming any free entry, or turning FFE
 adaptation off, loads FFE_TAP as written. The exact rule is in

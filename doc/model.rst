@@ -160,7 +160,10 @@ the same.
        (commits that keep the bank, such as a new first precursor or the same
        FFE_TAP values again, and commits that reload it, by new FFE_TAP values,
        ``ffe_en`` off, a mode change and a new main position, with swaps in
-       and next to the reload cycles)
+       and next to the reload cycles), ``preset`` (no free tap programmed:
+       new main values that reload the post-cursor preset, ignored entries
+       at ``m`` and ``m - 1``, the 26.5625 GBd preset, ``ffe_en`` off and on,
+       one programmed tap and back to none, main positions 22, 23 and 0)
    * - ``hrx_mlse``
      - ``default`` (reset table), ``dfe_post`` (post-cursor table that drifts
        every 10 cycles, margin commits 0, 255 and 20), ``slicer_nrz``
@@ -193,7 +196,7 @@ the same.
        mode. All four forms, the register view and ``lvl_adapt_err_s5`` are
        compared.
    * - ``hrx_adapt``
-     - ``lms`` (long channel from the reset taps, coarse then fine gear,
+     - ``lms`` (long channel from the post-cursor preset, coarse then fine gear,
        ``decim`` 4, an invalid gap), ``sign_sign`` (sign-sign LMS, leakage 6
        and 15, ``decim`` 3, 8, 15 and 5, a load in the middle of a round),
        ``freeze`` (mid channel, ``ffe_adapt`` low, ``eye_active``, the sparse

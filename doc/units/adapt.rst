@@ -68,7 +68,7 @@ the tap with 16 more fraction bits. The bank is its upper part::
 
 At reset ``I[j] = S[j] * 2^16``, where ``S`` is the start taps of
 ``HRX_CFG_DEFAULT`` (``hrx_ffe_start_taps``, see ``doc/units/ffe.rst``), so
-tap 5 starts at -48 and the others at 0. The entries at the main position
+tap 5 starts at -64 and the others at 0. The entries at the main position
 ``m`` and at ``m - 1`` are never updated, and the FFE ignores them because
 FFE_MAIN and FFE_PRE1 set those taps.
 
@@ -113,7 +113,7 @@ and ``x = z[k - j]`` (signed 7 bits), the term is::
     p = sgn(e) * sgn(x) * 512           # sign-sign, sgn(0) = 0
 
 and ``G[j]`` is the exact sum of the terms of all used symbols. The step
-shift is ``s = mu_ffe`` in the fine gear and ``s = max(mu_ffe - 2, 0)`` when
+shift is ``s = mu_ffe`` in the fine gear and ``s = max(mu_ffe - 4, 0)`` when
 ``ffe_coarse`` was high at phase 4. Then::
 
     u = -G[j] * 2^9
@@ -185,7 +185,11 @@ Gears
 -----
 
 The sequencer raises ``seq_lane_ctrl.ffe_coarse`` in ADAPT_FFE and
-ADAPT_TGT, so the taps move four times faster during the acquisition climb.
+ADAPT_TGT, so the taps move sixteen times faster during the acquisition
+climb. At the reset timers the climb gives the taps 512 blocks, 16 rounds of
+18 symbols at 144 symbols, and from the post-cursor preset of
+``doc/units/ffe.rst`` the long channel's tail taps need that step to come
+close to their solution before ``DETECT``.
 In DETECT and LOCKED the fine gear applies.
 
 Commits

@@ -79,17 +79,35 @@ adaptation is on (``adapt.ffe_en``), every free entry of ``ffe.tap`` is zero
 (the entries at ``m`` and ``m - 1`` do not count) and ``m`` is at most 22,
 they are a preset instead: zero except for the first post-cursor tap::
 
-    c[m + 1] = -floor(3 * main_tap / 8)     # pam4_53g
+    c[m + 1] = -floor(main_tap / 2)         # pam4_53g
     c[m + 1] = -floor(main_tap / 8)         # pam4_26g and nrz_26g
 
 On a long reach the first post-cursor after a bare main tap is about half the
 cursor at 53.125 GBd, which closes the early DFE's eye before the targets
 carry it, and decision-directed LMS then hardly moves. The preset cancels
-most of it, so a lane brought up with only FFE_MAIN programmed starts
-adapting from an open eye. For example, with the reset value of FFE_MAIN
-(128 at position 4) the start taps are -48 at tap 5 and zero elsewhere, and
-after FFE_MAIN is written with 199 they are -74 at tap 5. The 26.5625 GBd
-channels have a much smaller first post-cursor, hence the smaller preset.
+it, so a lane brought up with only FFE_MAIN programmed starts adapting from
+an open eye. For example, with the reset value of FFE_MAIN (128 at position
+4) the start taps are -64 at tap 5 and zero elsewhere, and after FFE_MAIN is
+written with 199 they are -99 at tap 5.
+
+The preset also sets the clock recovery's pull-in. In the ``FREQ`` gear the
+loop filter kicks the phase a quarter UI later after 64 blocks without a
+lobe, in lock too (``doc/units/cdr.rst``), and the loop must pull back from
+there. In the model's detector S-curve (reset levels, 30 dB) the lock
+basin ends this far beyond the lock point plus the kick:
+
+==========  ============  ==========  ==========
+Channel     Bare main     -3/8 main   -1/2 main
+==========  ============  ==========  ==========
+short       -0.075 UI     +0.169 UI   +0.058 UI
+mid         -0.098 UI     +0.085 UI   +0.086 UI
+long        (none)        +0.004 UI   +0.048 UI
+==========  ============  ==========  ==========
+
+A half is the only simple fraction with room on every reach. Beyond the
+basin the long channel's S-curve has stable false zeros near half a UI,
+where the lane cannot lock. The 26.5625 GBd channels have a much smaller
+first post-cursor, hence the smaller preset there.
 ``hrx_pkg::hrx_ffe_start_taps`` computes the start taps, and ``hrx_adapt``
 uses the same function.
 
@@ -117,7 +135,7 @@ programmed taps (or back) reloads too. We keep ``lane.mode``,
 ``ffe_csr_taps`` in cycle ``t + 1`` holds the 24 taps ``c[j]`` that were
 applied to the block at s1 in cycle ``t``, that is the block now at s2. After
 reset it holds the taps of ``HRX_CFG_DEFAULT`` with its start taps (128 at
-position 4, -48 at position 5, zero elsewhere).
+position 4, -64 at position 5, zero elsewhere).
 
 Timing and sideband
 -------------------
