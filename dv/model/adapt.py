@@ -196,7 +196,7 @@ class Adapt:
         main = cfg["ffe"]["main_pos"]
         step = adapt["mu_ffe"]
         if ctrl["ffe_coarse"]:
-            step = max(step - 2, 0)
+            step = max(step - 4, 0)
         return dict(g=gradient(self.stream, errors, used, adapt["ffe_sign_sign"]),
                     step=step, leak=adapt["leak"], frozen={main, main - 1})
 

@@ -209,9 +209,9 @@ def ffe_start_taps(cfg):
     if (not cfg["adapt"]["ffe_en"] or main > FFE_TAPS - 2
             or any(signed(ffe["tap"][j], TAP_W) for j in free)):
         return list(ffe["tap"])
-    scale = 3 if cfg["lane"]["mode"] == MODE_PAM4_53G else 1
+    shift = 1 if cfg["lane"]["mode"] == MODE_PAM4_53G else 3
     taps = [0] * FFE_TAPS
-    taps[main + 1] = -((scale * signed(ffe["main_tap"], TAP_W)) >> 3)
+    taps[main + 1] = -(signed(ffe["main_tap"], TAP_W) >> shift)
     return taps
 
 
