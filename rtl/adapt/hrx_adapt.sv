@@ -49,7 +49,7 @@ module hrx_adapt
   localparam int GRAD_SHIFT = 9;
   localparam int SIGN_TERM = 512;
   localparam int LEAK_BASE = 20;
-  localparam int MU_COARSE = 2;
+  localparam int MU_COARSE = 4;
   localparam int SUM_W = GRAD_W + GRAD_SHIFT + 3;
 
   if (SYMBOLS % SPACING != 0) begin : g_spacing_check

@@ -359,7 +359,7 @@ package hrx_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Free taps that a bank reload loads. With FFE adaptation on and no free
-  // FFE_TAP entry programmed, the first post-cursor starts at -3/8 of the main
+  // FFE_TAP entry programmed, the first post-cursor starts at -1/2 of the main
   // tap (-1/8 at 26.5625 GBd), which opens the early DFE's eye on long reaches.
   typedef hrx_tap_t [HRX_FFE_TAPS-1:0] hrx_ffe_taps_t;
 
@@ -367,8 +367,7 @@ package hrx_pkg;
   function automatic hrx_ffe_taps_t hrx_ffe_start_taps(input hrx_cfg_t cfg);
     hrx_ffe_taps_t taps;
     logic programmed;
-    logic signed [HRX_TAP_W+1:0] main_wide;
-    logic signed [HRX_TAP_W+1:0] scaled;
+    logic signed [HRX_TAP_W:0] scaled;
     programmed = 1'b0;
     for (int j = 0; j < HRX_FFE_TAPS; j++) begin
       if (j != int'(cfg.ffe.main_pos) && j + 1 != int'(cfg.ffe.main_pos) && cfg.ffe.tap[j] != '0) begin
@@ -378,10 +377,10 @@ package hrx_pkg;
     if (!cfg.adapt.ffe_en || programmed || int'(cfg.ffe.main_pos) > HRX_FFE_TAPS - 2) begin
       return cfg.ffe.tap;
     end
-    main_wide = {{2{cfg.ffe.main_tap[HRX_TAP_W-1]}}, cfg.ffe.main_tap};
-    scaled = (cfg.lane.mode == HRX_MODE_PAM4_53G) ? main_wide + (main_wide <<< 1) : main_wide;
+    scaled = {cfg.ffe.main_tap[HRX_TAP_W-1], cfg.ffe.main_tap};
+    scaled = (cfg.lane.mode == HRX_MODE_PAM4_53G) ? scaled >>> 1 : scaled >>> 3;
     taps = '0;
-    taps[int'(cfg.ffe.main_pos)+1] = hrx_tap_t'(-(scaled >>> 3));
+    taps[int'(cfg.ffe.main_pos)+1] = hrx_tap_t'(-scaled);
     return taps;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

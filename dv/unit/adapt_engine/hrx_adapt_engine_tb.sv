@@ -100,7 +100,7 @@ module hrx_adapt_engine_tb
       end
     end
     s = int'(copy.adapt.mu_ffe);
-    if (coarse) s = s >= 2 ? s - 2 : 0;
+    if (coarse) s = s >= 4 ? s - 4 : 0;
     u   = -gradient * 512;
     v   = s == 0 ? u : floor_div(u + (longint'(1) << (s - 1)), s);
     l   = copy.adapt.leak == 0 ? 0 : floor_div(value, 20 - int'(copy.adapt.leak));
@@ -124,8 +124,8 @@ module hrx_adapt_engine_tb
     end
     if (!cfg.adapt.ffe_en || programmed || main > TAPS - 2) return longint'(cfg.ffe.tap[j]);
     if (j != main + 1) return 0;
-    scaled = int'(cfg.ffe.main_tap) * (cfg.lane.mode == HRX_MODE_PAM4_53G ? 3 : 1);
-    return -longint'(floor_div(scaled, 3));
+    scaled = int'(cfg.ffe.main_tap);
+    return -longint'(floor_div(scaled, cfg.lane.mode == HRX_MODE_PAM4_53G ? 1 : 3));
   endfunction
 
   function automatic bit start_differs(input hrx_cfg_t old_cfg, input hrx_cfg_t new_cfg);
