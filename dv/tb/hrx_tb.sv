@@ -352,6 +352,7 @@ module hrx_tb
   `include "hrx_tb_tests_mlse.svh"
   `include "hrx_tb_tests_adapt.svh"
   `include "hrx_tb_tests_mon.svh"
+  `include "hrx_tb_tests_long.svh"
   `include "hrx_tb_tests.svh"
 
   // Plusargs and test selection

@@ -737,6 +737,7 @@ task automatic run_test();
       run_mlse_test(test_name, found);
       if (!found) run_adapt_test(test_name, found);
       if (!found) run_mon_test(test_name, found);
+      if (!found) run_long_test(test_name, found);
       if (!found) check(1'b0, "setup", {"unknown test ", test_name});
     end
   endcase

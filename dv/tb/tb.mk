@@ -16,15 +16,18 @@ TB_TESTS := top_acquire top_sj pi_wrap pi_wrap_ramp single_level los_relock sigd
 TB_TESTS_MLSE := detect_short mlse_fullscale detect_switch
 TB_TESTS_ADAPT := adapt_converge commit_tables
 TB_TESTS_MON := mon_prbs_los mon_hist_snr mon_bringup
-TB_TESTS += $(TB_TESTS_MLSE) $(TB_TESTS_ADAPT) $(TB_TESTS_MON)
+TB_TESTS_LONG := long_bringup
+TB_TESTS += $(TB_TESTS_MLSE) $(TB_TESTS_ADAPT) $(TB_TESTS_MON) $(TB_TESTS_LONG)
 
 # Sizes in CI. Tests that measure a target run at 144 symbols, where the
 # targets are defined. Every other test checks behaviour that does not depend
 # on the block size and runs at 16 symbols. top_acquire, ts_relock and
 # pi_wrap run at both, pi_wrap because its known failure is at 144 symbols.
+# long_bringup runs at both, because the climb must lock at either size.
 TB_TESTS_FULL := top_acquire top_sj ts_relock pi_wrap \
-	$(filter detect_short detect_ber,$(TB_TESTS_MLSE))
-TB_TESTS_REDUCED := top_acquire ts_relock pi_wrap $(filter-out $(TB_TESTS_FULL),$(TB_TESTS))
+	$(filter detect_short detect_ber,$(TB_TESTS_MLSE)) $(TB_TESTS_LONG)
+TB_TESTS_REDUCED := top_acquire ts_relock pi_wrap $(TB_TESTS_LONG) \
+	$(filter-out $(TB_TESTS_FULL),$(TB_TESTS))
 
 # Test knobs passed through as plusargs when set on the command line
 TB_KNOBS := MODE PPM SEED SJ_UIPP SJ_MHZ RJ_UI SNR FROM TO RELOCKS CHANNEL DETECT \
@@ -33,7 +36,7 @@ TB_KNOBS := MODE PPM SEED SJ_UIPP SJ_MHZ RJ_UI SNR FROM TO RELOCKS CHANNEL DETEC
 TB_PLUSARGS := $(foreach knob,$(TB_KNOBS),$(if $($(knob)),+$(knob)=$($(knob))))
 TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 
-.PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds $(TB_TESTS)
+.PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds tb-long-seeds $(TB_TESTS)
 
 tb-build: $(TB_BIN)
 
@@ -98,6 +101,21 @@ tb-acquire-seeds: $(TB_BIN)
 		done; \
 	done; \
 	echo "slowest lock $$worst UI, target 400000 UI"; exit $$status
+
+# Long channel from the bring-up writes alone, seeds 1 to LONG_SEEDS at the
+# build's size: every seed must lock on its first climb with clean data
+LONG_SEEDS ?= 3
+tb-long-seeds: $(TB_BIN)
+	@mkdir -p $(TB_DIR)/logs
+	@status=0; \
+	for seed in `seq 1 $(LONG_SEEDS)`; do \
+		log=$(TB_DIR)/logs/long_bringup_$${seed}.log; \
+		$(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed +TEST=long_bringup \
+			+SEED=$$seed $(filter-out +SEED=%,$(TB_PLUSARGS)) > $$log 2>&1 || status=1; \
+		lock=`sed -n 's/.*RESULT long_lock_ui=\([0-9]*\).*/\1/p' $$log`; \
+		echo "seed $$seed: lock $${lock:-none} UI, `tail -1 $$log`"; \
+		if [ -z "$$lock" ]; then status=1; fi; \
+	done; exit $$status
 
 # Detection target: dfe1 and mlse on the long channel, at least 2 million
 # symbols per SNR point, the SNR at BER 1e-4 of each and their difference
