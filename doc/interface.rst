@@ -407,11 +407,12 @@ The meaning of each field is given in the unit documents.
 
 While FFE adaptation is on and every free FFE_TAP entry is zero, as after
 reset, the free taps do not start from zero. They start from a preset that
-follows FFE_MAIN: the first post-cursor tap (position plus one) is
-``-floor(value / 2)`` of the main tap value in pam4_53g and
-``-floor(value / 8)`` in the 26.5625 GBd modes, and the others are zero. So
-FFE_TAP_LIVE reads -64 at tap 5 after reset, and a bring-up that writes
-FFE_MAIN with 199 at position 4 starts the taps at -99 there. The preset
+follows FFE_MAIN. In pam4_53g the three taps after the main position are
+``-floor(value / 2)``, ``floor(value / 8)`` and ``-floor(value / 8)`` of the
+main tap value, and in the 26.5625 GBd modes the first post-cursor tap is
+``-floor(value / 8)``. The others are zero. So FFE_TAP_LIVE reads -64, 16
+and -16 at taps 5 to 7 after reset, and a bring-up that writes FFE_MAIN with
+199 at position 4 starts those taps at -99, 24 and -24. The preset
 lets the lane lock on a long reach from the registers' reset values and
 the bring-up writes alone. Programming any free entry, or turning FFE
 adaptation off, loads FFE_TAP as written. The exact rule is in

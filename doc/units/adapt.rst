@@ -68,7 +68,7 @@ the tap with 16 more fraction bits. The bank is its upper part::
 
 At reset ``I[j] = S[j] * 2^16``, where ``S`` is the start taps of
 ``HRX_CFG_DEFAULT`` (``hrx_ffe_start_taps``, see ``doc/units/ffe.rst``), so
-tap 5 starts at -64 and the others at 0. The entries at the main position
+taps 5, 6 and 7 start at -64, 16 and -16 and the others at 0. The entries at the main position
 ``m`` and at ``m - 1`` are never updated, and the FFE ignores them because
 FFE_MAIN and FFE_PRE1 set those taps.
 

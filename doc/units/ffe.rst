@@ -77,24 +77,29 @@ the incoming configuration, and both copies reset to the start taps of
 The start taps are normally ``ffe.tap`` (FFE_TAP) as programmed. When FFE
 adaptation is on (``adapt.ffe_en``), every free entry of ``ffe.tap`` is zero
 (the entries at ``m`` and ``m - 1`` do not count) and ``m`` is at most 22,
-they are a preset instead: zero except for the first post-cursor tap::
+they are a preset instead, zero except for the first post-cursor taps. With
+``v = main_tap``::
 
-    c[m + 1] = -floor(main_tap / 2)         # pam4_53g
-    c[m + 1] = -floor(main_tap / 8)         # pam4_26g and nrz_26g
+    c[m + 1] = -floor(v / 2)       # pam4_53g
+    c[m + 2] =  floor(v / 8)       # pam4_53g, when m + 2 <= 23
+    c[m + 3] = -floor(v / 8)       # pam4_53g, when m + 3 <= 23
+    c[m + 1] = -floor(v / 8)       # pam4_26g and nrz_26g
 
 On a long reach the first post-cursor after a bare main tap is about half the
 cursor at 53.125 GBd, which closes the early DFE's eye before the targets
-carry it, and decision-directed LMS then hardly moves. The preset cancels
-it, so a lane brought up with only FFE_MAIN programmed starts adapting from
-an open eye. For example, with the reset value of FFE_MAIN (128 at position
-4) the start taps are -64 at tap 5 and zero elsewhere, and after FFE_MAIN is
-written with 199 they are -99 at tap 5.
+carry it, and decision-directed LMS then hardly moves. The preset is the
+start of the zero-forcing series of such a response, ``1 - D/2 + D^2/8 -
+D^3/8``, so a lane brought up with only FFE_MAIN programmed starts adapting
+from an open eye. For example, with the reset value of FFE_MAIN (128 at
+position 4) the start taps are -64, 16 and -16 at taps 5, 6 and 7 and zero
+elsewhere, and after FFE_MAIN is written with 199 they are -99, 24 and -24.
 
-The preset also sets the clock recovery's pull-in. In the ``FREQ`` gear the
-loop filter kicks the phase a quarter UI later after 64 blocks without a
-lobe, in lock too (``doc/units/cdr.rst``), and the loop must pull back from
-there. In the model's detector S-curve (reset levels, 30 dB) the lock
-basin ends this far beyond the lock point plus the kick:
+The preset also sets how well the clock recovery acquires. In the ``FREQ``
+gear the loop filter kicks the phase a quarter UI later after 64 blocks
+without a lobe, in lock too, and its frequency detector reads the lobes of
+the detector S-curve (``doc/units/cdr.rst``). In the model's S-curve (reset
+levels, 30 dB) the lock basin ends this far beyond the lock point plus the
+kick, for the first post-cursor tap alone:
 
 ==========  ============  ==========  ==========
 Channel     Bare main     -3/8 main   -1/2 main
@@ -105,9 +110,12 @@ long        (none)        +0.004 UI   +0.048 UI
 ==========  ============  ==========  ==========
 
 A half is the only simple fraction with room on every reach. Beyond the
-basin the long channel's S-curve has stable false zeros near half a UI,
-where the lane cannot lock. The 26.5625 GBd channels have a much smaller
-first post-cursor, hence the smaller preset there.
+basin the long channel's S-curve has stable false zeros near half a UI. With
+the first post-cursor tap alone the long channel still failed to acquire
+200 ppm at 144 symbols in ``FREQ`` (five of six runs of seeds 1 to 3 locked
+only on the second climb), and the two further taps of the series fixed all
+six. The 26.5625 GBd channels have a much smaller first post-cursor, hence
+the smaller preset there.
 ``hrx_pkg::hrx_ffe_start_taps`` computes the start taps, and ``hrx_adapt``
 uses the same function.
 
@@ -135,7 +143,7 @@ programmed taps (or back) reloads too. We keep ``lane.mode``,
 ``ffe_csr_taps`` in cycle ``t + 1`` holds the 24 taps ``c[j]`` that were
 applied to the block at s1 in cycle ``t``, that is the block now at s2. After
 reset it holds the taps of ``HRX_CFG_DEFAULT`` with its start taps (128 at
-position 4, -64 at position 5, zero elsewhere).
+position 4, -64, 16 and -16 at positions 5, 6 and 7, zero elsewhere).
 
 Timing and sideband
 -------------------
