@@ -209,9 +209,14 @@ def ffe_start_taps(cfg):
     if (not cfg["adapt"]["ffe_en"] or main > FFE_TAPS - 2
             or any(signed(ffe["tap"][j], TAP_W) for j in free)):
         return list(ffe["tap"])
-    shift = 1 if cfg["lane"]["mode"] == MODE_PAM4_53G else 3
+    value = signed(ffe["main_tap"], TAP_W)
     taps = [0] * FFE_TAPS
-    taps[main + 1] = -(signed(ffe["main_tap"], TAP_W) >> shift)
+    if cfg["lane"]["mode"] != MODE_PAM4_53G:
+        taps[main + 1] = -(value >> 3)
+        return taps
+    for offset, tap in ((1, -(value >> 1)), (2, value >> 3), (3, -(value >> 3))):
+        if main + offset < FFE_TAPS:
+            taps[main + offset] = tap
     return taps
 
 
