@@ -359,28 +359,40 @@ package hrx_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Free taps that a bank reload loads. With FFE adaptation on and no free
-  // FFE_TAP entry programmed, the first post-cursor starts at -1/2 of the main
-  // tap (-1/8 at 26.5625 GBd), which opens the early DFE's eye on long reaches.
+  // FFE_TAP entry programmed, the post-cursor taps start at -1/2, 1/8 and -1/8
+  // of the main tap (the first one at -1/8 at 26.5625 GBd), which opens the
+  // early DFE's eye on long reaches.
   typedef hrx_tap_t [HRX_FFE_TAPS-1:0] hrx_ffe_taps_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic hrx_ffe_taps_t hrx_ffe_start_taps(input hrx_cfg_t cfg);
     hrx_ffe_taps_t taps;
     logic programmed;
-    logic signed [HRX_TAP_W:0] scaled;
+    logic signed [HRX_TAP_W:0] half;
+    logic signed [HRX_TAP_W:0] eighth;
+    int first;
     programmed = 1'b0;
     for (int j = 0; j < HRX_FFE_TAPS; j++) begin
-      if (j != int'(cfg.ffe.main_pos) && j + 1 != int'(cfg.ffe.main_pos) && cfg.ffe.tap[j] != '0) begin
+      if (j != int'(cfg.ffe.main_pos) && j + 1 != int'(cfg.ffe.main_pos) &&
+          cfg.ffe.tap[j] != '0) begin
         programmed = 1'b1;
       end
     end
     if (!cfg.adapt.ffe_en || programmed || int'(cfg.ffe.main_pos) > HRX_FFE_TAPS - 2) begin
       return cfg.ffe.tap;
     end
-    scaled = {cfg.ffe.main_tap[HRX_TAP_W-1], cfg.ffe.main_tap};
-    scaled = (cfg.lane.mode == HRX_MODE_PAM4_53G) ? scaled >>> 1 : scaled >>> 3;
+    half = {cfg.ffe.main_tap[HRX_TAP_W-1], cfg.ffe.main_tap};
+    eighth = half >>> 3;
+    half = half >>> 1;
+    first = int'(cfg.ffe.main_pos) + 1;
     taps = '0;
-    taps[int'(cfg.ffe.main_pos)+1] = hrx_tap_t'(-scaled);
+    if (cfg.lane.mode != HRX_MODE_PAM4_53G) begin
+      taps[first] = hrx_tap_t'(-eighth);
+      return taps;
+    end
+    taps[first] = hrx_tap_t'(-half);
+    if (first + 1 < HRX_FFE_TAPS) taps[first+1] = hrx_tap_t'(eighth);
+    if (first + 2 < HRX_FFE_TAPS) taps[first+2] = hrx_tap_t'(-eighth);
     return taps;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -123,9 +123,12 @@ module hrx_adapt_engine_tb
       if (i != main && i != main - 1 && cfg.ffe.tap[i] != 0) programmed = 1'b1;
     end
     if (!cfg.adapt.ffe_en || programmed || main > TAPS - 2) return longint'(cfg.ffe.tap[j]);
-    if (j != main + 1) return 0;
     scaled = int'(cfg.ffe.main_tap);
-    return -longint'(floor_div(scaled, cfg.lane.mode == HRX_MODE_PAM4_53G ? 1 : 3));
+    if (cfg.lane.mode != HRX_MODE_PAM4_53G) return j == main + 1 ? -floor_div(scaled, 3) : 0;
+    if (j == main + 1) return -floor_div(scaled, 1);
+    if (j == main + 2) return floor_div(scaled, 3);
+    if (j == main + 3) return -floor_div(scaled, 3);
+    return 0;
   endfunction
 
   function automatic bit start_differs(input hrx_cfg_t old_cfg, input hrx_cfg_t new_cfg);
