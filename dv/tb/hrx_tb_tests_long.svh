@@ -16,9 +16,13 @@ localparam logic [6:0] LongClimbEvents = 7'b110_1110;
 task automatic long_bring_up(input int main, output int main_tap);
   int from_file;
   from_file = hrx_tb_prepare_taps("dv/tests/cases/channel/long_taps.txt", tx_mode, main);
-  main_tap = hrx_tb_tap(main);
-  note($sformatf("FFE_MAIN %0d at position %0d from %s, free taps at their reset value",
-                 main_tap, main, from_file ? "the channel's taps file" : "the testbench solver"));
+  main_tap  = hrx_tb_tap(main);
+  note($sformatf(
+       "FFE_MAIN %0d at position %0d from %s, free taps at their reset value",
+       main_tap,
+       main,
+       from_file ? "the channel's taps file" : "the testbench solver"
+       ));
 
   apb_write(AddrMode, 32'(tx_mode));
   apb_write(AddrDetect, 32'(detect));
@@ -59,8 +63,11 @@ task automatic test_long_bringup();
   string text;
 
   channel_name = "long";
-  if (hrx_tb_load_channel("dv/tests/cases/channel/long.txt", 0) == 0 ||
-      hrx_tb_load_channel("dv/tests/cases/channel/long_26g.txt", 1) == 0) begin
+  if (hrx_tb_load_channel(
+          "dv/tests/cases/channel/long.txt", 0
+      ) == 0 || hrx_tb_load_channel(
+          "dv/tests/cases/channel/long_26g.txt", 1
+      ) == 0) begin
     check(1'b0, "long_bringup_setup", "channel files of long not found");
     return;
   end
@@ -84,15 +91,18 @@ task automatic test_long_bringup();
   signal_on();
   wait_lock(int'(climb_cycles), locked, lock_cycle);
   apb_read(AddrIrqStatus, events);
+  if (lock_cycle < 0) lock_cycle = cycle;
   check(locked, "long_bringup_lock", $sformatf(
-        "lock after %0d UI (%0d cycles) from signal detect, first climb ends by %0d cycles",
+        "%s after %0d UI (%0d cycles) from signal detect, first climb ends by %0d cycles",
+        locked ? "lock" : "no lock",
         (lock_cycle - sigdet_cycle) * SYMBOLS,
         lock_cycle - sigdet_cycle,
         climb_cycles
         ));
   check((events[6:0] & LongClimbEvents) == '0, "long_bringup_first_climb", $sformatf(
         "IRQ_STATUS 0x%02h after lock, no loss of lock, loss of signal or timeout may be set",
-        events[6:0]));
+        events[6:0]
+        ));
   if (!locked) return;
   $display("RESULT long_lock_ui=%0d cycles=%0d ppm=%0.0f", (lock_cycle - sigdet_cycle) * SYMBOLS,
            lock_cycle - sigdet_cycle, ppm);
@@ -105,8 +115,15 @@ task automatic test_long_bringup();
         "long_bringup_no_relock", $sformatf(
         "STATUS 0x%08h, IRQ_STATUS 0x%02h after the data run", status, events[6:0]));
   check(hrx_sb_stat("errors") == 0.0 && hrx_sb_stat("bits") > 0.0, "long_bringup_all_data",
-        $sformatf("%0.0f bit errors in %0.0f bits since signal detect", hrx_sb_stat("errors"),
-                  hrx_sb_stat("bits")));
+        $sformatf(
+        "%0.0f bit errors in %0.0f bits since signal detect",
+        hrx_sb_stat(
+            "errors"
+        ),
+        hrx_sb_stat(
+            "bits"
+        )
+        ));
   text = "";
   for (int j = 0; j < 24; j++) begin
     apb_read(AddrFfeTapLive + 12'(4 * j), value);
