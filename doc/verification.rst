@@ -250,7 +250,8 @@ main list.
 
 ``adapt_converge`` loads the long channel itself, whatever ``CHANNEL`` says,
 programs the main tap and the first precursor from ``long_taps.txt`` and
-leaves the 22 free taps at their reset value of 0. After lock it runs four
+writes the 22 free taps as 0, so they start from the post-cursor preset of
+``doc/units/ffe.rst``. After lock it runs four
 quarters of 6,000 blocks at 144 symbols (54,000 at 16, the same time in UI)
 with every setting at its reset value. The reference is
 ``dv/tests/cases/adapt/converged_long.txt``, written by ``make model``. For
@@ -261,6 +262,12 @@ and computes, for the solution and for FFE_TAP_LIVE, the error power at the
 FFE output against adapted branch targets (residual intersymbol interference
 at every lag except the cursor and the first post-cursor, plus the noise
 through the taps, at the run's SNR).
+
+From the post-cursor preset the FFE keeps most of the first post-cursor
+(tap 5 ends near -97, against -34 in the solution) instead of handing it to
+the branch targets, because the error surface is almost flat along that
+trade. The larger taps carry more input noise, which is most of the excess
+in the runs below.
 
 We measure the distance as this excess error power rather than tap by tap.
 The first post-cursor tap trades against the branch targets, so the error
@@ -331,37 +338,89 @@ fixed at the cursor, the climb of ``doc/units/seq.rst``, no clock recovery)
 the taps converge by 1,200 blocks on the short channel at the reset step size
 (``mu_ffe`` 10). On mid they need ``mu_ffe`` 7 to converge within 1,800
 blocks, and at 10 they still leave 17 % of early decisions wrong after
-5,400. On the long channel this loop does not converge within 9,000 blocks,
-because the early-DFE eye is closed before the branch targets have learned
-the first post-cursor (35 % of early decisions wrong when the FFE step
-begins). The lane itself does better, as the table shows: it locks on the
-long channel from the reset taps after several climbs, with the adapted
-state carried from one climb to the next.
+5,400. On the long channel this loop does not converge within 9,000 blocks
+from zero free taps, because the early-DFE eye is closed before the branch
+targets have learned the first post-cursor (35 % of early decisions wrong
+when the FFE step begins). That is why the free taps start from the
+post-cursor preset when none is programmed. From the preset the lane locks
+on the long channel on its first climb, as the table shows.
 
 ==================================================================  ================================================
 Run                                                                 Result
 ==================================================================  ================================================
-``make adapt_converge BUILD_SIZE=reduced``                          lock after 195,359 cycles (3,125,744 UI) from
-                                                                    signal detect, excess 0.59 LSB^2 over the LMS
-                                                                    solution (7.44 LSB^2) at 0.0156 UI, largest tap
-                                                                    difference 1.8 LSB, mean phase by quarter
-                                                                    0.0317, 0.0246, 0.0210 and 0.0183 UI (walk
-                                                                    -0.0027 UI), no bit error after
-``make adapt_converge BUILD_SIZE=reduced SEED=2``                   lock after 80,151 cycles (1,282,416 UI), excess
-                                                                    0.52 LSB^2, mean phase by quarter 0.0409, 0.0287,
-                                                                    0.0225 and 0.0192 UI (walk -0.0033 UI), no bit
-                                                                    error after
+``make adapt_converge BUILD_SIZE=reduced``                          lock after 21,779 cycles (348,464 UI) from
+                                                                    signal detect, on the first climb, excess 1.67
+                                                                    LSB^2 over the LMS solution (7.94 LSB^2) at
+                                                                    -0.0078 UI, largest tap difference 53.8 LSB,
+                                                                    mean phase by quarter -0.0007, -0.0047, -0.0053
+                                                                    and -0.0049 UI (walk 0.0004 UI), no bit error
+                                                                    after
+``make adapt_converge BUILD_SIZE=reduced SEED=2``                   lock after 21,779 cycles, excess 1.31 LSB^2,
+                                                                    largest tap difference 54.8 LSB, mean phase by
+                                                                    quarter -0.0012, -0.0040, -0.0058 and -0.0055
+                                                                    UI (walk 0.0003 UI), no bit error after
 ``make single_level BUILD_SIZE=reduced``                            59 checks pass. In 8 runs no FFE_TAP_LIVE or
                                                                     LVL_TARGET_LIVE entry changed (56 tap and 96
-                                                                    level read pairs) and CDR_FREQ moved by 768 to
-                                                                    4,864 against a limit of 51,520
+                                                                    level read pairs) and CDR_FREQ moved by 256 to
+                                                                    9,984 against a limit of 51,520
 ``make commit_tables BUILD_SIZE=reduced``                           43 checks pass, no bit error across 11 DETECT
-                                                                    commits and 2 MODE commits, relock after 50,690
-                                                                    cycles (nrz_26g) and 21,760 (pam4_53g)
+                                                                    commits and 2 MODE commits, relock after 79,620
+                                                                    cycles (nrz_26g, see nrz-slow-acquisition in
+                                                                    ``dv/known_issues.txt``) and 21,760 (pam4_53g)
 ==================================================================  ================================================
 
 These runs are at 16 symbols, the size at which CI runs them, with seed 1
 unless given. None has been run at 144 symbols.
+
+Long-channel bring-up
+~~~~~~~~~~~~~~~~~~~~~
+
+``long_bringup`` is in ``dv/tb/hrx_tb_tests_long.svh`` and its name in
+``TB_TESTS_LONG``. CI runs it at both sizes with seed 1. It loads the long
+channel itself and programs only what the requirements' firmware bring-up
+writes: MODE, DETECT, LANE_CTRL with the precoding bit, FFE_MAIN (the main
+tap of ``long_taps.txt``, 199 at position 4), CDR_KP and CDR_KI at their
+reset values, IRQ_ENABLE.lock and COMMIT. At 16 symbols it lowers CDR_KP and
+CDR_KI by 3 and multiplies the sequencer timers and the watchdog by 9, as
+``doc/interface.rst`` asks of the software of the reduced build. Every other
+register keeps its reset value, so the free FFE taps start from the
+post-cursor preset. The transmitter runs at 200 ppm unless ``PPM`` is
+given, and the scoreboard checks every valid block from the first one.
+
+==============================  ===============================================================
+Check                           Rule
+==============================  ===============================================================
+``long_bringup_idle``           STATUS shows WAIT_SD and no lock before signal detect
+``long_bringup_lock``           the lock interrupt within the first climb: ``TF + TP + 3 TA``
+                                blocks and 16 DETECT windows from signal detect, plus 64 cycles
+``long_bringup_first_climb``    no loss of lock, loss of signal or timeout in IRQ_STATUS
+``long_bringup_after_*``        ``DATA_CYCLES`` times ``144 / SYMBOLS`` blocks after lock without
+                                a bit error or a ``pcs_valid`` drop
+``long_bringup_no_relock``      STATUS.lock still set, and no second lock, loss of lock, loss of
+                                signal or timeout since
+``long_bringup_all_data``       no bit error in any valid block since signal detect
+==============================  ===============================================================
+
+``make tb-long-seeds`` runs it for seeds 1 to ``LONG_SEEDS`` (3) at the
+build's size and prints each lock time.
+
+======================================================================  ===========================================
+Run                                                                     Result
+======================================================================  ===========================================
+``make tb-long-seeds BUILD_SIZE=full`` and the same with ``PPM=-200``   every seed locks on its first climb after
+                                                                        352,944 UI (2,451 cycles) from signal
+                                                                        detect, no bit error (6 runs)
+``make tb-long-seeds BUILD_SIZE=reduced`` and the same with             every seed locks on its first climb after
+``PPM=-200``                                                            348,464 UI (21,779 cycles), no bit error
+                                                                        (6 runs)
+======================================================================  ===========================================
+
+Both lock times are those of a clean climb: the sequencer's timers and two
+DETECT windows after signal detect is debounced. Before the preset the lane
+locked on the long channel only after several climbs. With a first
+post-cursor tap of half the main tap alone it locked on the first climb at
+16 symbols, but at 144 symbols and 200 ppm the frequency detector did not
+pull in and the climb timed out.
 
 Monitor tests
 ~~~~~~~~~~~~~

@@ -97,25 +97,19 @@ elsewhere, and after FFE_MAIN is written with 199 they are -99, 24 and -24.
 The preset also sets how well the clock recovery acquires. In the ``FREQ``
 gear the loop filter kicks the phase a quarter UI later after 64 blocks
 without a lobe, in lock too, and its frequency detector reads the lobes of
-the detector S-curve (``doc/units/cdr.rst``). In the model's S-curve (reset
-levels, 30 dB) the lock basin ends this far beyond the lock point plus the
-kick, for the first post-cursor tap alone:
+the detector S-curve (``doc/units/cdr.rst``). With a bare main tap the kick
+leaves the lock basin of the S-curve on every reach of the model, and on
+the long reach the S-curve also has stable false zeros near half a UI,
+where the lane sits until the climb times out. A first post-cursor tap of
+about half the main tap keeps the kick inside the basin on all three
+reaches, which a smaller fraction such as 3/8 does not on the long one. With
+that tap alone the long reach still acquired 200 ppm poorly at 144 symbols,
+and the two further taps of the series cleared it (``long_bringup`` in
+``doc/verification.rst``). On the short reach the preset over-equalizes and
+the loop settles early of the cursor, so firmware for short reaches should
+program FFE_TAP. The 26.5625 GBd channels have a much smaller first
+post-cursor, hence the smaller preset there.
 
-==========  ============  ==========  ==========
-Channel     Bare main     -3/8 main   -1/2 main
-==========  ============  ==========  ==========
-short       -0.075 UI     +0.169 UI   +0.058 UI
-mid         -0.098 UI     +0.085 UI   +0.086 UI
-long        (none)        +0.004 UI   +0.048 UI
-==========  ============  ==========  ==========
-
-A half is the only simple fraction with room on every reach. Beyond the
-basin the long channel's S-curve has stable false zeros near half a UI. With
-the first post-cursor tap alone the long channel still failed to acquire
-200 ppm at 144 symbols in ``FREQ`` (five of six runs of seeds 1 to 3 locked
-only on the second climb), and the two further taps of the series fixed all
-six. The 26.5625 GBd channels have a much smaller first post-cursor, hence
-the smaller preset there.
 ``hrx_pkg::hrx_ffe_start_taps`` computes the start taps, and ``hrx_adapt``
 uses the same function.
 

@@ -109,7 +109,7 @@ tb-long-seeds: $(TB_BIN)
 	@mkdir -p $(TB_DIR)/logs
 	@status=0; \
 	for seed in `seq 1 $(LONG_SEEDS)`; do \
-		log=$(TB_DIR)/logs/long_bringup_$${seed}.log; \
+		log=$(TB_DIR)/logs/long_bringup_$${seed}$(if $(PPM),_$(PPM)).log; \
 		$(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed +TEST=long_bringup \
 			+SEED=$$seed $(filter-out +SEED=%,$(TB_PLUSARGS)) > $$log 2>&1 || status=1; \
 		lock=`sed -n 's/.*RESULT long_lock_ui=\([0-9]*\).*/\1/p' $$log`; \
