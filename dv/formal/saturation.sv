@@ -494,10 +494,12 @@ module saturation_adapt
   end
 
   // No reload and no leakage, which would pull a tap towards zero against
-  // its gradient. Step size, decimation, gear and sign-sign stay free.
+  // its gradient. Step size, decimation, gear and sign-sign stay free. The
+  // post-cursor preset follows the main tap value, so that is held too.
   always_comb begin
     assume (csr_lane_cfg.lane.mode == HRX_CFG_DEFAULT.lane.mode);
     assume (csr_lane_cfg.ffe.main_pos == HRX_CFG_DEFAULT.ffe.main_pos);
+    assume (csr_lane_cfg.ffe.main_tap == HRX_CFG_DEFAULT.ffe.main_tap);
     assume (csr_lane_cfg.ffe.tap == HRX_CFG_DEFAULT.ffe.tap);
     assume (csr_lane_cfg.adapt.ffe_en);
     assume (csr_lane_cfg.adapt.leak == '0);
