@@ -333,8 +333,9 @@ from the commit to 76 cycles after lock must be free of errors.
 Convergence figures
 ~~~~~~~~~~~~~~~~~~~
 
-In the model's closed loop from the reset taps (144 symbols, 30 dB, phase
-fixed at the cursor, the climb of ``doc/units/seq.rst``, no clock recovery)
+In the model's closed loop from zero free taps with the earlier coarse gear
+(``mu_ffe - 2``) (144 symbols, 30 dB, phase fixed at the cursor, the climb of
+``doc/units/seq.rst``, no clock recovery)
 the taps converge by 1,200 blocks on the short channel at the reset step size
 (``mu_ffe`` 10). On mid they need ``mu_ffe`` 7 to converge within 1,800
 blocks, and at 10 they still leave 17 % of early decisions wrong after
