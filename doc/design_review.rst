@@ -41,7 +41,7 @@ test does not exist yet, the last column says so.
        folded into the loop filter.
      - Loop analysis of ``make model``, ``top_sj`` in pam4_53g. ``make
        synth`` before placement: TI-ADC +451 ps, FFE slice +951 ps, FFE
-       +348 ps, phase detector +814 ps, loop filter +587 ps. The early DFE
+       +339 ps, phase detector +814 ps, loop filter +587 ps. The early DFE
        at 144 symbols has no whole-stage figure.
    * - 3
      - Tracking in the 26.5625 GBd modes. The same 9 cycles last 49 ns, and

@@ -96,7 +96,7 @@ build folder, with the scripts as described above.
 Unit          Cells    Area (um2)  Worst slack  Worst path
 ============  =======  ==========  ===========  ================================================================
 ffe_slice     9,011    1,066.9     +951 ps      tap input, product, compressor tree, ``sum_s2``
-ffe           6,934    1,069.2     +348 ps      ``cfg_epoch``, tap select, buffer tree, slice tap input
+ffe           8,869    1,261.1     +339 ps      ``cfg_epoch``, tap select, buffer tree, slice tap input
 tiadc         209,801  27,262.6    +451 ps      ``update_mu_s4``, gain step shift, saturating add, ``gain_res``
 pd            8,986    1,076.1     +814 ps      ``cfg_epoch``, mask select, term tree, ``pd_lf_cs_s5``
 lf            2,693    355.3       +587 ps      configuration copy (gear), frequency add, ``freq_s6``
@@ -106,7 +106,7 @@ out           5,562    1,069.7     +829 ps      ``ts_wrap_fwd_s1``, UI counter a
 mlse_step     8,741    1,057.4     +1,041 ps    early sample, branch metric, ``bm``
 mlse_engine   1,190    149.6       +958 ps      last step's path metric, ``engine_lowconf``
 mlse_window   50,596   18,441.9    +2,485 ps    ``window_y``, delay line
-adapt         23,186   3,230.3     +308 ps      configuration copy, integrator update, ``integrator_q``
+adapt         24,589   3,357.0     +306 ps      round phase, integrator select and update, ``integrator_q``
 mon           274,792  38,819.2    +314 ps      ``u_snr.symbols_q``, SNR ratio, ``u_snr.ratio_q``
 ============  =======  ==========  ===========  ================================================================
 
@@ -136,7 +136,7 @@ histogram RAMs are flops here) and the 16 FFE slices 144,000. That is about
 
 The full-width FFE fits only unit by unit. Flat it is 1,304,518 cells. The
 slice (9,011 cells) has been laid out on its own (``make pnr UNIT=ffe_slice``).
-The FFE's own level is 6,934 cells plus 144 slice blocks, which is small
+The FFE's own level is 8,869 cells plus 144 slice blocks, which is small
 enough, but ``syn/pnr.sh`` does not yet build the slice abstract that such a
 run needs, so it has not been tried.
 

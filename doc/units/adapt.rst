@@ -247,10 +247,12 @@ the reduced build, and lane ``i`` serves the used symbol among ``8i`` to
 ``8i + 7``. No stage holds more than one narrow product or one adder tree.
 
 Mapped on its own at full size with ``make synth UNIT=adapt`` (ASAP7 RVT,
-slow corner, 2,604 ps, before placement), the unit has 23,186 cells and
-3,230 um2 and meets setup with +308 ps. The worst path runs from
-``mu_ffe`` in the configuration copy through the step shift with rounding,
-the three-input add and the saturation, and fans out to all 24 integrators.
+slow corner, 2,604 ps, before placement), the unit has 24,589 cells and
+3,357 um2 and meets setup with +306 ps. The worst path runs from the round
+phase through the selection of the integrator being updated, the step with
+rounding, the three-input add and the saturation, and fans out to all 24
+integrators. The start taps of the preset are formed from the configuration
+beside this path and only select the reload value.
 
 Checker
 -------
