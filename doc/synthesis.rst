@@ -214,7 +214,7 @@ more than 25 hours of routing.
 
 The full-width FFE fits only unit by unit. Flat it is 1,304,518 cells. The
 slice (9,011 cells) has been laid out on its own (``make pnr UNIT=ffe_slice``).
-The FFE's own level is 6,934 cells plus 144 slice blocks, which is small
+The FFE's own level is 8,869 cells plus 144 slice blocks, which is small
 enough, but ``syn/pnr.sh`` does not yet build the slice abstract that such a
 run needs, so it has not been tried.
 
