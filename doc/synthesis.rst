@@ -110,7 +110,8 @@ Each unit alone at full size, ASAP7 RVT slow corner, 2,604 ps, before
 placement, from ``make synth UNIT=<unit>`` with the scripts as described
 above. The rows were measured in three build folders (the level unit's
 rows, the early DFE's rows with ``mlse``, and every other unit in one run
-with ``SYNTH_JOBS=2``), which were then put together in one folder, where
+with ``SYNTH_JOBS=2``, the ``ffe`` and ``adapt`` rows again after the
+start-tap preset), which were then put together in one folder, where
 ``make synth UNIT="lf top"`` ran again and ``make synth-lane`` added up the
 lane. Cells are standard cells and exclude the instances of other units,
 and the area includes the macros.
@@ -119,7 +120,7 @@ and the area includes the macros.
 Unit          Cells    Macros  Area (um2)  Worst slack  Worst path (start, end)
 ============  =======  ======  ==========  ===========  ===============================================================
 ffe_slice     9,011    0       1,066.9     +952 ps      ``ffe_slice_tap_s1`` input, ``sum_s2``
-ffe           6,934    0       1,069.2     +348 ps      ``u_cfg_copy.cfg_epoch``, slice tap input ``ffe_slice_tap_s1``
+ffe           8,869    0       1,261.1     +339 ps      ``u_cfg_copy.cfg_epoch``, slice tap input ``ffe_slice_tap_s1``
 tiadc         209,801  0       27,262.6    +451 ps      ``update_mu_s4``, ``gain_res``
 pd            8,986    0       1,076.1     +814 ps      ``u_cfg_copy.cfg_epoch``, ``pd_lf_cs_s5``
 lvl_error     361      0       35.6        +1,863 ps    ``sym``, ``exceeds`` (target select, error, compare)
@@ -136,7 +137,7 @@ mlse_slicer   1,004    0       108.0       +1,773 ps    ``y``, ``esign_map`` (th
 mlse_dfe_cell 32       0       4.2         +2,502 ps    ``later_map``, ``composed_map``
 mlse_dfe      9,918    0       1,529.5     +304 ps      mode copy, decision of symbol 128 (form select, slicer, 7 prefix cells, resolution)
 mlse          32,372   0       11,318.1    +374 ps      ``ffe_mlse_side_s3.epoch``, early DFE model (setup 2,218 ps)
-adapt         23,186   0       3,230.3     +308 ps      ``u_cfg_copy.cfg_local``, ``integrator_q``
+adapt         24,589   0       3,357.0     +306 ps      ``phase_q``, ``integrator_q`` (integrator select and update)
 mon           129,908  4       17,860.9    +404 ps      ``u_snr.symbols_q``, ``u_snr.ratio_q``
 top           16       0       2.8         +264 ps      ``u_tiadc`` side output, ``u_ffe`` side input
 ============  =======  ======  ==========  ===========  ===============================================================
@@ -186,13 +187,13 @@ prefix cells, 6 engines and 288 trellis steps:
 =================================  ==========  ==========  ======
 Lane                               Cells       Area (um2)  Macros
 =================================  ==========  ==========  ======
-Whole lane, 144 symbols            4,588,620   575,154.5   4
+Whole lane, 144 symbols            4,591,958   575,473.1   4
 =================================  ==========  ==========  ======
 
 The 144 FFE slices are 1,297,584 of these cells and the 288 trellis steps
 2,517,408. Every unit meets 2,604 ps before placement, the thinnest being
 the level unit (+204 ps), the top's own level (+264 ps), the early DFE
-(+304 ps) and the adaptation engine (+308 ps).
+(+304 ps) and the adaptation engine (+306 ps).
 
 Fit on the build machine
 ------------------------

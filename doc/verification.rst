@@ -398,15 +398,9 @@ Run                                                                 Result
                                                                     level read pairs) and CDR_FREQ moved by 256 to
                                                                     9,984 against a limit of 51,520
 ``make commit_tables BUILD_SIZE=reduced``                           43 checks pass, no bit error across 11 DETECT
-<<<<<<< HEAD
                                                                     commits and 2 MODE commits, relock after 21,760
                                                                     cycles in both nrz_26g and pam4_53g (50,690 in
                                                                     nrz_26g before the NRZ loop was opened in FREQ)
-=======
-                                                                    commits and 2 MODE commits, relock after 79,620
-                                                                    cycles (nrz_26g, see nrz-slow-acquisition in
-                                                                    ``dv/known_issues.txt``) and 21,760 (pam4_53g)
->>>>>>> long
 ==================================================================  ================================================
 
 These runs are at 16 symbols, the size at which CI runs them, with seed 1
