@@ -736,6 +736,7 @@ endfunction
 `HRX_TB_GROUP(adapt)
 `HRX_TB_GROUP(mon)
 `HRX_TB_GROUP(nrz)
+`HRX_TB_GROUP(long)
 
 // Power-up, then the test's own process takes over. We return only when no
 // process took the name.
