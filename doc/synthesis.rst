@@ -352,7 +352,8 @@ Unit      Size          Cells  Area (um2)  WC setup  WC hold  BC setup  BC hold 
 The sequencer has no size parameter, so it is the same at every build size.
 The loop filter was laid out before the change that opens its loop in NRZ
 frequency acquisition, and has not been laid out again since. The RTL of
-the other three is unchanged.
+the other three has not changed since, apart from a package function that
+they do not use.
 
 The hold slack of every unit rests on the buffers of the uncapped repair
 above. The phase detector and the register file get a larger core
