@@ -22,20 +22,20 @@ epoch, timestamp marker, detect setting) travels beside it.
                   trims    taps (adapt)        mon observes y, decisions, errors, pcs_*
                                                seq controls gears, freezes and lock
 
-=====  ==============  ===============================================================
-Stage  Unit            What happens
-=====  ==============  ===============================================================
-s1     ``hrx_tiadc``   per-slice offset and gain correction, straight from the port
-s2-s3  ``hrx_ffe``     24-tap FFE, 7x9 products into one carry-save sum, round to 8 bits
-s4     ``hrx_mlse``    loop-unrolled 1-tap DFE with speculative error signs
-s5     ``hrx_pd``      Mueller-Muller terms reduced to carry-save form
-s5     ``hrx_lvl``     errors and target adaptation, the target table for s4
-s6     ``hrx_lf``      final detector addition, PI filter, frequency integrator
-s7     ``hrx_lf``      PI code generator with slew limit and wrap
-s5-s53 ``hrx_mlse``    Viterbi engines, one trellis step per stage (mlse blocks only)
-s56    ``hrx_mlse``    final decisions, 52 cycles after the early ones
-s57-60 ``hrx_out``     precode inversion, Gray decode, NRZ packing, PCS registers
-=====  ==============  ===============================================================
+======  ==============  ===============================================================
+Stage   Unit            What happens
+======  ==============  ===============================================================
+s1      ``hrx_tiadc``   per-slice offset and gain correction, straight from the port
+s2-s3   ``hrx_ffe``     24-tap FFE, 7x9 products into one carry-save sum, round to 8 bits
+s4      ``hrx_mlse``    loop-unrolled 1-tap DFE with speculative error signs
+s5      ``hrx_pd``      Mueller-Muller terms reduced to carry-save form
+s5      ``hrx_lvl``     errors and target adaptation, the target table for s4
+s6      ``hrx_lf``      final detector addition, PI filter, frequency integrator
+s7      ``hrx_lf``      PI code generator with slew limit and wrap
+s5-s53  ``hrx_mlse``    Viterbi engines, one trellis step per stage (mlse blocks only)
+s56     ``hrx_mlse``    final decisions, 52 cycles after the early ones
+s57-60  ``hrx_out``     precode inversion, Gray decode, NRZ packing, PCS registers
+======  ==============  ===============================================================
 
 The final decisions come 52 cycles after the early ones because that is what
 the Viterbi engines need (a cycle for the next block's look-ahead, 12 warm-up,

@@ -359,41 +359,41 @@ eye_active, ts_valid, seq_state, commit_busy, epoch). ``timeout`` is sticky unti
 Shadowed configuration
 ~~~~~~~~~~~~~~~~~~~~~~
 
-======  =================  ======  ======================================================  ================
-Offset  Name               Type    Fields                                                  Reset
-======  =================  ======  ======================================================  ================
-0x040   MODE               RW-S    [1:0] mode                                              0 (pam4_53g)
-0x044   DETECT             RW-S    [1:0] detect                                            1 (dfe1)
-0x048   LANE_CTRL          RW-S    [0] precode, [1] gray, [15:8] lowconf_margin            0x0802
-0x04C   FFE_MAIN           RW-S    [4:0] position, [24:16] main tap value                  0x0080_0004
-0x050   FFE_PRE1           RW-S    [8:0] first-precursor value                             0
-0x054   CDR_KP             RW-S    [4:0] proportional shift                                8
-0x058   CDR_KI             RW-S    [4:0] integral shift                                    16
-0x05C   CDR_CTRL           RW-S    [3:0] acq_gear, [11:8] slew, [23:16] min_trans          0x0008_0802
-0x060   CDR_PDMASK         RW-S    [15:0] transition pattern mask                          0x7BDE
-0x064   ADAPT_CTRL         RW-S    [0] tiadc_offset_en, [1] tiadc_gain_en,                 0x303B
+======  =================  ======  ========================================================  ================
+Offset  Name               Type    Fields                                                    Reset
+======  =================  ======  ========================================================  ================
+0x040   MODE               RW-S    [1:0] mode                                                0 (pam4_53g)
+0x044   DETECT             RW-S    [1:0] detect                                              1 (dfe1)
+0x048   LANE_CTRL          RW-S    [0] precode, [1] gray, [15:8] lowconf_margin              0x0802
+0x04C   FFE_MAIN           RW-S    [4:0] position, [24:16] main tap value                    0x0080_0004
+0x050   FFE_PRE1           RW-S    [8:0] first-precursor value                               0
+0x054   CDR_KP             RW-S    [4:0] proportional shift                                  8
+0x058   CDR_KI             RW-S    [4:0] integral shift                                      16
+0x05C   CDR_CTRL           RW-S    [3:0] acq_gear, [11:8] slew, [23:16] min_trans            0x0008_0802
+0x060   CDR_PDMASK         RW-S    [15:0] transition pattern mask                            0x7BDE
+0x064   ADAPT_CTRL         RW-S    [0] tiadc_offset_en, [1] tiadc_gain_en,                   0x303B
                                    [2] tiadc_skew_en, [3] lvl_en, [4] ffe_en, [5] tgt_en,
                                    [8] ffe_sign_sign, [15:12] decim
-0x068   ADAPT_MU           RW-S    [3:0] mu_tiadc, [7:4] mu_lvl, [11:8] mu_ffe,            0x0C9A8A
+0x068   ADAPT_MU           RW-S    [3:0] mu_tiadc, [7:4] mu_lvl, [11:8] mu_ffe,              0x0C9A8A
                                    [15:12] mu_tgt, [19:16] mu_skew, [23:20] leak
-0x06C   SEQ_SD             RW-S    [15:0] signal-detect debounce, blocks                   16
-0x070   SEQ_FREQ           RW-S    [19:0] frequency acquisition time, blocks               1024
-0x074   SEQ_PHASE          RW-S    [19:0] phase acquisition time, blocks                   512
-0x078   SEQ_ADAPT          RW-S    [19:0] time per adaptation step, blocks                 256
-0x07C   SEQ_WATCHDOG       RW-S    [23:0] acquisition watchdog, blocks                     16384
-0x080   LOCK_CTRL          RW-S    [3:0] window (log2 blocks), [7:4] good windows,         0x0012_0326,
-                                   [11:8] fail windows, [23:16] error magnitude            0x0012_0329 at
-                                                                                           16 symbols
-0x084   LOCK_LIMIT         RW-S    [15:0] errors allowed per window                        960
-0x088   TS_CTRL            RW-S    [2:0] pi_delay                                          2
-0x08C   EYE_PI_OFFSET      RW-S    [6:0] signed PI offset                                  0
-0x090   EYE_LVL_OFFSET     RW-S    [7:0] signed level offset, FFE output LSBs              0
-0x094   EYE_CTRL           RW-S    [0] enable, [15:8] burst, blocks, [31:16] dwell, blocks 0x0400_1000
-0x098   MON_CTRL           RW-S    [1:0] PRBS (0 off, 1 PRBS7, 2 PRBS15, 3 PRBS31),        0x80
+0x06C   SEQ_SD             RW-S    [15:0] signal-detect debounce, blocks                     16
+0x070   SEQ_FREQ           RW-S    [19:0] frequency acquisition time, blocks                 1024
+0x074   SEQ_PHASE          RW-S    [19:0] phase acquisition time, blocks                     512
+0x078   SEQ_ADAPT          RW-S    [19:0] time per adaptation step, blocks                   256
+0x07C   SEQ_WATCHDOG       RW-S    [23:0] acquisition watchdog, blocks                       16384
+0x080   LOCK_CTRL          RW-S    [3:0] window (log2 blocks), [7:4] good windows,           0x0012_0326,
+                                   [11:8] fail windows, [23:16] error magnitude              0x0012_0329 at
+                                                                                             16 symbols
+0x084   LOCK_LIMIT         RW-S    [15:0] errors allowed per window                          960
+0x088   TS_CTRL            RW-S    [2:0] pi_delay                                            2
+0x08C   EYE_PI_OFFSET      RW-S    [6:0] signed PI offset                                    0
+0x090   EYE_LVL_OFFSET     RW-S    [7:0] signed level offset, FFE output LSBs                0
+0x094   EYE_CTRL           RW-S    [0] enable, [15:8] burst, blocks, [31:16] dwell, blocks   0x0400_1000
+0x098   MON_CTRL           RW-S    [1:0] PRBS (0 off, 1 PRBS7, 2 PRBS15, 3 PRBS31),          0x80
                                    [2] raw symbols, [7:4] SNR window (log2 blocks)
-0x100   FFE_TAP[j]         RW-S    [8:0] free tap j, j = 0..23 at 0x100 + 4j                0
-0x180   LVL_TARGET[i]      RW-S    [9:0] target t(a, p), i = 4a + p at 0x180 + 4i           see below
-======  =================  ======  ======================================================  ================
+0x100   FFE_TAP[j]         RW-S    [8:0] free tap j, j = 0..23 at 0x100 + 4j                  0
+0x180   LVL_TARGET[i]      RW-S    [9:0] target t(a, p), i = 4a + p at 0x180 + 4i             see below
+======  =================  ======  ========================================================  ================
 
 The fields map one to one onto ``hrx_cfg_t`` in ``hrx_pkg``. Its function
 ``hrx_cfg_default(SYMBOLS)`` gives the reset values of a build, which are

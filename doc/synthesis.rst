@@ -116,31 +116,31 @@ start-tap preset), which were then put together in one folder, where
 lane. Cells are standard cells and exclude the instances of other units,
 and the area includes the macros.
 
-============  =======  ======  ==========  ===========  ===============================================================
-Unit          Cells    Macros  Area (um2)  Worst slack  Worst path (start, end)
-============  =======  ======  ==========  ===========  ===============================================================
-ffe_slice     9,011    0       1,066.9     +952 ps      ``ffe_slice_tap_s1`` input, ``sum_s2``
-ffe           8,869    0       1,261.1     +339 ps      ``u_cfg_copy.cfg_epoch``, slice tap input ``ffe_slice_tap_s1``
-tiadc         209,801  0       27,262.6    +451 ps      ``update_mu_s4``, ``gain_res``
-pd            8,986    0       1,076.1     +814 ps      ``u_cfg_copy.cfg_epoch``, ``pd_lf_cs_s5``
-lvl_error     361      0       35.6        +1,863 ps    ``sym``, ``exceeds`` (target select, error, compare)
-lvl_sign_sum  1,635    0       215.6       +1,175 ps    ``term``, ``sum`` (adder tree)
-lvl           23,059   0       3,241.2     +204 ps      ``lvl_sym_s5``, ``lvl_row_step_s6`` (branch decode, sign tree, row sum)
-lf            2,676    0       356.0       +592 ps      ``u_cfg_copy.cfg_local``, ``freq_s6``
-seq           1,809    0       266.3       +1,278 ps    ``watchdog_count_q``, ``watchdog_count_q``
-csr           8,894    0       1,259.1     +1,776 ps    ``paddr`` input, ``prdata``
-out           5,562    0       1,069.7     +829 ps      ``u_ts.ts_wrap_fwd_s1``, ``u_ts.ts_ui_s2``
-mlse_step     8,741    0       1,057.4     +1,041 ps    ``sample_early`` input, ``bm``
-mlse_engine   1,142    0       149.6       +958 ps      last step's ``pm_out``, ``engine_lowconf``
-mlse_window   50,596   0       18,441.9    +2,485 ps    ``window_y``, delay line ``delayed``
-mlse_slicer   1,004    0       108.0       +1,773 ps    ``y``, ``esign_map`` (threshold compares)
-mlse_dfe_cell 32       0       4.2         +2,502 ps    ``later_map``, ``composed_map``
-mlse_dfe      9,918    0       1,529.5     +304 ps      mode copy, decision of symbol 128 (form select, slicer, 7 prefix cells, resolution)
-mlse          32,372   0       11,318.1    +374 ps      ``ffe_mlse_side_s3.epoch``, early DFE model (setup 2,218 ps)
-adapt         24,589   0       3,357.0     +306 ps      ``phase_q``, ``integrator_q`` (integrator select and update)
-mon           129,908  4       17,860.9    +404 ps      ``u_snr.symbols_q``, ``u_snr.ratio_q``
-top           16       0       2.8         +264 ps      ``u_tiadc`` side output, ``u_ffe`` side input
-============  =======  ======  ==========  ===========  ===============================================================
+=============  =======  ======  ==========  ===========  ===================================================================================
+Unit           Cells    Macros  Area (um2)  Worst slack  Worst path (start, end)
+=============  =======  ======  ==========  ===========  ===================================================================================
+ffe_slice      9,011    0       1,066.9     +952 ps      ``ffe_slice_tap_s1`` input, ``sum_s2``
+ffe            8,869    0       1,261.1     +339 ps      ``u_cfg_copy.cfg_epoch``, slice tap input ``ffe_slice_tap_s1``
+tiadc          209,801  0       27,262.6    +451 ps      ``update_mu_s4``, ``gain_res``
+pd             8,986    0       1,076.1     +814 ps      ``u_cfg_copy.cfg_epoch``, ``pd_lf_cs_s5``
+lvl_error      361      0       35.6        +1,863 ps    ``sym``, ``exceeds`` (target select, error, compare)
+lvl_sign_sum   1,635    0       215.6       +1,175 ps    ``term``, ``sum`` (adder tree)
+lvl            23,059   0       3,241.2     +204 ps      ``lvl_sym_s5``, ``lvl_row_step_s6`` (branch decode, sign tree, row sum)
+lf             2,676    0       356.0       +592 ps      ``u_cfg_copy.cfg_local``, ``freq_s6``
+seq            1,809    0       266.3       +1,278 ps    ``watchdog_count_q``, ``watchdog_count_q``
+csr            8,894    0       1,259.1     +1,776 ps    ``paddr`` input, ``prdata``
+out            5,562    0       1,069.7     +829 ps      ``u_ts.ts_wrap_fwd_s1``, ``u_ts.ts_ui_s2``
+mlse_step      8,741    0       1,057.4     +1,041 ps    ``sample_early`` input, ``bm``
+mlse_engine    1,142    0       149.6       +958 ps      last step's ``pm_out``, ``engine_lowconf``
+mlse_window    50,596   0       18,441.9    +2,485 ps    ``window_y``, delay line ``delayed``
+mlse_slicer    1,004    0       108.0       +1,773 ps    ``y``, ``esign_map`` (threshold compares)
+mlse_dfe_cell  32       0       4.2         +2,502 ps    ``later_map``, ``composed_map``
+mlse_dfe       9,918    0       1,529.5     +304 ps      mode copy, decision of symbol 128 (form select, slicer, 7 prefix cells, resolution)
+mlse           32,372   0       11,318.1    +374 ps      ``ffe_mlse_side_s3.epoch``, early DFE model (setup 2,218 ps)
+adapt          24,589   0       3,357.0     +306 ps      ``phase_q``, ``integrator_q`` (integrator select and update)
+mon            129,908  4       17,860.9    +404 ps      ``u_snr.symbols_q``, ``u_snr.ratio_q``
+top            16       0       2.8         +264 ps      ``u_tiadc`` side output, ``u_ffe`` side input
+=============  =======  ======  ==========  ===========  ===================================================================================
 
 The FFE row excludes its 144 slices, and the engine row its 48 trellis
 steps. The monitor's four macros take 1,375.9 um2 of its area. Before the
