@@ -30,8 +30,9 @@ VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Irtl/common \
 
 all: lint test elab
 
-# Lint: Verilator -Wall and slang on each shipped build
-lint: $(addprefix lint-,$(SIZES)) lint-header
+# Lint: Verilator -Wall and slang on each shipped build, and on the small
+# build of the gate-level check
+lint: $(addprefix lint-,$(SIZES) small) lint-header
 
 lint-header:
 	gcc -fsyntax-only -std=c11 -Wall -Wextra -pedantic -Werror -Isw dv/unit/csr/hrx_regs_check.c
