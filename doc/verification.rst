@@ -250,26 +250,29 @@ Test                What it checks
                     move.
 ==================  ============================================================================
 
-We ran ``detect_ber`` at 16 symbols with ``make tb-detect-ber
-BUILD_SIZE=reduced`` (seed 1) and, on a second build of the working tree a
-few minutes older, with the same binary run directly for seeds 1 to 3, and
-at 144 symbols with ``make tb-detect-ber BUILD_SIZE=full`` (seed 1). It
-fails the target in every run, by about as much as the reference model
-predicts (0.95 dB, ``doc/model.rst``).
+We ran ``detect_ber`` with ``make tb-detect-ber SEED=<n>`` at both sizes
+for seeds 1 to 3, on the release RTL (with the start-tap preset of
+``doc/units/ffe.rst``), the full build compiled with ``TB_OPT=-O1``. Only
+seed 1 at 144 symbols reaches the target, by 0.01 dB, which is well inside
+the spread between seeds. The reference model predicts 0.95 dB
+(``doc/model.rst``).
 
 =====================================================  ====  ============  ============  =======
 Build                                                  Seed  mlse at 1e-4  dfe1 at 1e-4  Gain
 =====================================================  ====  ============  ============  =======
-``make tb-detect-ber BUILD_SIZE=reduced``              1     18.91 dB      19.87 dB      0.96 dB
-older build, 16 symbols                                1     18.85 dB      19.84 dB      0.99 dB
-older build, 16 symbols                                2     18.93 dB      19.77 dB      0.84 dB
-older build, 16 symbols                                3     18.91 dB      19.82 dB      0.92 dB
-``make tb-detect-ber BUILD_SIZE=full``                 1     18.91 dB      19.89 dB      0.98 dB
+``make tb-detect-ber BUILD_SIZE=full``                 1     18.89 dB      19.90 dB      1.01 dB
+``make tb-detect-ber BUILD_SIZE=full SEED=2``          2     19.02 dB      19.82 dB      0.80 dB
+``make tb-detect-ber BUILD_SIZE=full SEED=3``          3     18.95 dB      19.79 dB      0.84 dB
+``make tb-detect-ber BUILD_SIZE=reduced``              1     18.88 dB      19.86 dB      0.98 dB
+``make tb-detect-ber BUILD_SIZE=reduced SEED=2``       2     18.97 dB      19.84 dB      0.87 dB
+``make tb-detect-ber BUILD_SIZE=reduced SEED=3``       3     18.92 dB      19.85 dB      0.93 dB
 =====================================================  ====  ============  ============  =======
 
-At 144 symbols the points were 2.19e-4 and 8.40e-5 for mlse at 18.5 and
-19.0 dB, and 1.90e-4 and 8.38e-5 for dfe1 at 19.5 and 20.0 dB, each over
-4,000,032 bits with no drop of ``pcs_valid``. At 16 symbols ``detect_short`` passes
+At 144 symbols in seed 1 the points were 2.27e-4 and 7.95e-5 for mlse at
+18.5 and 19.0 dB, and 1.80e-4 and 8.65e-5 for dfe1 at 19.5 and 20.0 dB, each
+over 4,000,032 bits with no drop of ``pcs_valid``. Before the preset the
+same runs gave 0.98 dB at 144 symbols (seed 1) and 0.84 to 0.99 dB at 16
+symbols (seeds 1 to 3). At 16 symbols ``detect_short`` passes
 with 80 dfe1 and 17 mlse bit errors in 200,000 bits each at 19.0 dB,
 ``mlse_fullscale`` passes with no bit error in 441,856 bits over 10,000
 blocks of held rails and alternating extremes, and ``detect_switch`` passes.
@@ -925,10 +928,23 @@ Tracking at 144 symbols
 These runs used the full build with every unit in the lane and FFE
 adaptation on (ADAPT_CTRL at its reset value), in pam4_53g on the mid channel
 at 30 dB with 0.2 UIpp of jitter at 2 MHz and +200 ppm. The model's loop
-analysis predicts 0.064 UI peak at 25 dB.
+analysis predicts 0.064 UI peak at 25 dB. The first table is the release
+RTL, with the start-tap preset, and the second the RTL before the preset.
 
 ==============================================  ======  =============  ===========
-Run                                             Seed    Peak error     RMS error
+Run, release RTL                                Seed    Peak error     RMS error
+==============================================  ======  =============  ===========
+``make tb-sj-seeds SEEDS=5 BUILD_SIZE=full``    1       0.0540 UI      0.0209 UI
+``make tb-sj-seeds SEEDS=5 BUILD_SIZE=full``    2       0.0589 UI      0.0217 UI
+``make tb-sj-seeds SEEDS=5 BUILD_SIZE=full``    3       0.0502 UI      0.0206 UI
+``make tb-sj-seeds SEEDS=5 BUILD_SIZE=full``    4       0.0521 UI      0.0207 UI
+``make tb-sj-seeds SEEDS=5 BUILD_SIZE=full``    5       0.0462 UI      0.0198 UI
+``make top_sj MODE=pam4_26g BUILD_SIZE=full``   1       0.1390 UI      0.0812 UI
+``make top_sj MODE=nrz_26g BUILD_SIZE=full``    1       0.1001 UI      0.0474 UI
+==============================================  ======  =============  ===========
+
+==============================================  ======  =============  ===========
+Run, before the preset                          Seed    Peak error     RMS error
 ==============================================  ======  =============  ===========
 ``make tb-sj-seeds SEEDS=5``                    1       0.0561 UI      0.0203 UI
 ``make tb-sj-seeds SEEDS=5``                    2       0.0528 UI      0.0210 UI
@@ -940,10 +956,12 @@ Run                                             Seed    Peak error     RMS error
 ``make top_sj MODE=nrz_26g``                    1       0.1006 UI      0.0483 UI
 ==============================================  ======  =============  ===========
 
-Every pam4_53g run meets the specification's 0.06 UI, the worst (seed 1) by
-0.004 UI. The 26.5625 GBd modes are reported only.
+Every pam4_53g run meets the specification's 0.06 UI. With the preset the
+worst is seed 2 at 0.0589 UI, 0.001 UI inside the target, so the margin is
+thin.The RMS figures are
+from the logs the target writes (``tb_full/logs/sj_<seed>.log``). The 26.5625 GBd modes are reported only.
 
-We checked that the sampling phase does not move while the taps adapt. A
+The phase check below was made on the RTL before the preset. We checked that the sampling phase does not move while the taps adapt. A
 copy of ``hrx_ph_block`` that prints the mean data-relative phase of every
 block was linked into the testbench for this check and not kept. For seed 1,
 with FFE adaptation on and off, the block means of the 600-block window were
