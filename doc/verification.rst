@@ -843,49 +843,46 @@ equal ``k * (60 * SYMBOLS + m)`` and must not change across relocks.
 Results
 -------
 
-These runs used the full build (144 symbols) on the RTL of the working tree
-when this table was written, each from power-up with
-``+verilator+rand+reset+2``. The lane did not yet contain the tap
-adaptation engine, so the free FFE taps stayed at the programmed values.
+These runs used the release RTL, each from power-up with
+``+verilator+rand+reset+2``, the full build compiled with ``TB_OPT=-O1`` and
+the reduced build as ``make tb-build`` makes it. The detection and tracking
+figures are in their own sections below, and the CI lists' results are
+printed by every ``make test``.
 
-=====================================================  ============================================================
-Run                                                    Result
-=====================================================  ============================================================
-``top_acquire``, pam4_53g, mid, +200 ppm, seeds 1-20   Lock 352,944 UI after signal detect in every seed (target
-                                                       400,000). Error-free data in 16 seeds, bit errors in seeds
-                                                       7, 10, 12 and 13 (1 to 26,576 of 172,800), with lock points
-                                                       0.03 to 0.25 UI from the cursor.
-``top_acquire``, pam4_53g, mid, -200 ppm, seeds 1-20   Fails in every seed. Lock is declared at 352,944 UI but
-                                                       CDR_PPM reads about -182 ppm against +200 expected and 12 to
-                                                       25 % of the bits are wrong.
-``top_acquire`` on short, long, and mid at 22 dB       Fails. CDR_PPM reads -49, -33 and -118 ppm against -200,
-                                                       lock is declared, bit error ratio 0.15 to 0.17.
-``top_acquire`` with slicer, mlse, precoding, no       Error-free, 172,800 bits each.
-Gray, PRBS31, 0.02 UI slice skew, pam4_26g, nrz_26g
-``top_sj``, 0.2 UIpp at 2 MHz, +200 ppm                Peak phase error 0.0528 UI in pam4_53g (limit 0.06, rms
-                                                       0.0208). 0.1353 UI in pam4_26g and 0.0927 UI in nrz_26g,
-                                                       reported only. Data error-free in all three.
-``ts_relock``, ``RELOCKS=50``                          306 captures over three modes and main positions 4 and 9,
-                                                       worst arrival error 0.00 PI steps, LATENCY_UI constant. Data
-                                                       errors after the pam4_26g relocks at position 9.
-``mode_switch``                                        pam4_53g to nrz_26g and to pam4_26g pass with an exact
-                                                       timestamp. From nrz_26g or pam4_26g to pam4_53g the loop
-                                                       settles 0.36 UI from the cursor and the lane never relocks.
-``pi_wrap``                                            Fails. After the transmitter steps from +100 to -100 ppm the
-                                                       code never wraps forward and the data has errors.
-Other tests at their defaults                          ``single_level``, ``los_relock``, ``sigdet_flap``,
-                                                       ``reset_lane``, ``reset_apb``, all ``commit_*`` and
-                                                       ``ui_pause`` pass.
-LATENCY_UI before the first capture                    Reads 0 instead of ``60 * SYMBOLS + m``.
-=====================================================  ============================================================
+=================================================================  ===============================================
+Run                                                                Result
+=================================================================  ===============================================
+``make tb-acquire-seeds SEEDS=20 BUILD_SIZE=full`` (pam4_53g,      Lock 352,944 UI after signal detect in all 40
+mid, +200 and -200 ppm, seeds 1 to 20)                             runs (target 400,000), every run passing its
+                                                                   data checks (13 checks each)
+``make tb-nrz-acquire BUILD_SIZE=reduced`` (nrz_26g, short and     24 of 24 lock on the first climb, each at
+mid, +/-100 and +/-200 ppm, seeds 1 to 3)                          348,464 UI, against the bound of 463,152 UI
+``make long_bringup BUILD_SIZE=reduced`` (long channel, the        Lock on the first climb at 348,464 UI, 7 checks
+bring-up writes alone, +200 ppm, seed 1)                           pass
+``make ts_relock RELOCKS=50 BUILD_SIZE=full``                      306 captures over three modes and main
+                                                                   positions 4 and 9, worst arrival error
+                                                                   0.00 PI steps, LATENCY_UI constant, 2,460
+                                                                   checks pass
+``make top_acquire BUILD_SIZE=reduced CHANNEL=short PPM=+/-200``   Lock at 348,464 UI, no bit error in 25,696
+(pam4_53g from the start-tap preset)                               bits at either sign
+``make top_acquire BUILD_SIZE=reduced MODE=pam4_26g CHANNEL=mid``  Lock at 348,464 UI, no bit error
+``make top_acquire BUILD_SIZE=reduced MODE=pam4_26g`` with         Lock only at 3,588,624 UI, 0.40 UI early, no
+``CHANNEL=short``                                                  bit error (known issue ``pam4-26g-short``)
+``make commit_tables BUILD_SIZE=reduced``                          43 checks pass, NRZ relock after 21,760 cycles
+=================================================================  ===============================================
 
-The reduced build (16 symbols) gives the same picture: lock after 2,451
-blocks, exact timestamps, and the same failures at negative offsets and
-after restarting commits.
+The long-channel bring-up over three seeds at both sizes and both signs
+(``make tb-long-seeds``) was run on the RTL just before the NRZ, early-DFE
+and level-unit changes were merged: every run locked on its first climb
+(352,944 UI at 144 symbols, 348,464 UI at 16) with no bit error. It was not
+repeated on the release RTL, where CI runs ``long_bringup`` at seed 1 at
+both sizes.
 
-The runs below are newer. They used a tree without the Viterbi engines, the
-adaptation engine and the monitor, and with the frequency detector's sized
-NRZ step, each from power-up with ``+verilator+rand+reset+2`` and seed 1
+Earlier runs
+~~~~~~~~~~~~
+
+The runs below used a tree without the Viterbi engines, the adaptation
+engine and the monitor, and with the frequency detector's sized NRZ step, each from power-up with ``+verilator+rand+reset+2`` and seed 1
 unless a seed is given.
 
 =====================================================  ============================================================
