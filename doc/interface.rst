@@ -126,8 +126,10 @@ Output block ``b`` is on the PCS port exactly ``HRX_LANE_LAT = 60`` cycles
 after input block ``b`` was on ``adc_sample``, in every mode and detect
 setting. ``pcs_valid`` is high for a block when its input block had
 ``adc_valid`` high and the sequencer reported lock in the cycle before the
-block appears on the port. ``pcs_valid`` therefore falls at once on loss of signal or loss of
-lock. While ``pcs_valid`` is low, ``pcs_data``, ``pcs_lowconf`` and
+block appears on the port. ``pcs_valid`` therefore falls with the sequencer's
+lock. After a fall of ``sigdet_async`` or ``adc_valid`` it is low within 8
+cycles, the time the two-flop synchronizer and the sequencer take to see the
+loss, and after loss of lock from the block after it is declared. While ``pcs_valid`` is low, ``pcs_data``, ``pcs_lowconf`` and
 ``pcs_marker`` are zero.
 
 A timestamp capture sets the read-only register ``LATENCY_UI`` to
@@ -483,7 +485,8 @@ port are decided at the offset phase, so they can carry bit errors, while
 at the normal phase, and every block of a scan with EYE_PI_OFFSET zero, are
 unaffected.
 
-The histograms count every second symbol of the early decisions while the
+The histograms count one symbol of the early decisions every second cycle
+(symbols 0, 1, 2 and so on of successive blocks at the odd cycles) while the
 lane is locked, outside eye-scan bursts and outside the hold that follows
 every burst while the PI code slews back (``|pi_offset| + 8`` blocks). The
 SNR takes the same blocks. A write of 1 to HIST_CTRL bit 0

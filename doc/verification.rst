@@ -497,9 +497,12 @@ Test              What it checks
                   waits for the eye_done interrupt and reads EYE_ERR and EYE_COUNT. The
                   points run vertically at the centre (0, 8, 20, 26, 30 and -26 LSB) and
                   horizontally at 24 LSB (-20, 0 and +20 codes). Every scan must complete
-                  with EYE_COUNT equal to the dwell times SYMBOLS, and the scoreboard must see
-                  no bit error, no new alignment and no fall of ``pcs_valid`` from before the
-                  first scan to after the last.
+                  with EYE_COUNT equal to the dwell times SYMBOLS, and each eye fraction is
+                  compared with the model's. The fractions must rise away from the centre
+                  in both directions. The scoreboard must see no bit error across the scans
+                  at PI offset zero, and no new alignment, no offset change and no fall of
+                  ``pcs_valid`` from before the first scan to after the last. Bursts at a
+                  PI offset may carry bit errors.
 ================  ===========================================================================
 
 The counts of ``mon_prbs_los`` are exact because the checker is locked
