@@ -487,9 +487,10 @@ parity of history bits, with masks worked out at elaboration, so no chain of
 XORs runs through the block.
 
 Mapped on its own at full size with ``make synth UNIT=mon`` (ASAP7 RVT, slow
-corner, 2,604 ps, before placement), the unit has 274,792 cells and
-38,819 um2, and the histogram RAMs are mapped to flops there. It meets setup
-with +314 ps. The worst path is the product of the SNR's second stage, from
+corner, 2,604 ps, before placement), the unit has 129,908 standard cells
+and the four histogram RAMs as ``fakeram7_256x32`` macros, 17,861 um2 in
+all. It meets setup with +404 ps. With the RAMs as flops it had 274,792
+cells. The worst path is the product of the SNR's second stage, from
 ``symbols_q`` to ``ratio_q``.
 
 Reset
