@@ -743,28 +743,29 @@ metric.
 Results and cost
 ~~~~~~~~~~~~~~~~
 
-The run below is ``make test COVERAGE=1 TEST_JOBS=3`` followed by ``make
-coverage``, on the working tree of this section, with every unit test at both
-sizes and the 29 top-level runs of the CI lists (41 passed, ``pi_wrap`` at 144
-symbols failed as its known issue says, and its data is counted). Every one
-of the 42 cover points was hit, and the target passed.
+The run below is the CI rehearsal of the release RTL (``bash .ci/run`` on a
+clean clone, which runs ``make test COVERAGE=1`` and then ``make coverage``),
+with every unit test at both sizes and the 30 top-level runs of the CI lists
+(43 passed, ``pi_wrap`` at 144 symbols failed as its known issue says, and
+its data is counted). Every one of the 42 cover points was hit, and the
+target passed.
 
 ======  ==================  ==================  ================  ================
 Unit    Lines               Lines, excl.        Branches          Branches, excl.
 ======  ==================  ==================  ================  ================
 adapt   116/118 (98.3 %)    116/118 (98.3 %)    36/38 (94.7 %)    36/38 (94.7 %)
-common  26/26 (100 %)       26/26 (100 %)       12/12 (100 %)     12/12 (100 %)
+common  28/28 (100 %)       28/28 (100 %)       12/12 (100 %)     12/12 (100 %)
 csr     333/335 (99.4 %)    333/333 (100 %)     53/54 (98.1 %)    53/54 (98.1 %)
 ffe     90/100 (90.0 %)     90/90 (100 %)       34/34 (100 %)     34/34 (100 %)
-lf      154/156 (98.7 %)    154/156 (98.7 %)    70/72 (97.2 %)    70/72 (97.2 %)
-lvl     145/145 (100 %)     145/145 (100 %)     26/26 (100 %)     26/26 (100 %)
-mlse    149/156 (95.5 %)    149/149 (100 %)     28/32 (87.5 %)    28/28 (100 %)
+lf      169/171 (98.8 %)    169/171 (98.8 %)    78/80 (97.5 %)    78/80 (97.5 %)
+lvl     141/141 (100 %)     141/141 (100 %)     26/26 (100 %)     26/26 (100 %)
+mlse    140/147 (95.2 %)    140/140 (100 %)     26/30 (86.7 %)    26/26 (100 %)
 mon     660/710 (93.0 %)    660/698 (94.6 %)    116/120 (96.7 %)  116/120 (96.7 %)
 out     147/147 (100 %)     147/147 (100 %)     46/46 (100 %)     46/46 (100 %)
 pd      36/51 (70.6 %)      36/36 (100 %)       12/14 (85.7 %)    12/12 (100 %)
 seq     251/252 (99.6 %)    251/251 (100 %)     55/58 (94.8 %)    55/58 (94.8 %)
 tiadc   176/180 (97.8 %)    176/180 (97.8 %)    34/38 (89.5 %)    34/38 (89.5 %)
-RTL     2283/2376 (96.1 %)  2283/2329 (98.0 %)  522/544 (96.0 %)  522/538 (97.0 %)
+RTL     2287/2380 (96.1 %)  2287/2333 (98.0 %)  528/550 (96.0 %)  528/544 (97.1 %)
 ======  ==================  ==================  ================  ================
 
 ``hrx_top`` has no process of its own, so it has no row. There are 47

@@ -36,7 +36,10 @@ adc_sample->| tiadc  |-->|  ffe  |-->| mlse: early DFE  |-->|  out  |--> pcs_dat
 - FFE adaptation of the 22 free taps by LMS or sign-sign LMS, time
   multiplexed over decimated symbols, with step gears, leakage, saturating
   integrators and freeze. The main tap and first precursor stay with the
-  configuration, so the clock recovery alone owns the sampling phase.
+  configuration, so the clock recovery alone owns the sampling phase. While
+  no free tap is programmed the free taps start from a post-cursor preset
+  that follows FFE_MAIN, so the long channel locks from the bring-up writes
+  alone.
 - Loop-unrolled 1-tap DFE with a slicer mode at the same latency, 16
   adapted branch targets with level nonlinearity, and every block sliced
   with the table form of its own configuration.
@@ -48,12 +51,14 @@ adc_sample->| tiadc  |-->|  ffe  |-->| mlse: early DFE  |-->|  out  |--> pcs_dat
 - Baud-rate Mueller-Muller clock recovery with transition-pattern masking,
   a 9-cycle loop, PI filter with a saturating frequency integrator, ppm
   readout, and a PI code generator with slew limit, wrap and an eye-scan
-  offset that retraces its own path.
+  offset that retraces its own path. In nrz_26g frequency acquisition runs
+  with the loop open and sizes its steps from the slip period.
 - Start-up sequencer with debounced signal detect, gear-shifted acquisition,
   adaptation order (levels, FFE taps, targets), lock monitor, loss-of-signal
   and loss-of-lock recovery, one acquisition watchdog and an eye-scan
   schedule of bursts.
-- Monitor with per-level histograms in single-port RAMs, an SNR estimate in
+- Monitor with per-level histograms in single-port RAMs (the PDK's
+  256 x 32 macro in synthesis and layout), an SNR estimate in
   dB, a PRBS7/15/31 checker aware of Gray coding and precoding, saturating
   error and low-confidence counters, and eye-scan counts.
 - Gray decode, 1/(1+D) mod 4 precode inversion, NRZ packing and a fixed
@@ -72,103 +77,138 @@ review in `doc/design_review.rst`. The software register header is
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both builds, and the register header |
+| `make lint` | Verilator `-Wall` and slang on both builds and the small gate-level build, and the register header |
 | `make test` | every unit test at 144 and 16 symbols, then the short top-level runs |
+| `make test COVERAGE=1` then `make coverage` | the same runs instrumented, then line, branch and cover-point coverage against 90 % |
 | `make elab` | Yosys reads each build and finds no latch, loop, undriven or multiply driven net |
 | `make test TEST=unit_ffe` | one unit test |
 | `make test TEST=top_acquire MODE=pam4_53g PPM=200 SEED=3` | one top-level test at the full build (`BUILD_SIZE=reduced` for 16 symbols) |
 | `make formal PROP=pi_slew` | one SymbiYosys proof (`pi_slew`, `one_bank`, `out_path`, `seq_bound`, `pm_modulo`, `saturation`, `mon_counters`), or all without PROP |
-| `make mutants` | the 44 one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL |
+| `make mutants` | the 50 one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL |
 | `make model CH=long SNR=21` | the reference model writes the channel, ADC vectors and expected outputs |
-| `make tb-detect-ber` | the detection measurement: dfe1 and mlse BER against SNR on the long channel |
 | `make tb-acquire-seeds SEEDS=20` | the acquisition target over 20 seeds at +/-200 ppm |
-| `make synth` | each unit synthesized alone at full size for ASAP7 and timed at 2,604 ps (`UNIT=<name>` for one) |
-| `make pnr UNIT=ffe_slice` | one unit through the OpenROAD flow, with the routing and timing checks |
-| `make gate` | the 16-symbol top's netlist: reset from X in Icarus and one closed-loop test |
+| `make tb-sj-seeds SEEDS=5` | the tracking target over 5 seeds |
+| `make tb-detect-ber SEED=1` | the detection measurement: dfe1 and mlse BER against SNR on the long channel |
+| `make tb-nrz-acquire BUILD_SIZE=reduced` | NRZ acquisition in 24 runs against its bound |
+| `make tb-long-seeds` | long-channel bring-up over 3 seeds |
+| `make synth` | each unit synthesized alone at full size for ASAP7 and timed at 2,604 ps (`UNIT=<name>` for one), and the lane's sum (`make synth-lane`) |
+| `make pnr UNIT=seq` | one unit through the OpenROAD flow, with the routing and timing checks at both corners |
+| `make gate` | the small build's netlist from X in Icarus, and one closed-loop test on it (`GATE_SIZE=reduced` for 16 symbols) |
+
+For the long measurements at 144 symbols, `TB_OPT=-O1` builds a testbench
+that runs about seven times faster than the CI's `-O0` build.
 
 CI runs `.ci/run`, which installs NumPy, SciPy, ccache and GNU time and runs
-lint, elab, test, formal and mutants. It prints the wall and CPU seconds of
-each step at the end (`build/ci_times.txt`), and `make test` and
-`make mutants` print the same for every build, run and mutant
-(`build/logs/times.txt`). Every Verilator build goes through ccache, with the
-cache in `build/ccache`, so the Verilator runtime is compiled once and a
-mutant recompiles only the files its fault changes. `make synth`,
-`make pnr`, `make gate`, `make model` and the long measurements are not part
-of CI. The EDA tools (Verilator 5.052, slang, Yosys with read_slang,
-SymbiYosys, Verible) must be on the path.
+lint, elab, the tests once instrumented (`make test COVERAGE=1`), coverage,
+formal and mutants. It prints the wall and CPU seconds of each step at the
+end (`build/ci_times.txt`), and `make test` and `make mutants` print the
+same for every build, run and mutant (`build/logs/times.txt`). Every
+Verilator build goes through ccache, with the cache in `build/ccache`, so
+the Verilator runtime is compiled once and a mutant recompiles only the
+files its fault changes. `make synth`, `make pnr`, `make gate`,
+`make model` and the long measurements are not part of CI. The EDA tools
+(Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible, and for
+synthesis and layout OpenSTA and the OpenROAD flow scripts in `$FLOW_HOME`)
+must be on the path.
 
 The full build has `SYMBOLS = 144`, `ADC_SLICES = 48` and `MLSE_BLOCK = 24`
-(`rtl/hrx_full.f`). The reduced build has 16, 16 and 8 (`rtl/hrx_reduced.f`).
-`make synth` synthesizes the full build unit by unit. `make pnr` takes one
-unit at a time from one configuration (`syn/pnr/config.mk`) and one SDC: the
-top at 16 symbols (`UNIT=top`) and every other unit at full size.
+(`rtl/hrx_full.f`). The reduced build has 16, 16 and 8 (`rtl/hrx_reduced.f`),
+and the small build of the gate-level check 16, 1 and 16
+(`rtl/hrx_small.f`). `make synth` synthesizes the full build unit by unit.
+`make pnr` takes one unit at a time from one configuration
+(`syn/pnr/config.mk`) and one SDC: the units of the lane at 16 symbols, and
+the FFE and the detector at full width unit by unit, with repeated
+sub-units as macros (`doc/synthesis.rst`).
+
+## Status
+
+This is not yet release 1.0. Every feature of the first release is in the
+RTL and every unit meets 2,604 ps at full size before placement, but
+`make pnr` has laid out only four units with the current flow, and the
+closed-loop test on the gate-level netlist has not run
+(`dv/known_issues.txt`, `pnr-partial` and `gate`).
 
 ## Measured results
 
-Each figure names the command that measured it. The targets are those of the
-customer's requirements. Figures from before the adaptation engine and the
-Viterbi engines were added are marked as such, and `dv/known_issues.txt`
-lists every open item.
+Each figure names the command that measured it, on the RTL of this
+revision unless a row says otherwise. The targets are the specification's.
+`dv/known_issues.txt` lists every open item.
 
 | Measurement | Command | Result | Target |
 | --- | --- | --- | --- |
-| Signal detect to lock, pam4_53g, mid channel, +/-200 ppm, 20 seeds, 144 symbols, adaptation on | `make tb-acquire-seeds SEEDS=20` | 352,944 UI in all 40 runs, every run passing its data checks | 400,000 UI |
-| Lock and data, pam4_53g, mid channel, +200 ppm, seed 1, 144 symbols, adaptation on | `make test TEST=top_acquire` | lock at 352,944 UI, 0 errors in 231,264 bits | 400,000 UI |
-| Lock, pam4_53g, long channel, 16 symbols, adaptation on | `make test TEST=top_acquire BUILD_SIZE=reduced CHANNEL=long` | 348,464 UI, no bit error | |
-| Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, 144 symbols | `make test TEST=top_sj MODE=pam4_53g SJ_UIPP=0.2 SJ_MHZ=2` | 0.0561 UI (rms 0.0203) with adaptation on, 0.0502 UI before it | 0.06 UI |
-| Same, pam4_26g and nrz_26g (reported only) | `make test TEST=top_sj MODE=... SJ_UIPP=0.2 SJ_MHZ=2` | 0.1386 UI and 0.0905 UI, before adaptation | not built for 0.06 UI |
-| Timestamp error over 50 relocks in each mode, main positions 4 and 9 | `make test TEST=ts_relock RELOCKS=50` | 306 captures, worst 0.00 PI steps, LATENCY_UI constant | 2 PI steps |
-| SNR at BER 1e-4, long channel, closed loop, 16 symbols, 2,000,000 symbols per point | `make tb-detect-ber BUILD_SIZE=reduced` | mlse 18.91 dB, dfe1 19.87 dB, gain 0.96 dB (0.84 to 0.99 dB over seeds 1 to 3) | gain of at least 1.0 dB, missed |
-| Same in the reference model | `make model` | mlse 18.81 dB, dfe1 19.75 dB, gain 0.95 dB | |
+| Signal detect to lock, pam4_53g, mid channel, +/-200 ppm, 20 seeds, 144 symbols | `make tb-acquire-seeds SEEDS=20 BUILD_SIZE=full` | 352,944 UI in all 40 runs, every run passing its data checks | 400,000 UI |
+| Lock on the long channel from the bring-up writes alone, +/-200 ppm, seeds 1 to 3 | `make tb-long-seeds` at both sizes, and with `PPM=-200` | first climb in all 12 runs, 352,944 UI at 144 symbols and 348,464 UI at 16, no bit error (run before the NRZ and early-DFE changes were merged; CI runs seed 1 at both sizes) | first climb |
+| NRZ acquisition, short and mid channel, +/-100 and +/-200 ppm, seeds 1 to 3, 16 symbols | `make tb-nrz-acquire BUILD_SIZE=reduced` | 24 of 24 on the first climb, each at 348,464 UI | first climb, within 463,152 UI (the bound of `doc/units/cdr.rst`) |
+| Switch from pam4_53g to nrz_26g under traffic, 16 symbols | `make test TEST=mode_switch FROM=pam4_53g TO=nrz_26g BUILD_SIZE=reduced` | relock after 21,760 cycles, 14 checks pass | |
+| Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, mid channel, seeds 1 to 5, 144 symbols | `make tb-sj-seeds SEEDS=5 BUILD_SIZE=full` | 0.0462 to 0.0589 UI, worst 0.0589 UI (seed 2) | 0.06 UI |
+| Same, pam4_26g and nrz_26g, seed 1 (reported only) | `make top_sj MODE=... BUILD_SIZE=full` | 0.1390 UI and 0.1001 UI | not built for 0.06 UI |
+| Timestamp error over 50 relocks in each mode, main positions 4 and 9, 144 symbols | `make ts_relock RELOCKS=50 BUILD_SIZE=full` | 306 captures, worst 0.00 PI steps, LATENCY_UI constant | 2 PI steps |
+| SNR at BER 1e-4, long channel, closed loop, 2,000,000 symbols per point, 144 symbols, seeds 1 to 3 | `make tb-detect-ber BUILD_SIZE=full SEED=<n>` | gain of mlse over dfe1 1.01, 0.80 and 0.84 dB (seed 1: mlse 18.89 dB, dfe1 19.90 dB) | at least 1.0 dB, missed |
+| Same, 16 symbols | `make tb-detect-ber BUILD_SIZE=reduced SEED=<n>` | 0.98, 0.87 and 0.93 dB | |
 | Windowed fixed-point MLSE against a full-length float Viterbi, long channel, 18.81 dB | `make model` | 3 of 1,000,080 symbols differ | at most 1e-5 |
-| Bit errors at 19 dB on the long channel, 200,448 bits each, 144 symbols | `make test TEST=detect_short` | dfe1 107, mlse 16 | |
-| Same at 16 symbols, 200,000 bits each | `make test TEST=detect_short BUILD_SIZE=reduced` | dfe1 80, mlse 17 | |
-| FFE taps adapted from zero on the long channel, 16 symbols | `make test TEST=adapt_converge BUILD_SIZE=reduced` | error power 0.59 and 0.52 LSB^2 above the LMS solution (seeds 1, 2), phase walk -0.0027 and -0.0033 UI | stated in `doc/verification.rst` |
-| Monitor SNR against the model's SNR, mid channel, 16 symbols | `make test TEST=mon_hist_snr BUILD_SIZE=reduced` | 19.48 dB against 19.93 dB with the channel at 30 dB, 16.37 dB against 16.55 dB at 25 dB | 0.5 dB, stated in `doc/verification.rst` |
-| Eye scan at PI offset 0, level offsets 0, 8, 20, 26, 30 LSB, 16 symbols | `make test TEST=mon_bringup BUILD_SIZE=reduced` | error fractions 0, 0, 0.00098, 0.070, 0.307 (model 0, 0, 0.00136, 0.074, 0.313), no symbol lost or gained | |
-| Eye scan at level offset 24 LSB, PI offsets -20, 0, +20 codes | same | error fractions 0.304, 0.023, 0.218 | |
 | FFE against its float twin on the same taps | `make model` | within 0.500 LSB | 1 LSB |
 | Tracking error predicted by the loop model, pam4_53g, mid channel | `make model` | 0.064 UI at 25 dB, 0.082 UI at 21 dB | 0.06 UI |
-| Monitor counters, snapshots, eye accumulators and one histogram bin saturate and never wrap, SYMBOLS 4 | `make formal PROP=mon_counters` | proved by k-induction of depth 14 in about 40 s on one core | |
+| Monitor SNR against the model's SNR, mid channel, 16 symbols | `make test TEST=mon_hist_snr BUILD_SIZE=reduced` | 19.48 dB against 19.93 dB at 30 dB, 16.37 dB against 16.55 dB at 25 dB (before the start-tap preset) | 0.5 dB, stated in `doc/verification.rst` |
+| Eye scan at PI offset 0, level offsets 0, 8, 20, 26, 30 LSB, 16 symbols | `make test TEST=mon_bringup BUILD_SIZE=reduced` | error fractions 0, 0, 0.00098, 0.070, 0.307 (model 0, 0, 0.00136, 0.074, 0.313), no symbol lost or gained (before the start-tap preset) | |
+| Line and branch coverage of the RTL over the CI tests, with the 47 exclusions of `dv/coverage/exclusions.txt` | `make test COVERAGE=1` then `make coverage` | lines 98.0 % (2,287 of 2,333), branches 97.1 % (528 of 544); 96.1 % and 96.0 % without exclusions | 90 % |
+| Cover points of the test plan hit by CI tests | same | all 42 points hit (each mode with each detect setting, PI wrap both ways, swap meeting an FFE_TAP commit, histogram sample meeting a read and the sweep, path-metric spread near its bound, eye bursts at both signs, loss of signal while locked, loss of lock and relock, watchdog, every interrupt, every APB error, first access after each reset) | every point |
+| Monitor counters, snapshots, eye accumulators and one histogram bin saturate and never wrap, SYMBOLS 4 | `make formal PROP=mon_counters` | proved by k-induction of depth 14 | |
+| CI on this 8-core machine, clean clone, empty HOME | `bash .ci/run` | exit 0 in 1,443 s (24 min) and 6,682 s of CPU: lint 68, elab 88, test with coverage 771, coverage 2, formal 269, mutants 245 s wall, with a layout run beside it; 50 of 50 mutants killed or proved equivalent, 43 test runs passed and 1 failed as listed | about 30 minutes |
 
 Synthesis, each unit alone at full size, ASAP7 RVT slow corner, OpenSTA at
-2,604 ps before placement (`make synth`, see `doc/synthesis.rst`):
+2,604 ps before placement (`make synth UNIT=<unit>`, see
+`doc/synthesis.rst`). Cells are standard cells without the instances of
+other units. The critical path of every unit is in `doc/synthesis.rst`.
 
-| Unit | Cells | Area (um2) | Worst setup slack |
-| --- | --- | --- | --- |
-| FFE output slice (144 per FFE) | 9,011 | 1,066.9 | +951 ps |
-| FFE without its slices | 6,934 | 1,069.2 | +348 ps |
-| TI-ADC correction and calibration | 209,801 | 27,262.6 | +451 ps |
-| Phase detector | 8,986 | 1,076.1 | +814 ps |
-| Loop filter | 2,693 | 355.3 | +587 ps |
-| Sequencer | 1,809 | 266.3 | +1,278 ps |
-| Register file | 8,894 | 1,259.1 | +1,776 ps |
-| Output path and timestamps | 5,562 | 1,069.7 | +829 ps |
-| Trellis step (288 per detector) | 8,741 | 1,057.4 | +1,041 ps |
-| Viterbi engine without its steps (6 per detector) | 1,190 | 149.6 | +958 ps |
-| Detector window | 50,596 | 18,441.9 | +2,485 ps |
-| Detector without engines, window and early DFE | 32,372 | 11,318.1 | +788 ps, without the early DFE's timing model |
-| FFE adaptation | 23,186 | 3,230.3 | +308 ps |
-| Monitor | 274,792 | 38,819.2 | +314 ps |
+| Unit | Instances in the lane | Cells | Area (um2) | Worst setup slack |
+| --- | --- | --- | --- | --- |
+| FFE output slice | 144 | 9,011 | 1,066.9 | +952 ps |
+| FFE without its slices | 1 | 8,869 | 1,261.1 | +339 ps |
+| TI-ADC correction and calibration | 1 | 209,801 | 27,262.6 | +451 ps |
+| Phase detector | 1 | 8,986 | 1,076.1 | +814 ps |
+| Level error slice | 144 | 361 | 35.6 | +1,863 ps |
+| Level sign tree | 17 | 1,635 | 215.6 | +1,175 ps |
+| Level unit without its slices and trees | 1 | 23,059 | 3,241.2 | +204 ps |
+| Loop filter | 1 | 2,676 | 356.0 | +592 ps |
+| Sequencer | 1 | 1,809 | 266.3 | +1,278 ps |
+| Register file | 1 | 8,894 | 1,259.1 | +1,776 ps |
+| Output path and timestamps | 1 | 5,562 | 1,069.7 | +829 ps |
+| Early DFE slicer | 144 | 1,004 | 108.0 | +1,773 ps |
+| Early DFE prefix cell | 897 | 32 | 4.2 | +2,502 ps |
+| Early DFE without slicers and cells (the whole s3 to s4 stage timed through them) | 1 | 9,918 | 1,529.5 | +304 ps |
+| Trellis step | 288 | 8,741 | 1,057.4 | +1,041 ps |
+| Viterbi engine without its steps | 6 | 1,142 | 149.6 | +958 ps |
+| Detector window | 1 | 50,596 | 18,441.9 | +2,485 ps |
+| Detector without engines, window and early DFE | 1 | 32,372 | 11,318.1 | +374 ps |
+| FFE adaptation | 1 | 24,589 | 3,357.0 | +306 ps |
+| Monitor, with 4 RAM macros | 1 | 129,908 | 17,860.9 | +404 ps |
+| Top's own level | 1 | 16 | 2.8 | +264 ps |
+| Whole lane, each unit once per instance (`make synth-lane`) | | 4,591,958 and 4 macros | 575,473.1 | |
 
-The early DFE and the level unit have no full-size figure: Yosys's abc had
-not mapped either after more than an hour of CPU time. Mapped as two
-separate tops, the DFE's 144 slicers deliver their maps 983 ps after the
-clock and its prefix and selects take 1,091 ps, which puts the stage about
-0.5 ns inside the clock, but the stage as a whole is not timed. At 16 symbols
-the level unit maps at +1,047 ps. At 16 symbols every unit adds up to about
-944,000 cells (`make synth BUILD_SIZE=reduced`), too many to lay out on the
-build machine, and at full size the TI-ADC and monitor units are too large
-to lay out even alone (`doc/synthesis.rst`).
+Layout, ASAP7, 2,604 ps, after detailed routing, slack in ps at the slow
+(WC) and fast (BC) corners (`make pnr UNIT=<unit>`, see
+`doc/synthesis.rst`). Each unit is routed with no DRC violation and no
+unrouted net.
 
-The FFE output slice routes on its own with no DRC violation, +533 ps of
-setup slack at the slow corner and +15.6 ps of hold slack at the fast corner
-(`make pnr UNIT=ffe_slice`). The trellis step routes the same way with
-+441 ps of setup slack and +8.1 ps of hold slack, fmax 462 MHz
-(`make pnr UNIT=mlse_step`). No other unit has been laid out.
+| Unit | Size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| Sequencer | no size parameter | 3,903 | 432.3 | +910.3 | +29.2 | +1,555.3 | +5.9 |
+| Loop filter (before the NRZ change) | 16 symbols | 4,933 | 582.4 | +393.8 | +21.2 | +1,332.9 | +3.9 |
+| Phase detector | 16 symbols | 1,549 | 170.4 | +1,004.2 | +17.2 | +1,580.4 | +2.8 |
+| Output path | 16 symbols | 3,406 | 430.9 | +1,144.0 | +11.6 | +1,376.2 | +6.3 |
 
-`make gate` synthesizes the 16-symbol top and runs a reset check from X in
-Icarus and one closed-loop test on the netlist. It has not completed on the
-build machine: the top is about 1,170,000 generic cells, the ASAP7 mapping
-was stopped by the out-of-memory killer, and Icarus needed more than 9 GB to
-compile the generic netlist.
+The other units have no layout with this flow yet. The register file
+stopped in detailed routing in its first attempt. The TI-ADC, level,
+adaptation and monitor units at 16 symbols, the FFE's and the engine's own
+levels (with the slice and step abstracts as macros), the window, the early
+DFE and the detector's own level have not been run. The 16-symbol top
+(about 944,000 cells) does not fit the build machine.
+
+`make gate` synthesizes the small build (16 symbols, one ADC slice,
+`MLSE_BLOCK = 16`, the smallest the RTL takes) to 526,003 ASAP7 cells with
+the four RAM macros and runs the reset check from X in Icarus with the
+project's own model of the macro. Every control output is known after
+reset (400 edges checked). The closed-loop test on the netlist has not run,
+because Verilator needed over 11 GB to read the 1.95 GB flattened netlist on
+the shared machine. The 16-symbol reduced build (about 800,000 cells) would
+need about 11 GB for the Icarus compile alone and has not been run.
