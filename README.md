@@ -93,10 +93,11 @@ review in `doc/design_review.rst`. The software register header is
 | `make tb-long-seeds` | long-channel bring-up over 3 seeds |
 | `make synth` | each unit synthesized alone at full size for ASAP7 and timed at 2,604 ps (`UNIT=<name>` for one), and the lane's sum (`make synth-lane`) |
 | `make pnr UNIT=seq` | one unit through the OpenROAD flow, with the routing and timing checks at both corners |
-| `make gate` | the small build's netlist from X in Icarus, and one closed-loop test on it (`GATE_SIZE=reduced` for 16 symbols) |
+| `make gate` | the small build's netlist from X in Icarus, and one closed-loop test on it (`GATE_SIZE=reduced` for the reduced build) |
 
 For the long measurements at 144 symbols, `TB_OPT=-O1` builds a testbench
-that runs about seven times faster than the CI's `-O0` build.
+that runs several times faster than the CI's `-O0` build, and the figures
+below at 144 symbols were measured with it.
 
 CI runs `.ci/run`, which installs NumPy, SciPy, ccache and GNU time and runs
 lint, elab, the tests once instrumented (`make test COVERAGE=1`), coverage,
