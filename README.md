@@ -149,8 +149,9 @@ revision unless a row says otherwise. The targets are the specification's.
 | Windowed fixed-point MLSE against a full-length float Viterbi, long channel, 18.81 dB | `make model` | 3 of 1,000,080 symbols differ | at most 1e-5 |
 | FFE against its float twin on the same taps | `make model` | within 0.500 LSB | 1 LSB |
 | Tracking error predicted by the loop model, pam4_53g, mid channel | `make model` | 0.064 UI at 25 dB, 0.082 UI at 21 dB | 0.06 UI |
-| Monitor SNR against the model's SNR, mid channel, 16 symbols | `make test TEST=mon_hist_snr BUILD_SIZE=reduced` | 19.48 dB against 19.93 dB at 30 dB, 16.37 dB against 16.55 dB at 25 dB (before the start-tap preset) | 0.5 dB, stated in `doc/verification.rst` |
-| Eye scan at PI offset 0, level offsets 0, 8, 20, 26, 30 LSB, 16 symbols | `make test TEST=mon_bringup BUILD_SIZE=reduced` | error fractions 0, 0, 0.00098, 0.070, 0.307 (model 0, 0, 0.00136, 0.074, 0.313), no symbol lost or gained (before the start-tap preset) | |
+| Monitor SNR against the model's SNR, mid channel, 16 symbols | `make test TEST=mon_hist_snr BUILD_SIZE=reduced` | 19.55 dB against 19.95 dB at 30 dB, 16.41 dB against 16.57 dB at 25 dB | 0.5 dB, stated in `doc/verification.rst` |
+| Eye scan at PI offset 0, level offsets 0, 8, 20, 26, 30 LSB, 16 symbols | `make test TEST=mon_bringup BUILD_SIZE=reduced` | error fractions 0, 0, 0.00171, 0.078, 0.304 (model 0, 0, 0.00166, 0.081, 0.309), no symbol lost or gained | |
+| Eye scan at level offset 24 LSB, PI offsets -20, 0, +20 codes | same | error fractions 0.316, 0.027, 0.214 (model 0.315, 0.030, 0.211) | |
 | Line and branch coverage of the RTL over the CI tests, with the 47 exclusions of `dv/coverage/exclusions.txt` | `make test COVERAGE=1` then `make coverage` | lines 98.0 % (2,287 of 2,333), branches 97.1 % (528 of 544); 96.1 % and 96.0 % without exclusions | 90 % |
 | Cover points of the test plan hit by CI tests | same | all 42 points hit (each mode with each detect setting, PI wrap both ways, swap meeting an FFE_TAP commit, histogram sample meeting a read and the sweep, path-metric spread near its bound, eye bursts at both signs, loss of signal while locked, loss of lock and relock, watchdog, every interrupt, every APB error, first access after each reset) | every point |
 | Monitor counters, snapshots, eye accumulators and one histogram bin saturate and never wrap, SYMBOLS 4 | `make formal PROP=mon_counters` | proved by k-induction of depth 14 | |
