@@ -371,7 +371,11 @@ Unit             Size        State
                              routing when these results were written, after
                              1,048 hold buffers at clock tree synthesis
 ``adapt``        16 symbols  not run, the build machine's time ran out
-``lvl``          16 symbols  not run, the build machine's time ran out
+``lvl``          16 symbols  not finished: placed, clock tree and global
+                             routing done on the merged RTL, the first pass
+                             of detailed routing left 8,703 violations,
+                             stopped in its optimization passes at the end
+                             of the session
 ``mon``          16 symbols  not run, the build machine's time ran out
 ``tiadc``        16 symbols  not run, the build machine's time ran out
 ``ffe_slice``    full        laid out before with all layers and no ring

@@ -200,7 +200,9 @@ unrouted net.
 | Output path | 16 symbols | 3,406 | 430.9 | +1,144.0 | +11.6 | +1,376.2 | +6.3 |
 
 The other units have no layout with this flow yet. The register file
-stopped in detailed routing in its first attempt. The TI-ADC, level,
+stopped in detailed routing in its first attempt, and the level unit (on
+the merged RTL) was stopped in the optimization passes of detailed
+routing, after a first pass that left 8,703 violations. The TI-ADC,
 adaptation and monitor units at 16 symbols, the FFE's and the engine's own
 levels (with the slice and step abstracts as macros), the window, the early
 DFE and the detector's own level have not been run. The 16-symbol top
