@@ -374,8 +374,8 @@ Unit             Size        State
 ``lvl``          16 symbols  not finished: placed, clock tree and global
                              routing done on the merged RTL, the first pass
                              of detailed routing left 8,703 violations,
-                             stopped in its optimization passes at the end
-                             of the session
+                             and the run was stopped in its optimization
+                             passes
 ``mon``          16 symbols  not run, the build machine's time ran out
 ``tiadc``        16 symbols  not run, the build machine's time ran out
 ``ffe_slice``    full        laid out before with all layers and no ring
