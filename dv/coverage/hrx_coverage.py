@@ -174,25 +174,23 @@ def main():
             problems.append(f"every line of {name} is excluded, and no file is excluded whole")
 
     # Figures per unit, with and without exclusions
+    # Columns from ``first``: points, hit, points after exclusions, hit after them
     table = defaultdict(lambda: [0, 0, 0, 0, 0, 0, 0, 0])
+
+    def tally(name, line, count, first):
+        unit = DESIGN_FILE.match(name).group("unit")
+        for key in (unit, "all"):
+            row = table[key]
+            row[first] += 1
+            row[first + 1] += count > 0
+            if (name, line) not in excluded_lines:
+                row[first + 2] += 1
+                row[first + 3] += count > 0
+
     for (name, line), count in line_hits.items():
-        unit = DESIGN_FILE.match(name).group("unit")
-        for key in (unit, "all"):
-            row = table[key]
-            row[0] += 1
-            row[1] += count > 0
-            if (name, line) not in excluded_lines:
-                row[2] += 1
-                row[3] += count > 0
+        tally(name, line, count, 0)
     for (name, line, _, _), count in branch_hits.items():
-        unit = DESIGN_FILE.match(name).group("unit")
-        for key in (unit, "all"):
-            row = table[key]
-            row[4] += 1
-            row[5] += count > 0
-            if (name, line) not in excluded_lines:
-                row[6] += 1
-                row[7] += count > 0
+        tally(name, line, count, 4)
 
     report = []
     report.append(f"{'unit':8s} {'lines':>18s} {'lines excl.':>18s} {'branches':>18s} {'branches excl.':>18s}")
