@@ -98,7 +98,11 @@ scoreboard maps each symbol to its sample, and the sample to its transmitted
 symbol through the coordinate. The channel's delay leaves an unknown integer
 offset, which is found by correlation over +/-12 symbols on the first valid
 block after each lock and then held. Every bit of every valid block is
-compared, and a slip shows as errors. While ``pcs_valid`` is low, the data,
+compared. The coordinate follows the sampling instant, so a slipped symbol
+would match its own transmitted symbol. The scoreboard therefore also keeps
+the shift between transmitted and sample index that the alignment found, and
+counts a slip on the first valid block in which any symbol comes from
+another transmitted symbol. While ``pcs_valid`` is low, the data,
 low-confidence flags and marker must be zero. The expected bits are derived
 from the transmitted levels under the bank the block should have used, so a
 commit of LANE_CTRL changes the expectation at the epoch edge, and every

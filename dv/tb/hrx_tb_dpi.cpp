@@ -44,6 +44,12 @@ struct Scoreboard {
   uint64_t alignments = 0;
   int64_t switch_cycle = -1;
   int64_t first_error_cycle = -1;
+
+  // Symbol slips: the transmitted symbol behind each output symbol against
+  // the one the alignment gave
+  int64_t slip_base = 0;
+  int64_t first_slip_cycle = -1;
+  uint64_t slips = 0;
   uint64_t position_errors[hrx_tb::kMaxSymbols] = {};
 };
 
@@ -115,6 +121,55 @@ double block_mean_phase(const Bank &bank, int64_t cycle) {
     sum_sin += std::sin(angle);
   }
   return std::atan2(sum_sin, sum_cos) / (2.0 * M_PI);
+}
+
+// Transmitted symbol index minus sample index of every checked symbol of a
+// block, or INT64_MIN where the symbol is not known
+void symbol_shifts(const Bank &bank, int64_t cycle, int offset, double mean_phase,
+                   int64_t *shifts) {
+  int symbols = lane().symbols;
+  int64_t block = cycle - kLaneLatency;
+  for (int n = 0; n < symbols; n++) {
+    int64_t index = block * symbols + n - bank.main;
+    const hrx_tb::SampleTruth *truth = lane().sample(index);
+    shifts[n] = INT64_MIN;
+    if (!truth || truth->segment < 0) continue;
+    shifts[n] = int64_t(std::floor(truth->coordinate - mean_phase + 0.5)) + offset - index;
+  }
+}
+
+// The shift held by most symbols of the block
+int64_t common_shift(const int64_t *shifts, int symbols) {
+  int64_t best = INT64_MIN;
+  int best_count = 0;
+  for (int n = 0; n < symbols; n++) {
+    if (shifts[n] == INT64_MIN) continue;
+    int count = 0;
+    for (int m = 0; m < symbols; m++) count += shifts[m] == shifts[n];
+    if (count > best_count) {
+      best_count = count;
+      best = shifts[n];
+    }
+  }
+  return best;
+}
+
+// A slip is any symbol of a valid block that comes from another transmitted
+// symbol than the alignment says. The count follows the shift most symbols
+// of the block hold, so a second slip counts again.
+void track_slips(int64_t cycle) {
+  int symbols = lane().symbols;
+  int64_t shifts[hrx_tb::kMaxSymbols];
+  symbol_shifts(board.bank[0], cycle, board.offset, board.mean_phase, shifts);
+  bool off = false;
+  for (int n = 0; n < symbols; n++) off |= shifts[n] != INT64_MIN && shifts[n] != board.slip_base;
+  if (!off) return;
+  if (board.first_slip_cycle < 0) board.first_slip_cycle = cycle;
+  int64_t common = common_shift(shifts, symbols);
+  if (common != INT64_MIN && common != board.slip_base) {
+    board.slips += uint64_t(std::llabs(common - board.slip_base));
+    board.slip_base = common;
+  }
 }
 
 }  // namespace
@@ -228,7 +283,11 @@ int hrx_sb_block(long long cycle, int valid, int marker, const svBitVecVal *data
     board.mean_phase = mean_phase;
     board.alignments++;
     board.last_offset = best_offset;
+    int64_t shifts[hrx_tb::kMaxSymbols];
+    symbol_shifts(bank, cycle, best_offset, mean_phase, shifts);
+    board.slip_base = common_shift(shifts, symbols);
   }
+  track_slips(cycle);
 
   int checked = 0;
   int errors = count_errors(board.bank[0], cycle, data, board.offset, board.mean_phase, &checked);
@@ -272,6 +331,8 @@ double hrx_sb_stat(const char *name) {
   if (key == "offset") return double(board.last_offset);
   if (key == "switch_cycle") return double(board.switch_cycle);
   if (key == "first_error_cycle") return double(board.first_error_cycle);
+  if (key == "slip_cycle") return double(board.first_slip_cycle);
+  if (key == "slips") return double(board.slips);
   if (key == "alternate") return board.alternate ? 1.0 : 0.0;
   return NAN;
 }
