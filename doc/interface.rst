@@ -100,6 +100,72 @@ testbench models them with exactly these rules.
   ``MODE`` is on ``adc_sample``, so with ``D = 2`` the third block of the new
   epoch is the first at the new rate.
 
+Operating conditions
+--------------------
+
+Once the lane has locked it loses and repeats no symbol, and ``pcs_valid``
+stays high, as long as the far-end transmitter stays within these
+conditions:
+
+* a static frequency offset of up to +/-200 ppm against the ADC clock,
+* sinusoidal jitter of 0.2 UIpp at 2 MHz on top of a 200 ppm offset,
+* a frequency that changes by at most 12 ppm per microsecond and stays
+  within +/-200 ppm. A triangle between +100 and -100 ppm at 30 kHz is such
+  a ramp.
+
+They hold with the reset values of CDR_KP, CDR_KI and CDR_CTRL in the full
+build, and with the two shifts lowered by 3 in the reduced build as
+described under Parameters and builds.
+
+A frequency step is outside these conditions. In the tracking gear the
+proportional path holds about 54 ppm at 144 symbols, and the integral path
+follows only a gradual change. A larger step therefore moves the sampling
+phase through half a UI, and the lane slips a symbol. It then keeps slipping
+until the lock monitor declares loss of lock (Start-up sequencer, Lock
+monitor).
+
+We bound what the PCS receives in that case. The lock monitor does not see a
+slip as such, only the large errors around it, so the bound holds when every
+window from the slip on holds more than LOCK_LIMIT errors, which is what a
+loop that keeps slipping gives. Take ``b`` as the first input block whose
+symbols are off by one against the transmitted stream, ``LW`` as the window
+of LOCK_CTRL and ``LF`` as its fail windows:
+
+* The errors of block ``b`` reach the monitor in cycle ``b + 5``.
+* The window they land in may still end good. Loss of lock is declared at
+  the end of the ``LF``-th bad window after it, no later than cycle
+  ``b + 4 + (LF + 1) * 2^LW``.
+* ``pcs_valid`` is low from the second block after that window end, so from
+  cycle ``b + 6 + (LF + 1) * 2^LW`` at the latest.
+* Block ``b`` reaches the port in cycle ``b + 60``, so at most
+  ``(LF + 1) * 2^LW - 54`` blocks carry slipped data with ``pcs_valid`` high.
+
+Loss of lock starts a new climb at once, because signal detect is still
+present. Under a static offset within the conditions the lane locks on that
+climb. ``pcs_valid`` then returns ``TF + TP + 3 TA + LG * 2^LW`` blocks after
+it fell when every ``DETECT`` window is good, and at most
+``TF + TP + 3 TA + 16 * 2^LW`` blocks after it in any case, with the timer
+names of the Start-up sequencer document. A climb that does not lock ends in
+a timeout within the watchdog, and the next climb starts without software.
+
+=====  ===  ===  ==========  =================  ====================  ====================
+Build  LW   LF   LOCK_LIMIT  Slipped data,      Relock, clean climb   Relock, bound
+                             at most
+=====  ===  ===  ==========  =================  ====================  ====================
+144    6    3    960         202 blocks,        2,432 blocks,         3,328 blocks,
+                             29,088 UI          350,208 UI            479,232 UI
+16     9    3    960         1,994 blocks,      21,760 blocks,        28,928 blocks,
+                             31,904 UI          348,160 UI            462,848 UI
+=====  ===  ===  ==========  =================  ====================  ====================
+
+The lock-monitor fields are the reset values of LOCK_CTRL and LOCK_LIMIT at
+both sizes. The relock figures take the reset timers at 144 symbols and the
+timers multiplied by 9 at 16 symbols, as software programs them there. UIs
+are those of pam4_53g.
+
+A lone slip after which the loop tracks again could leave the windows good,
+and it would then not be flagged at all.
+
 Blocks, symbols and bits
 ------------------------
 
