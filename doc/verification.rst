@@ -173,8 +173,14 @@ Test                  What it checks
                       LATENCY_UI and one timestamp.
 ``top_sj``            Peak sampling-phase error after lock under ``SJ_UIPP`` at ``SJ_MHZ``,
                       against 0.06 UI in pam4_53g and reported in the 26.5625 GBd modes.
-``pi_wrap``           Error-free data while ``pi_code`` wraps through 127 to 0 at ``+PPM``
-                      and back at ``-PPM``, the transmitter frequency stepping in traffic.
+``pi_wrap``           Error-free data without a slip while ``pi_code`` wraps through 127
+                      to 0 at ``+PPM``. The transmitter then steps to ``-PPM`` in traffic,
+                      a step outside the operating conditions. Where the lane slips, the
+                      test measures the time from the first slipped block on the PCS
+                      port to the fall of ``pcs_valid`` and from the fall to its rise,
+                      and checks both against the bounds of the interface
+                      specification (Operating conditions). Then error-free data and
+                      wraps back at ``-PPM``.
 ``pi_wrap_ramp``      After lock at ``+PPM`` the transmitter offset ramps linearly to
                       ``-PPM`` and back, each leg ``RAMP_US`` long (16.7 us, a 30 kHz
                       triangle as spread-spectrum clocking gives). No bit error, no drop of
@@ -782,8 +788,9 @@ branch that calls it runs in both adaptation unit tests, where the cycle
 model checks its result. We have not found why. The cover points that
 only unit tests hit are the APB error causes other than lane reset, the swap
 that meets an FFE_TAP commit and the first lock after a loss of lock. The
-only top-level loss of lock is in ``pi_wrap`` at 144 symbols, which ends
-before the lane relocks.
+only top-level loss of lock in that run was in ``pi_wrap`` at 144 symbols,
+which then ended before the lane relocked. ``pi_wrap`` now waits for the
+relock, and the coverage run has not been repeated since.
 
 Instrumentation costs a quarter to two fifths more CPU time in the unit
 builds and in the 144-symbol testbench, and more in the 16-symbol one. We

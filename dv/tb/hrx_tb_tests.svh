@@ -183,19 +183,136 @@ task automatic test_top_sj();
   end
 endtask
 
+// Loss of lock after LockFailWindows bad windows of the lock monitor, whose
+// reset values (LOCK_CTRL, LOCK_LIMIT) the bring-up leaves in place
+localparam int LockFailWindows = 3;
+localparam int LockDetectWindows = 16;
+
+// Sequencer timers as the bring-up programs them, in blocks
+function automatic longint climb_blocks();
+  longint freq_blocks;
+  longint phase_blocks;
+  longint adapt_blocks;
+  freq_blocks  = fast_timers != 0 ? 512 : 1024;
+  phase_blocks = fast_timers != 0 ? 256 : 512;
+  adapt_blocks = fast_timers != 0 ? 128 : 256;
+  return longint'(BlockScale) * (freq_blocks + phase_blocks + 3 * adapt_blocks);
+endfunction
+
+// Cycles from the first slipped block on the PCS port to the first block
+// with pcs_valid low, when every window from the slip on is bad: its errors
+// reach the monitor at s5, the window they land in may still end good, then
+// LockFailWindows bad windows and two cycles to the port
+function automatic longint slip_to_fall_bound();
+  return longint'(LockFailWindows + 1) * (longint'(1) << lock_window_default()) + 6 -
+      HRX_LANE_LAT;
+endfunction
+
+// Cycles from the fall of pcs_valid to its rise when the lane relocks on its
+// first climb, DETECT taking all of its windows
+function automatic longint relock_bound();
+  return climb_blocks() + longint'(LockDetectWindows) * (longint'(1) << lock_window_default());
+endfunction
+
 task automatic test_pi_wrap();
   bit locked;
   longint lock_symbols;
+  longint lock_cycle;
   int forward;
   int back;
+  int falls_before;
+  real errors_before;
+  real bits_before;
+  real slips_before;
+  longint step_cycle;
+  longint watch_cycles;
+  longint slip_cycle;
+  longint fall_cycle;
+  longint slip_to_fall;
+  longint relock;
+  longint ui;
+  string slip_text;
+  string relock_text;
   acquire(tx_mode, main_position, "pi_wrap", locked, lock_symbols);
   if (!locked) return;
   forward = wraps_forward;
   back = wraps_back;
   run_data(data_cycles, "pi_wrap_up");
+  check(hrx_sb_stat("slips") == 0.0 && hrx_sb_stat("slip_cycle") < 0.0, "pi_wrap_up_slip",
+        $sformatf("%0.0f slipped symbols at %0.1f ppm", hrx_sb_stat("slips"), ppm));
+
+  // Step to -PPM, then watch for a slip and the fall of pcs_valid
+  errors_before = hrx_sb_stat("errors");
+  bits_before = hrx_sb_stat("bits");
+  slips_before = hrx_sb_stat("slips");
+  falls_before = pcs_falls;
+  step_cycle = cycle;
+  watch_cycles = 100 + data_cycles;
   hrx_tb_set("ppm_live", -ppm);
-  wait_cycles(100);
+  forever begin
+    @(negedge clk);
+    slip_cycle = longint'(hrx_sb_stat("slip_cycle"));
+    if (pcs_falls > falls_before) break;
+    if (slip_cycle < 0 && cycle - step_cycle >= watch_cycles) break;
+    if (slip_cycle >= 0 && cycle - slip_cycle > 4 * slip_to_fall_bound() + watch_cycles) break;
+  end
+  fall_cycle = pcs_falls > falls_before ? pcs_fall_cycle : -1;
+  ui = longint'(SYMBOLS * ui_per_symbol(tx_mode));
+  check(hrx_sb_stat("errors") == errors_before && hrx_sb_stat("slips") == slips_before,
+        "pi_wrap_step_data", $sformatf(
+        "%0.0f bits checked after the step to %0.1f ppm, %0.0f errors, %0.0f slipped symbols",
+        hrx_sb_stat(
+            "bits"
+        ) - bits_before,
+        -ppm,
+        hrx_sb_stat(
+            "errors"
+        ) - errors_before,
+        hrx_sb_stat(
+            "slips"
+        ) - slips_before
+        ));
+  check(fall_cycle < 0, "pi_wrap_step_valid", $sformatf(
+        "pcs_valid fell %0d times", pcs_falls - falls_before));
+
+  // A slip must be flagged within the bound, then the lane relocks alone
+  slip_to_fall = -1;
+  if (slip_cycle >= 0) begin
+    slip_to_fall = fall_cycle - slip_cycle;
+    check(fall_cycle >= 0 && slip_to_fall <= slip_to_fall_bound(), "pi_wrap_slip_to_fall",
+          $sformatf(
+          "slip on the PCS port %0d cycles after the step, pcs_valid %s, bound %0d cycles (%0d UI)",
+          slip_cycle - step_cycle,
+          fall_cycle < 0 ? "did not fall" : $sformatf(
+              "fell %0d cycles (%0d UI) later", slip_to_fall, slip_to_fall * ui),
+          slip_to_fall_bound(),
+          slip_to_fall_bound() * ui
+          ));
+  end
+  relock = -1;
+  if (fall_cycle >= 0) begin
+    wait_lock(int'(2 * relock_bound()), locked, lock_cycle);
+    for (int i = 0; i < 8 && !pcs_valid; i++) @(negedge clk);
+    if (locked && pcs_valid) relock = pcs_rise_cycle - fall_cycle;
+    check(relock >= 0 && relock <= relock_bound(), "pi_wrap_relock", $sformatf(
+          "pcs_valid %s after its fall, bound %0d cycles (%0d UI)",
+          relock < 0 ? "not back" : $sformatf("back %0d cycles (%0d UI)", relock, relock * ui),
+          relock_bound(),
+          relock_bound() * ui
+          ));
+  end
+  if (slip_cycle < 0) slip_text = "none";
+  else if (fall_cycle < 0) slip_text = "no_fall";
+  else slip_text = $sformatf("%0d", slip_to_fall * ui);
+  relock_text = relock < 0 ? "none" : $sformatf("%0d", relock * ui);
+  $display("RESULT slip_to_fall_ui=%s relock_ui=%s step_ppm=%0.1f bounds_ui=%0d,%0d", slip_text,
+           relock_text, -2.0 * ppm, slip_to_fall_bound() * ui, relock_bound() * ui);
+  if (fall_cycle >= 0 && relock < 0) return;
+
+  slips_before = hrx_sb_stat("slips");
   run_data(data_cycles, "pi_wrap_down");
+  check(hrx_sb_stat("slips") == slips_before, "pi_wrap_down_slip", $sformatf(
+        "%0.0f slipped symbols at %0.1f ppm", hrx_sb_stat("slips") - slips_before, -ppm));
   check(wraps_forward > forward && wraps_back > back, "pi_wrap_both", $sformatf(
         "%0d forward and %0d backward wraps of pi_code", wraps_forward - forward, wraps_back - back
         ));
