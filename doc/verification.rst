@@ -159,7 +159,8 @@ Knob               Meaning
 ``SEQ_WATCHDOG``   acquisition watchdog of ``sigdet_flap`` (3,000 blocks, times 9 at 16 symbols)
 ``WATCHDOG``       testbench cycle limit
 ``VERBOSE``        1 or 2 prints STATUS, the code and the data phase while waiting
-``RAMP_US``        length of one leg of the ``pi_wrap_ramp`` triangle in us (16.7)
+``RAMP_US``        length of one leg of the ``pi_wrap_ramp`` triangle in us
+                   (``2 * PPM / 12``, 16.7 at the default 100 ppm)
 ``PI_SIGN``        -1 turns the interpolator around, to diagnose a loop that
                    settles on the wrong side of the eye; tests never use it
 =================  ==================================================================
@@ -182,10 +183,12 @@ Test                  What it checks
                       specification (Operating conditions). Then error-free data and
                       wraps back at ``-PPM``.
 ``pi_wrap_ramp``      After lock at ``+PPM`` the transmitter offset ramps linearly to
-                      ``-PPM`` and back, each leg ``RAMP_US`` long (16.7 us, a 30 kHz
-                      triangle as spread-spectrum clocking gives). No bit error, no drop of
-                      ``pcs_valid``, wraps of ``pi_code`` in both directions, and the model's
-                      offset reached both ends.
+                      ``-PPM`` and back, each leg ``RAMP_US`` long, by default at the
+                      fastest ramp of the operating conditions (12 ppm/us, legs of
+                      16.7 us at 100 ppm, a 30 kHz triangle). No bit error, no slip, no
+                      drop of ``pcs_valid``, wraps of ``pi_code`` in both directions, and
+                      the model's offset reached both ends. The peak sampling-phase error
+                      over the ramp is reported.
 ``single_level``      See Adaptation tests.
 ``los_relock``        Signal detect and the signal drop while locked, then ``adc_valid``
                       drops. ``pcs_valid`` falls within 8 cycles and the lane relocks.
@@ -605,8 +608,8 @@ Test                  144     16       Reason
 ``top_sj``            yes              tracking target (0.06 UI) is defined at 144 symbols
 ``ts_relock``         yes     yes      timestamp target at 144, exact formula at both sizes
 ``pi_wrap``           yes     yes      passes at 16, its known failure (``pi_wrap_full``) is at 144
+``pi_wrap_ramp``      yes     yes      wrap corner case at the fastest ramp, slowest loop at 144
 ``detect_short``      yes              detection target, defined at 144 symbols
-``pi_wrap_ramp``              yes      loop behaviour under a slow offset ramp
 ``single_level``              yes      lock monitor and loop under long runs of one level
 ``los_relock``                yes      reaction to loss of signal, counted in cycles
 ``sigdet_flap``               yes      sequencer watchdog and debounce, counted in blocks

@@ -318,9 +318,12 @@ task automatic test_pi_wrap();
         ));
 endtask
 
-// The transmitter's offset ramps from +PPM to -PPM and back, as
-// spread-spectrum clocking gives, with each leg RAMP_US long (16.7 us by
-// default, a 30 kHz triangle)
+// Fastest frequency ramp of the operating conditions
+localparam real RampPpmPerUs = 12.0;
+
+// The transmitter's offset ramps from +PPM to -PPM and back, with each leg
+// RAMP_US long. By default the legs run at the fastest ramp of the operating
+// conditions, 16.7 us at 100 ppm (a 30 kHz triangle).
 task automatic test_pi_wrap_ramp();
   bit locked;
   longint lock_symbols;
@@ -333,8 +336,11 @@ task automatic test_pi_wrap_ramp();
   real bits_before;
   real lowest;
   real highest;
+  real slips_before;
+  real rate;
   longint run_cycles;
-  if (!$value$plusargs("RAMP_US=%f", leg_us)) leg_us = 16.7;
+  if (!$value$plusargs("RAMP_US=%f", leg_us)) leg_us = 2.0 * (ppm < 0 ? -ppm : ppm) / RampPpmPerUs;
+  rate = 2.0 * (ppm < 0 ? -ppm : ppm) / leg_us;
   acquire(tx_mode, main_position, "pi_wrap_ramp", locked, lock_symbols);
   if (!locked) return;
   run_data(100, "pi_wrap_ramp_before");
@@ -343,17 +349,21 @@ task automatic test_pi_wrap_ramp();
   back = wraps_back;
   errors_before = hrx_sb_stat("errors");
   bits_before = hrx_sb_stat("bits");
+  slips_before = hrx_sb_stat("slips");
   falls_before = pcs_falls;
   lowest = ppm;
   highest = ppm;
   leg_ui = leg_us * 53125.0;
   run_cycles = longint'(2.0 * leg_ui / (SYMBOLS * ui_per_symbol(tx_mode))) + 200;
   hrx_tb_set("ppm_ramp_ui", leg_ui);
+  hrx_ph_clear();
+  phase_on = 1'b1;
   for (longint i = 0; i < run_cycles; i++) begin
     @(negedge clk);
     if (hrx_tb_ppm() < lowest) lowest = hrx_tb_ppm();
     if (hrx_tb_ppm() > highest) highest = hrx_tb_ppm();
   end
+  phase_on = 1'b0;
   hrx_tb_set("ppm_ramp_ui", 0.0);
 
   check(lowest <= -0.98 * (ppm < 0 ? -ppm : ppm) && highest >= 0.98 * (ppm < 0 ? -ppm : ppm),
@@ -364,13 +374,17 @@ task automatic test_pi_wrap_ramp();
         "pi_wrap_ramp_data", $sformatf(
         "%0.0f bits checked, %0.0f errors", hrx_sb_stat("bits") - bits_before,
         hrx_sb_stat("errors") - errors_before));
+  check(hrx_sb_stat("slips") == slips_before, "pi_wrap_ramp_slip", $sformatf(
+        "%0.0f slipped symbols at %0.1f ppm/us", hrx_sb_stat("slips") - slips_before, rate));
   check(pcs_falls == falls_before && pcs_valid === 1'b1, "pi_wrap_ramp_valid", $sformatf(
         "pcs_valid fell %0d times", pcs_falls - falls_before));
   check(wraps_forward > forward && wraps_back > back, "pi_wrap_ramp_both", $sformatf(
         "%0d forward and %0d backward wraps of pi_code", wraps_forward - forward, wraps_back - back
         ));
-  $display("RESULT ramp_ppm=%0.1f..%0.1f leg_us=%0.1f wraps_forward=%0d wraps_back=%0d", lowest,
-           highest, leg_us, wraps_forward - forward, wraps_back - back);
+  $display(
+      "RESULT ramp_ppm=%0.1f..%0.1f leg_us=%0.2f rate_ppm_us=%0.2f phase_peak_ui=%0.4f wraps_forward=%0d wraps_back=%0d",
+      lowest, highest, leg_us, rate, hrx_ph_result("peak"), wraps_forward - forward,
+      wraps_back - back);
 endtask
 
 task automatic test_los_relock();

@@ -21,12 +21,14 @@ TB_TESTS += $(TB_TESTS_MLSE) $(TB_TESTS_ADAPT) $(TB_TESTS_MON) $(TB_TESTS_LONG)
 
 # Sizes in CI. Tests that measure a target run at 144 symbols, where the
 # targets are defined. Every other test checks behaviour that does not depend
-# on the block size and runs at 16 symbols. top_acquire, ts_relock and
-# pi_wrap run at both, pi_wrap because its known failure is at 144 symbols.
+# on the block size and runs at 16 symbols. top_acquire, ts_relock, pi_wrap
+# and pi_wrap_ramp run at both. The loop is slowest in UI at 144 symbols, so
+# the frequency step of pi_wrap slips there (its known failure) and the wrap
+# under the fastest ramp of the operating conditions is checked there too.
 # long_bringup runs at both, because the climb must lock at either size.
-TB_TESTS_FULL := top_acquire top_sj ts_relock pi_wrap \
+TB_TESTS_FULL := top_acquire top_sj ts_relock pi_wrap pi_wrap_ramp \
 	$(filter detect_short detect_ber,$(TB_TESTS_MLSE)) $(TB_TESTS_LONG)
-TB_TESTS_REDUCED := top_acquire ts_relock pi_wrap $(TB_TESTS_LONG) \
+TB_TESTS_REDUCED := top_acquire ts_relock pi_wrap pi_wrap_ramp $(TB_TESTS_LONG) \
 	$(filter-out $(TB_TESTS_FULL),$(TB_TESTS))
 
 # Test knobs passed through as plusargs when set on the command line
