@@ -896,6 +896,69 @@ and level-unit changes were merged: every run locked on its first climb
 repeated on the release RTL, where CI runs ``long_bringup`` at seed 1 at
 both sizes.
 
+Frequency steps and ramps
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs used the release RTL and the testbench as ``make tb-build``
+makes it (the full build at ``-O0``), seed 1, pam4_53g on the mid channel.
+The bounds are those of the interface specification (Operating conditions),
+in UIs. A slip is counted by the scoreboard, from the transmitted symbol
+behind each output symbol, and never from the lane's flags.
+
+======================================================  ==================================================
+Run                                                     Result
+======================================================  ==================================================
+``make pi_wrap BUILD_SIZE=full`` (step from +100        The first slipped block is on the PCS port 77
+to -100 ppm)                                            cycles after the step, and ``pcs_valid`` falls
+                                                        11,952 UI later (bound 29,088). 3 symbols slip
+                                                        and 3,484 of 46,080 bits are wrong in between.
+                                                        The lane relocks on its first climb, 350,208 UI
+                                                        after the fall (bound 479,232), and the data at
+                                                        -100 ppm are then clean. Known issue
+                                                        ``pi_wrap_full``.
+``make pi_wrap BUILD_SIZE=reduced``                     No slip, no error, no fall of ``pcs_valid``
+``make pi_wrap BUILD_SIZE=full PPM=27``                 Step of 54 ppm: no slip, no error
+``make pi_wrap BUILD_SIZE=full PPM=28``                 Step of 56 ppm: no slip and no fall, but 2 bit
+                                                        errors in 201,600 bits
+``make pi_wrap BUILD_SIZE=full PPM=29``                 Step of 58 ppm: 772 bit errors and a fall of
+                                                        ``pcs_valid`` without a slip, relock at 350,208 UI
+``make pi_wrap BUILD_SIZE=full PPM=30``, ``32``,        Steps of 60, 64 and 80 ppm: 1, 1 and 2 symbols
+``40``                                                  slip, ``pcs_valid`` falls 4,320, 10,800 and
+                                                        15,408 UI after the first slipped block, relock
+                                                        at 350,208 UI
+``make pi_wrap BUILD_SIZE=reduced PPM=200``             Step of 400 ppm: no slip, no error
+``make pi_wrap BUILD_SIZE=reduced PPM=400``             Step of 800 ppm: 20 symbols slip, ``pcs_valid``
+                                                        falls 21,344 UI after the first slipped block
+                                                        (bound 31,904). No relock at -400 ppm, which is
+                                                        outside the conditions.
+``make pi_wrap_ramp BUILD_SIZE=full``                   12 ppm/us: passes, 3,599,136 bits, peak
+                                                        sampling-phase error 0.061 UI, 44 forward and 47
+                                                        backward wraps
+``make pi_wrap_ramp BUILD_SIZE=reduced``                12 ppm/us: passes, peak 0.059 UI, 136 wraps each
+                                                        way
+``make pi_wrap_ramp RAMP_US=8.3333``, both sizes        24 ppm/us: passes, peak 0.076 UI at 144 symbols
+                                                        and 0.048 UI at 16
+``make pi_wrap_ramp BUILD_SIZE=full RAMP_US=5.5556``    36 ppm/us: passes, peak 0.155 UI
+``make pi_wrap_ramp BUILD_SIZE=full RAMP_US=4.1667``    48 ppm/us: one slip, 5,517 bit errors and a fall
+                                                        of ``pcs_valid``
+======================================================  ==================================================
+
+So at 144 symbols the tracking loop holds a step of 54 ppm and follows a
+ramp of three times the specified rate, and the ramp breaks down between
+three and four times that rate. At 16 symbols the loop updates nine times
+as often per UI with nearly the same gain per update, and it holds a step of
+400 ppm. Every slip seen was followed by a fall of ``pcs_valid`` within the
+bound. The lone slip that the interface specification warns of did not
+occur, and the 56 ppm step shows that a step just past the proportional
+path's reach can give a few bit errors with no fall at all.
+
+A run of ``pi_wrap_ramp`` at 144 symbols took 46.6 s and 54.0 s of wall
+time in two runs, with as much CPU time, on the ``-O0`` binary with the
+CI's arguments and without coverage (``/usr/bin/time``, on the shared
+machine). ``pi_wrap`` there takes 21.7 to 22.3 s now that it waits for the
+relock (11.6 s before). The coverage build that ``.ci/run`` uses was not
+timed.
+
 Earlier runs
 ~~~~~~~~~~~~
 
