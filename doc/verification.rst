@@ -98,7 +98,11 @@ scoreboard maps each symbol to its sample, and the sample to its transmitted
 symbol through the coordinate. The channel's delay leaves an unknown integer
 offset, which is found by correlation over +/-12 symbols on the first valid
 block after each lock and then held. Every bit of every valid block is
-compared, and a slip shows as errors. While ``pcs_valid`` is low, the data,
+compared. The coordinate follows the sampling instant, so a slipped symbol
+would match its own transmitted symbol. The scoreboard therefore also keeps
+the shift between transmitted and sample index that the alignment found, and
+counts a slip on the first valid block in which any symbol comes from
+another transmitted symbol. While ``pcs_valid`` is low, the data,
 low-confidence flags and marker must be zero. The expected bits are derived
 from the transmitted levels under the bank the block should have used, so a
 commit of LANE_CTRL changes the expectation at the epoch edge, and every
@@ -155,7 +159,8 @@ Knob               Meaning
 ``SEQ_WATCHDOG``   acquisition watchdog of ``sigdet_flap`` (3,000 blocks, times 9 at 16 symbols)
 ``WATCHDOG``       testbench cycle limit
 ``VERBOSE``        1 or 2 prints STATUS, the code and the data phase while waiting
-``RAMP_US``        length of one leg of the ``pi_wrap_ramp`` triangle in us (16.7)
+``RAMP_US``        length of one leg of the ``pi_wrap_ramp`` triangle in us
+                   (``2 * PPM / 12``, 16.7 at the default 100 ppm)
 ``PI_SIGN``        -1 turns the interpolator around, to diagnose a loop that
                    settles on the wrong side of the eye; tests never use it
 =================  ==================================================================
@@ -169,13 +174,21 @@ Test                  What it checks
                       LATENCY_UI and one timestamp.
 ``top_sj``            Peak sampling-phase error after lock under ``SJ_UIPP`` at ``SJ_MHZ``,
                       against 0.06 UI in pam4_53g and reported in the 26.5625 GBd modes.
-``pi_wrap``           Error-free data while ``pi_code`` wraps through 127 to 0 at ``+PPM``
-                      and back at ``-PPM``, the transmitter frequency stepping in traffic.
+``pi_wrap``           Error-free data without a slip while ``pi_code`` wraps through 127
+                      to 0 at ``+PPM``. The transmitter then steps to ``-PPM`` in traffic,
+                      a step outside the operating conditions. Where the lane slips, the
+                      test measures the time from the first slipped block on the PCS
+                      port to the fall of ``pcs_valid`` and from the fall to its rise,
+                      and checks both against the bounds of the interface
+                      specification (Operating conditions). Then error-free data and
+                      wraps back at ``-PPM``.
 ``pi_wrap_ramp``      After lock at ``+PPM`` the transmitter offset ramps linearly to
-                      ``-PPM`` and back, each leg ``RAMP_US`` long (16.7 us, a 30 kHz
-                      triangle as spread-spectrum clocking gives). No bit error, no drop of
-                      ``pcs_valid``, wraps of ``pi_code`` in both directions, and the model's
-                      offset reached both ends.
+                      ``-PPM`` and back, each leg ``RAMP_US`` long, by default at the
+                      fastest ramp of the operating conditions (12 ppm/us, legs of
+                      16.7 us at 100 ppm, a 30 kHz triangle). No bit error, no slip, no
+                      drop of ``pcs_valid``, wraps of ``pi_code`` in both directions, and
+                      the model's offset reached both ends. The peak sampling-phase error
+                      over the ramp is reported.
 ``single_level``      See Adaptation tests.
 ``los_relock``        Signal detect and the signal drop while locked, then ``adc_valid``
                       drops. ``pcs_valid`` falls within 8 cycles and the lane relocks.
@@ -595,8 +608,8 @@ Test                  144     16       Reason
 ``top_sj``            yes              tracking target (0.06 UI) is defined at 144 symbols
 ``ts_relock``         yes     yes      timestamp target at 144, exact formula at both sizes
 ``pi_wrap``           yes     yes      passes at 16, its known failure (``pi_wrap_full``) is at 144
+``pi_wrap_ramp``      yes     yes      wrap corner case at the fastest ramp, slowest loop at 144
 ``detect_short``      yes              detection target, defined at 144 symbols
-``pi_wrap_ramp``              yes      loop behaviour under a slow offset ramp
 ``single_level``              yes      lock monitor and loop under long runs of one level
 ``los_relock``                yes      reaction to loss of signal, counted in cycles
 ``sigdet_flap``               yes      sequencer watchdog and debounce, counted in blocks
@@ -778,8 +791,9 @@ branch that calls it runs in both adaptation unit tests, where the cycle
 model checks its result. We have not found why. The cover points that
 only unit tests hit are the APB error causes other than lane reset, the swap
 that meets an FFE_TAP commit and the first lock after a loss of lock. The
-only top-level loss of lock is in ``pi_wrap`` at 144 symbols, which ends
-before the lane relocks.
+only top-level loss of lock in that run was in ``pi_wrap`` at 144 symbols,
+which then ended before the lane relocked. ``pi_wrap`` now waits for the
+relock, and the coverage run has not been repeated since.
 
 Instrumentation costs a quarter to two fifths more CPU time in the unit
 builds and in the 144-symbol testbench, and more in the 16-symbol one. We
@@ -881,6 +895,69 @@ and level-unit changes were merged: every run locked on its first climb
 (352,944 UI at 144 symbols, 348,464 UI at 16) with no bit error. It was not
 repeated on the release RTL, where CI runs ``long_bringup`` at seed 1 at
 both sizes.
+
+Frequency steps and ramps
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs used the release RTL and the testbench as ``make tb-build``
+makes it (the full build at ``-O0``), seed 1, pam4_53g on the mid channel.
+The bounds are those of the interface specification (Operating conditions),
+in UIs. A slip is counted by the scoreboard, from the transmitted symbol
+behind each output symbol, and never from the lane's flags.
+
+======================================================  ==================================================
+Run                                                     Result
+======================================================  ==================================================
+``make pi_wrap BUILD_SIZE=full`` (step from +100        The first slipped block is on the PCS port 77
+to -100 ppm)                                            cycles after the step, and ``pcs_valid`` falls
+                                                        11,952 UI later (bound 29,088). 3 symbols slip
+                                                        and 3,484 of 46,080 bits are wrong in between.
+                                                        The lane relocks on its first climb, 350,208 UI
+                                                        after the fall (bound 479,232), and the data at
+                                                        -100 ppm are then clean. Known issue
+                                                        ``pi_wrap_full``.
+``make pi_wrap BUILD_SIZE=reduced``                     No slip, no error, no fall of ``pcs_valid``
+``make pi_wrap BUILD_SIZE=full PPM=27``                 Step of 54 ppm: no slip, no error
+``make pi_wrap BUILD_SIZE=full PPM=28``                 Step of 56 ppm: no slip and no fall, but 2 bit
+                                                        errors in 201,600 bits
+``make pi_wrap BUILD_SIZE=full PPM=29``                 Step of 58 ppm: 772 bit errors and a fall of
+                                                        ``pcs_valid`` without a slip, relock at 350,208 UI
+``make pi_wrap BUILD_SIZE=full PPM=30``, ``32``,        Steps of 60, 64 and 80 ppm: 1, 1 and 2 symbols
+``40``                                                  slip, ``pcs_valid`` falls 4,320, 10,800 and
+                                                        15,408 UI after the first slipped block, relock
+                                                        at 350,208 UI
+``make pi_wrap BUILD_SIZE=reduced PPM=200``             Step of 400 ppm: no slip, no error
+``make pi_wrap BUILD_SIZE=reduced PPM=400``             Step of 800 ppm: 20 symbols slip, ``pcs_valid``
+                                                        falls 21,344 UI after the first slipped block
+                                                        (bound 31,904). No relock at -400 ppm, which is
+                                                        outside the conditions.
+``make pi_wrap_ramp BUILD_SIZE=full``                   12 ppm/us: passes, 3,599,136 bits, peak
+                                                        sampling-phase error 0.061 UI, 44 forward and 47
+                                                        backward wraps
+``make pi_wrap_ramp BUILD_SIZE=reduced``                12 ppm/us: passes, peak 0.059 UI, 136 wraps each
+                                                        way
+``make pi_wrap_ramp RAMP_US=8.3333``, both sizes        24 ppm/us: passes, peak 0.076 UI at 144 symbols
+                                                        and 0.048 UI at 16
+``make pi_wrap_ramp BUILD_SIZE=full RAMP_US=5.5556``    36 ppm/us: passes, peak 0.155 UI
+``make pi_wrap_ramp BUILD_SIZE=full RAMP_US=4.1667``    48 ppm/us: one slip, 5,517 bit errors and a fall
+                                                        of ``pcs_valid``
+======================================================  ==================================================
+
+So at 144 symbols the tracking loop holds a step of 54 ppm and follows a
+ramp of three times the specified rate, and the ramp breaks down between
+three and four times that rate. At 16 symbols the loop updates nine times
+as often per UI with nearly the same gain per update, and it holds a step of
+400 ppm. Every slip seen was followed by a fall of ``pcs_valid`` within the
+bound. The lone slip that the interface specification warns of did not
+occur, and the 56 ppm step shows that a step just past the proportional
+path's reach can give a few bit errors with no fall at all.
+
+A run of ``pi_wrap_ramp`` at 144 symbols took 46.6 s and 54.0 s of wall
+time in two runs, with as much CPU time, on the ``-O0`` binary with the
+CI's arguments and without coverage (``/usr/bin/time``, on the shared
+machine). ``pi_wrap`` there takes 21.7 to 22.3 s now that it waits for the
+relock (11.6 s before). The coverage build that ``.ci/run`` uses was not
+timed.
 
 Earlier runs
 ~~~~~~~~~~~~
