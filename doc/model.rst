@@ -595,6 +595,78 @@ for every phase from -0.25 to +0.25 UI in 1/128 UI steps, for the
 ``adapt_converge`` test. Its header gives the level power and the received
 signal power, from which the test computes the noise at its own SNR.
 
+Lock point on each reach
+------------------------
+
+``dv/model/reach.py`` predicts where the clock recovery settles on each
+channel and mode when the lane is brought up with the requirements' writes.
+The lock point is the sampling phase at which the mean of the detector term
+of ``doc/units/cdr.rst`` is zero and falls from early (positive) to late
+(negative). The term is the sign-error Mueller-Muller rule with the reset
+mask 0x7BDE, and the error signs are taken against adapted branch targets,
+because that is what the lane runs on once the climb has adapted them. The
+phase is in UI of the mode from the cursor of the channel file, which is the
+reference of the testbench's sampling coordinate, and positive is late.
+
+At each phase the model samples 32,768 random symbols through the pulse of
+``channel.py``, adds the testbench's noise (30 dB against the power of the
+levels sent, which for NRZ is that of the outer levels) and quantizes as the
+ADC model does. The ADC slice errors are left out because ``hrx_tiadc``
+trims them. The FFE runs in its integer arithmetic at main position 4 with:
+
+* FFE_MAIN from the channel's programmed taps and FFE_PRE1 at its reset
+  value 0, because the bring-up writes no first precursor,
+* the free taps as they start, which is the programmed taps on the short
+  reach (``doc/units/ffe.rst`` asks firmware to write FFE_TAP there) and the
+  post-cursor preset on the others,
+* or the free taps where LMS converges at that phase, the least-squares
+  solution with the cursor and the first post-cursor left to the targets, as
+  in the tap adaptation model above but with the testbench's level power and
+  noise.
+
+The early DFE decides every symbol with the speculative slicers and the
+carry of ``doc/units/mlse.rst``. Each of the 16 branch targets then settles
+where sign-error LMS leaves it, on the median of its branch. An error of
+exactly zero does not move a target but counts as a positive sign in the
+detector, so where more samples of a branch lie above the median value than
+below, the target dithers across it and a sample on it reads negative for
+the share of time that balances the drift. Decisions and targets are
+iterated three times.
+
+The curve is taken over one UI in 1/64 UI steps, and the zero is refined in
+1/512 UI steps. Acquisition runs on the start taps, so the start lock point
+is the stable zero of the start curve nearest the cursor. The taps then
+adapt while the loop tracks, so the lock point is the stable zero of the
+converged curve nearest the start lock point. The table
+``dv/tests/cases/reach/lock_points.txt`` lists both with every stable zero,
+and ``make model`` writes it. ``python3 dv/model/reach.py`` writes it alone
+in about 70 s, and ``--curve short pam4_26g converged`` prints one curve.
+
+=========  =======  ==========  ==========  ================================
+Mode       Channel  Start taps  Lock point  Other stable zeros, converged
+=========  =======  ==========  ==========  ================================
+pam4_53g   short    +0.028      +0.030      none
+pam4_53g   mid      +0.086      +0.091      -0.325
+pam4_53g   long     +0.004      -0.006      -0.352
+pam4_26g   short    +0.105      +0.104      +0.348
+pam4_26g   mid      +0.283      +0.283      -0.405
+pam4_26g   long     +0.382      +0.385      -0.239
+nrz_26g    short    +0.105      +0.104      none
+nrz_26g    mid      +0.282      +0.283      -0.442
+nrz_26g    long     +0.381      +0.384      -0.321
+=========  =======  ==========  ==========  ================================
+
+The lock points in UI follow the first precursor of the equalized pulse.
+With the targets carrying the first post-cursor, the error of a symbol holds
+no trace of the symbol before it, and the detector is left driving the
+precursor to zero. FFE_PRE1 at 0 leaves that to the phase. At 26.5625 GBd
+the pulse at the cursor has a precursor of about -2 LSB per unit level on
+the mid and long reaches, which only sampling 0.28 and 0.38 UI late brings
+to zero. With every programmed tap written, FFE_PRE1 included, as the other
+top-level tests do, the same computation puts pam4_26g at -0.011 UI on the
+short reach and -0.038 UI on the mid one (``python3 dv/model/reach.py
+--point short pam4_26g --whole-taps``).
+
 Lock-monitor thresholds
 -----------------------
 

@@ -24,6 +24,7 @@ import channel  # noqa: E402
 import lockmon  # noqa: E402
 import loop  # noqa: E402
 import precision  # noqa: E402
+import reach  # noqa: E402
 import twin  # noqa: E402
 import viterbi  # noqa: E402
 from vecfile import pack_rows, write_text  # noqa: E402
@@ -104,6 +105,7 @@ def main():
             count += len(unit.write(args.out, symbols))
     print(f"model: {count} unit vector files")
     viterbi.write_taps(args.out, SCRIPT)
+    reach.write(args.out)
 
     # Float twin, stage precision, loop and lock-monitor analysis
     lines = twin.report(names, args.snr)

@@ -1,0 +1,337 @@
+"""Lock point of the clock recovery for each reach and mode, from the detector rule."""
+
+import argparse
+import os
+
+import numpy as np
+
+import adc
+import channel
+import pkg
+from vecfile import write_text
+
+SCRIPT = "dv/model/reach.py"
+
+MODES = (("pam4_53g", pkg.MODE_PAM4_53G), ("pam4_26g", pkg.MODE_PAM4_26G),
+         ("nrz_26g", pkg.MODE_NRZ_26G))
+REACHES = ("short", "mid", "long")
+
+# The closed-loop testbench's defaults
+SNR_DB = 30.0
+MAIN_POS = 4
+DETECT = "dfe1"
+
+# Reaches on which doc/units/ffe.rst asks firmware to program FFE_TAP
+PROGRAMMED_REACHES = ("short",)
+
+MASK = pkg.cfg_default()["cdr"]["pd_mask"]
+SYMBOLS = 1 << 15
+SETTLE_SYMBOLS = 64
+SEED = 11
+TARGET_ROUNDS = 3
+COARSE_STEP = 1 / 64
+FINE_STEP = 1 / 512
+
+
+def baud_of(mode):
+    return channel.BAUD if mode == pkg.MODE_PAM4_53G else channel.BAUD / 2
+
+
+def level_power(ch, mode):
+    # The testbench sets its noise from the power of the levels it sends
+    if mode == pkg.MODE_NRZ_26G:
+        return float(ch.levels[3] ** 2)
+    return float(np.mean(ch.levels ** 2))
+
+
+def noise_sigma(ch, mode, snr_db):
+    power = level_power(ch, mode) * float(np.sum(ch.h ** 2))
+    return float(np.sqrt(power / 10 ** (snr_db / 10)))
+
+
+def bring_up_taps(name, mode, main=MAIN_POS, whole=False):
+    """Taps applied after the bring-up writes, before any adaptation.
+
+    FFE_MAIN takes the main tap of the channel's programmed taps (the taps
+    file) and FFE_PRE1 keeps its reset value 0. FFE_TAP is written from the
+    same taps on the reaches in PROGRAMMED_REACHES, and elsewhere the start
+    taps are the preset. With ``whole`` every tap is written, FFE_PRE1
+    included, as the other top-level tests do.
+    """
+    taps = [int(v) for v in channel.get(name, baud_of(mode)).taps(main)[0]]
+    if whole:
+        return taps
+    cfg = pkg.cfg_default()
+    cfg["lane"]["mode"] = mode
+    cfg["ffe"]["main_pos"] = main
+    cfg["ffe"]["main_tap"] = taps[main] & 0x1FF
+    cfg["ffe"]["pre1_tap"] = 0
+    fixed = (main, main - 1)
+    cfg["ffe"]["tap"] = [taps[j] & 0x1FF if name in PROGRAMMED_REACHES and j not in fixed else 0
+                         for j in range(pkg.FFE_TAPS)]
+    start = [pkg.signed(v, pkg.TAP_W) for v in pkg.ffe_start_taps(cfg)]
+    start[main] = taps[main]
+    if main > 0:
+        start[main - 1] = 0
+    return start
+
+
+def converged_taps(ch, mode, start, main, phase_ui, snr_db):
+    """Taps where LMS against adapted branch targets settles at a phase.
+
+    The targets carry the cursor and the first post-cursor, so those two lags
+    carry no error. The main tap and the first precursor stay as programmed.
+    """
+    taps = pkg.FFE_TAPS
+    g, pre = adc.pulse_at(ch, phase_ui)
+    conv = np.zeros((g.size + taps - 1, taps))
+    for j in range(taps):
+        conv[j:j + g.size, j] = g / 64.0
+    row_lag = np.arange(conv.shape[0]) - pre
+    keep = (row_lag != main) & (row_lag != main + 1)
+    fixed_index = [j for j in (main, main - 1) if j >= 0]
+    free = [j for j in range(taps) if j not in fixed_index]
+    fixed = np.zeros(taps)
+    fixed[fixed_index] = np.asarray(start)[fixed_index]
+    power = level_power(ch, mode)
+    noise = noise_sigma(ch, mode, snr_db) ** 2 + 1 / 12
+    a = conv[keep][:, free] * np.sqrt(power)
+    b = -(conv[keep] @ fixed) * np.sqrt(power)
+    a = np.vstack([a, np.eye(len(free)) * np.sqrt(noise) / 64.0])
+    b = np.concatenate([b, np.zeros(len(free))])
+    solution, *_ = np.linalg.lstsq(a, b, rcond=None)
+    coef = fixed.copy()
+    coef[free] = solution
+    return np.clip(np.round(coef), -256, 255).astype(np.int64)
+
+
+class Stream:
+    """Random symbols and noise, drawn once so that every phase sees the same."""
+
+    def __init__(self, mode, count=SYMBOLS, seed=SEED):
+        rng = np.random.default_rng(seed)
+        symbols = rng.integers(0, 4, count)
+        if mode == pkg.MODE_NRZ_26G:
+            symbols = 3 * (symbols >> 1)
+        self.symbols = symbols
+        self.noise = rng.normal(0.0, 1.0, count)
+
+
+def ffe_output(ch, mode, stream, taps, main, phase_ui, snr_db):
+    """FFE output of every symbol sampled at a phase (positive is late), in LSBs."""
+    h, pre = adc.pulse_at(ch, phase_ui)
+    x = np.convolve(ch.levels[stream.symbols], h)[pre:pre + stream.symbols.size]
+    x = adc.quantize(x + noise_sigma(ch, mode, snr_db) * stream.noise)
+    s = np.convolve(x, np.asarray(taps, dtype=np.int64))[:x.size] + 32
+    y = np.clip(s >> 6, -128, 127)
+    return y[main + SETTLE_SYMBOLS:]
+
+
+def thresholds(targets, nrz):
+    table = np.zeros((4, 3))
+    for p in range(4):
+        for j in range(3):
+            upper = targets[3, p] if nrz else targets[j + 1, p]
+            lower = targets[0, p] if nrz else targets[j, p]
+            table[p, j] = np.floor((lower + upper) / 2)
+    return table
+
+
+def early_decisions(big, targets, nrz):
+    """Four speculative slicers per symbol, resolved by the previous decision.
+
+    Each symbol maps the previous decision to its own. A prefix scan composes
+    the maps, so every decision follows from level 0 before the first symbol.
+    """
+    table = thresholds(targets, nrz)
+    maps = np.stack([(big >= table[p][:, None]).sum(axis=0) for p in range(4)], axis=1)
+    shift = 1
+    while shift < maps.shape[0]:
+        maps[shift:] = np.take_along_axis(maps[shift:], maps[:-shift], axis=1)
+        shift *= 2
+    d = maps[:, 0]
+    q = np.concatenate([[0], d[:-1]])
+    return d, q
+
+
+def settle_branch(values):
+    """Where sign-error LMS leaves a branch target, and what the detector sees.
+
+    The target settles on the median value ``v``. A zero error does not move
+    it but reads as a positive sign in the detector. When more symbols lie
+    above ``v`` than below, the target dithers between ``v`` and just above
+    it, and a symbol at ``v`` reads as negative for the share of the time that
+    keeps the drift at zero. Returns ``v`` and the mean sign of a symbol at it.
+    """
+    ordered = np.sort(values)
+    v = float(ordered[(ordered.size - 1) // 2])
+    below = np.count_nonzero(ordered < v)
+    above = np.count_nonzero(ordered > v)
+    equal = ordered.size - below - above
+    if above > below:
+        share = (above - below) / equal
+        return v, 1.0 - 2.0 * share
+    return v, 1.0
+
+
+def adapted_signs(big, nrz):
+    """Decisions and mean error signs with every branch target settled."""
+    targets = np.tile(np.array([-384.0, -128.0, 128.0, 384.0])[:, None], (1, 4))
+    for _ in range(TARGET_ROUNDS):
+        d, q = early_decisions(big, targets, nrz)
+        sign = np.ones(big.size)
+        for a in range(4):
+            for p in range(4):
+                branch = (d == a) & (q == p)
+                if not np.any(branch):
+                    continue
+                tie, tie_sign = settle_branch(big[branch])
+                targets[a, p] = tie
+                values = big[branch]
+                sign[branch] = np.where(values > tie, 1.0,
+                                        np.where(values < tie, -1.0, tie_sign))
+    return d, sign
+
+
+def detector_mean(ch, mode, stream, taps, main, phase_ui, snr_db):
+    """Mean detector term per symbol at one sampling phase, masked terms as zero."""
+    y = ffe_output(ch, mode, stream, taps, main, phase_ui, snr_db)
+    d, sign = adapted_signs(4 * y, mode == pkg.MODE_NRZ_26G)
+    level = 2 * d - 3
+    term = sign[1:] * level[:-1] - sign[:-1] * level[1:]
+    keep = (MASK >> (4 * d[:-1] + d[1:])) & 1
+    return float(np.mean(term * keep))
+
+
+class Reach:
+    """One reach in one mode, as the lane is brought up on it."""
+
+    def __init__(self, name, mode, snr_db=SNR_DB, main=MAIN_POS, whole=False):
+        self.name = name
+        self.mode = mode
+        self.snr_db = snr_db
+        self.main = main
+        self.ch = channel.get(name, baud_of(mode))
+        self.start = bring_up_taps(name, mode, main, whole)
+        self.stream = Stream(mode)
+
+    def taps(self, rule, phase_ui):
+        if rule == "start":
+            return self.start
+        return converged_taps(self.ch, self.mode, self.start, self.main, phase_ui, self.snr_db)
+
+    def mean(self, rule, phase_ui):
+        return detector_mean(self.ch, self.mode, self.stream, self.taps(rule, phase_ui),
+                             self.main, phase_ui, self.snr_db)
+
+    def curve(self, rule, phases):
+        return np.array([self.mean(rule, phase) for phase in phases])
+
+
+def falling_zeros(phases, means):
+    """Phases where the mean crosses zero from positive (early) to negative."""
+    zeros = []
+    for k in range(phases.size - 1):
+        if means[k] > 0 >= means[k + 1]:
+            zeros.append(phases[k] + (phases[k + 1] - phases[k]) * means[k]
+                         / (means[k] - means[k + 1]))
+    return zeros
+
+
+def wrap(phase):
+    return phase - np.floor(phase + 0.5)
+
+
+def lock_point(reach, rule, near=0.0):
+    """The stable zero of the detector nearest a phase, and every stable zero.
+
+    A coarse curve over one UI finds the falling crossings, with the ends
+    joined because the phase wraps. The one nearest ``near`` is refined on a
+    fine grid one coarse step either side. The point is None when the curve
+    has no falling crossing.
+    """
+    phases = np.arange(-0.5, 0.5, COARSE_STEP)
+    means = reach.curve(rule, phases)
+    joined_phases = np.append(phases, 0.5)
+    joined_means = np.append(means, means[0])
+    zeros = sorted(float(wrap(z)) for z in falling_zeros(joined_phases, joined_means))
+    if not zeros:
+        return None, zeros
+    coarse = min(zeros, key=lambda z: abs(wrap(z - near)))
+    fine = np.arange(coarse - COARSE_STEP, coarse + COARSE_STEP + FINE_STEP / 2, FINE_STEP)
+    fine_zeros = falling_zeros(fine, reach.curve(rule, fine))
+    point = min(fine_zeros, key=lambda z: abs(z - coarse)) if fine_zeros else coarse
+    return float(wrap(point)), zeros
+
+
+def reach_lock(reach):
+    """Lock point with the start taps, then with the taps converged from there.
+
+    Acquisition runs on the start taps and settles on the stable zero nearest
+    the cursor. The taps then adapt while the loop tracks, so the lane follows
+    that zero to the stable zero of the converged curve nearest it.
+    """
+    start, start_zeros = lock_point(reach, "start")
+    if start is None:
+        return None, None, [], start_zeros
+    point, zeros = lock_point(reach, "converged", near=start)
+    return point, start, zeros, start_zeros
+
+
+def zero_list(zeros):
+    return ",".join(f"{z:.4f}" for z in zeros) or "none"
+
+
+def fmt(value):
+    return "none" if value is None else f"{value:.4f}"
+
+
+def table_lines():
+    lines = [
+        f"# conditions snr_db {SNR_DB:g} main {MAIN_POS} detect {DETECT}",
+        "# phase in UI of the mode from the cursor of the channel file, positive is late",
+        "# fields: mode channel free_taps lock_ui start_lock_ui converged_zeros_ui start_zeros_ui",
+    ]
+    for mode_name, mode in MODES:
+        for name in REACHES:
+            point, start, zeros, start_zeros = reach_lock(Reach(name, mode))
+            free = "programmed" if name in PROGRAMMED_REACHES else "preset"
+            lines.append(f"{mode_name} {name} {free} {fmt(point)} {fmt(start)} "
+                         f"{zero_list(zeros)} {zero_list(start_zeros)}")
+            print(lines[-1], flush=True)
+    return lines
+
+
+def write(out):
+    write_text(os.path.join(out, "reach", "lock_points.txt"), SCRIPT, table_lines())
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", default="dv/tests/cases")
+    parser.add_argument("--curve", nargs=3, metavar=("CHANNEL", "MODE", "RULE"),
+                        help="print one detector curve (RULE start or converged)")
+    parser.add_argument("--point", nargs=2, metavar=("CHANNEL", "MODE"),
+                        help="print the lock points of one reach")
+    parser.add_argument("--whole-taps", action="store_true",
+                        help="with --curve or --point, program every tap and FFE_PRE1")
+    args = parser.parse_args()
+    if args.curve:
+        name, mode_name, rule = args.curve
+        reach = Reach(name, dict(MODES)[mode_name], whole=args.whole_taps)
+        phases = np.arange(-0.5, 0.5, COARSE_STEP)
+        for phase, mean in zip(phases, reach.curve(rule, phases)):
+            print(f"{phase:+.4f} {mean:+.4f}")
+        return
+    if args.point:
+        name, mode_name = args.point
+        point, start, zeros, start_zeros = reach_lock(Reach(name, dict(MODES)[mode_name],
+                                                            whole=args.whole_taps))
+        print(f"{mode_name} {name}: lock point {fmt(point)} UI, start taps {fmt(start)} UI, "
+              f"stable zeros {zero_list(zeros)} (converged) {zero_list(start_zeros)} (start)")
+        return
+    write(args.out)
+
+
+if __name__ == "__main__":
+    main()
