@@ -383,6 +383,7 @@ module hrx_tb
   `include "hrx_tb_tests_mon.svh"
   `include "hrx_tb_tests_nrz.svh"
   `include "hrx_tb_tests_long.svh"
+  `include "hrx_tb_tests_reach.svh"
   `include "hrx_tb_tests.svh"
 
   // Plusargs and test selection

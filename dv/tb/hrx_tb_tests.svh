@@ -737,6 +737,7 @@ endfunction
 `HRX_TB_GROUP(mon)
 `HRX_TB_GROUP(nrz)
 `HRX_TB_GROUP(long)
+`HRX_TB_GROUP(reach)
 
 // Power-up, then the test's own process takes over. We return only when no
 // process took the name.

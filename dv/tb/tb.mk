@@ -37,7 +37,7 @@ TB_PLUSARGS := $(foreach knob,$(TB_KNOBS),$(if $($(knob)),+$(knob)=$($(knob))))
 TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 
 .PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds tb-sj-seeds tb-nrz-acquire \
-	tb-long-seeds $(TB_TESTS)
+	tb-long-seeds tb-reach-matrix reach $(TB_TESTS)
 
 tb-build: $(TB_BIN)
 
@@ -148,6 +148,44 @@ tb-long-seeds: $(TB_BIN)
 		echo "seed $$seed: lock $${lock:-none} UI, `tail -1 $$log`"; \
 		if [ -z "$$lock" ]; then status=1; fi; \
 	done; exit $$status
+
+# Lock point on each reach: make reach MODE=<mode> CHANNEL=<channel> PPM=<ppm>
+reach: $(TB_BIN)
+	$(TB_RUN) +TEST=reach $(TB_PLUSARGS)
+
+# Reach matrix: every mode on the short, mid and long channels at +200 and
+# -200 ppm with one seed, TB_JOBS runs at a time and a table line per run.
+# A run fails when it misses its first climb or the bound, loses a bit after
+# lock or settles further from the model's lock point than the tolerance.
+REACH_SEED ?= 1
+REACH_MODES := pam4_53g pam4_26g nrz_26g
+REACH_CHANNELS := short mid long
+tb-reach-matrix: $(TB_BIN)
+	@mkdir -p $(TB_DIR)/logs
+	@for mode in $(REACH_MODES); do for channel in $(REACH_CHANNELS); do for ppm in 200 -200; do \
+		echo "$$mode $$channel $$ppm"; done; done; done | \
+	xargs -P $(TB_JOBS) -L 1 sh -c '$(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(REACH_SEED) \
+		+TEST=reach +MODE=$$0 +CHANNEL=$$1 +PPM=$$2 +SEED=$(REACH_SEED) \
+		> $(TB_DIR)/logs/reach_$$0_$$1_$$2.log 2>&1; true'
+	@status=0; \
+	printf '%-9s %-7s %5s %9s %6s %9s %8s %8s %8s  %s\n' mode channel ppm lock_ui climbs bound_ui \
+		settled model distance result; \
+	for mode in $(REACH_MODES); do for channel in $(REACH_CHANNELS); do for ppm in 200 -200; do \
+		log=$(TB_DIR)/logs/reach_$${mode}_$${channel}_$${ppm}.log; \
+		last=`tail -1 $$log`; \
+		case "$$last" in *" passed, 0 failed") ;; *) status=1 ;; esac; \
+		grep -q '^RESULT reach ' $$log || status=1; \
+		failed=`sed -n 's/^FAIL \([a-z_]*\):.*/\1/p' $$log | tr '\n' ' ' | sed 's/ $$//'`; \
+		sed -n 's/^RESULT reach //p' $$log | awk -v mode=$$mode -v channel=$$channel -v ppm=$$ppm \
+			-v last="$$last" -v failed="$$failed" ' \
+			{ for (i = 1; i <= NF; i++) { split($$i, pair, "="); field[pair[1]] = pair[2] } } \
+			END { printf "%-9s %-7s %5s %9s %6s %9s %8s %8s %8s  %s%s\n", mode, channel, ppm, \
+				field["lock_ui"] == "" ? "none" : field["lock_ui"], field["climbs"] == "" ? "-" : field["climbs"], \
+				field["bound_ui"] == "" ? "-" : field["bound_ui"], field["settled_ui"] == "" ? "-" : field["settled_ui"], \
+				field["model_ui"] == "" ? "-" : field["model_ui"], field["distance_ui"] == "" ? "-" : field["distance_ui"], \
+				last, failed == "" ? "" : " (" failed ")" }'; \
+	done; done; done; \
+	exit $$status
 
 # Detection target: dfe1 and mlse on the long channel, at least 2 million
 # symbols per SNR point, the SNR at BER 1e-4 of each and their difference
