@@ -22,8 +22,9 @@ top_reduced=$(make -s tb-tests-reduced)
 
 # Runs of a listed test with other knobs, as name=test:plusarg:..., for cover
 # points that no default run reaches
-variants="commit_tables_pam4_26g=commit_tables:+MODE=pam4_26g"
-top_reduced="$top_reduced commit_tables_pam4_26g"
+variants="commit_tables_pam4_26g=commit_tables:+MODE=pam4_26g
+reach_pam4_26g_short=reach:+MODE=pam4_26g:+CHANNEL=short:+PPM=200"
+top_reduced="$top_reduced commit_tables_pam4_26g reach_pam4_26g_short"
 
 known() {
   grep -q "^$1[[:space:]]" dv/known_issues.txt 2>/dev/null
