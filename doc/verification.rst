@@ -459,6 +459,102 @@ post-cursor tap of half the main tap alone it locked on the first climb at
 16 symbols, but at 144 symbols and 200 ppm the frequency detector did not
 pull in and the climb timed out.
 
+Reach tests
+~~~~~~~~~~~
+
+``reach`` (``dv/tb/hrx_tb_tests_reach.svh``) brings the lane up on any
+channel and mode with the requirements' writes alone, as ``long_bringup``
+does, and compares where it settles with the model's lock point. The writes
+are MODE, DETECT, LANE_CTRL, FFE_MAIN (the main tap of the channel's taps
+file), CDR_KP, CDR_KI, the scaled timers at 16 symbols, IRQ_ENABLE and
+COMMIT. On the short reach FFE_TAP is written from the same file as well,
+because ``doc/units/ffe.rst`` tells firmware to program it there. FFE_PRE1
+keeps its reset value 0 everywhere. The lock point comes from
+``dv/tests/cases/reach/lock_points.txt`` (``doc/model.rst``, Lock point on
+each reach), and the table also says which reaches get FFE_TAP, so the test
+and the model cannot disagree on it. A run at another SNR, main position or
+detector fails ``reach_model``, because the table holds no point for it.
+
+The climbs are counted at the ports. IRQ_ENABLE has the lock, loss of
+lock, loss of signal and timeout bits, and every loss of lock, loss of
+signal or timeout before the lock event ends a climb. The test notes the
+data phase and CDR_PPM at each such event. The settled phase is the
+circular mean of the ADC model's sampling coordinate over every sample of
+the second data run after lock. The specification gives no settling
+distance yet, so the test allows 0.1 UI of the mode (``ReachTolerance``).
+
+=======================  ========================================================================
+Check                    Rule
+=======================  ========================================================================
+``reach_model``          the table has the mode and channel and was made at the run's SNR, main
+                         position and detector
+``reach_idle``           STATUS shows WAIT_SD and no lock before signal detect
+``reach_lock``           lock before the testbench's watchdog leaves too little time for the
+                         data runs
+``reach_first_climb``    no loss of lock, loss of signal or timeout before the lock event
+``reach_bound``          signal detect to lock within ``SD + 3 + TF + TP + 3 TA + LG * 2^LW``
+                         blocks (the clean climb) in the PAM4 modes, and within the NRZ
+                         acquisition bound of ``doc/units/cdr.rst`` in nrz_26g, both from the
+                         registers as programmed
+``reach_settle_*``       ``DATA_CYCLES`` times ``144 / SYMBOLS`` blocks after lock without a bit
+                         error or a ``pcs_valid`` drop
+``reach_settled_*``      the same again, over which the settled phase is measured
+``reach_no_relock``      no lock, loss of lock, loss of signal or timeout event since lock
+``reach_idle_outputs``   zero data, flags and marker in every block with ``pcs_valid`` low
+``reach_all_data``       no bit error in any valid block since signal detect
+``reach_phase``          settled phase within ``ReachTolerance`` of the model's lock point
+=======================  ========================================================================
+
+The NRZ acquisition bound is stated for the short and mid reaches only, and
+the test applies it to the long reach as well. Every run prints one line
+``RESULT reach`` with the mode, channel, offset, lock time in UI of the mode,
+climbs, bound, settled phase, model lock point and their distance. ``make
+reach MODE=<mode> CHANNEL=<channel> PPM=<ppm>`` runs one case. ``make
+tb-reach-matrix`` runs every mode on the three reaches at +200 and -200 ppm
+with seed 1 (``REACH_SEED``), ``TB_JOBS`` runs at a time, prints a line per
+run and fails when a run fails. CI runs pam4_26g on the short reach at
++200 ppm as ``reach_pam4_26g_short``.
+
+``make tb-reach-matrix BUILD_SIZE=reduced TB_JOBS=3`` gave the table below.
+Lock times are in UI of the mode, and 348,464 UI (21,779 cycles) is the clean
+climb. Phases are in UI of the mode, positive late.
+
+=========  =======  =====  =========  ======  ========  =======  =======  ========
+Mode       Channel  ppm    Lock UI    Climbs  Bound UI  Settled  Model    Distance
+=========  =======  =====  =========  ======  ========  =======  =======  ========
+pam4_53g   short    +200   348,464    1       348,464   +0.023   +0.030   -0.007
+pam4_53g   short    -200   348,464    1       348,464   +0.023   +0.030   -0.007
+pam4_53g   mid      +200   348,464    1       348,464   +0.079   +0.091   -0.012
+pam4_53g   mid      -200   348,464    1       348,464   +0.078   +0.091   -0.012
+pam4_53g   long     +200   348,464    1       348,464   -0.015   -0.006   -0.009
+pam4_53g   long     -200   348,464    1       348,464   -0.012   -0.006   -0.006
+pam4_26g   short    +200   348,464    1       348,464   +0.104   +0.104   +0.000
+pam4_26g   short    -200   none       19      348,464   \-       +0.104   \-
+pam4_26g   mid      +200   348,464    1       348,464   +0.283   +0.283   -0.000
+pam4_26g   mid      -200   348,464    1       348,464   +0.283   +0.283   -0.001
+pam4_26g   long     +200   348,464    1       348,464   +0.383   +0.385   -0.002
+pam4_26g   long     -200   348,464    1       348,464   +0.383   +0.385   -0.001
+nrz_26g    short    +200   none       19      463,152   \-       +0.104   \-
+nrz_26g    short    -200   348,464    1       463,152   +0.102   +0.104   -0.002
+nrz_26g    mid      +200   none       19      463,152   \-       +0.283   \-
+nrz_26g    mid      -200   1,274,224  3       463,152   +0.227   +0.283   -0.056
+nrz_26g    long     +200   1,802,640  4       463,152   +0.337   +0.384   -0.048
+nrz_26g    long     -200   1,802,640  4       463,152   +0.340   +0.384   -0.045
+=========  =======  =====  =========  ======  ========  =======  =======  ========
+
+Twelve runs pass. Every run that locked settled within 0.06 UI of the
+model's lock point and carried every bit after lock, and no block with
+``pcs_valid`` low carried a set bit. The six failures are in the known
+issues (``reach``). In the three runs without lock, CDR_PPM read 2047.9 ppm
+(the readout's rail) at the end of every climb, so the frequency integrator
+had run away, and each of the 18 climbs ended when DETECT ran out of
+windows. In the three late locks CDR_PPM was within 5 ppm of the offset and
+the phase between 0.15 and 0.32 UI, yet DETECT ran out of windows two or
+three times before it locked. In nrz_26g the sparse flag was up in 62 to 64
+of 64 reads of PI_CODE after lock and FFE_TAP_LIVE still held the start
+taps, against 1 to 5 reads in the PAM4 modes (``nrz-sparse``). The matrix
+has not run at 144 symbols.
+
 Monitor tests
 ~~~~~~~~~~~~~
 
@@ -588,26 +684,27 @@ by 3, to the same loop gain per update, as ``doc/interface.rst`` asks of
 software in the reduced build. The parallelism is ``TEST_JOBS``,
 by default the number of cores.
 
-====================  ======  =======  ========================================================
-Test                  144     16       Reason
-====================  ======  =======  ========================================================
-``top_acquire``       yes     yes      acquisition target at 144, same climb in UI at 16
-``top_sj``            yes              tracking target (0.06 UI) is defined at 144 symbols
-``ts_relock``         yes     yes      timestamp target at 144, exact formula at both sizes
-``pi_wrap``           yes     yes      passes at 16, its known failure (``pi_wrap_full``) is at 144
-``detect_short``      yes              detection target, defined at 144 symbols
-``pi_wrap_ramp``              yes      loop behaviour under a slow offset ramp
-``single_level``              yes      lock monitor and loop under long runs of one level
-``los_relock``                yes      reaction to loss of signal, counted in cycles
-``sigdet_flap``               yes      sequencer watchdog and debounce, counted in blocks
-``reset_lane``                yes      reset and register behaviour
-``reset_apb``                 yes      reset and register behaviour, build's reset values
-``commit_*``                  yes      commit, epoch and bank rules
-``mode_switch``               yes      restart and relock across a mode change
-``ui_pause``                  yes      UI counter and relock over a pause of ``adc_valid``
-other tests                   yes      the rest of ``TB_TESTS_MLSE``, ``TB_TESTS_ADAPT`` and
-                                       ``TB_TESTS_MON``
-====================  ======  =======  ========================================================
+========================  ======  =======  ========================================================
+Test                      144     16       Reason
+========================  ======  =======  ========================================================
+``top_acquire``           yes     yes      acquisition target at 144, same climb in UI at 16
+``top_sj``                yes              tracking target (0.06 UI) is defined at 144 symbols
+``ts_relock``             yes     yes      timestamp target at 144, exact formula at both sizes
+``pi_wrap``               yes     yes      passes at 16, its known failure (``pi_wrap_full``) is at 144
+``detect_short``          yes              detection target, defined at 144 symbols
+``pi_wrap_ramp``                  yes      loop behaviour under a slow offset ramp
+``single_level``                  yes      lock monitor and loop under long runs of one level
+``los_relock``                    yes      reaction to loss of signal, counted in cycles
+``sigdet_flap``                   yes      sequencer watchdog and debounce, counted in blocks
+``reset_lane``                    yes      reset and register behaviour
+``reset_apb``                     yes      reset and register behaviour, build's reset values
+``commit_*``                      yes      commit, epoch and bank rules
+``mode_switch``                   yes      restart and relock across a mode change
+``ui_pause``                      yes      UI counter and relock over a pause of ``adc_valid``
+``reach_pam4_26g_short``          yes      ``reach`` in pam4_26g on the short reach at +200 ppm
+other tests                       yes      the rest of ``TB_TESTS_MLSE``, ``TB_TESTS_ADAPT`` and
+                                           ``TB_TESTS_MON``
+========================  ======  =======  ========================================================
 
 Build and run times
 ~~~~~~~~~~~~~~~~~~~
