@@ -109,6 +109,7 @@ def main():
     lines = twin.report(names, args.snr)
     lines += precision.report()
     lines += loop.report()
+    lines += loop.lock_point_report()
     lines += lockmon.report()
     lines += viterbi.report()[0]
     for line in lines:

@@ -183,6 +183,37 @@ def report(name="mid", snr_db=25.0):
     return lines
 
 
+def lock_point(ch, main=4, step=1 / 1024):
+    """Lock point by the detector's rule, in UI of the mode from the cursor.
+
+    The pulse is sampled at UI spacing at each phase and equalized with the
+    integer taps of the channel's taps file at main position main. The lock
+    point is the zero of the first post-cursor less the first precursor that
+    falls as the phase grows, nearest the cursor.
+    """
+    taps, _ = ch.taps(main)
+    phases = np.arange(-0.5, 0.5 + step / 2, step)
+    rule = np.zeros(phases.size)
+    for index, phase in enumerate(phases):
+        h, pre = adc.pulse_at(ch, phase)
+        q = np.convolve(h, taps / 128.0)
+        rule[index] = q[pre + main + 1] - q[pre + main - 1]
+    falling = np.nonzero((rule[:-1] > 0) & (rule[1:] <= 0))[0]
+    k = int(falling[np.argmin(np.abs(phases[falling]))])
+    return float(phases[k] + step * rule[k] / (rule[k] - rule[k + 1]))
+
+
+def lock_point_report(snr_db=30.0):
+    lines = []
+    for mode, baud, nrz in MODES:
+        for name in ("short", "mid", "long"):
+            ch = channel.get(name, baud)
+            zero = s_curve(ch, snr_db, nrz=nrz)["lock"]
+            lines.append(f"lock point {mode} {name}: {lock_point(ch):+.4f} UI by the rule, "
+                         f"detector zero {zero:+.4f} UI at {snr_db:g} dB")
+    return lines
+
+
 # Acquisition over a whole UI, gear by gear
 
 GEAR_FREQ, GEAR_PHASE, GEAR_TRACK = 0, 1, 2
