@@ -103,8 +103,8 @@ default gain the proportional step holds only about one code per block
 rest on the PI filter alone. In the FREQ gear a rotational frequency
 detector in ``hrx_lf`` watches which lobe of the detector's S-curve each
 block falls on, steps the frequency integrator by about 27 ppm on
-every slip through the lock point, and kicks the phase by a quarter UI when
-it sits in the dead zone between the lobes. The PHASE and TRACK gears are
+every slip through the lock point, and kicks the phase by a quarter UI (an
+eighth in pam4_26g) when it sits in the dead zone between the lobes. The PHASE and TRACK gears are
 untouched by it. ``doc/units/cdr.rst`` gives the rules and the model's
 pull-in results.
 

@@ -214,7 +214,8 @@ the same.
      - ``track``, ``gears`` (all gears, holds, extreme shifts, slew 1 to 15,
        ``min_trans`` 0 and 255), ``saturate`` (frequency integrator at both
        limits, slew 0), ``eye`` (offsets -40, 63 and -64 through the clamp),
-       ``acquire`` (frequency-detector slips, kicks and holds in the FREQ gear),
+       ``acquire`` (frequency-detector slips, kicks and holds in the FREQ gear,
+       and the ``pam4_26g`` integral path and kick across rate commits),
        ``acquire_nrz`` (NRZ slip-rate steps with shorter, equal and longer
        periods, the 255 hold, rises outside FREQ, across mode commits)
    * - ``hrx_out``

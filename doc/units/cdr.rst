@@ -58,7 +58,7 @@ Field                   Stage   Use
 ``cdr.kp``              s5      proportional shift
 ``cdr.ki``              s5      integral shift
 ``cdr.acq_gear``        s5      integral gain raise in the acquisition gears
-``lane.mode``           s5      ``nrz_26g`` selects the NRZ rule, no kick, open loop in ``FREQ``
+``lane.mode``           s5      rule, open paths and kick size in ``FREQ`` (see the filter stage)
 ``cdr.slew``            s6      largest code step per cycle (0 freezes the code)
 ``mon.pi_offset``       s6      signed eye-scan offset applied beside the tracking code
 ======================  ======  ==================================================================
@@ -183,12 +183,14 @@ In every cycle, with the block at s5 and its bank ``cfg``:
    generator) is not 0. The detector error ``e`` is ``total``, or 0 when the
    block is sparse or the loop is held.
 4. The shifts follow the gear (below). ``p_step = e * 2^(20 - kp_eff)`` and
-   ``i_step = e * 2^(20 - ki_eff)``, exact integers. In NRZ frequency
-   acquisition (gear ``FREQ`` and ``cfg.mode`` ``nrz_26g``) both are 0.
+   ``i_step = e * 2^(20 - ki_eff)``, exact integers. In gear ``FREQ``
+   ``i_step`` is 0 when ``cfg.mode`` is ``pam4_26g`` or ``nrz_26g`` (the
+   26.5625 GBd modes), and ``p_step`` is 0 as well when it is ``nrz_26g``.
 5. The frequency step ``f_step`` is ``fd_step`` when the gear is ``FREQ``,
-   and 0 in the other gears. The kick ``k_step`` is 2^25 when
-   ``fd_kick`` is 1, the gear is ``FREQ`` and the loop is not held, and 0
-   otherwise.
+   and 0 in the other gears. The kick ``k_step`` is 0 unless ``fd_kick`` is
+   1, the gear is ``FREQ`` and the loop is not held. It is then 2^25 (32
+   codes) when ``cfg.mode`` is ``pam4_53g`` and 2^24 (16 codes) in the
+   26.5625 GBd modes.
 6. ``phase`` becomes ``(phase + freq + p_step + k_step) mod 2^27``, with the
    value of ``freq`` before this update.
 7. ``freq`` keeps its value when the loop is held, ``cdr_freq_hold`` is high
@@ -198,9 +200,9 @@ In every cycle, with the block at s5 and its bank ``cfg``:
 A positive ``total`` means the block was sampled early, so it raises the
 code. A sparse block or a held loop therefore leaves the phase advancing by
 ``freq`` alone, and ``cdr_freq_hold`` alone keeps the proportional path. A
-frequency step that meets a held ``freq`` is dropped. In NRZ frequency
-acquisition the loop is open and only the frequency detector moves ``freq``
-(see below).
+frequency step that meets a held ``freq`` is dropped. In ``FREQ`` at
+26.5625 GBd only the frequency detector moves ``freq``, and in ``nrz_26g``
+the whole loop is open (see below).
 
 =========  ===========================  ===========================
 Gear       ``kp_eff``                   ``ki_eff``
@@ -248,6 +250,21 @@ and a sixteenth at 16. It lowers ``freq`` by the same step in the mirrored
 case. A
 change of lobe across the dead zone is ignored. In lock the detector output
 stays between the thresholds, so the detector is silent.
+
+While the phase slips, the integral path adds the S-curve's mean over a UI,
+which has the sign of the stronger lobe whatever the sign of the frequency
+error. At 16 symbols this adds several times the detector's 27 ppm step per
+slipped UI. In ``pam4_53g`` the early lobe is high enough (about 1.8 per
+kept term in the model at 30 dB) for the proportional path to hold 200 ppm
+at 16 symbols, so the phase hardly slips. At 26.5625 GBd the early lobe
+reaches only about 1.3 per kept term and the phase slips. With the integral
+path closed, ``make top_acquire BUILD_SIZE=reduced MODE=pam4_26g PPM=-200``
+on the mid and long channels drove the readout the wrong way to its -2,048
+ppm limit, where it should read +200, and no climb locked. In ``FREQ`` at
+26.5625 GBd the integral path is therefore open and only the detector moves
+``freq``, while the proportional path stays closed in ``pam4_26g``.
+``PHASE`` closes the integral path again and pulls in what the proportional
+path held.
 
 The NRZ S-curve has no dead zone. Its lobes meet at the lock point and again
 at the wrap, 0.38 to 0.45 UI from it on the model's channels. On the short
@@ -320,12 +337,19 @@ in the first ``FREQ`` cycle in which the loop is not held, whether the gear
 was different or the loop was held before.
 
 The dead zone also holds the loop when there is little frequency error to
-move the phase out of it. In ``FREQ`` in the PAM4 modes the filter therefore kicks the phase by
-a quarter UI (32 codes) after 64 blocks without a lobe. From the dead zone
-this reaches a lobe within two kicks, because the dead zone is narrower
-than half a UI. From lock it costs a short excursion
-that the loop pulls back. The kick never happens outside ``FREQ`` or while
-the loop is held.
+move the phase out of it. In ``FREQ`` in the PAM4 modes the filter therefore
+kicks the phase later after 64 blocks without a lobe, by a quarter UI (32
+codes) in ``pam4_53g`` and by an eighth (16 codes) in ``pam4_26g``. The
+class is NONE in lock as well, so the lane is kicked from lock too, and the
+kick must then land where the detector pulls the phase back. At 53.125 GBd
+the mean a quarter UI late is still well below zero on every model channel.
+At 26.5625 GBd the short channel's late lobe ends at about 0.22 UI, and just
+beyond it lie the false zeros described under Lock point. A quarter-UI kick
+from lock lands next to them and the lane can stay there, so the slow mode
+kicks by an eighth. From the dead zone, which is narrower than
+half a UI in every mode, a lobe is then reached within two kicks in
+``pam4_53g`` and within four in ``pam4_26g``. The kick never happens outside
+``FREQ`` or while the loop is held.
 
 The registers and their reset values are:
 
@@ -558,6 +582,77 @@ The slew limit adds a large-signal limit. At 200 ppm the code moves 3.7 codes
 per block and the 2 MHz jitter adds up to 0.44, so tracking needs a slew of at
 least 5. The default is 8.
 
+Lock point
+----------
+
+The loop settles where the detector's mean output is zero. With correct
+decisions the mean of ``s_k * L_{k-1}`` follows the first post-cursor of the
+equalized pulse and that of ``s_{k-1} * L_k`` its first precursor, so the
+output is zero where the two are equal. The lock point is defined from the
+channel's pulse response by that rule, and the lane must settle there in
+every mode.
+
+The lock point ``phi_L`` of a channel in a mode is found as follows.
+
+1. Take the channel's pulse response at the mode's baud rate, in steps of
+   1/128 UI of the mode, with its cursor index ``c``. For the testbench's
+   channels these are ``dv/tests/cases/channel/<channel>.txt`` in
+   ``pam4_53g`` and ``<channel>_26g.txt`` in ``pam4_26g`` and ``nrz_26g``,
+   and ``c`` is the file's ``cursor`` line. At a phase ``phi`` in UI of the
+   mode (positive samples later) the UI-spaced samples are
+   ``h[n] = p(c + 128 (n + phi))``, interpolated linearly between steps.
+2. Equalize them with the 24 FFE taps that the climb starts from, FFE_MAIN,
+   FFE_PRE1 and the free taps as firmware writes them, each divided by 128:
+   ``q[k] = sum_j w_j h[k - j]`` with main position ``m``. ``q[m]`` is the
+   cursor, ``q[m-1]`` the first precursor and ``q[m+1]`` the first
+   post-cursor. The testbench writes the row for ``m`` = 4 of
+   ``<channel>_taps.txt`` or ``<channel>_26g_taps.txt``. No DFE is assumed,
+   because the branch targets start at plain levels and carry no
+   post-cursor until ``ADAPT_TGT``.
+3. ``D(phi) = q[m+1] - q[m-1]``. The lock point is the zero of ``D``
+   nearest ``phi`` = 0 at which ``D`` falls as ``phi`` grows.
+
+From the first block after ``STATUS.lock`` rises, the mean sampling phase
+must lie within 0.05 UI (of the mode) of ``phi_L``. The sampling phase of a
+sample is its sampling instant less the cursor instant of the symbol whose
+cursor it samples, in UI of the mode, and the mean is the circular mean over
+every sample of at least 1,000 consecutive blocks. The peak excursions
+about that mean belong to the tracking target. The allowance covers the
+sign-error detector's own zero, which the model puts within 0.002 UI of
+``phi_L``, and the FFE adaptation, which from ``ADAPT_FFE`` on moves the
+free taps and with them ``D``. It leaves the lane at least 0.2 UI from the
+false zeros described below.
+
+``make model`` computes ``phi_L`` for the model's channels by this rule
+(``loop.lock_point``) and finds the detector's zero crossing from its
+S-curve at 30 dB beside it (``dv/tests/cases/model_report.txt``).
+
+=========  ========  ==============  ======================
+Mode       Channel   ``phi_L`` (UI)  Detector zero (UI)
+=========  ========  ==============  ======================
+pam4_53g   short     -0.0034         -0.0029
+pam4_53g   mid       +0.0001         +0.0004
+pam4_53g   long      -0.0028         -0.0014
+pam4_26g   short     -0.0003         +0.0009
+pam4_26g   mid       -0.0045         -0.0039
+pam4_26g   long      +0.0014         +0.0020
+nrz_26g    short     -0.0003         +0.0007
+nrz_26g    mid       -0.0045         -0.0039
+nrz_26g    long      +0.0014         +0.0016
+=========  ========  ==============  ======================
+
+Where the eye is closed the decisions are wrong, and the detector's mean can
+cross zero again at phases that no rule of the pulse predicts. These false
+zeros are not lock points. On the short channel at 26.5625 GBd the model's
+S-curve falls through zero near +0.29 UI and again near half a UI, and both
+hold the loop. With a quarter-UI kick in ``pam4_26g`` the closed-loop lane
+was kicked out of lock into them during ``FREQ``, and ``make top_acquire
+BUILD_SIZE=reduced MODE=pam4_26g CHANNEL=short PPM=200 SEED=1`` locked only
+after several climbs, 0.40 UI from the cursor. Its data after lock had no
+bit error, because the short channel's eye is still open there, so error
+counts alone do not reveal such a lane. The kick of an eighth of a UI (see
+the frequency detector) keeps the lane out of them.
+
 Acquisition
 -----------
 
@@ -654,6 +749,50 @@ with the largest phase error of its last 16 blocks at 0.26 UI or less (a
 recent kick), except two 300 ppm runs still slipping at 0.44 and 0.49 UI.
 ``PHASE`` brought every one of the 126 runs to the eye centre.
 
+PAM4 acquisition at 26.5625 GBd
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``acquisition_report(slow=True)`` runs the 26.5625 GBd channels with PAM4
+data under the ``pam4_26g`` rules (integral path open in ``FREQ``,
+eighth-UI kick) at both block sizes, with the timers and shifts scaled at
+16 symbols as above. ``make model-acquire`` prints these figures. At 16
+symbols no run settles in ``FREQ`` by the 40 ppm test, because the
+proportional path holds the offset on a lobe until ``PHASE`` pulls it in.
+
+=====================================  ====  ============  ============  ===========  ===========
+Case (``pam4_26g``)                    Runs  144, 21 dB    144, 30 dB    16, 21 dB    16, 30 dB
+=====================================  ====  ============  ============  ===========  ===========
+``t_freq`` 1024                        54    17            54            54           54
+``freq`` starting at minus the offset  54    12            44            52           54
+-100, 0 and +100 ppm                   27    19            27            27           27
+=====================================  ====  ============  ============  ===========  ===========
+
+The columns give the block size and the SNR, and the runs are per column.
+At 16 symbols, the size of the closed-loop runs, the two misses start at
+minus 300 ppm on the mid and long channels at 21 dB and run ``freq`` to its
+rail. At 144 symbols the misses at 30 dB are starts at minus the offset, and
+at 21 dB most runs with offsets of 200 ppm or more miss. The 26.5625 GBd
+lobes then hardly clear the class threshold, and the lobe-order rule steps
+either way. We have not improved this, and ``dv/known_issues.txt`` lists it.
+
+``make top_acquire BUILD_SIZE=reduced MODE=pam4_26g`` on every channel at
+``PPM`` = +200 and -200 with seeds 1 to 3 locked all 18 runs on the first
+climb at 348,464 UI, the clean climb, with no bit error. The data phase at
+lock lay between -0.038 and +0.022 UI of the cursor, against lock points
+within 0.005 UI of it. ``pam4_53g`` and ``nrz_26g`` on the short channel at
++200 ppm (seed 1) locked at the same 348,464 UI, at -0.008 and -0.013 UI,
+and their logs with ``VERBOSE=1`` match those of the RTL before these rules
+line for line.
+
+The testbench prints only the phase of the block before lock. For the mean
+that the tolerance names, a copy of the testbench that also printed the
+circular mean over the 4,000 data blocks after lock (``DATA_CYCLES=4000``)
+was built and not kept. At 30 dB, seed 1 and +/-200 ppm the means were
+-0.015 and -0.013 UI on the short channel, -0.033 and -0.026 UI on the mid
+channel and +0.009 and -0.003 UI on the long channel in ``pam4_26g``, and
+the worst of the further runs (seeds 2 and 3 at 30 dB, seed 1 at 21 dB) was
+-0.039 UI, on the mid channel at 21 dB, 0.034 UI from its lock point.
+
 Checks
 ------
 
@@ -674,6 +813,8 @@ Assertion              Rule
 ``a_freq_fall``        a non-positive sum of ``i_step`` and ``f_step`` never raises ``freq`` (no wrap)
 ``a_step_gear``        ``f_step`` is zero outside ``FREQ``
 ``a_kick_gear``        ``k_step`` is zero outside ``FREQ`` and while the loop is held
+``a_kick_size``        ``k_step`` is 0, or 2^25 in ``pam4_53g`` and 2^24 at 26.5625 GBd
+``a_slow_open_freq``   ``i_step`` is zero in ``FREQ`` at 26.5625 GBd
 ``a_freq_max``         an overflowing sum leaves ``freq`` at 2^23 - 1
 ``a_freq_min``         an underflowing sum leaves ``freq`` at -2^23
 ``a_freq_saturates``   a cycle without hold leaves ``freq`` at the saturated sum of ``freq``,

@@ -95,9 +95,10 @@ position 4) the start taps are -64, 16 and -16 at taps 5, 6 and 7 and zero
 elsewhere, and after FFE_MAIN is written with 199 they are -99, 24 and -24.
 
 The preset also sets how well the clock recovery acquires. In the ``FREQ``
-gear the loop filter kicks the phase a quarter UI later after 64 blocks
-without a lobe, in lock too, and its frequency detector reads the lobes of
-the detector S-curve (``doc/units/cdr.rst``). With a bare main tap the kick
+gear of ``pam4_53g`` the loop filter kicks the phase a quarter UI later
+after 64 blocks without a lobe, in lock too, and its frequency detector
+reads the lobes of the detector S-curve (``doc/units/cdr.rst``). With a
+bare main tap the kick
 leaves the lock basin of the S-curve on every reach of the model, and on
 the long reach the S-curve also has stable false zeros near half a UI,
 where the lane sits until the climb times out. A first post-cursor tap of

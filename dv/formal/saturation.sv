@@ -61,11 +61,14 @@ module saturation_lf
   logic bank_nrz_q;
   logic bank_nrz;
   logic bank_nrz_last_q;
+  logic bank_slow_q;
+  logic bank_slow;
   logic bank_load;
 
   assign bank_load = pd_lf_cs_s5.side.epoch != bank_epoch_q;
   assign bank_cdr  = bank_load ? csr_lane_cfg.cdr : bank_cdr_q;
   assign bank_nrz  = bank_load ? (csr_lane_cfg.lane.mode == HRX_MODE_NRZ_26G) : bank_nrz_q;
+  assign bank_slow = bank_load ? (csr_lane_cfg.lane.mode != HRX_MODE_PAM4_53G) : bank_slow_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -73,11 +76,13 @@ module saturation_lf
       bank_cdr_q <= HRX_CFG_DEFAULT.cdr;
       bank_nrz_q <= HRX_CFG_DEFAULT.lane.mode == HRX_MODE_NRZ_26G;
       bank_nrz_last_q <= 1'b0;
+      bank_slow_q <= HRX_CFG_DEFAULT.lane.mode != HRX_MODE_PAM4_53G;
     end else begin
       bank_epoch_q <= pd_lf_cs_s5.side.epoch;
       bank_cdr_q <= bank_cdr;
       bank_nrz_q <= bank_nrz;
       bank_nrz_last_q <= bank_nrz;
+      bank_slow_q <= bank_slow;
     end
   end
 
@@ -107,8 +112,8 @@ module saturation_lf
       default: ki_raised = int'(bank_cdr.ki);
     endcase
     ki_eff = (ki_raised < 0) ? 0 : (ki_raised > 20) ? 20 : ki_raised;
-    // NRZ frequency acquisition opens the integral path
-    if (seq_lane_ctrl.cdr_gear == HRX_GEAR_FREQ && bank_nrz) step_integral = '0;
+    // Frequency acquisition at 26.5625 GBd opens the integral path
+    if (seq_lane_ctrl.cdr_gear == HRX_GEAR_FREQ && bank_slow) step_integral = '0;
     else step_integral = WIDE_W'(error) <<< (20 - ki_eff);
     if (seq_lane_ctrl.cdr_gear != HRX_GEAR_FREQ) step_detector = '0;
     else if (bank_nrz || bank_nrz_last_q) step_detector = FD_STEP_NRZ;

@@ -233,14 +233,37 @@ def acquire(symbols):
         count = c if rng.random() < 0.8 else int(rng.integers(0, 2 * c))
         gear = pkg.GEAR_FREQ if rng.random() < 0.85 else pkg.GEAR_PHASE
         add(mark * run, gear=gear, hold=int(rng.random() < 0.05), count=count)
+    mixed_end = len(script)
+    commits = {mixed_end // 2: dict(cdr=dict(kp=6, acq_gear=4))}
+
+    # The block added last is at s5 in the commit cycle, so it still runs on the old bank
+    def commit(mode):
+        commits[len(script) - 1] = dict(lane=dict(mode=mode))
+
+    # pam4_26g: slips step freq, lobes leave it alone in FREQ and move it in
+    # PHASE, and a quiet stretch kicks by an eighth of a UI
+    commit(pkg.MODE_PAM4_26G)
+    add("LLLoE" + "EEEoL" + "ppeemmll")
+    add("EEeLLl", gear=pkg.GEAR_PHASE)
+    add("o" * 66)
+    add("o" * 3, hold=1)
+    add("EEE" + "o" * 65)
+
+    # Kicks due on the last block of one rate land on the first of the other
+    commit(pkg.MODE_PAM4_53G)
+    add("o" * 10 + "E" + "o" * 65)
+    commit(pkg.MODE_PAM4_26G)
+    add("o" * 10 + "LLLoE" + "o" * 4)
+    commit(pkg.MODE_PAM4_53G)
+    add("o" * 4)
 
     cycles = len(script)
     return lf_build(
-        symbols, cycles, 56, {cycles // 2: dict(cdr=dict(kp=6, acq_gear=4))},
+        symbols, cycles, 56, commits,
         lambda t: pkg.seq_ctrl(cdr_gear=script[t][2], cdr_hold=script[t][3],
                                cdr_freq_hold=script[t][4]),
         lambda t, rng: script[t][0], lambda t, rng: script[t][1],
-        invalid=[(cycles - 40, cycles - 37)])
+        invalid=[(mixed_end - 40, mixed_end - 37)])
 
 
 def acquire_nrz(symbols):

@@ -84,6 +84,11 @@ class Pd:
         return outputs
 
 
+def kick_step(slow):
+    """Phase kick in phase LSBs: a quarter UI in pam4_53g, an eighth at 26.5625 GBd."""
+    return 1 << (PHASE_W - 3 if slow else PHASE_W - 2)
+
+
 def gear_shifts(cfg_cdr, gear):
     kp = cfg_cdr["kp"]
     ki = cfg_cdr["ki"]
@@ -168,12 +173,14 @@ class Lf:
         kp_eff, ki_eff = gear_shifts(block_cfg["cdr"], gear)
         freq_gear = gear == pkg.GEAR_FREQ
         nrz = block_cfg["lane"]["mode"] == pkg.MODE_NRZ_26G
-        # NRZ frequency acquisition opens the proportional and integral paths
-        open_paths = freq_gear and nrz
-        p_step = 0 if open_paths else error * (1 << (FRAC_W - kp_eff))
-        i_step = 0 if open_paths else error * (1 << (FRAC_W - ki_eff))
+        slow = block_cfg["lane"]["mode"] != pkg.MODE_PAM4_53G
+        # NRZ frequency acquisition opens the proportional path, and both
+        # 26.5625 GBd modes open the integral path
+        p_step = 0 if freq_gear and nrz else error * (1 << (FRAC_W - kp_eff))
+        i_step = 0 if freq_gear and slow else error * (1 << (FRAC_W - ki_eff))
         f_step = self.fd["step"] if freq_gear else 0
-        k_step = 1 << 25 if self.fd["kick"] and freq_gear and not hold else 0
+        kick = kick_step(slow)
+        k_step = kick if self.fd["kick"] and freq_gear and not hold else 0
         next_phase = (self.phase + self.freq + p_step + k_step) % (1 << PHASE_W)
         if hold or ctrl["cdr_freq_hold"] or sparse:
             next_freq = self.freq

@@ -5,7 +5,7 @@ import numpy as np
 import adc
 import channel
 import pkg
-from cdr import FRAC_W, PHASE_W, Lf
+from cdr import FRAC_W, PHASE_W, Lf, kick_step
 
 MASK_DEFAULT = 0x7BDE
 
@@ -218,7 +218,6 @@ def lock_point_report(snr_db=30.0):
 
 GEAR_FREQ, GEAR_PHASE, GEAR_TRACK = 0, 1, 2
 FD_STEP = 1 << (FRAC_W - 1)
-FD_KICK = 1 << (PHASE_W - 2)
 
 
 def full_s_curve(ch, snr_db, step=1 / 64, blocks=30, nrz=False, symbols=144):
@@ -253,13 +252,14 @@ class FreqDetector:
 
 def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=512,
             t_track=1500, start_ui=0.0, start_ppm=0.0, symbols=144, seed=1, detector=True,
-            steps=True, nrz=False):
+            steps=True, nrz=False, slow=False):
     """Gear-sequenced acquisition with the hrx_lf filter, slew limit and 9-cycle delay.
 
     The input phase starts at start_ui (0 is the eye centre) and moves at ppm;
-    freq starts at start_ppm. Returns the readout at the end of FREQ and at the
-    end, the largest phase error in the last 16 blocks of FREQ, and the mean
-    and peak phase error over the last 500 blocks, in UI.
+    freq starts at start_ppm. slow selects a 26.5625 GBd mode (nrz implies it).
+    Returns the readout at the end of FREQ and at the end, the largest phase
+    error in the last 16 blocks of FREQ, the mean and peak phase error over the
+    last 500 blocks, in UI.
     """
     rng = np.random.default_rng(seed)
     first = curve["phases"][0]
@@ -313,12 +313,15 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
         ki_eff = min(max(ki - shift, 0), 20)
         freq_gear = gear == GEAR_FREQ and detector
         f_step = fd.step if freq_gear and steps else 0
-        k_step = FD_KICK if freq_gear and fd.kick else 0
-        # NRZ frequency acquisition opens the proportional and integral paths
-        loop_e = 0 if nrz and detector and gear == GEAR_FREQ else e
-        phase = (phase + freq + loop_e * (1 << (FRAC_W - kp_eff)) + k_step) % (1 << PHASE_W)
+        k_step = kick_step(slow or nrz) if freq_gear and fd.kick else 0
+        # NRZ frequency acquisition opens the proportional path, and both
+        # 26.5625 GBd modes open the integral path
+        open_gear = detector and gear == GEAR_FREQ
+        p_e = 0 if nrz and open_gear else e
+        i_e = 0 if (slow or nrz) and open_gear else e
+        phase = (phase + freq + p_e * (1 << (FRAC_W - kp_eff)) + k_step) % (1 << PHASE_W)
         freq = max(-(1 << 23), min((1 << 23) - 1,
-                                   freq + loop_e * (1 << (FRAC_W - ki_eff)) + f_step))
+                                   freq + i_e * (1 << (FRAC_W - ki_eff)) + f_step))
         fd.update(e, n, gear, False)
         freqs[c] = freq
 
@@ -334,17 +337,20 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
 
 def acquisition_report(channels=("short", "mid", "long"), snrs=(21.0, 30.0),
                        offsets=(-300, -250, -200, 200, 250, 300), seeds=(1, 2, 3),
-                       t_freq=1024, detector=True, start_ppm=None, nrz=False, symbols=144):
+                       t_freq=1024, detector=True, start_ppm=None, nrz=False, slow=False,
+                       symbols=144):
     """Pass counts of gear-sequenced acquisition, one line per channel and SNR.
 
     A smaller block runs the same times in UI, with the timers scaled up and
     both shifts lowered by log2 of the scale, as the testbench does. A run
     passes when it ends within 20 ppm and 0.1 UI of the eye centre. It also
     counts as settled in FREQ when freq is within 40 ppm of the offset at the
-    end of FREQ.
+    end of FREQ. slow runs pam4_26g, nrz runs nrz_26g.
     """
     lines = []
-    baud = channel.BAUD / 2 if nrz else channel.BAUD
+    slow = slow or nrz
+    baud = channel.BAUD / 2 if slow else channel.BAUD
+    mode = "nrz_26g " if nrz else "pam4_26g " if slow else ""
     scale = 144 // symbols
     shift = scale.bit_length() - 1
     for name in channels:
@@ -358,7 +364,7 @@ def acquisition_report(channels=("short", "mid", "long"), snrs=(21.0, 30.0),
                                      t_freq=t_freq * scale, t_phase=512 * scale,
                                      t_track=1500 * scale, symbols=symbols, seed=seed,
                                      detector=detector, start_ui=(0.23 * seed + 0.05) % 1.0,
-                                     start_ppm=start, nrz=nrz)
+                                     start_ppm=start, nrz=nrz, slow=slow)
                     good = abs(result["final"] - ppm) < 20 and abs(result["offset"]) < 0.1
                     passed += good
                     settled += abs(result["freq_end"] - ppm) < 40
@@ -366,7 +372,7 @@ def acquisition_report(channels=("short", "mid", "long"), snrs=(21.0, 30.0),
                     if not good:
                         misses.append(f"{ppm:+d} ppm seed {seed}: {result['final']:.0f} ppm, "
                                       f"{result['offset']:+.2f} UI")
-            lines.append(f"acquire {'nrz_26g ' if nrz else ''}{name} {snr:g} dB t_freq {t_freq}"
+            lines.append(f"acquire {mode}{name} {snr:g} dB t_freq {t_freq}"
                          f"{'' if symbols == 144 else f' at {symbols} symbols'}: "
                          f"{passed} of {runs}, {settled} settled in FREQ"
                          + (" (" + "; ".join(misses[:3]) + ")" if misses else ""))
@@ -374,8 +380,15 @@ def acquisition_report(channels=("short", "mid", "long"), snrs=(21.0, 30.0),
 
 
 if __name__ == "__main__":
-    # NRZ acquisition at both block sizes, as quoted in the clock-recovery spec
+    # pam4_26g and NRZ acquisition at both block sizes, as quoted in the
+    # clock-recovery spec
     import sys
+
+    for size in (144, 16):
+        for options in (dict(), dict(start_ppm=-1.0), dict(offsets=(-100, 0, 100))):
+            label = ", ".join(f"{key} {value}" for key, value in options.items())
+            for text in acquisition_report(slow=True, symbols=size, **options):
+                print(text + (f" [{label}]" if label else ""), flush=True)
 
     cases = (dict(), dict(t_freq=512), dict(start_ppm=-1.0),
              dict(offsets=(-100, 0, 100), channels=("short", "mid")))

@@ -4,7 +4,8 @@
 // accumulator. In the FREQ gear a rotational frequency detector watches the
 // detector's lobes and steps the integrator on each slip, by their order in
 // PAM4 (with a kick out of the dead zone) and in NRZ by the slip rate, with a
-// step sized from the length of the slipped UI and the loop itself open. The
+// step sized from the length of the slipped UI and the loop itself open. At
+// 26.5625 GBd only the detector moves the integrator in FREQ. The
 // code stage keeps a tracking code that follows the accumulator's integer part
 // the short way round and a linear eye-scan offset beside it, and pi_code is
 // their sum modulo 128, moved by at most the programmed slew per cycle.
@@ -53,7 +54,12 @@ module hrx_lf
   // symbols, a sixteenth at 16
   localparam int FD_BLOCK_SHIFT = $clog2(144 / SYMBOLS + 1) - 1;
   localparam int FD_STEP_SHIFT = PHASE_FRAC - 1 - FD_BLOCK_SHIFT;
+  // A kick from lock must land where the detector still pulls the phase
+  // back. At 53.125 GBd that holds a quarter UI late on every reach, but at
+  // 26.5625 GBd the short reach's late lobe ends near 0.22 UI, so the slow
+  // modes kick by an eighth.
   localparam int FD_KICK_SHIFT = PHASE_W - 2;
+  localparam int FD_KICK_SLOW_SHIFT = PHASE_W - 3;
   // A UI slipped in P blocks is a frequency error of 2^27 / P. The NRZ step is
   // 2^(26 - floor(log2 P)), between half and all of it, and never below the
   // PAM4 step, which is what a saturated period gives.
@@ -193,23 +199,29 @@ module hrx_lf
   hrx_mode_e block_mode_s5;
   logic fd_nrz_s5;
   logic nrz_open_s5;
+  logic slow_mode_s5;
+  logic freq_open_s5;
 
   assign gear_freq_s5 = seq_lane_ctrl.cdr_gear == HRX_GEAR_FREQ;
   assign block_mode_s5 = cfg_load_s5 ? cfg_active_s5.mode : cfg_s6.mode;
   assign fd_nrz_s5 = block_mode_s5 == HRX_MODE_NRZ_26G;
+  assign slow_mode_s5 = block_mode_s5 != HRX_MODE_PAM4_53G;
 
   assign p_hold_s5 = loop_hold_s5 || block_sparse_s5;
   assign freq_hold_s5 = p_hold_s5 || seq_lane_ctrl.cdr_freq_hold;
 
   // NRZ frequency acquisition runs with the proportional and integral paths
   // open, so the phase slips at exactly the frequency error the detector
-  // measures
+  // measures. At 26.5625 GBd the S-curve's lobes are unequal, and while the
+  // phase slips the integral path would follow their mean and run freq to a
+  // rail, so FREQ keeps it open in pam4_26g as well.
   assign nrz_open_s5 = gear_freq_s5 && fd_nrz_s5;
+  assign freq_open_s5 = gear_freq_s5 && slow_mode_s5;
 
   // Only the bits the phase keeps modulo 2^27 are formed
   assign p_shifted_s5 = PHASE_W'(STEP_W'(pd_total_s5) <<< kp_left_s5);
   assign p_step_s5 = (p_hold_s5 || nrz_open_s5) ? '0 : p_shifted_s5;
-  assign i_step_s5 = nrz_open_s5 ? '0 : STEP_W'(pd_total_s5) <<< ki_left_s5;
+  assign i_step_s5 = freq_open_s5 ? '0 : STEP_W'(pd_total_s5) <<< ki_left_s5;
 
   // Frequency detector: lobe class of the last two blocks
   logic signed [HRX_PD_W-1:0] fd_error_s5;
@@ -425,7 +437,7 @@ module hrx_lf
 
   assign f_step_s5 = gear_freq_s5 ? STEP_W'(fd_step_s6) : '0;
   assign k_step_s5 = (gear_freq_s5 && fd_kick_s6 && !loop_hold_s5) ?
-      PHASE_W'(1) << FD_KICK_SHIFT : '0;
+      PHASE_W'(1) << (slow_mode_s5 ? FD_KICK_SLOW_SHIFT : FD_KICK_SHIFT) : '0;
 
   // Phase accumulator and frequency integrator
   logic [PHASE_W-1:0] phase_s6;

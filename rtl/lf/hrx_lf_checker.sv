@@ -22,6 +22,7 @@ module hrx_lf_checker
     input logic [PHASE_W-1:0] k_step_s5,
     input logic gear_freq,
     input logic nrz_open,
+    input logic slow_mode,
     input logic [PHASE_W-1:0] p_step_s5,
     input logic freq_hold_s5,
     input logic block_sparse_s5,
@@ -158,6 +159,17 @@ module hrx_lf_checker
   assert property (@(posedge clk) disable iff (!rst_n) nrz_open |-> i_step_s5 == '0)
   else $error("lf: integral step in NRZ frequency acquisition");
 
+  // At 26.5625 GBd only the detector moves freq in FREQ, and the kick is an
+  // eighth of a UI there against a quarter in pam4_53g
+  a_slow_open_freq :
+  assert property (@(posedge clk) disable iff (!rst_n) gear_freq && slow_mode |-> i_step_s5 == '0)
+  else $error("lf: integral step in FREQ at 26.5625 GBd");
+
+  a_kick_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      k_step_s5 == '0 || k_step_s5 == PHASE_W'(1) << (slow_mode ? PHASE_W - 3 : PHASE_W - 2))
+  else $error("lf: phase kick of %0d", k_step_s5);
+
   // Loop hold keeps only the frequency advance
   a_hold_phase :
   assert property (@(posedge clk) disable iff (!rst_n) loop_hold |=> phase_s6 == past_phase_free)
@@ -242,6 +254,7 @@ bind hrx_lf hrx_lf_checker #(
     .k_step_s5(k_step_s5),
     .gear_freq(gear_freq_s5),
     .nrz_open(nrz_open_s5),
+    .slow_mode(slow_mode_s5),
     .p_step_s5(p_step_s5),
     .freq_hold_s5(freq_hold_s5),
     .block_sparse_s5(block_sparse_s5),
