@@ -773,7 +773,8 @@ minus 300 ppm on the mid and long channels at 21 dB and run ``freq`` to its
 rail. At 144 symbols the misses at 30 dB are starts at minus the offset, and
 at 21 dB most runs with offsets of 200 ppm or more miss. The 26.5625 GBd
 lobes then hardly clear the class threshold, and the lobe-order rule steps
-either way. We have not improved this, and ``dv/known_issues.txt`` lists it.
+either way. We have not improved this, and ``dv/known_issues.txt`` lists it
+with the closed-loop runs at 144 symbols below.
 
 ``make top_acquire BUILD_SIZE=reduced MODE=pam4_26g`` on every channel at
 ``PPM`` = +200 and -200 with seeds 1 to 3 locked all 18 runs on the first
@@ -783,6 +784,20 @@ within 0.005 UI of it. ``pam4_53g`` and ``nrz_26g`` on the short channel at
 +200 ppm (seed 1) locked at the same 348,464 UI, at -0.008 and -0.013 UI,
 and their logs with ``VERBOSE=1`` match those of the RTL before these rules
 line for line.
+
+At 144 symbols ``make top_acquire BUILD_SIZE=full MODE=pam4_26g`` with seed
+1 locked on the first climb (352,944 UI) on the mid and long channels at
+both signs and on the short channel at +200 ppm (data phase +0.043 UI). On
+the short channel at ``PPM`` = -200 it locked on the fifth climb (2,271,024
+UI) at -0.085 UI. There ``FREQ`` stepped ``freq`` once in 1,024 blocks. The
+phase slips earlier through the lock point, and at 144 symbols the short
+channel's late lobe (about 0.13 UI wide in the model's S-curve) passes in
+no more blocks than the NONE gap at the lock crossing (about 0.12 UI), so the
+slip test ``fd_gap < fd_span`` misses those slips. The RTL before these
+rules locked on the second climb on the short channel at both signs
+(832,464 UI), helped at -200 ppm by the integral path, whose bias on that
+channel happens to have the needed sign. The lobe-order rule is not changed
+for this, and ``dv/known_issues.txt`` lists it.
 
 The testbench prints only the phase of the block before lock. For the mean
 that the tolerance names, a copy of the testbench that also printed the
