@@ -796,8 +796,11 @@ no more blocks than the NONE gap at the lock crossing (about 0.12 UI), so the
 slip test ``fd_gap < fd_span`` misses those slips. The RTL before these
 rules locked on the second climb on the short channel at both signs
 (832,464 UI), helped at -200 ppm by the integral path, whose bias on that
-channel happens to have the needed sign. The lobe-order rule is not changed
-for this, and ``dv/known_issues.txt`` lists it.
+channel happens to have the needed sign. With 0.2 UIpp of jitter at 2 MHz
+on the mid channel at +200 ppm (``make top_sj BUILD_SIZE=full
+MODE=pam4_26g``) the lane now locks on the second climb, where that RTL
+locked on the first. The lobe-order rule is not changed for this, and
+``dv/known_issues.txt`` lists it.
 
 The testbench prints only the phase of the block before lock. For the mean
 that the tolerance names, a copy of the testbench that also printed the
