@@ -1,4 +1,4 @@
-"""Lock point of the clock recovery for each reach and mode, from the detector rule."""
+"""Lock point of each reach and mode, by the rule and with converged taps."""
 
 import argparse
 import os
@@ -31,6 +31,8 @@ SEED = 11
 TARGET_ROUNDS = 3
 COARSE_STEP = 1 / 64
 FINE_STEP = 1 / 512
+RULE_STEP = 1 / 1024
+CHANNEL_DIR = "dv/tests/cases/channel"
 
 
 def baud_of(mode):
@@ -49,31 +51,100 @@ def noise_sigma(ch, mode, snr_db):
     return float(np.sqrt(power / 10 ** (snr_db / 10)))
 
 
-def bring_up_taps(name, mode, main=MAIN_POS, whole=False):
-    """Taps applied after the bring-up writes, before any adaptation.
+def channel_stem(name, mode):
+    return name if mode == pkg.MODE_PAM4_53G else f"{name}_26g"
 
-    FFE_MAIN takes the main tap of the channel's programmed taps (the taps
-    file) and FFE_PRE1 keeps its reset value 0. FFE_TAP is written from the
-    same taps on the reaches in PROGRAMMED_REACHES, and elsewhere the start
-    taps are the preset. With ``whole`` every tap is written, FFE_PRE1
-    included, as the other top-level tests do.
+
+def read_pulse(name, mode, root=CHANNEL_DIR):
+    """Pulse samples and cursor index of a channel file, 1/128 UI apart."""
+    cursor = None
+    values = []
+    with open(os.path.join(root, channel_stem(name, mode) + ".txt")) as handle:
+        for line in handle:
+            words = line.split()
+            if not words:
+                continue
+            if words[0] == "#":
+                if len(words) == 3 and words[1] == "cursor":
+                    cursor = int(words[2])
+                continue
+            values.append(float(words[0]))
+    if cursor is None:
+        raise ValueError(f"no cursor line in the pulse of {channel_stem(name, mode)}")
+    return np.array(values), cursor
+
+
+def read_taps(name, mode, main, root=CHANNEL_DIR):
+    """Row of the channel's taps file for a main position."""
+    with open(os.path.join(root, channel_stem(name, mode) + "_taps.txt")) as handle:
+        for line in handle:
+            words = line.split()
+            if words and words[0] != "#" and int(words[0]) == main:
+                return [int(v) for v in words[1:1 + pkg.FFE_TAPS]]
+    raise ValueError(f"no row for main {main} in the taps of {channel_stem(name, mode)}")
+
+
+def bring_up_taps(name, mode, main=MAIN_POS, whole=False):
+    """Taps the climb starts from after the bring-up writes.
+
+    FFE_MAIN takes the main tap of the taps file row and FFE_PRE1 keeps its
+    reset value. FFE_TAP is written from the same row on the reaches in
+    PROGRAMMED_REACHES and stays zero elsewhere, so that the bank loads the
+    preset. With ``whole`` every tap of the row is applied, FFE_PRE1 included,
+    as the other top-level tests do.
     """
-    taps = [int(v) for v in channel.get(name, baud_of(mode)).taps(main)[0]]
+    taps = read_taps(name, mode, main)
     if whole:
         return taps
     cfg = pkg.cfg_default()
     cfg["lane"]["mode"] = mode
     cfg["ffe"]["main_pos"] = main
     cfg["ffe"]["main_tap"] = taps[main] & 0x1FF
-    cfg["ffe"]["pre1_tap"] = 0
     fixed = (main, main - 1)
     cfg["ffe"]["tap"] = [taps[j] & 0x1FF if name in PROGRAMMED_REACHES and j not in fixed else 0
                          for j in range(pkg.FFE_TAPS)]
     start = [pkg.signed(v, pkg.TAP_W) for v in pkg.ffe_start_taps(cfg)]
-    start[main] = taps[main]
+    start[main] = pkg.signed(cfg["ffe"]["main_tap"], pkg.TAP_W)
     if main > 0:
-        start[main - 1] = 0
+        start[main - 1] = pkg.signed(cfg["ffe"]["pre1_tap"], pkg.TAP_W)
     return start
+
+
+def rule_curve(pulse, cursor, taps, main, phases):
+    """First post-cursor less first precursor of the equalized pulse at each phase.
+
+    No DFE is assumed. The pulse is interpolated linearly between its steps
+    and is zero outside the file.
+    """
+    lags = np.arange(main + 2) - np.arange(pkg.FFE_TAPS)[:, None]
+    weights = np.asarray(taps, dtype=float)[:, None] / 128.0
+    curve = np.zeros(len(phases))
+    for index, phase in enumerate(phases):
+        position = cursor + channel.UI_STEPS * (lags + phase)
+        base = np.floor(position).astype(int)
+        fraction = position - base
+        inside = (base >= 0) & (base + 1 < pulse.size)
+        base = np.clip(base, 0, pulse.size - 2)
+        h = np.where(inside, (1 - fraction) * pulse[base] + fraction * pulse[base + 1], 0.0)
+        q = np.sum(weights * h, axis=0)
+        curve[index] = q[main + 1] - q[main - 1]
+    return curve
+
+
+def rule_lock_point(name, mode, main=MAIN_POS, whole=False):
+    """The lock point phi_L of doc/units/cdr.rst and every falling zero of D.
+
+    D is piecewise linear in the phase with breaks every 1/128 UI, so a grid
+    that holds those breaks makes the interpolated zero exact.
+    """
+    pulse, cursor = read_pulse(name, mode)
+    taps = bring_up_taps(name, mode, main, whole)
+    phases = np.arange(-0.5, 0.5 + RULE_STEP / 2, RULE_STEP)
+    curve = rule_curve(pulse, cursor, taps, main, phases)
+    zeros = [float(z) for z in falling_zeros(phases, curve)]
+    if not zeros:
+        return None, zeros
+    return min(zeros, key=abs), zeros
 
 
 def converged_taps(ch, mode, start, main, phase_ui, snr_db):
@@ -290,14 +361,17 @@ def table_lines():
     lines = [
         f"# conditions snr_db {SNR_DB:g} main {MAIN_POS} detect {DETECT}",
         "# phase in UI of the mode from the cursor of the channel file, positive is late",
-        "# fields: mode channel free_taps lock_ui start_lock_ui converged_zeros_ui start_zeros_ui",
+        "# lock_ui is phi_L by the rule of doc/units/cdr.rst (Lock point) with the start taps",
+        "# converged_ui is the detector zero with LMS-converged taps, reported only",
+        "# fields: mode channel free_taps lock_ui rule_zeros_ui converged_ui converged_zeros_ui",
     ]
     for mode_name, mode in MODES:
         for name in REACHES:
-            point, start, zeros, start_zeros = reach_lock(Reach(name, mode))
+            point, rule_zeros = rule_lock_point(name, mode)
+            converged, _, zeros, _ = reach_lock(Reach(name, mode))
             free = "programmed" if name in PROGRAMMED_REACHES else "preset"
-            lines.append(f"{mode_name} {name} {free} {fmt(point)} {fmt(start)} "
-                         f"{zero_list(zeros)} {zero_list(start_zeros)}")
+            lines.append(f"{mode_name} {name} {free} {fmt(point)} {zero_list(rule_zeros)} "
+                         f"{fmt(converged)} {zero_list(zeros)}")
             print(lines[-1], flush=True)
     return lines
 
@@ -312,7 +386,7 @@ def main():
     parser.add_argument("--curve", nargs=3, metavar=("CHANNEL", "MODE", "RULE"),
                         help="print one detector curve (RULE start or converged)")
     parser.add_argument("--point", nargs=2, metavar=("CHANNEL", "MODE"),
-                        help="print the lock points of one reach")
+                        help="print phi_L and the detector zeros of one reach")
     parser.add_argument("--whole-taps", action="store_true",
                         help="with --curve or --point, program every tap and FFE_PRE1")
     args = parser.parse_args()
@@ -325,10 +399,13 @@ def main():
         return
     if args.point:
         name, mode_name = args.point
-        point, start, zeros, start_zeros = reach_lock(Reach(name, dict(MODES)[mode_name],
-                                                            whole=args.whole_taps))
-        print(f"{mode_name} {name}: lock point {fmt(point)} UI, start taps {fmt(start)} UI, "
-              f"stable zeros {zero_list(zeros)} (converged) {zero_list(start_zeros)} (start)")
+        mode = dict(MODES)[mode_name]
+        rule, rule_zeros = rule_lock_point(name, mode, whole=args.whole_taps)
+        point, start, zeros, start_zeros = reach_lock(Reach(name, mode, whole=args.whole_taps))
+        print(f"{mode_name} {name}: phi_L {fmt(rule)} UI (falling zeros of D {zero_list(rule_zeros)}), "
+              f"detector zero {fmt(start)} UI with the start taps and {fmt(point)} UI with "
+              f"converged taps, stable zeros {zero_list(zeros)} (converged) "
+              f"{zero_list(start_zeros)} (start)")
         return
     write(args.out)
 
