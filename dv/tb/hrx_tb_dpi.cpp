@@ -410,6 +410,7 @@ double hrx_ph_result(const char *name) {
   if (key == "peak") return peak;
   if (key == "rms") return std::sqrt(power / double(phase_errors.size()));
   if (key == "center") return wrap_half(center + mean);
+  if (key == "circular") return center;
   if (key == "count") return double(phase_errors.size());
   return NAN;
 }

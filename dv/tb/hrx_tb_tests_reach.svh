@@ -1,8 +1,10 @@
-// Lock on each reach from the bring-up writes, against the model's lock point
+// Lock on each reach from the bring-up writes, against the lock point phi_L
 
-// Allowed distance of the settled sampling phase from the model's lock point,
-// in UI of the mode
-localparam real ReachTolerance = 0.1;
+// Limits of the mean sampling phase after lock, from the clock recovery
+// document's Lock point section: distance from phi_L in UI of the mode, and
+// the fewest consecutive blocks the mean is taken over
+localparam real ReachTolerance = 0.05;
+localparam int ReachPhaseBlocks = 1000;
 localparam string ReachTable = "dv/tests/cases/reach/lock_points.txt";
 // IRQ_STATUS bits that end a climb without lock: lol, los and timeout
 localparam logic [6:0] ReachClimbEvents = 7'b000_1110;
@@ -14,7 +16,7 @@ typedef struct {
   bit    programmed;
   bit    has_point;
   real   lock_ui;
-  string start_text;
+  string converged_text;
   string detail;
 } reach_point_t;
 
@@ -63,12 +65,12 @@ function automatic reach_point_t reach_lookup(input string mode, input string ch
             $sformatf("table made at SNR %s, main %s, detect %s", words[3], words[5], words[7]);
       end
     end
-    if (words[0] == mode && words[1] == channel && words[4] != "") begin
+    if (words[0] == mode && words[1] == channel && words[6] != "") begin
       point.found = 1'b1;
       point.programmed = words[2] == "programmed";
       point.has_point = words[3] != "none";
       if (point.has_point) void'($sscanf(words[3], "%f", point.lock_ui));
-      point.start_text = words[4];
+      point.converged_text = words[5];
     end
   end
   $fclose(fd);
@@ -189,6 +191,34 @@ task automatic reach_wait_lock(input longint limit, output bit locked, output lo
   if (!locked) lock_cycle = -1;
 endtask
 
+// Sampling phase of every sample from block first to block last - 1, taken
+// from the lane's history two cycles behind so that every block is complete.
+// The circular means of the blocks from half are summed for a second figure.
+task automatic reach_phase_watch(input longint first, input longint last, input longint half,
+                                 output longint blocks, output real late_ui);
+  longint next;
+  real sum_cos;
+  real sum_sin;
+  next = first;
+  blocks = 0;
+  sum_cos = 0.0;
+  sum_sin = 0.0;
+  hrx_ph_clear();
+  while (next < last) begin
+    @(negedge clk);
+    while (next < last && next < cycle - 1) begin
+      hrx_ph_block(next);
+      if (next >= half) begin
+        sum_cos += $cos(2.0 * 3.14159265358979 * hrx_tb_block_phase(next));
+        sum_sin += $sin(2.0 * 3.14159265358979 * hrx_tb_block_phase(next));
+      end
+      next++;
+      blocks++;
+    end
+  end
+  late_ui = $atan2(sum_sin, sum_cos) / (2.0 * 3.14159265358979);
+endtask
+
 // While pcs_valid is low the data, flags and marker must be zero
 task automatic reach_idle_outputs();
   check(hrx_sb_stat("idle_errors") == 0.0, "reach_idle_outputs", $sformatf(
@@ -206,7 +236,10 @@ task automatic test_reach();
   int climbs;
   int sparse_reads;
   real settled;
+  real late;
   real distance;
+  longint phase_blocks;
+  longint data_start;
   logic [31:0] status;
   logic [31:0] value;
   string text;
@@ -219,10 +252,10 @@ task automatic test_reach();
   start_taps = point.programmed ? "programmed" : "preset";
   if (point.found && point.conditions) begin
     check(1'b1, "reach_model", $sformatf(
-          "model lock point %s UI, %s start taps lock at %s UI",
+          "phi_L %s UI with %s start taps, converged taps put the detector zero at %s UI",
           model_text,
           start_taps,
-          point.start_text
+          point.converged_text
           ));
   end else begin
     check(1'b0, "reach_model", point.detail);
@@ -278,13 +311,20 @@ task automatic test_reach();
         bound_blocks
         ));
 
-  // Data from lock on while the phase settles, then the settled phase
-  run_data(data_cycles * BlockScale, "reach_settle");
-  hrx_ph_clear();
-  phase_on = 1'b1;
-  run_data(data_cycles * BlockScale, "reach_settled");
-  phase_on = 1'b0;
-  settled  = hrx_ph_result("center");
+  // The mean sampling phase is taken from the block in which irq is first
+  // seen high, because irq rises in the cycle IRQ_STATUS.lock sets, and over
+  // every block of both data runs. The data runs start when the IRQ_STATUS
+  // access of the lock event has ended.
+  data_start = cycle;
+  fork
+    reach_phase_watch(lock_cycle, data_start + 2 * longint'(data_cycles) * BlockScale,
+                      data_start + longint'(data_cycles) * BlockScale, phase_blocks, late);
+    begin
+      run_data(data_cycles * BlockScale, "reach_settle");
+      run_data(data_cycles * BlockScale, "reach_settled");
+    end
+  join
+  settled = hrx_ph_result("circular");
   apb_read(AddrIrqStatus, value);
   check((value[6:0] & (ReachClimbEvents | 7'(1 << IrqLock))) == '0, "reach_no_relock", $sformatf(
         "IRQ_STATUS 0x%02h after the data runs, no lock, lol, los or timeout event may be set",
@@ -321,21 +361,30 @@ task automatic test_reach();
     distance = settled - point.lock_ui;
     distance = distance - $floor(distance + 0.5);
   end
-  check(point.has_point && distance <= ReachTolerance && distance >= -ReachTolerance, "reach_phase",
+  check(phase_blocks >= ReachPhaseBlocks && hrx_ph_result("count") > 0.0, "reach_phase_span",
         $sformatf(
-        "settled phase %0.4f UI over %0.0f samples, model lock point %s UI, tolerance %0.2f UI",
-        settled,
+        "%0d blocks and %0.0f samples from the lock block, at least %0d blocks",
+        phase_blocks,
         hrx_ph_result(
             "count"
         ),
+        ReachPhaseBlocks
+        ));
+  check(point.has_point && distance <= ReachTolerance && distance >= -ReachTolerance, "reach_phase",
+        $sformatf(
+        "mean sampling phase %0.4f UI over %0d blocks from lock, phi_L %s UI, tolerance %0.2f UI",
+        settled,
+        phase_blocks,
         model_text,
         ReachTolerance
         ));
+  note($sformatf("mean sampling phase over the second data run %0.4f UI, converged-tap zero %s UI",
+                 late, point.converged_text));
   text = point.has_point ? $sformatf("%0.4f", distance) : "none";
   $display(
-      "RESULT reach mode=%s channel=%s ppm=%0.1f lock_ui=%0d climbs=%0d bound_ui=%0d settled_ui=%0.4f model_ui=%s distance_ui=%s",
+      "RESULT reach mode=%s channel=%s ppm=%0.1f lock_ui=%0d climbs=%0d bound_ui=%0d settled_ui=%0.4f model_ui=%s distance_ui=%s late_ui=%0.4f converged_ui=%s",
       mode_name(tx_mode), channel_name, ppm, lock_symbols, climbs, bound_blocks * SYMBOLS, settled,
-      model_text, text);
+      model_text, text, late, point.converged_text);
 endtask
 
 task automatic run_reach_test(input string name, output bit found);

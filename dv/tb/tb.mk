@@ -158,7 +158,9 @@ reach: $(TB_BIN)
 # Reach matrix: every mode on the short, mid and long channels at +200 and
 # -200 ppm with one seed, TB_JOBS runs at a time and a table line per run.
 # A run fails when it misses its first climb or the bound, loses a bit after
-# lock or settles further from the model's lock point than the tolerance.
+# lock or its mean sampling phase from lock on lies further from phi_L than
+# the tolerance. The second data run's mean (late) and the model's
+# converged-tap zero are reported beside it.
 REACH_SEED ?= 1
 REACH_MODES := pam4_53g pam4_26g nrz_26g
 REACH_CHANNELS := short mid long
@@ -170,8 +172,8 @@ tb-reach-matrix: $(TB_BIN)
 		+TEST=reach +MODE=$$0 +CHANNEL=$$1 +PPM=$$2 +SEED=$(REACH_SEED) \
 		> $(TB_DIR)/logs/reach_$$0_$$1_$$2.log 2>&1; true'
 	@status=0; \
-	printf '%-9s %-7s %5s %9s %6s %9s %8s %8s %8s  %s\n' mode channel ppm lock_ui climbs bound_ui \
-		settled model distance result; \
+	printf '%-9s %-7s %5s %9s %6s %9s %8s %8s %8s %8s %9s  %s\n' mode channel ppm lock_ui climbs \
+		bound_ui mean phi_L distance late converged result; \
 	for mode in $(REACH_MODES); do for channel in $(REACH_CHANNELS); do for ppm in 200 -200; do \
 		log=$(TB_DIR)/logs/reach_$${mode}_$${channel}_$${ppm}.log; \
 		last=`tail -1 $$log`; \
@@ -181,10 +183,11 @@ tb-reach-matrix: $(TB_BIN)
 		sed -n 's/^RESULT reach //p' $$log | awk -v mode=$$mode -v channel=$$channel -v ppm=$$ppm \
 			-v last="$$last" -v failed="$$failed" ' \
 			{ for (i = 1; i <= NF; i++) { split($$i, pair, "="); field[pair[1]] = pair[2] } } \
-			END { printf "%-9s %-7s %5s %9s %6s %9s %8s %8s %8s  %s%s\n", mode, channel, ppm, \
+			END { printf "%-9s %-7s %5s %9s %6s %9s %8s %8s %8s %8s %9s  %s%s\n", mode, channel, ppm, \
 				field["lock_ui"] == "" ? "none" : field["lock_ui"], field["climbs"] == "" ? "-" : field["climbs"], \
 				field["bound_ui"] == "" ? "-" : field["bound_ui"], field["settled_ui"] == "" ? "-" : field["settled_ui"], \
 				field["model_ui"] == "" ? "-" : field["model_ui"], field["distance_ui"] == "" ? "-" : field["distance_ui"], \
+				field["late_ui"] == "" ? "-" : field["late_ui"], field["converged_ui"] == "" ? "-" : field["converged_ui"], \
 				last, failed == "" ? "" : " (" failed ")" }'; \
 	done; done; done; \
 	exit $$status
