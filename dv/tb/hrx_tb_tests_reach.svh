@@ -193,7 +193,9 @@ endtask
 
 // Sampling phase of every sample from block first to block last - 1, taken
 // from the lane's history two cycles behind so that every block is complete.
-// The circular means of the blocks from half are summed for a second figure.
+// The history holds 1024 blocks, and a block read after it has been
+// overwritten gives no samples, which reach_phase_span catches. The circular
+// means of the blocks from half are summed for a second figure.
 task automatic reach_phase_watch(input longint first, input longint last, input longint half,
                                  output longint blocks, output real late_ui);
   longint next;
@@ -361,14 +363,15 @@ task automatic test_reach();
     distance = settled - point.lock_ui;
     distance = distance - $floor(distance + 0.5);
   end
-  check(phase_blocks >= ReachPhaseBlocks && hrx_ph_result("count") > 0.0, "reach_phase_span",
-        $sformatf(
-        "%0d blocks and %0.0f samples from the lock block, at least %0d blocks",
+  check(phase_blocks >= ReachPhaseBlocks && hrx_ph_result("count") == real'(phase_blocks * SYMBOLS),
+        "reach_phase_span", $sformatf(
+        "%0d blocks and %0.0f samples from the lock block, at least %0d blocks of %0d samples",
         phase_blocks,
         hrx_ph_result(
             "count"
         ),
-        ReachPhaseBlocks
+        ReachPhaseBlocks,
+        SYMBOLS
         ));
   check(point.has_point && distance <= ReachTolerance && distance >= -ReachTolerance, "reach_phase",
         $sformatf(
@@ -378,8 +381,11 @@ task automatic test_reach();
         model_text,
         ReachTolerance
         ));
-  note($sformatf("mean sampling phase over the second data run %0.4f UI, converged-tap zero %s UI",
-                 late, point.converged_text));
+  note($sformatf(
+       "mean sampling phase over the second data run %0.4f UI, converged-tap zero %s UI",
+       late,
+       point.converged_text
+       ));
   text = point.has_point ? $sformatf("%0.4f", distance) : "none";
   $display(
       "RESULT reach mode=%s channel=%s ppm=%0.1f lock_ui=%0d climbs=%0d bound_ui=%0d settled_ui=%0.4f model_ui=%s distance_ui=%s late_ui=%0.4f converged_ui=%s",
