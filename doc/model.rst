@@ -599,74 +599,69 @@ signal power, from which the test computes the noise at its own SNR.
 Lock point on each reach
 ------------------------
 
-``dv/model/reach.py`` predicts where the clock recovery settles on each
-channel and mode when the lane is brought up with the requirements' writes.
-The lock point is the sampling phase at which the mean of the detector term
-of ``doc/units/cdr.rst`` is zero and falls from early (positive) to late
-(negative). The term is the sign-error Mueller-Muller rule with the reset
-mask 0x7BDE, and the error signs are taken against adapted branch targets,
-because that is what the lane runs on once the climb has adapted them. The
-phase is in UI of the mode from the cursor of the channel file, which is the
-reference of the testbench's sampling coordinate, and positive is late.
+``dv/model/reach.py`` gives the lock point ``phi_L`` of every channel and
+mode for a lane brought up with the requirements' writes, by the rule of
+``doc/units/cdr.rst`` (Lock point). It reads the pulse and its cursor from
+``dv/tests/cases/channel/<channel>.txt`` (``<channel>_26g.txt`` at
+26.5625 GBd) and the row for main position 4 of the matching taps file, as
+the testbench does. The taps are those the climb starts from:
 
-At each phase the model samples 32,768 random symbols through the pulse of
-``channel.py``, adds the testbench's noise (30 dB against the power of the
-levels sent, which for NRZ is that of the outer levels) and quantizes as the
-ADC model does. The ADC slice errors are left out because ``hrx_tiadc``
-trims them. The FFE runs in its integer arithmetic at main position 4 with:
+* FFE_MAIN from the taps file row and FFE_PRE1 at its reset value 0,
+  because the bring-up writes no first precursor,
+* on the short reach the free taps of the row, because ``doc/units/ffe.rst``
+  asks firmware to write FFE_TAP there,
+* elsewhere the post-cursor preset, which ``pkg.ffe_start_taps`` derives from
+  FFE_MAIN as ``doc/units/ffe.rst`` describes.
 
-* FFE_MAIN from the channel's programmed taps and FFE_PRE1 at its reset
-  value 0, because the bring-up writes no first precursor,
-* the free taps as they start, which is the programmed taps on the short
-  reach (``doc/units/ffe.rst`` asks firmware to write FFE_TAP there) and the
-  post-cursor preset on the others,
-* or the free taps where LMS converges at that phase, the least-squares
-  solution with the cursor and the first post-cursor left to the targets, as
-  in the tap adaptation model above but with the testbench's level power and
-  noise.
+``rule_lock_point`` then equalizes the UI-spaced pulse with these taps,
+without a DFE, and takes the falling zero of ``D = q[m+1] - q[m-1]``
+nearest the cursor. ``D`` is linear between the pulse's 1/128 UI steps, so a
+1/1024 UI grid and linear interpolation give the zero exactly. With every
+tap of the row written instead (``--whole-taps``), the same code gives the
+``loop.lock_point`` figures of ``doc/units/cdr.rst`` to within 1e-6 UI.
 
-The early DFE decides every symbol with the speculative slicers and the
-carry of ``doc/units/mlse.rst``. Each of the 16 branch targets then settles
-where sign-error LMS leaves it, on the median of its branch. An error of
-exactly zero does not move a target but counts as a positive sign in the
-detector, so where more samples of a branch lie above the median value than
-below, the target dithers across it and a sample on it reads negative for
-the share of time that balances the drift. Decisions and targets are
-iterated three times.
+Beside ``phi_L`` the table gives, for reference only, where the
+sign-error detector settles once the free taps have converged. At each phase
+the model sends 32,768 random symbols through the channel with the
+testbench's noise (30 dB against the power of the levels sent, which for NRZ
+is that of the outer levels) and quantizes as the ADC model does. The FFE
+runs in its integer arithmetic with the free taps at the least-squares LMS
+solution for that phase, the cursor and first post-cursor left to the
+branch targets. The early DFE decides every symbol with the speculative
+slicers of ``doc/units/mlse.rst``, and each of the 16 branch targets settles
+on the median of its branch, as sign-error LMS leaves it. The detector zero
+is taken from the start-tap curve first and then followed to the nearest
+stable zero of the converged curve.
 
-The curve is taken over one UI in 1/64 UI steps, and the zero is refined in
-1/512 UI steps. Acquisition runs on the start taps, so the start lock point
-is the stable zero of the start curve nearest the cursor. The taps then
-adapt while the loop tracks, so the lock point is the stable zero of the
-converged curve nearest the start lock point. The table
-``dv/tests/cases/reach/lock_points.txt`` lists both with every stable zero,
-and ``make model`` writes it. ``python3 dv/model/reach.py`` writes it alone
-in about 70 s, and ``--curve short pam4_26g converged`` prints one curve.
+``dv/tests/cases/reach/lock_points.txt`` holds both, and ``make model``
+writes it. ``python3 dv/model/reach.py`` writes it alone in about two
+minutes, and ``--point mid pam4_26g`` prints one reach.
 
-=========  =======  ==========  ==========  ================================
-Mode       Channel  Start taps  Lock point  Other stable zeros, converged
-=========  =======  ==========  ==========  ================================
-pam4_53g   short    +0.028      +0.030      none
-pam4_53g   mid      +0.086      +0.091      -0.325
-pam4_53g   long     +0.004      -0.006      -0.352
-pam4_26g   short    +0.105      +0.104      +0.348
-pam4_26g   mid      +0.283      +0.283      -0.405
-pam4_26g   long     +0.382      +0.385      -0.239
-nrz_26g    short    +0.105      +0.104      none
-nrz_26g    mid      +0.282      +0.283      -0.442
-nrz_26g    long     +0.381      +0.384      -0.321
-=========  =======  ==========  ==========  ================================
+=========  =======  ==========  ==============  =================
+Mode       Channel  Free taps   ``phi_L`` (UI)  Converged (UI)
+=========  =======  ==========  ==============  =================
+pam4_53g   short    programmed  +0.0097         +0.0298
+pam4_53g   mid      preset      -0.0556         +0.0906
+pam4_53g   long     preset      -0.0024         -0.0064
+pam4_26g   short    programmed  +0.0862         +0.1042
+pam4_26g   mid      preset      +0.1489         +0.2834
+pam4_26g   long     preset      +0.2677         +0.3846
+nrz_26g    short    programmed  +0.0862         +0.1035
+nrz_26g    mid      preset      +0.1489         +0.2833
+nrz_26g    long     preset      +0.2677         +0.3843
+=========  =======  ==========  ==============  =================
 
-The lock points in UI follow the first precursor of the equalized pulse.
-With the targets carrying the first post-cursor, the error of a symbol holds
-no trace of the symbol before it, and the detector is left driving the
-precursor to zero. FFE_PRE1 at 0 leaves that to the phase. At 26.5625 GBd
-the pulse at the cursor has a precursor of about -2 LSB per unit level on
-the mid and long reaches, which only sampling 0.28 and 0.38 UI late brings
-to zero. With every programmed tap written, FFE_PRE1 included, as the other
-top-level tests do, the same computation puts pam4_26g at -0.011 UI on the
-short reach and -0.038 UI on the mid one (``python3 dv/model/reach.py
---point short pam4_26g --whole-taps``).
+The two columns differ by more than the 0.05 UI the lane is allowed on the
+mid reach in every mode (0.15 UI in pam4_53g, 0.13 UI at 26.5625 GBd) and on
+the long reach at 26.5625 GBd (0.12 UI). The rule assumes targets without a
+post-cursor, as at the start of the climb. Once the targets carry the first
+post-cursor, the error of a symbol no longer depends on the symbol before
+it, and the detector drives the first precursor alone to zero. With FFE_PRE1
+at 0 only the phase can do that, and at 26.5625 GBd the precursor of the
+mid and long reaches reaches zero only 0.28 and 0.38 UI late. On the mid
+reach and at 26.5625 GBd ``phi_L`` is also far from the whole-row figures of
+``doc/units/cdr.rst`` (up to 0.27 UI on the long reach), because the preset
+and FFE_PRE1 at 0 leave a different pulse to the rule.
 
 Lock-monitor thresholds
 -----------------------

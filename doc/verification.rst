@@ -477,24 +477,36 @@ Reach tests
 
 ``reach`` (``dv/tb/hrx_tb_tests_reach.svh``) brings the lane up on any
 channel and mode with the requirements' writes alone, as ``long_bringup``
-does, and compares where it settles with the model's lock point. The writes
-are MODE, DETECT, LANE_CTRL, FFE_MAIN (the main tap of the channel's taps
-file), CDR_KP, CDR_KI, the scaled timers at 16 symbols, IRQ_ENABLE and
-COMMIT. On the short reach FFE_TAP is written from the same file as well,
-because ``doc/units/ffe.rst`` tells firmware to program it there. FFE_PRE1
-keeps its reset value 0 everywhere. The lock point comes from
+does, and compares its mean sampling phase after lock with the lock point
+``phi_L`` of ``doc/units/cdr.rst`` (Lock point). The writes are MODE,
+DETECT, LANE_CTRL, FFE_MAIN (the main tap of the channel's taps file),
+CDR_KP, CDR_KI, the scaled timers at 16 symbols, IRQ_ENABLE and COMMIT. On
+the short reach FFE_TAP is written from the same file as well, because
+``doc/units/ffe.rst`` tells firmware to program it there. FFE_PRE1 keeps its
+reset value 0 everywhere. ``phi_L`` comes from
 ``dv/tests/cases/reach/lock_points.txt`` (``doc/model.rst``, Lock point on
-each reach), and the table also says which reaches get FFE_TAP, so the test
-and the model cannot disagree on it. A run at another SNR, main position or
-detector fails ``reach_model``, because the table holds no point for it.
+each reach), computed with the taps these writes start the climb from, and
+the table also says which reaches get FFE_TAP, so the test and the model
+cannot disagree on it. A run at another SNR, main position or detector fails
+``reach_model``, because the table holds no point for it.
 
 The climbs are counted at the ports. IRQ_ENABLE has the lock, loss of
 lock, loss of signal and timeout bits, and every loss of lock, loss of
 signal or timeout before the lock event ends a climb. The test notes the
-data phase and CDR_PPM at each such event. The settled phase is the
-circular mean of the ADC model's sampling coordinate over every sample of
-the second data run after lock. The specification gives no settling
-distance yet, so the test allows 0.1 UI of the mode (``ReachTolerance``).
+data phase and CDR_PPM at each such event. The mean sampling phase is the
+circular mean of the ADC model's sampling coordinate over every sample from
+the block in which ``irq`` is first seen high with the lock event to the end
+of the two data runs. With the default ``DATA_CYCLES`` of 600 that is about
+10,800 blocks at 16 symbols and 1,200 at 144, and ``reach_phase_span``
+fails below 1,000. ``irq`` rises in the cycle IRQ_STATUS.lock sets, so the
+window starts no earlier than the first block after STATUS.lock rises. The
+test does not measure how many blocks later it starts, which by the
+sequencer's timing example should be one at most. The samples are read from
+the ADC model's history two cycles behind, so the test's own register
+accesses do not delay the window. The tolerance is the specification's
+0.05 UI of the mode (``ReachTolerance``). The mean over the second data run
+alone and the model's converged-tap zero are printed beside it, but nothing
+is checked against them.
 
 =======================  ========================================================================
 Check                    Rule
@@ -511,18 +523,20 @@ Check                    Rule
                          registers as programmed
 ``reach_settle_*``       ``DATA_CYCLES`` times ``144 / SYMBOLS`` blocks after lock without a bit
                          error or a ``pcs_valid`` drop
-``reach_settled_*``      the same again, over which the settled phase is measured
+``reach_settled_*``      the same again
 ``reach_no_relock``      no lock, loss of lock, loss of signal or timeout event since lock
 ``reach_idle_outputs``   zero data, flags and marker in every block with ``pcs_valid`` low
 ``reach_all_data``       no bit error in any valid block since signal detect
-``reach_phase``          settled phase within ``ReachTolerance`` of the model's lock point
+``reach_phase_span``     the mean covers at least 1,000 blocks from lock and every sample of each
+``reach_phase``          mean sampling phase from lock within ``ReachTolerance`` of ``phi_L``
 =======================  ========================================================================
 
 The NRZ acquisition bound is stated for the short and mid reaches only, and
 the test applies it to the long reach as well. Every run prints one line
 ``RESULT reach`` with the mode, channel, offset, lock time in UI of the mode,
-climbs, bound, settled phase, model lock point and their distance. ``make
-reach MODE=<mode> CHANNEL=<channel> PPM=<ppm>`` runs one case. ``make
+climbs, bound, mean sampling phase, ``phi_L``, their distance, the second
+run's mean and the converged-tap zero. ``make reach MODE=<mode>
+CHANNEL=<channel> PPM=<ppm>`` runs one case. ``make
 tb-reach-matrix`` runs every mode on the three reaches at +200 and -200 ppm
 with seed 1 (``REACH_SEED``), ``TB_JOBS`` runs at a time, prints a line per
 run and fails when a run fails. CI runs pam4_26g on the short reach at
@@ -530,42 +544,49 @@ run and fails when a run fails. CI runs pam4_26g on the short reach at
 
 ``make tb-reach-matrix BUILD_SIZE=reduced TB_JOBS=3`` gave the table below.
 Lock times are in UI of the mode, and 348,464 UI (21,779 cycles) is the clean
-climb. Phases are in UI of the mode, positive late.
+climb. Phases are in UI of the mode, positive late. Mean is the checked mean
+sampling phase from lock, Late the mean over the second data run and
+Converged the model's detector zero with converged taps.
 
-=========  =======  =====  =========  ======  ========  =======  =======  ========
-Mode       Channel  ppm    Lock UI    Climbs  Bound UI  Settled  Model    Distance
-=========  =======  =====  =========  ======  ========  =======  =======  ========
-pam4_53g   short    +200   348,464    1       348,464   +0.023   +0.030   -0.007
-pam4_53g   short    -200   348,464    1       348,464   +0.023   +0.030   -0.007
-pam4_53g   mid      +200   348,464    1       348,464   +0.079   +0.091   -0.012
-pam4_53g   mid      -200   348,464    1       348,464   +0.078   +0.091   -0.012
-pam4_53g   long     +200   348,464    1       348,464   -0.015   -0.006   -0.009
-pam4_53g   long     -200   348,464    1       348,464   -0.012   -0.006   -0.006
-pam4_26g   short    +200   348,464    1       348,464   +0.104   +0.104   +0.000
-pam4_26g   short    -200   none       19      348,464   \-       +0.104   \-
-pam4_26g   mid      +200   348,464    1       348,464   +0.283   +0.283   -0.000
-pam4_26g   mid      -200   348,464    1       348,464   +0.283   +0.283   -0.001
-pam4_26g   long     +200   348,464    1       348,464   +0.383   +0.385   -0.002
-pam4_26g   long     -200   348,464    1       348,464   +0.383   +0.385   -0.001
-nrz_26g    short    +200   none       19      463,152   \-       +0.104   \-
-nrz_26g    short    -200   348,464    1       463,152   +0.102   +0.104   -0.002
-nrz_26g    mid      +200   none       19      463,152   \-       +0.283   \-
-nrz_26g    mid      -200   1,274,224  3       463,152   +0.227   +0.283   -0.056
-nrz_26g    long     +200   1,802,640  4       463,152   +0.337   +0.384   -0.048
-nrz_26g    long     -200   1,802,640  4       463,152   +0.340   +0.384   -0.045
-=========  =======  =====  =========  ======  ========  =======  =======  ========
+=========  =======  =====  =========  ======  ========  =======  =======  ========  =======  =========
+Mode       Channel  ppm    Lock UI    Climbs  Bound UI  Mean     phi_L    Distance  Late     Converged
+=========  =======  =====  =========  ======  ========  =======  =======  ========  =======  =========
+pam4_53g   short    +200   348,464    1       348,464   +0.024   +0.010   +0.014    +0.023   +0.030
+pam4_53g   short    -200   348,464    1       348,464   +0.022   +0.010   +0.012    +0.023   +0.030
+pam4_53g   mid      +200   348,464    1       348,464   +0.074   -0.056   +0.129    +0.079   +0.091
+pam4_53g   mid      -200   348,464    1       348,464   +0.073   -0.056   +0.129    +0.078   +0.091
+pam4_53g   long     +200   348,464    1       348,464   -0.015   -0.002   -0.013    -0.015   -0.006
+pam4_53g   long     -200   348,464    1       348,464   -0.012   -0.002   -0.010    -0.012   -0.006
+pam4_26g   short    +200   348,464    1       348,464   +0.104   +0.086   +0.018    +0.104   +0.104
+pam4_26g   short    -200   348,464    1       348,464   +0.105   +0.086   +0.018    +0.105   +0.104
+pam4_26g   mid      +200   348,464    1       348,464   +0.283   +0.149   +0.134    +0.283   +0.283
+pam4_26g   mid      -200   348,464    1       348,464   +0.283   +0.149   +0.134    +0.283   +0.283
+pam4_26g   long     +200   348,464    1       348,464   +0.383   +0.268   +0.115    +0.383   +0.385
+pam4_26g   long     -200   348,464    1       348,464   +0.383   +0.268   +0.115    +0.383   +0.385
+nrz_26g    short    +200   none       19      463,152   \-       +0.086   \-        \-       +0.104
+nrz_26g    short    -200   348,464    1       463,152   +0.099   +0.086   +0.012    +0.102   +0.104
+nrz_26g    mid      +200   none       19      463,152   \-       +0.149   \-        \-       +0.283
+nrz_26g    mid      -200   1,274,224  3       463,152   +0.222   +0.149   +0.073    +0.227   +0.283
+nrz_26g    long     +200   1,802,640  4       463,152   +0.333   +0.268   +0.065    +0.337   +0.384
+nrz_26g    long     -200   1,802,640  4       463,152   +0.336   +0.268   +0.068    +0.340   +0.384
+=========  =======  =====  =========  ======  ========  =======  =======  ========  =======  =========
 
-Twelve runs pass. Every run that locked settled within 0.06 UI of the
-model's lock point and carried every bit after lock, and no block with
-``pcs_valid`` low carried a set bit. The six failures are in the known
-issues (``reach``). In the three runs without lock, CDR_PPM read 2047.9 ppm
-(the readout's rail) at the end of every climb, so the frequency integrator
-had run away, and each of the 18 climbs ended when DETECT ran out of
-windows. In the three late locks CDR_PPM was within 5 ppm of the offset and
-the phase between 0.15 and 0.32 UI, yet DETECT ran out of windows two or
-three times before it locked. In nrz_26g the sparse flag was up in 62 to 64
-of 64 reads of PI_CODE after lock and FFE_TAP_LIVE still held the start
-taps, against 1 to 5 reads in the PAM4 modes (``nrz-sparse``). The matrix
+Seven runs pass. Nine locked runs miss ``reach_phase``, and they are the
+cases where ``phi_L`` and the converged-tap zero of the model differ by more
+than the tolerance (``doc/model.rst``, Lock point on each reach). In the
+PAM4 modes the lane settles within 0.02 UI of the converged-tap zero, and
+its mean from lock differs from the second run's by 0.006 UI at most, so it
+is already there when it locks. The rule takes targets without a
+post-cursor, but lock comes after ``ADAPT_TGT``, and we leave that to the
+specification rather than ease the check. Every locked run carried every
+bit after lock, and no block with ``pcs_valid`` low carried a set bit. The
+failures are in the known issues (``reach``). In the two runs without lock,
+CDR_PPM read 2047.9 ppm (the readout's rail) at the end of every climb, so
+the frequency integrator had run away, and each of the 18 ended climbs of a
+run ended with the timeout event. In the three late locks every earlier
+climb also ended with the timeout event, with CDR_PPM within 5 ppm of the
+offset. In nrz_26g the sparse flag was up in most reads of PI_CODE after
+lock and FFE_TAP_LIVE still held the start taps (``nrz-sparse``). The matrix
 has not run at 144 symbols.
 
 Monitor tests
