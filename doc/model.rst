@@ -600,7 +600,7 @@ Lock point on each reach
 ------------------------
 
 ``dv/model/reach.py`` gives the lock point ``phi_L`` of every channel and
-mode for a lane brought up with the requirements' writes, by the rule of
+mode for a lane brought up with the specification's bring-up writes, by the rule of
 ``doc/units/cdr.rst`` (Lock point). It reads the pulse and its cursor from
 ``dv/tests/cases/channel/<channel>.txt`` (``<channel>_26g.txt`` at
 26.5625 GBd) and the row for main position 4 of the matching taps file, as

@@ -427,7 +427,7 @@ Long-channel bring-up
 
 ``long_bringup`` is in ``dv/tb/hrx_tb_tests_long.svh`` and its name in
 ``TB_TESTS_LONG``. CI runs it at both sizes with seed 1. It loads the long
-channel itself and programs only what the requirements' firmware bring-up
+channel itself and programs only what the specification's firmware bring-up
 writes: MODE, DETECT, LANE_CTRL with the precoding bit, FFE_MAIN (the main
 tap of ``long_taps.txt``, 199 at position 4), CDR_KP and CDR_KI at their
 reset values, IRQ_ENABLE.lock and COMMIT. At 16 symbols it lowers CDR_KP and
@@ -476,7 +476,7 @@ Reach tests
 ~~~~~~~~~~~
 
 ``reach`` (``dv/tb/hrx_tb_tests_reach.svh``) brings the lane up on any
-channel and mode with the requirements' writes alone, as ``long_bringup``
+channel and mode with the specification's bring-up writes alone, as ``long_bringup``
 does, and compares its mean sampling phase after lock with the lock point
 ``phi_L`` of ``doc/units/cdr.rst`` (Lock point). The writes are MODE,
 DETECT, LANE_CTRL, FFE_MAIN (the main tap of the channel's taps file),

@@ -470,7 +470,7 @@ def report(name="long", symbols=2_000_000, agree_symbols=1_000_000):
     if at["dfe1"] is not None and at["mlse"] is not None:
         gain = at["dfe1"] - at["mlse"]
         lines.append(f"mlse ber {name}: mlse needs {gain:.2f} dB less than dfe1 "
-                     f"(requirement 1.0 dB), {symbols} symbols per point")
+                     f"(target 1.0 dB), {symbols} symbols per point")
 
     # Windowed fixed point against the full-length float Viterbi at the target SNR
     target_snr = at["mlse"] if at["mlse"] is not None else 20.0
@@ -482,7 +482,7 @@ def report(name="long", symbols=2_000_000, agree_symbols=1_000_000):
     differ = int(np.sum(fixed != full))
     lines.append(f"mlse twin {name} SNR {target_snr:.2f} dB: windowed fixed point differs from "
                  f"the full-length float Viterbi on {differ} of {usable} symbols "
-                 f"({differ / usable:.1e}, requirement 1e-5)")
+                 f"({differ / usable:.1e}, limit 1e-5)")
     lines.append(f"mlse twin {name}: windowed float metrics differ on "
                  f"{int(np.sum(window_float != full))} symbols (window alone), symbol errors "
                  f"float {int(np.sum(full != sent))}, fixed {int(np.sum(fixed != sent))}")

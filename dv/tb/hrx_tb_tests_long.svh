@@ -8,7 +8,7 @@ localparam int LongDetectWindows = 16;
 // IRQ_STATUS bits that a clean first climb never sets
 localparam logic [6:0] LongClimbEvents = 7'b110_1110;
 
-// Firmware bring-up of the requirements and nothing more: MODE, DETECT,
+// Firmware bring-up of the specification and nothing more: MODE, DETECT,
 // precoding in LANE_CTRL, FFE_MAIN, CDR_KP and CDR_KI, the lock interrupt and
 // COMMIT. The smaller build also scales the loop gains and the sequencer
 // timers as the interface document asks of its software. Every other

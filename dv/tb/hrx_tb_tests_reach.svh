@@ -79,7 +79,7 @@ function automatic reach_point_t reach_lookup(input string mode, input string ch
   return point;
 endfunction
 
-// The requirements' bring-up writes, with the sequencer timers and loop
+// The specification's bring-up writes, with the sequencer timers and loop
 // gains scaled in a smaller build as the interface document asks. FFE_TAP
 // is written only where the FFE document tells firmware to program it, from
 // the channel's taps file. Every other register keeps its reset value.
