@@ -193,14 +193,30 @@ In every cycle, with the block at s5 and its bank ``cfg``:
    26.5625 GBd modes.
 6. ``phase`` becomes ``(phase + freq + p_step + k_step) mod 2^27``, with the
    value of ``freq`` before this update.
-7. ``freq`` keeps its value when the loop is held, ``cdr_freq_hold`` is high
-   or the block is sparse. Otherwise it becomes ``freq + i_step + f_step``,
-   saturated to -2^23 and 2^23 - 1.
+7. ``freq`` becomes 0 when the gear is ``FREQ``, ``cdr_hold`` is high and
+   ``cdr_freq_hold`` is low (the sequencer's ``TIMEOUT``). Otherwise it keeps
+   its value when the loop is held or ``cdr_freq_hold`` is high. In the
+   remaining cycles it becomes ``freq + f_step`` for a sparse block and
+   ``freq + i_step + f_step`` for any other, saturated to -2^23 and
+   2^23 - 1.
+
+The clear in step 7 means that a climb after a timeout starts with ``freq``
+at 0, while a climb after loss of signal, loss of lock or a restart starts
+from the value ``freq`` held (``doc/units/seq.rst``). A timed-out climb can
+leave ``freq`` at a rail, and at 16 symbols the rail is about 3,900 ppm, a
+UI slipped in 16 blocks. That is faster than the NRZ rule counts as a UI, so
+a climb that started there would never take a step.
 
 A positive ``total`` means the block was sampled early, so it raises the
 code. A sparse block or a held loop therefore leaves the phase advancing by
 ``freq`` alone, and ``cdr_freq_hold`` alone keeps the proportional path. A
-frequency step that meets a held ``freq`` is dropped. In ``FREQ`` at
+frequency step that meets a held ``freq`` is dropped, but a sparse block
+takes it. In ``nrz_26g`` at 16 symbols about 40 % of blocks are sparse with
+the reset ``min_trans``, and when such a block dropped the detector's steps
+the slip-rate rule below lost about as many steps as it took. It then read
+the UI after a lost step as the result of that step, turned the wrong way
+and ran ``freq`` up to about 2,000 ppm (``make reach BUILD_SIZE=reduced
+MODE=nrz_26g CHANNEL=mid PPM=200``). In ``FREQ`` at
 26.5625 GBd only the frequency detector moves ``freq``, and in ``nrz_26g``
 the whole loop is open (see below).
 
@@ -826,9 +842,12 @@ Assertion              Rule
 ``a_count_bound``      the count never exceeds ``SYMBOLS``
 ``a_total_bound``      the sum is even and its size is at most 6 times the count
 ``a_pi_slew``          ``pi_code`` moves by at most last cycle's slew, measured modulo 128
-``a_freq_hold``        a held or sparse cycle leaves ``freq`` unchanged
-``a_freq_rise``        a non-negative sum of ``i_step`` and ``f_step`` never lowers ``freq`` (no wrap)
-``a_freq_fall``        a non-positive sum of ``i_step`` and ``f_step`` never raises ``freq`` (no wrap)
+``a_freq_hold``        a held cycle leaves ``freq`` unchanged, unless it clears it
+``a_freq_clear``       ``cdr_hold`` high and ``cdr_freq_hold`` low in ``FREQ`` leave ``freq`` at 0
+``a_freq_rise``        a non-negative step (``f_step``, plus ``i_step`` unless sparse) never
+                       lowers ``freq`` (no wrap)
+``a_freq_fall``        a non-positive step (``f_step``, plus ``i_step`` unless sparse) never
+                       raises ``freq`` (no wrap)
 ``a_step_gear``        ``f_step`` is zero outside ``FREQ``
 ``a_kick_gear``        ``k_step`` is zero outside ``FREQ`` and while the loop is held
 ``a_kick_size``        ``k_step`` is 0, or 2^25 in ``pam4_53g`` and 2^24 at 26.5625 GBd
@@ -836,7 +855,7 @@ Assertion              Rule
 ``a_freq_max``         an overflowing sum leaves ``freq`` at 2^23 - 1
 ``a_freq_min``         an underflowing sum leaves ``freq`` at -2^23
 ``a_freq_saturates``   a cycle without hold leaves ``freq`` at the saturated sum of ``freq``,
-                       ``i_step`` and ``f_step``, never a wrapped one
+                       ``f_step`` and, unless sparse, ``i_step``, never a wrapped one
 ``a_hold_phase``       while the loop is held the phase advances by ``freq`` alone
 ``a_code_sum``         ``pi_code`` equals ``(pi_track + pi_applied) mod 128``
 ``a_offset_range``     the next ``pi_applied``, formed in 8 bits, lies in -64 to 63

@@ -93,13 +93,23 @@ DETECT       TRACK  \-    \-         1      1    1    1    1       \-    \-   \-
 LOCKED       TRACK  \-    \-         1      1    1    1    1       1     \-   \-
 EYE burst    TRACK  1     \-         \-     \-   \-   \-   1       1     1    \-
 EYE settle   TRACK  \-    \-         \-     \-   \-   \-   1       1     \-   \-
-TIMEOUT      FREQ   1     1          \-     \-   \-   \-   \-      \-    \-   \-
+TIMEOUT      FREQ   1     \-         \-     \-   \-   \-   \-      \-    \-   \-
 ===========  =====  ====  =========  =====  ===  ===  ===  ======  ====  ===  ======
 
 The columns are ``cdr_gear``, ``cdr_hold``, ``cdr_freq_hold``,
 ``tiadc_adapt``, ``lvl_adapt``, ``ffe_adapt``, ``tgt_adapt``, ``detect_en``,
 ``lock``, ``eye_active`` and ``ffe_coarse``. In ``EYE`` the holds and
 ``eye_active`` follow the burst flag described under Eye scan.
+
+``TIMEOUT`` is the only state that holds the loop in ``FREQ`` with
+``cdr_freq_hold`` low, and ``hrx_lf`` reads that pair as an order to clear
+``freq`` to 0 (see ``doc/units/cdr.rst``, filter stage). Every climb after a
+timeout therefore starts with ``freq`` at 0. A climb that timed out may have
+left the integrator at a rail or at a value with no meaning, and with
+``freq`` at its rail the phase slips a UI faster than the frequency detector
+can measure, so the next climb would fail the same way. A climb after loss of
+signal, loss of lock or a restart keeps ``freq``, because the value was
+acquired in lock or in the present climb and is the best start.
 
 The climb adapts the levels first, then the FFE taps, then the branch
 targets, each step adding to the ones before. The FFE taps adapt in the

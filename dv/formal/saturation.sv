@@ -91,6 +91,7 @@ module saturation_lf
   logic [HRX_PD_CNT_W-1:0] count;
   logic sparse;
   logic held;
+  logic clear;
   logic signed [HRX_PD_W-1:0] error;
   int ki_raised;
   int ki_eff;
@@ -101,7 +102,10 @@ module saturation_lf
   assign total = HRX_PD_W'(pd_lf_cs_s5.term_sum + pd_lf_cs_s5.term_carry);
   assign count = HRX_PD_CNT_W'(pd_lf_cs_s5.count_sum + pd_lf_cs_s5.count_carry);
   assign sparse = !pd_lf_cs_s5.side.valid || (count < HRX_PD_CNT_W'(bank_cdr.min_trans));
-  assign held = seq_lane_ctrl.cdr_hold || seq_lane_ctrl.cdr_freq_hold || sparse;
+  // Hold with freq_hold low in the FREQ gear is the sequencer's clear after a timeout
+  assign clear = seq_lane_ctrl.cdr_gear == HRX_GEAR_FREQ && seq_lane_ctrl.cdr_hold &&
+      !seq_lane_ctrl.cdr_freq_hold;
+  assign held = !clear && (seq_lane_ctrl.cdr_hold || seq_lane_ctrl.cdr_freq_hold);
   assign error = (sparse || seq_lane_ctrl.cdr_hold) ? '0 : total;
   assign freq_now = WIDE_W'(lf_csr_status.freq);
 
@@ -151,8 +155,10 @@ module saturation_lf
       settle_q <= burst_seen_q;
       held_q <= held;
       freq_q <= freq_now;
-      freq_low_q <= held ? freq_now : clamp_freq(freq_now + step_integral - step_detector);
-      freq_high_q <= held ? freq_now : clamp_freq(freq_now + step_integral + step_detector);
+      freq_low_q <= clear ? '0 : held ? freq_now :
+          clamp_freq(freq_now + step_integral - step_detector);
+      freq_high_q <= clear ? '0 : held ? freq_now :
+          clamp_freq(freq_now + step_integral + step_detector);
     end
   end
 

@@ -115,12 +115,18 @@ def lf_cases(symbols):
         lambda t, rng: 2 * int(rng.integers(-top // 2, top // 2 + 1)),
         lambda t, rng: int(rng.integers(0, 2 * symbols)))
 
-    # Frequency integrator saturation both ways, slew 0, ppm readout limits
+    # Frequency integrator saturation both ways, slew 0, ppm readout limits,
+    # and the sequencer's clear after a timeout (hold without freq_hold in
+    # FREQ) at the high rail and on the way down
+    def saturate(t):
+        if t in (40, 41, 62):
+            return pkg.seq_ctrl(cdr_gear=pkg.GEAR_FREQ, cdr_hold=1)
+        return pkg.seq_ctrl(cdr_gear=pkg.GEAR_TRACK)
     result["saturate"] = lf_build(
         symbols, 160, 53,
         {1: dict(cdr=dict(kp=20, ki=0, acq_gear=0, slew=15, min_trans=1)),
          90: dict(cdr=dict(slew=0)), 110: dict(cdr=dict(slew=7))},
-        lambda t: pkg.seq_ctrl(cdr_gear=pkg.GEAR_TRACK),
+        saturate,
         lambda t, rng: (2 * (top // 2) if t < 45 else -2 * (top // 2)),
         lambda t, rng: symbols)
 
@@ -186,7 +192,11 @@ def acquire(symbols):
     big = 3 * c
     script = []
 
-    def add(pattern, gear=pkg.GEAR_FREQ, hold=0, freq_hold=0, count=c):
+    # A hold in FREQ comes with freq_hold, as the sequencer's waiting states
+    # give it, because hold alone there is the clear after a timeout
+    def add(pattern, gear=pkg.GEAR_FREQ, hold=0, freq_hold=None, count=c):
+        if freq_hold is None:
+            freq_hold = hold
         for mark in pattern:
             total = dict(E=big, L=-big, e=c + 2, l=-c - 2, p=c, m=-c, o=0)[mark]
             script.append((total, count, gear, hold, freq_hold))
@@ -410,7 +420,8 @@ def acquire_nrz(symbols):
     cycles = len(script)
     return lf_build(
         symbols, cycles, 58, commits,
-        lambda t: pkg.seq_ctrl(cdr_gear=script[t][2], cdr_hold=script[t][3]),
+        lambda t: pkg.seq_ctrl(cdr_gear=script[t][2], cdr_hold=script[t][3],
+                               cdr_freq_hold=script[t][3]),
         lambda t, rng: script[t][0], lambda t, rng: script[t][1],
         invalid=[(cycles - 30, cycles - 28)])
 

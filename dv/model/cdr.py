@@ -182,7 +182,9 @@ class Lf:
         kick = kick_step(slow)
         k_step = kick if self.fd["kick"] and freq_gear and not hold else 0
         next_phase = (self.phase + self.freq + p_step + k_step) % (1 << PHASE_W)
-        if hold or ctrl["cdr_freq_hold"] or sparse:
+        if freq_gear and ctrl["cdr_hold"] and not ctrl["cdr_freq_hold"]:
+            next_freq = 0
+        elif hold or ctrl["cdr_freq_hold"]:
             next_freq = self.freq
         else:
             next_freq = max(-(1 << 23), min((1 << 23) - 1, self.freq + i_step + f_step))

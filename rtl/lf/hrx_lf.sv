@@ -208,7 +208,7 @@ module hrx_lf
   assign slow_mode_s5 = block_mode_s5 != HRX_MODE_PAM4_53G;
 
   assign p_hold_s5 = loop_hold_s5 || block_sparse_s5;
-  assign freq_hold_s5 = p_hold_s5 || seq_lane_ctrl.cdr_freq_hold;
+  assign freq_hold_s5 = loop_hold_s5 || seq_lane_ctrl.cdr_freq_hold;
 
   // NRZ frequency acquisition runs with the proportional and integral paths
   // open, so the phase slips at exactly the frequency error the detector
@@ -446,20 +446,34 @@ module hrx_lf
   logic signed [HRX_FREQ_W-1:0] freq_next_s5;
   logic [PHASE_W-1:0] phase_base_s5;
   logic signed [FREQ_SUM_W-1:0] freq_sum_s5;
+  logic signed [FREQ_SUM_W-1:0] freq_detector_sum_s5;
+  logic signed [FREQ_SUM_W-1:0] freq_chosen_s5;
 
   assign phase_base_s5 = phase_s6 + PHASE_W'(freq_s6) + k_step_s5;
   assign phase_next_s5 = phase_base_s5 + p_step_s5;
   assign freq_sum_s5   = FREQ_SUM_W'(freq_s6) + FREQ_SUM_W'(f_step_s5) + FREQ_SUM_W'(i_step_s5);
+  assign freq_detector_sum_s5 = FREQ_SUM_W'(freq_s6) + FREQ_SUM_W'(f_step_s5);
+
+  // A sparse block drops the integral step but never the detector's step,
+  // because an NRZ block at 16 symbols is sparse about 40 % of the time and
+  // dropped steps upset the slip-rate rule. The sparse test selects last.
+  assign freq_chosen_s5 = block_sparse_s5 ? freq_detector_sum_s5 : freq_sum_s5;
+
+  logic freq_clear_s5;
+
+  assign freq_clear_s5 = gear_freq_s5 && seq_lane_ctrl.cdr_hold && !seq_lane_ctrl.cdr_freq_hold;
 
   always_comb begin
-    if (freq_hold_s5) begin
+    if (freq_clear_s5) begin
+      freq_next_s5 = '0;
+    end else if (freq_hold_s5) begin
       freq_next_s5 = freq_s6;
-    end else if (freq_sum_s5 > FREQ_SUM_W'(FREQ_MAX)) begin
+    end else if (freq_chosen_s5 > FREQ_SUM_W'(FREQ_MAX)) begin
       freq_next_s5 = FREQ_MAX;
-    end else if (freq_sum_s5 < FREQ_SUM_W'(FREQ_MIN)) begin
+    end else if (freq_chosen_s5 < FREQ_SUM_W'(FREQ_MIN)) begin
       freq_next_s5 = FREQ_MIN;
     end else begin
-      freq_next_s5 = HRX_FREQ_W'(freq_sum_s5);
+      freq_next_s5 = HRX_FREQ_W'(freq_chosen_s5);
     end
   end
 

@@ -9,6 +9,7 @@ module hrx_lf_checker
     input logic rst_n,
     input logic loop_hold,
     input logic cdr_freq_hold,
+    input logic freq_clear,
     input logic eye_active,
     input hrx_pi_t pi_code,
     input hrx_pi_t pi_track_s7,
@@ -45,9 +46,9 @@ module hrx_lf_checker
   logic signed [HRX_PI_W-1:0] code_move;
   logic [HRX_PI_W-1:0] code_move_size;
 
-  assign freq_held = loop_hold || cdr_freq_hold || block_sparse_s5;
+  assign freq_held = !freq_clear && (loop_hold || cdr_freq_hold);
   assign freq_wide = WIDE_W'(freq_s6);
-  assign freq_step = WIDE_W'(i_step_s5) + WIDE_W'(f_step_s5);
+  assign freq_step = (block_sparse_s5 ? '0 : WIDE_W'(i_step_s5)) + WIDE_W'(f_step_s5);
   assign freq_wide_next = freq_wide + freq_step;
   assign freq_step_up = !freq_hold_s5 && freq_step >= 0;
   assign freq_step_down = !freq_hold_s5 && freq_step <= 0;
@@ -104,6 +105,11 @@ module hrx_lf_checker
   a_freq_hold :
   assert property (@(posedge clk) disable iff (!rst_n) freq_held |=> $stable(freq_s6))
   else $error("lf: frequency integrator moved while held");
+
+  // The sequencer's clear after a timeout empties freq
+  a_freq_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) freq_clear |=> freq_s6 == '0)
+  else $error("lf: frequency integrator not cleared");
 
   // Frequency integrator saturates and never wraps
   a_freq_rise :
@@ -241,6 +247,7 @@ bind hrx_lf hrx_lf_checker #(
     .rst_n(rst_n),
     .loop_hold(loop_hold_s5),
     .cdr_freq_hold(seq_lane_ctrl.cdr_freq_hold),
+    .freq_clear(freq_clear_s5),
     .eye_active(seq_lane_ctrl.eye_active),
     .pi_code(pi_code),
     .pi_track_s7(pi_track_s7),

@@ -88,7 +88,7 @@ module hrx_seq
       end
       default: begin
         ctrl.cdr_hold = 1'b1;
-        ctrl.cdr_freq_hold = 1'b1;
+        ctrl.cdr_freq_hold = state != HRX_SEQ_TIMEOUT;  // hrx_lf clears freq on a timeout
       end
     endcase
     return ctrl;

@@ -156,6 +156,17 @@ module hrx_seq_checker
     state_q == HRX_SEQ_WAIT_SD |-> seq_lane_ctrl.cdr_hold && seq_lane_ctrl.cdr_freq_hold &&
     !seq_lane_ctrl.tiadc_adapt && !seq_lane_ctrl.lock);
 
+  // A timeout clears freq for the next climb
+  a_timeout_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == HRX_SEQ_TIMEOUT |-> seq_lane_ctrl.cdr_gear == HRX_GEAR_FREQ &&
+    seq_lane_ctrl.cdr_hold && !seq_lane_ctrl.cdr_freq_hold);
+
+  a_clear_only_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_lane_ctrl.cdr_gear == HRX_GEAR_FREQ && seq_lane_ctrl.cdr_hold &&
+    !seq_lane_ctrl.cdr_freq_hold |-> state_q == HRX_SEQ_TIMEOUT);
+
   // Watchdog rule
   a_climb_watched :
   assert property (@(posedge clk) disable iff (!rst_n) climbing |-> watchdog_run_q);

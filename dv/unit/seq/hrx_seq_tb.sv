@@ -148,6 +148,8 @@ module hrx_seq_tb;
       return '{HRX_GEAR_TRACK, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0};
       HRX_SEQ_EYE:
       return '{HRX_GEAR_TRACK, burst, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, burst, 1'b0};
+      HRX_SEQ_TIMEOUT:
+      return '{HRX_GEAR_FREQ, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
       default: return '{HRX_GEAR_FREQ, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
     endcase
   endfunction
