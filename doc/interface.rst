@@ -25,6 +25,10 @@ and ``rtl/hrx_reduced.f``. The reset value of ``LOCK_CTRL.window`` follows
 the build, so that a lock-monitor window holds about the same number of
 symbols in both. It is 6 plus ``floor(log2(144 / SYMBOLS))``, which gives 6
 (9,216 symbols) in the full build and 9 (8,192 symbols) in the reduced one.
+The reset value of ``CDR_CTRL.min_trans`` follows the build by the same
+shift, 8 in the full build and 1 in the reduced one. A 16-symbol NRZ block
+keeps 8 detector terms on average, so with a limit of 8 about 40 % of the
+blocks would be sparse and the adaptation would hold nearly all the time.
 The sequencer's timers count blocks and their defaults suit 144 symbols, so
 in the reduced build software multiplies them by 9 to keep the same times
 in UI. The phase detector's gain grows with the symbols per block, and the
@@ -437,7 +441,9 @@ Offset  Name               Type    Fields                                       
 0x050   FFE_PRE1           RW-S    [8:0] first-precursor value                               0
 0x054   CDR_KP             RW-S    [4:0] proportional shift                                  8
 0x058   CDR_KI             RW-S    [4:0] integral shift                                      16
-0x05C   CDR_CTRL           RW-S    [3:0] acq_gear, [11:8] slew, [23:16] min_trans            0x0008_0802
+0x05C   CDR_CTRL           RW-S    [3:0] acq_gear, [11:8] slew, [23:16] min_trans            0x0008_0802,
+                                                                                             0x0001_0802 at
+                                                                                             16 symbols
 0x060   CDR_PDMASK         RW-S    [15:0] transition pattern mask                            0x7BDE
 0x064   ADAPT_CTRL         RW-S    [0] tiadc_offset_en, [1] tiadc_gain_en,                   0x303B
                                    [2] tiadc_skew_en, [3] lvl_en, [4] ffe_en, [5] tgt_en,

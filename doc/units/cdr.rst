@@ -64,7 +64,9 @@ Field                   Stage   Use
 ======================  ======  ==================================================================
 
 The default mask 0x7BDE drops the four patterns without a transition
-(0-0, 1-1, 2-2 and 3-3) and keeps the other twelve.
+(0-0, 1-1, 2-2 and 3-3) and keeps the other twelve. ``min_trans`` resets to
+8 in the full build and to 1 at 16 symbols (``doc/interface.rst``), while
+the units' own copies start from 8 until the first commit loads them.
 
 Phase detector (hrx_pd)
 -----------------------
@@ -212,7 +214,7 @@ code. A sparse block or a held loop therefore leaves the phase advancing by
 ``freq`` alone, and ``cdr_freq_hold`` alone keeps the proportional path. A
 frequency step that meets a held ``freq`` is dropped, but a sparse block
 takes it. In ``nrz_26g`` at 16 symbols about 40 % of blocks are sparse with
-the reset ``min_trans``, and when such a block dropped the detector's steps
+a ``min_trans`` of 8, and when such a block dropped the detector's steps
 the slip-rate rule below lost about as many steps as it took. It then read
 the UI after a lost step as the result of that step, turned the wrong way
 and ran ``freq`` up to about 2,000 ppm (``make reach BUILD_SIZE=reduced

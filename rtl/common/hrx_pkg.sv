@@ -416,12 +416,14 @@ package hrx_pkg;
 
   // Reset configuration of a build. The lock-monitor window grows by
   // floor(log2(144 / symbols)) so that a window holds about as many symbols
-  // as 2^6 blocks of 144 (2^9 blocks of 16).
+  // as 2^6 blocks of 144 (2^9 blocks of 16), and min_trans shrinks by the
+  // same shift to keep about the same share of the block (1 at 16 symbols).
   function automatic hrx_cfg_t hrx_cfg_default(input int symbols);
     hrx_cfg_t cfg;
     cfg = HRX_CFG_DEFAULT;
     if (symbols > 0 && symbols < 144) begin
       cfg.seq.lock_window = 4'(int'(HRX_CFG_DEFAULT.seq.lock_window) + $clog2(144 / symbols + 1) - 1);
+      cfg.cdr.min_trans = HRX_CFG_DEFAULT.cdr.min_trans >> ($clog2(144 / symbols + 1) - 1);
     end
     return cfg;
   endfunction

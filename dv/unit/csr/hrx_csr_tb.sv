@@ -16,6 +16,8 @@ module hrx_csr_tb
   // LOCK_CTRL.window grows with floor(log2(144 / SYMBOLS))
   localparam int LOCK_WINDOW = 6 + $clog2(144 / SYMBOLS + 1) - 1;
   localparam bit [31:0] LOCK_CTRL_RESET = 32'h0012_0320 | 32'(LOCK_WINDOW);
+  localparam int MIN_TRANS = 8 >> (LOCK_WINDOW - 6);
+  localparam bit [31:0] CDR_CTRL_RESET = 32'h0000_0802 | (32'(MIN_TRANS) << 16);
 
   typedef enum int {
     K_RO,
@@ -257,7 +259,7 @@ module hrx_csr_tb
     add_field("CDR_KP", "SHIFT", 4, 0);
     add_reg("CDR_KI", 'h058, K_RWS, 16);
     add_field("CDR_KI", "SHIFT", 4, 0);
-    add_reg("CDR_CTRL", 'h05C, K_RWS, 'h0008_0802);
+    add_reg("CDR_CTRL", 'h05C, K_RWS, CDR_CTRL_RESET);
     add_field("CDR_CTRL", "ACQ_GEAR", 3, 0);
     add_field("CDR_CTRL", "SLEW", 11, 8);
     add_field("CDR_CTRL", "MIN_TRANS", 23, 16);
@@ -458,10 +460,13 @@ module hrx_csr_tb
         key = {"HRX_", r.name, "_OFFSET"};
         check_header_value(key, r.offset);
         if (header.exists(key)) regs[r.name].offset = header[key];
-        // The header holds the LOCK_CTRL reset of both builds
+        // The header holds the LOCK_CTRL and CDR_CTRL resets of both builds
         if (r.name == "LOCK_CTRL") begin
           check_header_value("HRX_LOCK_CTRL_RESET", 32'h0012_0326);
           check_header_value("HRX_LOCK_CTRL_RESET_16_SYMBOLS", 32'h0012_0329);
+        end else if (r.name == "CDR_CTRL") begin
+          check_header_value("HRX_CDR_CTRL_RESET", 32'h0008_0802);
+          check_header_value("HRX_CDR_CTRL_RESET_16_SYMBOLS", 32'h0001_0802);
         end else if (r.kind inside {K_RO, K_RW, K_W1C, K_RWS} && r.name != "BUILD") begin
           check_header_value({"HRX_", r.name, "_RESET"}, r.reset);
         end
@@ -1619,6 +1624,7 @@ module hrx_csr_tb
       hrx_cfg_t build_default;
       build_default = HRX_CFG_DEFAULT;
       build_default.seq.lock_window = 4'(LOCK_WINDOW);
+      build_default.cdr.min_trans = 8'(MIN_TRANS);
       check(m_cfg === build_default, "register reset values match the build's defaults");
     end
     model_on = 1;

@@ -169,6 +169,10 @@ _Static_assert((HRX_FFE_MAIN_RESET & ~(HRX_FFE_MAIN_POSITION_MASK | HRX_FFE_MAIN
 _Static_assert((HRX_CDR_CTRL_RESET & ~(HRX_CDR_CTRL_ACQ_GEAR_MASK | HRX_CDR_CTRL_SLEW_MASK |
                                        HRX_CDR_CTRL_MIN_TRANS_MASK)) == 0u,
                "CDR_CTRL");
+_Static_assert((HRX_CDR_CTRL_RESET_16_SYMBOLS &
+                ~(HRX_CDR_CTRL_ACQ_GEAR_MASK | HRX_CDR_CTRL_SLEW_MASK |
+                  HRX_CDR_CTRL_MIN_TRANS_MASK)) == 0u,
+               "CDR_CTRL at 16 symbols");
 _Static_assert((HRX_ADAPT_CTRL_RESET &
                 ~(HRX_ADAPT_CTRL_TIADC_OFFSET_EN_MASK | HRX_ADAPT_CTRL_TIADC_GAIN_EN_MASK |
                   HRX_ADAPT_CTRL_TIADC_SKEW_EN_MASK | HRX_ADAPT_CTRL_LVL_EN_MASK |
