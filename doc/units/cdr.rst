@@ -304,6 +304,14 @@ The integral path would add the S-curve's mean over a UI, which the unequal
 NRZ lobes make non-zero. With the loop open the phase slips through one UI
 in exactly ``2^27 / |x|`` blocks for a frequency error of ``x`` LSBs.
 
+NRZ classes its blocks against a quarter of the PAM4 threshold, because its
+S-curve has no dead zone to reject and one lobe can be weak. With FFE_PRE1 at
+0 on the short channel the model's late lobe reaches only about 1.1 per kept
+term at 30 dB against an early lobe of 2.9. Against the full threshold of 1
+per term the closed loop saw no LATE side in the whole of ``FREQ`` (``make
+reach BUILD_SIZE=reduced MODE=nrz_26g CHANNEL=short PPM=200``), took no step,
+and ``PHASE`` ran ``freq`` to its rail.
+
 Every UI the phase slips brings exactly one turn of the lobe from LATE to
 EARLY, whichever way it slips. NRZ takes the lobe from votes rather than from
 the class itself. ``fd_vote`` counts EARLY blocks up and LATE blocks down and
@@ -398,8 +406,10 @@ In every cycle, with ``e`` from the filter stage:
    0 otherwise.
 2. ``pair = e + fd_error`` (14 bits signed) and ``pair_n = n + fd_count``
    (10 bits).
-3. The class is EARLY when ``pair > pair_n``, LATE when ``pair < -pair_n``
-   and NONE otherwise.
+3. The threshold ``limit`` is ``pair_n``, or ``floor(pair_n / 4)`` when
+   ``cfg.mode`` (the bank of the block at s5) is ``nrz_26g``. The class is
+   EARLY when ``pair > limit``, LATE when ``pair < -limit`` and NONE
+   otherwise.
 4. A change is seen when the class is not NONE, ``fd_lobe`` is not NONE and
    the class differs from ``fd_lobe``. A slip is a change with
    ``fd_gap < fd_span``.
@@ -721,20 +731,18 @@ the first climb needs. ``make model-acquire`` prints these figures.
 ==========================================  ====  ===========  =======  ===========  =======
 Case (``nrz_26g``, with the detector)       Runs  144 symbols  settled  16 symbols   settled
 ==========================================  ====  ===========  =======  ===========  =======
-``t_freq`` 1024                             108   108          108      108          108
-``t_freq`` 512                              108   106          85       108          108
-``freq`` starting at minus the offset       108   108          108      102          98
+``t_freq`` 1024                             108   108          107      108          108
+``t_freq`` 512                              108   108          78       108          108
+``freq`` starting at minus the offset       108   108          108      108          108
 -100, 0 and +100 ppm, short and mid         36    36           36       36           36
 ==========================================  ====  ===========  =======  ===========  =======
 
-The two misses with ``t_freq`` 512 are on the long channel at -300 ppm (seed
-3, ending at -398 and -434 ppm). At 16 symbols a start at minus the offset
-misses on the short channel at -300 ppm, where the first step goes up and
-the error of about 1,100 ppm slips a UI in 57 blocks. We have not traced
-these runs, but the LATE lobe then lasts about 20 blocks, close to the 16
-votes the side needs to turn, so a missed turn would make the periods read
-long and the steps run away. At 144 symbols one vote turns the side and the
-same case passes.
+These figures are with the NRZ class threshold at a quarter. The loop model
+has no sparse blocks, so it did not show the lost steps described under the
+filter stage. With the full threshold the 144-symbol runs passed 106 of 108
+with ``t_freq`` 512 (85 settled), the misses on the long channel at -300 ppm,
+and at 16 symbols 102 of 108 starting at minus the offset (98 settled), the
+misses on the short channel at -300 ppm.
 
 The earlier NRZ rule kept the loop closed in ``FREQ``. It passed the 144-symbol
 report (108 of 108 with ``t_freq`` 1024) because ``PHASE`` pulled in what
@@ -759,6 +767,22 @@ reset values at 144 symbols this is 3,347 blocks (481,968 UI). With the
 seeds 1 to 3 and fails when a run misses its first climb or the bound. All
 24 runs locked on the first climb after 348,464 UI (21,779 blocks), which is
 a clean climb. The 144-symbol build has not run it.
+
+The test writes every FFE tap, FFE_PRE1 included. With the bring-up writes
+alone (``make tb-reach-matrix BUILD_SIZE=reduced``, seed 1, FFE_PRE1 at 0)
+the lane locks in 348,464 UI on the first climb on the mid and long
+channels at both signs and on the short channel at -200 ppm. On the short
+channel at +200 ppm the first climb times out in ``DETECT`` and the second
+locks, after 811,344 UI, and seeds 2 and 3 (``make reach
+BUILD_SIZE=reduced MODE=nrz_26g CHANNEL=short PPM=200 SEED=2``) do the same.
+That run misses the bound, and ``dv/known_issues.txt`` lists it. In seed 1
+``FREQ`` ends with ``freq`` at -183 ppm, within 17 ppm of the offset, but
+``PHASE`` then runs ``freq`` to its rail in about 6,000 blocks. The short
+channel's late lobe with FFE_PRE1 at 0 holds only about 0.28 codes per block
+through the proportional path, less than the integral path gathers while
+the early lobe pulls the phase in, so the phase slips on and the integrator
+follows the mean of the unequal lobes. The timeout then clears ``freq`` and
+the second climb locks.
 
 ``PHASE`` has no kick, because in lock a kick would move the phase every 64
 blocks while the adaptation starts in that gear. We checked the handover

@@ -208,6 +208,9 @@ class Lf:
         fd = self.fd
         pair = error + fd["error"]
         pair_count = count + fd["count"]
+        # NRZ has no dead zone to reject, so its lobes need only a quarter
+        if nrz:
+            pair_count >>= 2
         if pair > pair_count:
             lobe = LOBE_EARLY
         elif pair < -pair_count:

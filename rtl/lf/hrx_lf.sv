@@ -240,7 +240,14 @@ module hrx_lf
   assign fd_error_s5 = p_hold_s5 ? '0 : pd_total_s5;
   assign fd_count_s5 = p_hold_s5 ? '0 : pd_count_s5;
   assign fd_pair_s5 = PAIR_W'(fd_error_s5) + PAIR_W'(fd_error_s6);
-  assign fd_pair_count_s5 = (PAIR_W + 1)'(PAIR_COUNT_W'(fd_count_s5) + PAIR_COUNT_W'(fd_count_s6));
+  logic [PAIR_COUNT_W-1:0] fd_count_sum_s5;
+
+  // NRZ has no dead zone to reject, so a quarter of the PAM4 threshold
+  // finds its weaker lobe, which with FFE_PRE1 at 0 on the short channel
+  // stays near one per kept term
+  assign fd_count_sum_s5 = PAIR_COUNT_W'(fd_count_s5) + PAIR_COUNT_W'(fd_count_s6);
+  assign fd_pair_count_s5 = fd_nrz_s5 ? (PAIR_W + 1)'({2'b00, fd_count_sum_s5[PAIR_COUNT_W-1:2]}) :
+      (PAIR_W + 1)'(fd_count_sum_s5);
 
   always_comb begin
     if ((PAIR_W + 1)'(fd_pair_s5) > fd_pair_count_s5) begin
