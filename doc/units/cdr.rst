@@ -64,7 +64,9 @@ Field                   Stage   Use
 ======================  ======  ==================================================================
 
 The default mask 0x7BDE drops the four patterns without a transition
-(0-0, 1-1, 2-2 and 3-3) and keeps the other twelve.
+(0-0, 1-1, 2-2 and 3-3) and keeps the other twelve. ``min_trans`` resets to
+8 in the full build and to 1 at 16 symbols (``doc/interface.rst``), while
+the units' own copies start from 8 until the first commit loads them.
 
 Phase detector (hrx_pd)
 -----------------------
@@ -193,14 +195,30 @@ In every cycle, with the block at s5 and its bank ``cfg``:
    26.5625 GBd modes.
 6. ``phase`` becomes ``(phase + freq + p_step + k_step) mod 2^27``, with the
    value of ``freq`` before this update.
-7. ``freq`` keeps its value when the loop is held, ``cdr_freq_hold`` is high
-   or the block is sparse. Otherwise it becomes ``freq + i_step + f_step``,
-   saturated to -2^23 and 2^23 - 1.
+7. ``freq`` becomes 0 when the gear is ``FREQ``, ``cdr_hold`` is high and
+   ``cdr_freq_hold`` is low (the sequencer's ``TIMEOUT``). Otherwise it keeps
+   its value when the loop is held or ``cdr_freq_hold`` is high. In the
+   remaining cycles it becomes ``freq + f_step`` for a sparse block and
+   ``freq + i_step + f_step`` for any other, saturated to -2^23 and
+   2^23 - 1.
+
+The clear in step 7 means that a climb after a timeout starts with ``freq``
+at 0, while a climb after loss of signal, loss of lock or a restart starts
+from the value ``freq`` held (``doc/units/seq.rst``). A timed-out climb can
+leave ``freq`` at a rail, and at 16 symbols the rail is about 3,900 ppm, a
+UI slipped in 16 blocks. That is faster than the NRZ rule counts as a UI, so
+a climb that started there would never take a step.
 
 A positive ``total`` means the block was sampled early, so it raises the
 code. A sparse block or a held loop therefore leaves the phase advancing by
 ``freq`` alone, and ``cdr_freq_hold`` alone keeps the proportional path. A
-frequency step that meets a held ``freq`` is dropped. In ``FREQ`` at
+frequency step that meets a held ``freq`` is dropped, but a sparse block
+takes it. In ``nrz_26g`` at 16 symbols about 40 % of blocks are sparse with
+a ``min_trans`` of 8, and when such a block dropped the detector's steps
+the slip-rate rule below lost about as many steps as it took. It then read
+the UI after a lost step as the result of that step, turned the wrong way
+and ran ``freq`` up to about 2,000 ppm (``make reach BUILD_SIZE=reduced
+MODE=nrz_26g CHANNEL=mid PPM=200``). In ``FREQ`` at
 26.5625 GBd only the frequency detector moves ``freq``, and in ``nrz_26g``
 the whole loop is open (see below).
 
@@ -285,6 +303,14 @@ from one step to the next, and the direction rule below follows the noise.
 The integral path would add the S-curve's mean over a UI, which the unequal
 NRZ lobes make non-zero. With the loop open the phase slips through one UI
 in exactly ``2^27 / |x|`` blocks for a frequency error of ``x`` LSBs.
+
+NRZ classes its blocks against a quarter of the PAM4 threshold, because its
+S-curve has no dead zone to reject and one lobe can be weak. With FFE_PRE1 at
+0 on the short channel the model's late lobe reaches only about 1.1 per kept
+term at 30 dB against an early lobe of 2.9. Against the full threshold of 1
+per term the closed loop saw no LATE side in the whole of ``FREQ`` (``make
+reach BUILD_SIZE=reduced MODE=nrz_26g CHANNEL=short PPM=200``), took no step,
+and ``PHASE`` ran ``freq`` to its rail.
 
 Every UI the phase slips brings exactly one turn of the lobe from LATE to
 EARLY, whichever way it slips. NRZ takes the lobe from votes rather than from
@@ -380,8 +406,10 @@ In every cycle, with ``e`` from the filter stage:
    0 otherwise.
 2. ``pair = e + fd_error`` (14 bits signed) and ``pair_n = n + fd_count``
    (10 bits).
-3. The class is EARLY when ``pair > pair_n``, LATE when ``pair < -pair_n``
-   and NONE otherwise.
+3. The threshold ``limit`` is ``pair_n``, or ``floor(pair_n / 4)`` when
+   ``cfg.mode`` (the bank of the block at s5) is ``nrz_26g``. The class is
+   EARLY when ``pair > limit``, LATE when ``pair < -limit`` and NONE
+   otherwise.
 4. A change is seen when the class is not NONE, ``fd_lobe`` is not NONE and
    the class differs from ``fd_lobe``. A slip is a change with
    ``fd_gap < fd_span``.
@@ -703,20 +731,18 @@ the first climb needs. ``make model-acquire`` prints these figures.
 ==========================================  ====  ===========  =======  ===========  =======
 Case (``nrz_26g``, with the detector)       Runs  144 symbols  settled  16 symbols   settled
 ==========================================  ====  ===========  =======  ===========  =======
-``t_freq`` 1024                             108   108          108      108          108
-``t_freq`` 512                              108   106          85       108          108
-``freq`` starting at minus the offset       108   108          108      102          98
+``t_freq`` 1024                             108   108          107      108          108
+``t_freq`` 512                              108   108          78       108          108
+``freq`` starting at minus the offset       108   108          108      108          108
 -100, 0 and +100 ppm, short and mid         36    36           36       36           36
 ==========================================  ====  ===========  =======  ===========  =======
 
-The two misses with ``t_freq`` 512 are on the long channel at -300 ppm (seed
-3, ending at -398 and -434 ppm). At 16 symbols a start at minus the offset
-misses on the short channel at -300 ppm, where the first step goes up and
-the error of about 1,100 ppm slips a UI in 57 blocks. We have not traced
-these runs, but the LATE lobe then lasts about 20 blocks, close to the 16
-votes the side needs to turn, so a missed turn would make the periods read
-long and the steps run away. At 144 symbols one vote turns the side and the
-same case passes.
+These figures are with the NRZ class threshold at a quarter. The loop model
+has no sparse blocks, so it did not show the lost steps described under the
+filter stage. With the full threshold the 144-symbol runs passed 106 of 108
+with ``t_freq`` 512 (85 settled), the misses on the long channel at -300 ppm,
+and at 16 symbols 102 of 108 starting at minus the offset (98 settled), the
+misses on the short channel at -300 ppm.
 
 The earlier NRZ rule kept the loop closed in ``FREQ``. It passed the 144-symbol
 report (108 of 108 with ``t_freq`` 1024) because ``PHASE`` pulled in what
@@ -741,6 +767,22 @@ reset values at 144 symbols this is 3,347 blocks (481,968 UI). With the
 seeds 1 to 3 and fails when a run misses its first climb or the bound. All
 24 runs locked on the first climb after 348,464 UI (21,779 blocks), which is
 a clean climb. The 144-symbol build has not run it.
+
+The test writes every FFE tap, FFE_PRE1 included. With the bring-up writes
+alone (``make tb-reach-matrix BUILD_SIZE=reduced``, seed 1, FFE_PRE1 at 0)
+the lane locks in 348,464 UI on the first climb on the mid and long
+channels at both signs and on the short channel at -200 ppm. On the short
+channel at +200 ppm the first climb times out in ``DETECT`` and the second
+locks, after 811,344 UI, and seeds 2 and 3 (``make reach
+BUILD_SIZE=reduced MODE=nrz_26g CHANNEL=short PPM=200 SEED=2``) do the same.
+That run misses the bound, and ``dv/known_issues.txt`` lists it. In seed 1
+``FREQ`` ends with ``freq`` at -183 ppm, within 17 ppm of the offset, but
+``PHASE`` then runs ``freq`` to its rail in about 6,000 blocks. The short
+channel's late lobe with FFE_PRE1 at 0 holds only about 0.28 codes per block
+through the proportional path, less than the integral path gathers while
+the early lobe pulls the phase in, so the phase slips on and the integrator
+follows the mean of the unequal lobes. The timeout then clears ``freq`` and
+the second climb locks.
 
 ``PHASE`` has no kick, because in lock a kick would move the phase every 64
 blocks while the adaptation starts in that gear. We checked the handover
@@ -826,9 +868,12 @@ Assertion              Rule
 ``a_count_bound``      the count never exceeds ``SYMBOLS``
 ``a_total_bound``      the sum is even and its size is at most 6 times the count
 ``a_pi_slew``          ``pi_code`` moves by at most last cycle's slew, measured modulo 128
-``a_freq_hold``        a held or sparse cycle leaves ``freq`` unchanged
-``a_freq_rise``        a non-negative sum of ``i_step`` and ``f_step`` never lowers ``freq`` (no wrap)
-``a_freq_fall``        a non-positive sum of ``i_step`` and ``f_step`` never raises ``freq`` (no wrap)
+``a_freq_hold``        a held cycle leaves ``freq`` unchanged, unless it clears it
+``a_freq_clear``       ``cdr_hold`` high and ``cdr_freq_hold`` low in ``FREQ`` leave ``freq`` at 0
+``a_freq_rise``        a non-negative step (``f_step``, plus ``i_step`` unless sparse) never
+                       lowers ``freq`` (no wrap)
+``a_freq_fall``        a non-positive step (``f_step``, plus ``i_step`` unless sparse) never
+                       raises ``freq`` (no wrap)
 ``a_step_gear``        ``f_step`` is zero outside ``FREQ``
 ``a_kick_gear``        ``k_step`` is zero outside ``FREQ`` and while the loop is held
 ``a_kick_size``        ``k_step`` is 0, or 2^25 in ``pam4_53g`` and 2^24 at 26.5625 GBd
@@ -836,7 +881,7 @@ Assertion              Rule
 ``a_freq_max``         an overflowing sum leaves ``freq`` at 2^23 - 1
 ``a_freq_min``         an underflowing sum leaves ``freq`` at -2^23
 ``a_freq_saturates``   a cycle without hold leaves ``freq`` at the saturated sum of ``freq``,
-                       ``i_step`` and ``f_step``, never a wrapped one
+                       ``f_step`` and, unless sparse, ``i_step``, never a wrapped one
 ``a_hold_phase``       while the loop is held the phase advances by ``freq`` alone
 ``a_code_sum``         ``pi_code`` equals ``(pi_track + pi_applied) mod 128``
 ``a_offset_range``     the next ``pi_applied``, formed in 8 bits, lies in -64 to 63
