@@ -640,16 +640,35 @@ The lock point ``phi_L`` of a channel in a mode is found as follows.
 3. ``D(phi) = q[m+1] - q[m-1]``. The lock point is the zero of ``D``
    nearest ``phi`` = 0 at which ``D`` falls as ``phi`` grows.
 
+The rule above uses the taps the climb starts from and plain targets,
+which is what the loop sees in ``FREQ`` and ``PHASE``. By the time the
+lane locks, ``ADAPT_FFE`` has moved the free taps and ``ADAPT_TGT`` has
+given the branch targets the first post-cursor, and the loop follows the
+detector's zero under that equalization. The lock point that the lane must
+settle at, ``phi_A``, is therefore found with the adapted equalization:
+
+4. At each phase the free taps are the LMS solution (the fixed point of the
+   adaptation, with FFE_MAIN and FFE_PRE1 as configured) and the targets
+   are the equalized cursor and first post-cursor. The detector's mean
+   output over random data at that phase is evaluated, with the decisions
+   of the early DFE.
+5. ``phi_A`` is the falling zero of that mean reached from ``phi_L`` by
+   following the zero as the equalization moves from the start taps to the
+   adapted ones.
+
 From the first block after ``STATUS.lock`` rises, the mean sampling phase
-must lie within 0.05 UI (of the mode) of ``phi_L``. The sampling phase of a
+must lie within 0.05 UI (of the mode) of ``phi_A``. The sampling phase of a
 sample is its sampling instant less the cursor instant of the symbol whose
 cursor it samples, in UI of the mode, and the mean is the circular mean over
 every sample of at least 1,000 consecutive blocks. The peak excursions
-about that mean belong to the tracking target. The allowance covers the
-sign-error detector's own zero, which the model puts within 0.002 UI of
-``phi_L``, and the FFE adaptation, which from ``ADAPT_FFE`` on moves the
-free taps and with them ``D``. It leaves the lane at least 0.2 UI from the
-false zeros described below.
+about that mean belong to the tracking target. With every tap written from
+the taps files the lane locks within 0.04 UI of the cursor on every reach
+(``top_acquire`` at 16 symbols). A lane brought up by the bring-up writes
+alone has FFE_PRE1 at 0, and its adapted targets remove the post-cursor, so
+the detector then nulls the equalized first precursor and ``phi_A`` moves
+late of the cursor on the mid and long reaches (``dv/known_issues.txt``,
+``reach``). ``phi_L`` stays a check of the acquisition gears, and
+``phi_A`` is the one the reach test checks.
 
 ``make model`` computes ``phi_L`` for the model's channels by this rule
 (``loop.lock_point``) and finds the detector's zero crossing from its
