@@ -8,7 +8,9 @@ reading of the plan added rows 12 to 15. The changes made while the Viterbi
 engines, the tap adaptation and the monitor were built (table forms, branch
 metrics computed per use, the NRZ state set, the eye-scan code path) had the
 same kind of review, and rows 16 to 22 are its findings. Row 23 came from the
-reference model's analysis of the branch-metric precision. Where no test
+reference model's analysis of the branch-metric precision. Rows 24 to 27 are
+faults that probes, the reach matrix and the frequency-step tests found in
+the built lane, worked through in the same way. Where no test
 exercises the failing case, the last column says so.
 
 .. list-table::
@@ -246,3 +248,55 @@ exercises the failing case, the last column says so.
      - The distance keeps its quarter-LSB fraction and saturates at 255,
        with nine-bit branch metrics and eleven-bit path metrics.
      - ``make model``: 3 differences in 1,000,080 symbols
+   * - 24
+     - pam4_26g on the short channel at +200 ppm, taps written. The
+       quarter-UI kick of ``FREQ`` throws the phase past the short late lobe
+       into false zeros near +0.29 and +/-0.49 UI, and the integral path
+       follows the biased mean of the unequal lobes while the phase slips.
+       The lane locked after several climbs, 0.40 UI early, with clean data.
+     - medium
+     - At 26.5625 GBd ``FREQ`` keeps the integral path open, so only the
+       frequency detector moves ``freq``, and pam4_26g kicks by an eighth of
+       a UI.
+     - ``make tb-reach-matrix BUILD_SIZE=reduced``, CI run
+       ``reach_pam4_26g_short``, ``unit_lf`` acquisition vectors, the
+       checker's ``a_slow_open_freq`` and ``a_kick_size``
+   * - 25
+     - nrz_26g at 16 symbols from the bring-up writes alone, short and mid
+       channels at +200 ppm. About 40 % of blocks are sparse, a sparse block
+       held ``freq`` and lost the frequency detector's step, the slip-rate
+       rule then turned the wrong way and ``freq`` ran to its rail. Every
+       later climb started from the rail, so the lane never locked.
+     - high
+     - A sparse block drops only the integral step. ``freq`` is cleared in
+       ``TIMEOUT``, so a climb after a timeout starts from 0. The reset
+       ``min_trans`` shrinks with the block size (1 at 16 symbols), and NRZ
+       lobes are classed against a quarter of the threshold.
+     - ``make tb-reach-matrix BUILD_SIZE=reduced``,
+       ``make tb-nrz-acquire BUILD_SIZE=reduced``, ``unit_lf`` and
+       ``unit_seq`` vectors, the checkers' ``a_freq_clear`` and
+       ``a_timeout_clears``, formal ``seq_bound``
+   * - 26
+     - The transmitter steps from +100 to -100 ppm while locked at 144
+       symbols. The tracking loop cannot follow, the lane slips, and the PCS
+       receives slipped data with ``pcs_valid`` high until the lock monitor
+       fails.
+     - medium
+     - No change to the loop. The interface document states the operating
+       conditions (static offset, the tracking jitter, ramps up to 12 ppm
+       per microsecond), and beyond them bounds the slipped data by the
+       lock monitor and the relock by the climb. Listed as ``pi_wrap_full``.
+     - ``pi_wrap`` at both sizes (slip to the fall of ``pcs_valid`` and
+       relock against the bounds), ``pi_wrap_ramp`` at both sizes at the
+       fastest stated ramp
+   * - 27
+     - pam4_26g and nrz_26g on the mid and long channels from the bring-up
+       writes alone. With FFE_PRE1 at 0 and targets that carry the
+       post-cursor, the detector nulls the equalized first precursor and
+       the lane settles 0.28 and 0.38 UI late of the cursor, with clean
+       data at 30 dB.
+     - medium
+     - None in this release. The lock point under the adapted equalization
+       is specified and checked, and firmware for these modes should write
+       FFE_PRE1 and FFE_TAP. Listed as ``reach``.
+     - ``make tb-reach-matrix BUILD_SIZE=reduced``
