@@ -1,4 +1,4 @@
-"""Lock point of each reach and mode, by the rule and with converged taps."""
+"""Lock points phi_L and phi_A of each reach and mode."""
 
 import argparse
 import os
@@ -32,6 +32,9 @@ TARGET_ROUNDS = 3
 COARSE_STEP = 1 / 64
 FINE_STEP = 1 / 512
 RULE_STEP = 1 / 1024
+BLEND_STEPS = 16
+MARCH_STEP = 1 / 256
+MARCH_LIMIT = 0.5
 CHANNEL_DIR = "dv/tests/cases/channel"
 
 
@@ -286,13 +289,17 @@ class Reach:
         self.start = bring_up_taps(name, mode, main, whole)
         self.stream = Stream(mode)
 
-    def taps(self, rule, phase_ui):
+    def taps(self, rule, phase_ui, blend=1.0):
         if rule == "start":
             return self.start
-        return converged_taps(self.ch, self.mode, self.start, self.main, phase_ui, self.snr_db)
+        adapted = converged_taps(self.ch, self.mode, self.start, self.main, phase_ui, self.snr_db)
+        if blend >= 1.0:
+            return adapted
+        start = np.asarray(self.start, dtype=float)
+        return np.round(start + blend * (adapted - start)).astype(np.int64)
 
-    def mean(self, rule, phase_ui):
-        return detector_mean(self.ch, self.mode, self.stream, self.taps(rule, phase_ui),
+    def mean(self, rule, phase_ui, blend=1.0):
+        return detector_mean(self.ch, self.mode, self.stream, self.taps(rule, phase_ui, blend),
                              self.main, phase_ui, self.snr_db)
 
     def curve(self, rule, phases):
@@ -335,6 +342,56 @@ def lock_point(reach, rule, near=0.0):
     return float(wrap(point)), zeros
 
 
+def march_to_zero(reach, blend, phase):
+    """The falling zero of the blended curve reached by walking from a phase.
+
+    A positive mean pulls the phase later and a negative one earlier, so the
+    walk follows the sign until it changes and then bisects the last step.
+    Returns None when no zero lies within MARCH_LIMIT.
+    """
+    mean = reach.mean("converged", phase, blend)
+    direction = 1.0 if mean > 0 else -1.0
+    here = phase
+    walked = 0.0
+    while walked < MARCH_LIMIT:
+        there = here + direction * MARCH_STEP
+        next_mean = reach.mean("converged", there, blend)
+        if (next_mean > 0) != (mean > 0):
+            early, late = (here, there) if direction > 0 else (there, here)
+            for _ in range(4):
+                middle = (early + late) / 2
+                if reach.mean("converged", middle, blend) > 0:
+                    early = middle
+                else:
+                    late = middle
+            early_mean = reach.mean("converged", early, blend)
+            late_mean = reach.mean("converged", late, blend)
+            if early_mean > 0 >= late_mean:
+                return early + (late - early) * early_mean / (early_mean - late_mean)
+            return (early + late) / 2
+        here, mean = there, next_mean
+        walked += MARCH_STEP
+    return None
+
+
+def adapted_lock_point(reach, rule_point):
+    """phi_A of doc/units/cdr.rst, followed from phi_L.
+
+    The free taps move from the start taps to the LMS solution in
+    BLEND_STEPS equal steps, and at each step the zero is found again by a
+    walk from where the previous step left it. The branch targets are the
+    settled ones throughout.
+    """
+    if rule_point is None:
+        return None
+    phase = rule_point
+    for step in range(BLEND_STEPS + 1):
+        phase = march_to_zero(reach, step / BLEND_STEPS, phase)
+        if phase is None:
+            return None
+    return float(wrap(phase))
+
+
 def reach_lock(reach):
     """Lock point with the start taps, then with the taps converged from there.
 
@@ -361,17 +418,19 @@ def table_lines():
     lines = [
         f"# conditions snr_db {SNR_DB:g} main {MAIN_POS} detect {DETECT}",
         "# phase in UI of the mode from the cursor of the channel file, positive is late",
-        "# lock_ui is phi_L by the rule of doc/units/cdr.rst (Lock point) with the start taps",
-        "# converged_ui is the detector zero with LMS-converged taps, reported only",
-        "# fields: mode channel free_taps lock_ui rule_zeros_ui converged_ui converged_zeros_ui",
+        "# phi_L and phi_A by doc/units/cdr.rst (Lock point), steps 1 to 3 and 4 to 5",
+        "# adapted_zeros_ui lists every falling zero of the detector with adapted taps",
+        "# fields: mode channel free_taps phi_l_ui rule_zeros_ui phi_a_ui adapted_zeros_ui",
     ]
     for mode_name, mode in MODES:
         for name in REACHES:
             point, rule_zeros = rule_lock_point(name, mode)
-            converged, _, zeros, _ = reach_lock(Reach(name, mode))
+            reach = Reach(name, mode)
+            adapted = adapted_lock_point(reach, point)
+            _, zeros = lock_point(reach, "converged")
             free = "programmed" if name in PROGRAMMED_REACHES else "preset"
             lines.append(f"{mode_name} {name} {free} {fmt(point)} {zero_list(rule_zeros)} "
-                         f"{fmt(converged)} {zero_list(zeros)}")
+                         f"{fmt(adapted)} {zero_list(zeros)}")
             print(lines[-1], flush=True)
     return lines
 
@@ -401,8 +460,11 @@ def main():
         name, mode_name = args.point
         mode = dict(MODES)[mode_name]
         rule, rule_zeros = rule_lock_point(name, mode, whole=args.whole_taps)
-        point, start, zeros, start_zeros = reach_lock(Reach(name, mode, whole=args.whole_taps))
+        reach = Reach(name, mode, whole=args.whole_taps)
+        adapted = adapted_lock_point(reach, rule)
+        point, start, zeros, start_zeros = reach_lock(reach)
         print(f"{mode_name} {name}: phi_L {fmt(rule)} UI (falling zeros of D {zero_list(rule_zeros)}), "
+              f"phi_A {fmt(adapted)} UI, "
               f"detector zero {fmt(start)} UI with the start taps and {fmt(point)} UI with "
               f"converged taps, stable zeros {zero_list(zeros)} (converged) "
               f"{zero_list(start_zeros)} (start)")

@@ -1,7 +1,7 @@
-// Lock on each reach from the bring-up writes, against the lock point phi_L
+// Lock on each reach from the bring-up writes, against the lock point phi_A
 
 // Limits of the mean sampling phase after lock, from the clock recovery
-// document's Lock point section: distance from phi_L in UI of the mode, and
+// document's Lock point section: distance from phi_A in UI of the mode, and
 // the fewest consecutive blocks the mean is taken over
 localparam real ReachTolerance = 0.05;
 localparam int ReachPhaseBlocks = 1000;
@@ -15,8 +15,9 @@ typedef struct {
   bit    conditions;
   bit    programmed;
   bit    has_point;
-  real   lock_ui;
-  string converged_text;
+  real   adapted_ui;
+  string adapted_text;
+  string rule_text;
   string detail;
 } reach_point_t;
 
@@ -68,9 +69,10 @@ function automatic reach_point_t reach_lookup(input string mode, input string ch
     if (words[0] == mode && words[1] == channel && words[6] != "") begin
       point.found = 1'b1;
       point.programmed = words[2] == "programmed";
-      point.has_point = words[3] != "none";
-      if (point.has_point) void'($sscanf(words[3], "%f", point.lock_ui));
-      point.converged_text = words[5];
+      point.rule_text = words[3];
+      point.adapted_text = words[5];
+      point.has_point = words[5] != "none";
+      if (point.has_point) void'($sscanf(words[5], "%f", point.adapted_ui));
     end
   end
   $fclose(fd);
@@ -245,19 +247,17 @@ task automatic test_reach();
   logic [31:0] status;
   logic [31:0] value;
   string text;
-  string model_text;
   string start_taps;
   distance = 0.0;
 
   point = reach_lookup(mode_name(tx_mode), channel_name);
-  model_text = point.has_point ? $sformatf("%0.4f", point.lock_ui) : "none";
   start_taps = point.programmed ? "programmed" : "preset";
   if (point.found && point.conditions) begin
     check(1'b1, "reach_model", $sformatf(
-          "phi_L %s UI with %s start taps, converged taps put the detector zero at %s UI",
-          model_text,
+          "phi_L %s UI with %s start taps, phi_A %s UI",
+          point.rule_text,
           start_taps,
-          point.converged_text
+          point.adapted_text
           ));
   end else begin
     check(1'b0, "reach_model", point.detail);
@@ -360,7 +360,7 @@ task automatic test_reach();
   note($sformatf("PI_CODE sparse flag set in %0d of 64 reads", sparse_reads));
 
   if (point.has_point) begin
-    distance = settled - point.lock_ui;
+    distance = settled - point.adapted_ui;
     distance = distance - $floor(distance + 0.5);
   end
   check(phase_blocks >= ReachPhaseBlocks && hrx_ph_result("count") == real'(phase_blocks * SYMBOLS),
@@ -375,22 +375,22 @@ task automatic test_reach();
         ));
   check(point.has_point && distance <= ReachTolerance && distance >= -ReachTolerance, "reach_phase",
         $sformatf(
-        "mean sampling phase %0.4f UI over %0d blocks from lock, phi_L %s UI, tolerance %0.2f UI",
+        "mean sampling phase %0.4f UI over %0d blocks from lock, phi_A %s UI, tolerance %0.2f UI",
         settled,
         phase_blocks,
-        model_text,
+        point.adapted_text,
         ReachTolerance
         ));
   note($sformatf(
-       "mean sampling phase over the second data run %0.4f UI, converged-tap zero %s UI",
+       "mean sampling phase over the second data run %0.4f UI, phi_L %s UI",
        late,
-       point.converged_text
+       point.rule_text
        ));
   text = point.has_point ? $sformatf("%0.4f", distance) : "none";
   $display(
-      "RESULT reach mode=%s channel=%s ppm=%0.1f lock_ui=%0d climbs=%0d bound_ui=%0d settled_ui=%0.4f model_ui=%s distance_ui=%s late_ui=%0.4f converged_ui=%s",
+      "RESULT reach mode=%s channel=%s ppm=%0.1f lock_ui=%0d climbs=%0d bound_ui=%0d settled_ui=%0.4f phi_a_ui=%s distance_ui=%s late_ui=%0.4f phi_l_ui=%s",
       mode_name(tx_mode), channel_name, ppm, lock_symbols, climbs, bound_blocks * SYMBOLS, settled,
-      model_text, text, late, point.converged_text);
+      point.adapted_text, text, late, point.rule_text);
 endtask
 
 task automatic run_reach_test(input string name, output bit found);

@@ -158,9 +158,9 @@ reach: $(TB_BIN)
 # Reach matrix: every mode on the short, mid and long channels at +200 and
 # -200 ppm with one seed, TB_JOBS runs at a time and a table line per run.
 # A run fails when it misses its first climb or the bound, loses a bit after
-# lock or its mean sampling phase from lock on lies further from phi_L than
-# the tolerance. The second data run's mean (late) and the model's
-# converged-tap zero are reported beside it.
+# lock or its mean sampling phase from lock on lies further from phi_A than
+# the tolerance. The second data run's mean (late) and phi_L are reported
+# beside it.
 REACH_SEED ?= 1
 REACH_MODES := pam4_53g pam4_26g nrz_26g
 REACH_CHANNELS := short mid long
@@ -173,7 +173,7 @@ tb-reach-matrix: $(TB_BIN)
 		> $(TB_DIR)/logs/reach_$$0_$$1_$$2.log 2>&1; true'
 	@status=0; \
 	printf '%-9s %-7s %5s %9s %6s %9s %8s %8s %8s %8s %9s  %s\n' mode channel ppm lock_ui climbs \
-		bound_ui mean phi_L distance late converged result; \
+		bound_ui mean phi_A distance late phi_L result; \
 	for mode in $(REACH_MODES); do for channel in $(REACH_CHANNELS); do for ppm in 200 -200; do \
 		log=$(TB_DIR)/logs/reach_$${mode}_$${channel}_$${ppm}.log; \
 		last=`tail -1 $$log`; \
@@ -186,8 +186,8 @@ tb-reach-matrix: $(TB_BIN)
 			END { printf "%-9s %-7s %5s %9s %6s %9s %8s %8s %8s %8s %9s  %s%s\n", mode, channel, ppm, \
 				field["lock_ui"] == "" ? "none" : field["lock_ui"], field["climbs"] == "" ? "-" : field["climbs"], \
 				field["bound_ui"] == "" ? "-" : field["bound_ui"], field["settled_ui"] == "" ? "-" : field["settled_ui"], \
-				field["model_ui"] == "" ? "-" : field["model_ui"], field["distance_ui"] == "" ? "-" : field["distance_ui"], \
-				field["late_ui"] == "" ? "-" : field["late_ui"], field["converged_ui"] == "" ? "-" : field["converged_ui"], \
+				field["phi_a_ui"] == "" ? "-" : field["phi_a_ui"], field["distance_ui"] == "" ? "-" : field["distance_ui"], \
+				field["late_ui"] == "" ? "-" : field["late_ui"], field["phi_l_ui"] == "" ? "-" : field["phi_l_ui"], \
 				last, failed == "" ? "" : " (" failed ")" }'; \
 	done; done; done; \
 	exit $$status
