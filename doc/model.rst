@@ -599,9 +599,9 @@ signal power, from which the test computes the noise at its own SNR.
 Lock point on each reach
 ------------------------
 
-``dv/model/reach.py`` gives the lock point ``phi_L`` of every channel and
-mode for a lane brought up with the specification's bring-up writes, by the rule of
-``doc/units/cdr.rst`` (Lock point). It reads the pulse and its cursor from
+``dv/model/reach.py`` gives the lock points ``phi_L`` and ``phi_A`` of every
+channel and mode for a lane brought up with the specification's bring-up
+writes, by the rules of ``doc/units/cdr.rst`` (Lock point). It reads the pulse and its cursor from
 ``dv/tests/cases/channel/<channel>.txt`` (``<channel>_26g.txt`` at
 26.5625 GBd) and the row for main position 4 of the matching taps file, as
 the testbench does. The taps are those the climb starts from:
@@ -620,39 +620,52 @@ nearest the cursor. ``D`` is linear between the pulse's 1/128 UI steps, so a
 tap of the row written instead (``--whole-taps``), the same code gives the
 ``loop.lock_point`` figures of ``doc/units/cdr.rst`` to within 1e-6 UI.
 
-Beside ``phi_L`` the table gives, for reference only, where the
-sign-error detector settles once the free taps have converged. At each phase
-the model sends 32,768 random symbols through the channel with the
-testbench's noise (30 dB against the power of the levels sent, which for NRZ
-is that of the outer levels) and quantizes as the ADC model does. The FFE
-runs in its integer arithmetic with the free taps at the least-squares LMS
-solution for that phase, the cursor and first post-cursor left to the
-branch targets. The early DFE decides every symbol with the speculative
-slicers of ``doc/units/mlse.rst``, and each of the 16 branch targets settles
-on the median of its branch, as sign-error LMS leaves it. The detector zero
-is taken from the start-tap curve first and then followed to the nearest
-stable zero of the converged curve.
+Beside ``phi_L`` the table gives ``phi_A``, the lock point the reach test
+checks, by steps 4 and 5 of the same section. At each phase the model sends
+32,768 random symbols through the channel with the testbench's noise (30 dB
+against the power of the levels sent, which for NRZ is that of the outer
+levels) and quantizes as the ADC model does. The FFE runs in its integer
+arithmetic. FFE_MAIN and FFE_PRE1 stay as configured and the free taps are
+the least-squares LMS solution for that phase, with the cursor and first
+post-cursor left to the branch targets. The early DFE decides every symbol
+with the speculative slicers of ``doc/units/mlse.rst``, and each of the 16
+branch targets settles on the median of its branch, as sign-error LMS leaves
+it. The detector's mean output per symbol is then averaged over the
+stream, with masked terms counted as zero.
+
+``adapted_lock_point`` follows the zero from ``phi_L``. The free taps are
+blended from the start taps to the LMS solution in 16 equal steps, rounded
+to integers. At every step the phase walks from where the previous step
+left it, in 1/256 UI steps in the direction the mean pulls it (later while
+the mean is positive), until the sign changes, and the last step is bisected
+four times and interpolated. A walk that finds no zero within half a UI
+gives no point, and the test then fails ``reach_phase``. The table also
+lists every falling zero of the fully adapted curve, from a 1/64 UI scan
+refined to 1/512 UI, which shows the other zeros the loop could hold. The
+noise and data are drawn once, so every phase sees the same stream, and
+``phi_A`` and the scan's nearest zero agree to within 0.003 UI.
 
 ``dv/tests/cases/reach/lock_points.txt`` holds both, and ``make model``
-writes it. ``python3 dv/model/reach.py`` writes it alone in about two
-minutes, and ``--point mid pam4_26g`` prints one reach.
+writes it. ``python3 dv/model/reach.py`` (with ``dv/model`` on
+``PYTHONPATH``) writes it alone in about five minutes, and ``--point mid
+pam4_26g`` prints one reach.
 
-=========  =======  ==========  ==============  =================
-Mode       Channel  Free taps   ``phi_L`` (UI)  Converged (UI)
-=========  =======  ==========  ==============  =================
+=========  =======  ==========  ==============  ==============
+Mode       Channel  Free taps   ``phi_L`` (UI)  ``phi_A`` (UI)
+=========  =======  ==========  ==============  ==============
 pam4_53g   short    programmed  +0.0097         +0.0298
-pam4_53g   mid      preset      -0.0556         +0.0906
-pam4_53g   long     preset      -0.0024         -0.0064
+pam4_53g   mid      preset      -0.0556         +0.0907
+pam4_53g   long     preset      -0.0024         -0.0095
 pam4_26g   short    programmed  +0.0862         +0.1042
-pam4_26g   mid      preset      +0.1489         +0.2834
-pam4_26g   long     preset      +0.2677         +0.3846
-nrz_26g    short    programmed  +0.0862         +0.1035
-nrz_26g    mid      preset      +0.1489         +0.2833
-nrz_26g    long     preset      +0.2677         +0.3843
-=========  =======  ==========  ==============  =================
+pam4_26g   mid      preset      +0.1489         +0.2831
+pam4_26g   long     preset      +0.2677         +0.3845
+nrz_26g    short    programmed  +0.0862         +0.1036
+nrz_26g    mid      preset      +0.1489         +0.2835
+nrz_26g    long     preset      +0.2677         +0.3835
+=========  =======  ==========  ==============  ==============
 
-The two columns differ by more than the 0.05 UI the lane is allowed on the
-mid reach in every mode (0.15 UI in pam4_53g, 0.13 UI at 26.5625 GBd) and on
+The two differ by more than the 0.05 UI the lane is allowed on the mid
+reach in every mode (0.15 UI in pam4_53g, 0.13 UI at 26.5625 GBd) and on
 the long reach at 26.5625 GBd (0.12 UI). The rule assumes targets without a
 post-cursor, as at the start of the climb. Once the targets carry the first
 post-cursor, the error of a symbol no longer depends on the symbol before
