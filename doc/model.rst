@@ -10,7 +10,7 @@ specification only. Every file it writes starts with a comment line naming
 
 .. code-block:: sh
 
-   make model                     # all default cases, about two minutes
+   make model                     # all default cases
    make model CH=long SNR=21      # ADC vectors for one channel and SNR
 
 ``make model`` writes the channel files, the ADC vectors (all three channels
