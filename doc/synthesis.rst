@@ -113,7 +113,11 @@ rows, the early DFE's rows with ``mlse``, and every other unit in one run
 with ``SYNTH_JOBS=2``, the ``ffe`` and ``adapt`` rows again after the
 start-tap preset), which were then put together in one folder, where
 ``make synth UNIT="lf top"`` ran again and ``make synth-lane`` added up the
-lane. Cells are standard cells and exclude the instances of other units,
+lane. The ``lf`` and ``seq`` rows were measured again, with
+``make synth UNIT="lf seq"``, after their changes to frequency acquisition
+at 26.5625 GBd, to sparse blocks and to the timeout. The lane's sum was not
+added up again, and its figure still holds their earlier cell counts (a
+difference of 74 cells). Cells are standard cells and exclude the instances of other units,
 and the area includes the macros.
 
 =============  =======  ======  ==========  ===========  ===================================================================================
@@ -126,8 +130,8 @@ pd             8,986    0       1,076.1     +814 ps      ``u_cfg_copy.cfg_epoch`
 lvl_error      361      0       35.6        +1,863 ps    ``sym``, ``exceeds`` (target select, error, compare)
 lvl_sign_sum   1,635    0       215.6       +1,175 ps    ``term``, ``sum`` (adder tree)
 lvl            23,059   0       3,241.2     +204 ps      ``lvl_sym_s5``, ``lvl_row_step_s6`` (branch decode, sign tree, row sum)
-lf             2,676    0       356.0       +592 ps      ``u_cfg_copy.cfg_local``, ``freq_s6``
-seq            1,809    0       266.3       +1,278 ps    ``watchdog_count_q``, ``watchdog_count_q``
+lf             2,756    0       360.4       +549 ps      ``u_cfg_copy.cfg_local``, ``freq_s6``
+seq            1,803    0       264.6       +1,188 ps    ``watchdog_count_q``, ``watchdog_count_q``
 csr            8,894    0       1,259.1     +1,776 ps    ``paddr`` input, ``prdata``
 out            5,562    0       1,069.7     +829 ps      ``u_ts.ts_wrap_fwd_s1``, ``u_ts.ts_ui_s2``
 mlse_step      8,741    0       1,057.4     +1,041 ps    ``sample_early`` input, ``bm``
