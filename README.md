@@ -138,20 +138,24 @@ revision unless a row says otherwise. The targets are the specification's.
 | Measurement | Command | Result | Target |
 | --- | --- | --- | --- |
 | Signal detect to lock, pam4_53g, mid channel, +/-200 ppm, 20 seeds, 144 symbols | `make tb-acquire-seeds SEEDS=20 BUILD_SIZE=full` | 352,944 UI in all 40 runs, every run passing its data checks | 400,000 UI |
-| Lock on the long channel from the bring-up writes alone, +/-200 ppm, seeds 1 to 3 | `make tb-long-seeds` at both sizes, and with `PPM=-200` | first climb in all 12 runs, 352,944 UI at 144 symbols and 348,464 UI at 16, no bit error (run before the NRZ and early-DFE changes were merged; CI runs seed 1 at both sizes) | first climb |
+| Lock on the long channel from the bring-up writes alone, +/-200 ppm, seeds 1 to 3 | `make tb-long-seeds` at both sizes, and with `PPM=-200` | first climb in all 12 runs, 352,944 UI at 144 symbols and 348,464 UI at 16, no bit error | first climb |
+| Reach matrix: pam4_53g, pam4_26g and nrz_26g on the short, mid and long channels, +/-200 ppm, bring-up writes alone (FFE_TAP too on the short channel), seed 1, 16 symbols | `make tb-reach-matrix BUILD_SIZE=reduced` | 17 of 18 lock on the first climb in 348,464 UI with no bit error and settle within 0.016 UI of the lock point; nrz_26g short at +200 ppm locks on its second climb, in 811,344 UI (`reach`) | first climb within the mode's bound, mean phase within 0.05 UI of the lock point `phi_A` (`doc/units/cdr.rst`, Lock point) |
+| Settled phase against the cursor in the 26.5625 GBd modes, bring-up writes alone | same | +0.10 UI on the short, +0.28 UI on the mid and +0.38 UI on the long channel, where `phi_A` lies with FFE_PRE1 at 0 (`reach`); with the taps files written, within 0.04 UI (`make top_acquire BUILD_SIZE=reduced MODE=pam4_26g CHANNEL=<channel>`) | reported |
 | NRZ acquisition, short and mid channel, +/-100 and +/-200 ppm, seeds 1 to 3, 16 symbols | `make tb-nrz-acquire BUILD_SIZE=reduced` | 24 of 24 on the first climb, each at 348,464 UI | first climb, within 463,152 UI (the bound of `doc/units/cdr.rst`) |
+| Frequency step from +100 to -100 ppm while locked, outside the operating conditions, 144 symbols | `make pi_wrap BUILD_SIZE=full` | PIWRAP_RESULT | at most 29,088 UI of slipped data and 479,232 UI to relock (`doc/interface.rst`, Operating conditions) |
+| Wrap of the PI code through 127 to 0 and back under a ramp of 12 ppm/us between +100 and -100 ppm | `make pi_wrap_ramp BUILD_SIZE=full` and `BUILD_SIZE=reduced` | RAMP_RESULT | no symbol lost or repeated, `pcs_valid` high |
 | Switch from pam4_53g to nrz_26g under traffic, 16 symbols | `make test TEST=mode_switch FROM=pam4_53g TO=nrz_26g BUILD_SIZE=reduced` | relock after 21,760 cycles, 14 checks pass | |
 | Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, mid channel, seeds 1 to 5, 144 symbols | `make tb-sj-seeds SEEDS=5 BUILD_SIZE=full` | 0.0462 to 0.0589 UI, worst 0.0589 UI (seed 2) | 0.06 UI |
-| Same, pam4_26g and nrz_26g, seed 1 (reported only) | `make top_sj MODE=... BUILD_SIZE=full` | 0.1390 UI and 0.1001 UI | not built for 0.06 UI |
+| Same, pam4_26g and nrz_26g, seed 1 (reported only) | `make top_sj MODE=... BUILD_SIZE=full` | 0.1453 UI (lock on the second climb, `pam4-26g-144`) and 0.1085 UI | not built for 0.06 UI |
 | Timestamp error over 50 relocks in each mode, main positions 4 and 9, 144 symbols | `make ts_relock RELOCKS=50 BUILD_SIZE=full` | 306 captures, worst 0.00 PI steps, LATENCY_UI constant | 2 PI steps |
-| SNR at BER 1e-4, long channel, closed loop, 2,000,000 symbols per point, 144 symbols, seeds 1 to 3 | `make tb-detect-ber BUILD_SIZE=full SEED=<n>` | gain of mlse over dfe1 1.01, 0.80 and 0.84 dB (seed 1: mlse 18.89 dB, dfe1 19.90 dB) | at least 1.0 dB, missed |
-| Same, 16 symbols | `make tb-detect-ber BUILD_SIZE=reduced SEED=<n>` | 0.98, 0.87 and 0.93 dB | |
+| SNR at BER 1e-4, long channel, closed loop, 2,000,000 symbols per point, 144 symbols, seeds 1 to 3 | `make tb-detect-ber BUILD_SIZE=full SEED=<n>` | gain of mlse over dfe1 1.01, 0.80 and 0.84 dB (seed 1: mlse 18.89 dB, dfe1 19.90 dB); seeds 2 and 3 measured before this release's acquisition changes and not run again | at least 1.0 dB, missed |
+| Same, 16 symbols | `make tb-detect-ber BUILD_SIZE=reduced SEED=<n>` | 1.02, 0.87 and 0.93 dB (seeds 2 and 3 as above) | |
 | Windowed fixed-point MLSE against a full-length float Viterbi, long channel, 18.81 dB | `make model` | 3 of 1,000,080 symbols differ | at most 1e-5 |
 | FFE against its float twin on the same taps | `make model` | within 0.500 LSB | 1 LSB |
 | Tracking error predicted by the loop model, pam4_53g, mid channel | `make model` | 0.064 UI at 25 dB, 0.082 UI at 21 dB | 0.06 UI |
-| Monitor SNR against the model's SNR, mid channel, 16 symbols | `make test TEST=mon_hist_snr BUILD_SIZE=reduced` | 19.55 dB against 19.95 dB at 30 dB, 16.41 dB against 16.57 dB at 25 dB | 0.5 dB, stated in `doc/verification.rst` |
-| Eye scan at PI offset 0, level offsets 0, 8, 20, 26, 30 LSB, 16 symbols | `make test TEST=mon_bringup BUILD_SIZE=reduced` | error fractions 0, 0, 0.00171, 0.078, 0.304 (model 0, 0, 0.00166, 0.081, 0.309), no symbol lost or gained | |
-| Eye scan at level offset 24 LSB, PI offsets -20, 0, +20 codes | same | error fractions 0.316, 0.027, 0.214 (model 0.315, 0.030, 0.211) | |
+| Monitor SNR against the model's SNR, mid channel, 16 symbols | `make test TEST=mon_hist_snr BUILD_SIZE=reduced` | 19.46 dB against 19.92 dB at 30 dB, 16.33 dB against 16.42 dB at 25 dB | 0.5 dB, stated in `doc/verification.rst` |
+| Eye scan at PI offset 0, level offsets 0, 8, 20, 26, 30 LSB, 16 symbols | `make test TEST=mon_bringup BUILD_SIZE=reduced` | error fractions 0, 0, 0.00067, 0.068, 0.313 (model 0, 0, 0.00107, 0.087, 0.298), no symbol lost or gained | |
+| Eye scan at level offset 24 LSB, PI offsets -20, 0, +20 codes | same | error fractions 0.311, 0.025, 0.209 (model 0.317, 0.025, 0.206) | |
 | Line and branch coverage of the RTL over the CI tests, with the 47 exclusions of `dv/coverage/exclusions.txt` | `make test COVERAGE=1` then `make coverage` | lines 98.0 % (2,287 of 2,333), branches 97.1 % (528 of 544); 96.1 % and 96.0 % without exclusions | 90 % |
 | Cover points of the test plan hit by CI tests | same | all 42 points hit (each mode with each detect setting, PI wrap both ways, swap meeting an FFE_TAP commit, histogram sample meeting a read and the sweep, path-metric spread near its bound, eye bursts at both signs, loss of signal while locked, loss of lock and relock, watchdog, every interrupt, every APB error, first access after each reset) | every point |
 | Monitor counters, snapshots, eye accumulators and one histogram bin saturate and never wrap, SYMBOLS 4 | `make formal PROP=mon_counters` | proved by k-induction of depth 14 | |
