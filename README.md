@@ -142,8 +142,8 @@ revision unless a row says otherwise. The targets are the specification's.
 | Reach matrix: pam4_53g, pam4_26g and nrz_26g on the short, mid and long channels, +/-200 ppm, bring-up writes alone (FFE_TAP too on the short channel), seed 1, 16 symbols | `make tb-reach-matrix BUILD_SIZE=reduced` | 17 of 18 lock on the first climb in 348,464 UI with no bit error and settle within 0.016 UI of the lock point; nrz_26g short at +200 ppm locks on its second climb, in 811,344 UI (`reach`) | first climb within the mode's bound, mean phase within 0.05 UI of the lock point `phi_A` (`doc/units/cdr.rst`, Lock point) |
 | Settled phase against the cursor in the 26.5625 GBd modes, bring-up writes alone | same | +0.10 UI on the short, +0.28 UI on the mid and +0.38 UI on the long channel, where `phi_A` lies with FFE_PRE1 at 0 (`reach`); with the taps files written, within 0.04 UI (`make top_acquire BUILD_SIZE=reduced MODE=pam4_26g CHANNEL=<channel>`) | reported |
 | NRZ acquisition, short and mid channel, +/-100 and +/-200 ppm, seeds 1 to 3, 16 symbols | `make tb-nrz-acquire BUILD_SIZE=reduced` | 24 of 24 on the first climb, each at 348,464 UI | first climb, within 463,152 UI (the bound of `doc/units/cdr.rst`) |
-| Frequency step from +100 to -100 ppm while locked, outside the operating conditions, 144 symbols | `make pi_wrap BUILD_SIZE=full` | PIWRAP_RESULT | at most 29,088 UI of slipped data and 479,232 UI to relock (`doc/interface.rst`, Operating conditions) |
-| Wrap of the PI code through 127 to 0 and back under a ramp of 12 ppm/us between +100 and -100 ppm | `make pi_wrap_ramp BUILD_SIZE=full` and `BUILD_SIZE=reduced` | RAMP_RESULT | no symbol lost or repeated, `pcs_valid` high |
+| Frequency step from +100 to -100 ppm while locked, outside the operating conditions, 144 symbols | `make pi_wrap BUILD_SIZE=full` | the lane slips 3 symbols and `pcs_valid` falls 11,952 UI after the first slipped block reaches the port, then the lane relocks on its first climb 350,208 UI later (`pi_wrap_full`); at 16 symbols the same step causes no slip | at most 29,088 UI of slipped data and 479,232 UI to relock (`doc/interface.rst`, Operating conditions) |
+| Wrap of the PI code through 127 to 0 and back under a ramp of 12 ppm/us between +100 and -100 ppm | `make pi_wrap_ramp BUILD_SIZE=full` and `BUILD_SIZE=reduced` | both ways at both sizes (44 forward and 47 back at 144 symbols, 138 each at 16), no slip, no bit error, `pcs_valid` high throughout, peak phase error 0.061 UI at 144 and 0.059 UI at 16 | no symbol lost or repeated, `pcs_valid` high |
 | Switch from pam4_53g to nrz_26g under traffic, 16 symbols | `make test TEST=mode_switch FROM=pam4_53g TO=nrz_26g BUILD_SIZE=reduced` | relock after 21,760 cycles, 14 checks pass | |
 | Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, mid channel, seeds 1 to 5, 144 symbols | `make tb-sj-seeds SEEDS=5 BUILD_SIZE=full` | 0.0462 to 0.0589 UI, worst 0.0589 UI (seed 2) | 0.06 UI |
 | Same, pam4_26g and nrz_26g, seed 1 (reported only) | `make top_sj MODE=... BUILD_SIZE=full` | 0.1453 UI (lock on the second climb, `pam4-26g-144`) and 0.1085 UI | not built for 0.06 UI |
