@@ -999,17 +999,16 @@ bring-up writes alone, +200 ppm, seed 1)                           pass
 ``make top_acquire BUILD_SIZE=reduced CHANNEL=short PPM=+/-200``   Lock at 348,464 UI, no bit error in 25,696
 (pam4_53g from the start-tap preset)                               bits at either sign
 ``make top_acquire BUILD_SIZE=reduced MODE=pam4_26g CHANNEL=mid``  Lock at 348,464 UI, no bit error
-``make top_acquire BUILD_SIZE=reduced MODE=pam4_26g`` with         Lock only at 3,588,624 UI, 0.40 UI early, no
-``CHANNEL=short``                                                  bit error (known issue ``pam4-26g-short``)
+``make top_acquire BUILD_SIZE=reduced MODE=pam4_26g`` with         Lock at 348,464 UI, data phase -0.012 UI at
+``CHANNEL=short``                                                  +200 ppm and +0.014 UI at -200 ppm, no bit error
 ``make commit_tables BUILD_SIZE=reduced``                          43 checks pass, NRZ relock after 21,760 cycles
 =================================================================  ===============================================
 
 The long-channel bring-up over three seeds at both sizes and both signs
-(``make tb-long-seeds``) was run on the RTL just before the NRZ, early-DFE
-and level-unit changes were merged: every run locked on its first climb
-(352,944 UI at 144 symbols, 348,464 UI at 16) with no bit error. It was not
-repeated on the release RTL, where CI runs ``long_bringup`` at seed 1 at
-both sizes.
+(``make tb-long-seeds``, the 144-symbol build with ``TB_OPT=-O1``) was run
+on the release RTL: every run locked on its first climb (352,944 UI at 144
+symbols, 348,464 UI at 16) with no bit error. CI runs ``long_bringup`` at
+seed 1 at both sizes.
 
 Frequency steps and ramps
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1132,8 +1131,8 @@ Run, release RTL                                Seed    Peak error     RMS error
 ``make tb-sj-seeds SEEDS=5 BUILD_SIZE=full``    3       0.0502 UI      0.0206 UI
 ``make tb-sj-seeds SEEDS=5 BUILD_SIZE=full``    4       0.0521 UI      0.0207 UI
 ``make tb-sj-seeds SEEDS=5 BUILD_SIZE=full``    5       0.0462 UI      0.0198 UI
-``make top_sj MODE=pam4_26g BUILD_SIZE=full``   1       0.1390 UI      0.0812 UI
-``make top_sj MODE=nrz_26g BUILD_SIZE=full``    1       0.1001 UI      0.0474 UI
+``make top_sj MODE=pam4_26g BUILD_SIZE=full``   1       0.1453 UI      0.0801 UI
+``make top_sj MODE=nrz_26g BUILD_SIZE=full``    1       0.1085 UI      0.0479 UI
 ==============================================  ======  =============  ===========
 
 ==============================================  ======  =============  ===========
