@@ -4,7 +4,9 @@ int nrz_climbs;
 bit nrz_climbs_done;
 hrx_seq_state_e nrz_last_state = HRX_SEQ_RESET;
 
-// Climbs from signal detect to the first lock
+// Climbs from signal detect to the first lock. The count reads the
+// sequencer's state inside the RTL, so a gate-level build leaves it out.
+`ifndef HRX_GATE
 always @(negedge clk) begin
   if (sigdet_cycle >= 0 && !nrz_climbs_done) begin
     if (u_dut.seq_csr_status.seq_state == HRX_SEQ_FREQ && nrz_last_state != HRX_SEQ_FREQ) begin
@@ -14,6 +16,7 @@ always @(negedge clk) begin
   end
   nrz_last_state = u_dut.seq_csr_status.seq_state;
 end
+`endif
 
 // Lock on the first climb. The bound is one climb that DETECT ends at its
 // last window, from the timers as programmed.
@@ -43,8 +46,12 @@ task automatic test_nrz_acquire();
            locked ? lock_symbols : -1, nrz_climbs, bound_symbols, mode_name(tx_mode),
            channel_name, ppm);
   if (!locked) return;
+`ifdef HRX_GATE
+  check(1'b0, "nrz_acquire_first_climb", "no sequencer state to count climbs in a netlist");
+`else
   check(nrz_climbs == 1, "nrz_acquire_first_climb", $sformatf(
         "locked on climb %0d after %0d UI", nrz_climbs, lock_symbols));
+`endif
   check(lock_symbols <= bound_symbols, "nrz_acquire_bound", $sformatf(
         "%0d UI from signal detect to lock, bound %0d UI", lock_symbols, bound_symbols));
   run_data(data_cycles, "nrz_acquire");
