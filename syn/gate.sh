@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Gate-level checks of the synthesized top for ASAP7.
 # Usage: syn/gate.sh <build-dir>   (GATE_SIZE picks rtl/hrx_<size>.f, small by default)
+# GATE_STEPS=top runs the closed-loop test alone, and the script then fails
+# because the reset check did not run.
 set -euo pipefail
 
 build=${1:?build directory}
@@ -11,6 +13,7 @@ test_name=${GATE_TEST:-top_acquire}
 # asap7 maps with syn/synth.tcl. generic stops at Yosys's own gates, for
 # when abc cannot finish on the whole top.
 mapping=${GATE_MAPPING:-asap7}
+steps=" ${GATE_STEPS:-xcheck top} "
 export TMPDIR=/tmp
 
 fail() {
@@ -104,59 +107,84 @@ cells=$(awk '$NF == "cells" && $1 ~ /^[0-9]+$/ {print $1; exit}' "$synth_dir/sta
 echo "gate: $mapping netlist $netlist, ${cells:-unknown} cells"
 
 # Reset from unknown state in Icarus with the cell models
-xcheck_dir=$out/xcheck_$mapping
-mkdir -p "$xcheck_dir"
-log=$xcheck_dir/xcheck.log
-/usr/bin/time -v -o "$xcheck_dir/iverilog.memory" \
-  iverilog -g2012 -o "$xcheck_dir/sim" -s hrx_gate_xcheck_tb \
-  -P hrx_gate_xcheck_tb.Symbols="$symbols" -P hrx_gate_xcheck_tb.AdcSlices="$adc_slices" \
-  dv/gate/hrx_gate_xcheck_tb.sv "$netlist" "${cell_models[@]}" "${macro_models[@]}" \
-  > "$xcheck_dir/build.log" 2>&1 || fail "Icarus build failed, see $xcheck_dir/build.log"
-/usr/bin/time -v -o "$xcheck_dir/vvp.memory" vvp -n "$xcheck_dir/sim" > "$log" 2>&1 ||
-  fail "Icarus run failed, see $log"
-grep -E '^(XCHECK|RESULT)' "$log" | head -25
-xcheck=fail
-grep -q '^PASS xcheck$' "$log" && grep -q '^RESULT xcheck' "$log" && xcheck=pass
+xcheck="not run"
+if [[ $steps = *" xcheck "* ]]; then
+  xcheck_dir=$out/xcheck_$mapping
+  mkdir -p "$xcheck_dir"
+  log=$xcheck_dir/xcheck.log
+  /usr/bin/time -v -o "$xcheck_dir/iverilog.memory" \
+    iverilog -g2012 -o "$xcheck_dir/sim" -s hrx_gate_xcheck_tb \
+    -P hrx_gate_xcheck_tb.Symbols="$symbols" -P hrx_gate_xcheck_tb.AdcSlices="$adc_slices" \
+    dv/gate/hrx_gate_xcheck_tb.sv "$netlist" "${cell_models[@]}" "${macro_models[@]}" \
+    > "$xcheck_dir/build.log" 2>&1 || fail "Icarus build failed, see $xcheck_dir/build.log"
+  /usr/bin/time -v -o "$xcheck_dir/vvp.memory" vvp -n "$xcheck_dir/sim" > "$log" 2>&1 ||
+    fail "Icarus run failed, see $log"
+  grep -E '^(XCHECK|RESULT)' "$log" | head -25
+  xcheck=fail
+  grep -q '^PASS xcheck$' "$log" && grep -q '^RESULT xcheck' "$log" && xcheck=pass
+fi
 echo "gate: reset check $xcheck"
 
-# Closed-loop test in Verilator on the netlist in plain expressions, where
-# ASAP7 cells take their functions from Liberty
-tb_dir=$out/tb_$mapping
-mkdir -p "$tb_dir"
-flat=$tb_dir/netlist_flat.v
-if [[ $mapping = generic ]]; then
-  flat=$synth_dir/netlist_expr.v
-  [[ -s $flat && ! $netlist -nt $flat ]] || fail "no expression netlist in $flat"
-elif [[ ! -s $flat || $netlist -nt $flat ]]; then
-  read_libs=""
-  for lib in $libs $dff_lib; do
-    read_libs+="read_liberty -ignore_miss_func $lib; "
-  done
-  read_libs+="read_liberty -lib $macro_lib; "
-  yosys -q -l "$tb_dir/flatten.log" -p "$read_libs read_verilog $netlist; hierarchy -check -top hrx_top;
-    flatten; hierarchy -top hrx_top; rename hrx_top hrx_top_netlist; write_verilog -noattr $flat" \
-    > /dev/null || fail "flattening failed, see $tb_dir/flatten.log"
+# Closed-loop test in Verilator on the netlist as written, with cell models
+# built from Liberty and checked against the platform's
+top="not run"
+if [[ $steps = *" top "* ]]; then
+  tb_dir=$out/tb_$mapping
+  mkdir -p "$tb_dir"
+  if [[ $mapping = generic ]]; then
+    gate_sources=("$synth_dir/netlist_expr.v")
+    [[ -s ${gate_sources[0]} && ! $netlist -nt ${gate_sources[0]} ]] ||
+      fail "no expression netlist in ${gate_sources[0]}"
+  else
+    bash dv/gate/cells.sh "$tb_dir/cells" $libs $dff_lib || fail "the cell library failed its checks"
+    # Short net and instance names, because Verilator's memory grows with them
+    renamed=$tb_dir/netlist.v
+    if [[ ! -s $renamed || $netlist -nt $renamed ]]; then
+      rm -f "$renamed"
+      /usr/bin/time -v -o "$tb_dir/rename.memory" \
+        yosys -q -l "$tb_dir/rename.log" -p "read_verilog -lib $tb_dir/cells/cells.v;
+        read_liberty -lib $macro_lib; read_verilog $netlist; hierarchy -check -top hrx_top;
+        rename -hide hrx_top/w:* hrx_top/c:*; rename hrx_top hrx_top_netlist;
+        write_verilog -noattr -noexpr -nohex -nodec $tb_dir/netlist_short.v" > /dev/null ||
+        fail "renaming failed, see $tb_dir/rename.log"
+      awk -v group=256 -v models="$tb_dir/cells/cells.v" -v copies="$tb_dir/cell_copies.v" \
+        -f dv/gate/split_cells.awk "$tb_dir/netlist_short.v" > "$renamed" ||
+        fail "could not spread the cells over copies"
+      rm "$tb_dir/netlist_short.v"
+    fi
+    grep -q '^module hrx_top_netlist(' "$renamed" || fail "no module hrx_top_netlist in $renamed"
+    gate_sources=("$renamed" "$tb_dir/cell_copies.v")
+  fi
+  binary=$tb_dir/Vhrx_tb
+  if [[ ! -x $binary || ${gate_sources[0]} -nt $binary ]]; then
+    echo "gate: building the testbench on the netlist, log in $tb_dir/build.log"
+    rm -f "$binary"
+    # Every cell is inlined, so the C++ holds one flat module. We turn the DFG
+    # pass off to keep the memory down, without having measured it on.
+    /usr/bin/time -v -o "$tb_dir/verilator.memory" \
+      verilator --cc --exe --main --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl/common -Idv/tb -DHRX_GATE \
+      $params -DHRX_GATE_SYMBOLS="$symbols" -DHRX_GATE_ADC_SLICES="$adc_slices" \
+      -DHRX_GATE_MLSE_BLOCK="$mlse_block" -DHRX_GATE_ACS_PER_STAGE="$acs_per_stage" \
+      rtl/common/hrx_pkg.sv dv/gate/hrx_top_gate.sv "${gate_sources[@]}" "${macro_models[@]}" \
+      dv/tb/hrx_tb.sv "$PWD/dv/tb/hrx_tb_model.cpp" "$PWD/dv/tb/hrx_tb_dpi.cpp" \
+      --top-module hrx_tb --Mdir "$tb_dir" -o Vhrx_tb --output-split 20000 --output-groups 0 \
+      -fno-dfg --stats -CFLAGS "-I$PWD/dv/tb" > "$tb_dir/build.log" 2>&1 ||
+      fail "Verilator failed, see $tb_dir/build.log"
+    /usr/bin/time -v -o "$tb_dir/make.memory" \
+      make -C "$tb_dir" -f Vhrx_tb.mk -j 2 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 default \
+      >> "$tb_dir/build.log" 2>&1 || fail "C++ build failed, see $tb_dir/build.log"
+  fi
+  log=$tb_dir/$test_name.log
+  status=0
+  /usr/bin/time -v -o "$tb_dir/$test_name.memory" \
+    "$binary" +verilator+rand+reset+2 +verilator+seed+1 +TEST="$test_name" > "$log" 2>&1 || status=$?
+  grep -E '^(PASS|FAIL|RESULT)' "$log" | head -20
+  result=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1 || true)
+  top=fail
+  [[ $status = 0 && -n $result && $result =~ ^[1-9][0-9]*\ passed,\ 0\ failed$ ]] && top=pass
+  echo "gate: $test_name on the netlist $top (${result:-no result line}, exit $status)"
 fi
-binary=$tb_dir/Vhrx_tb
-if [[ ! -x $binary || $flat -nt $binary ]]; then
-  echo "gate: building the testbench on the netlist, log in $tb_dir/build.log"
-  verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -Irtl/common -Idv/tb \
-    $params -DHRX_GATE_SYMBOLS="$symbols" -DHRX_GATE_ADC_SLICES="$adc_slices" \
-    -DHRX_GATE_MLSE_BLOCK="$mlse_block" -DHRX_GATE_ACS_PER_STAGE="$acs_per_stage" \
-    rtl/common/hrx_pkg.sv dv/gate/hrx_top_gate.sv "$flat" "${macro_models[@]}" dv/tb/hrx_tb.sv \
-    "$PWD/dv/tb/hrx_tb_model.cpp" "$PWD/dv/tb/hrx_tb_dpi.cpp" \
-    --top-module hrx_tb --Mdir "$tb_dir" -o Vhrx_tb --output-split 20000 \
-    -CFLAGS "-O0 -I$PWD/dv/tb" > "$tb_dir/build.log" 2>&1 ||
-    fail "Verilator build failed, see $tb_dir/build.log"
-fi
-log=$tb_dir/$test_name.log
-status=0
-"$binary" +verilator+rand+reset+2 +verilator+seed+1 +TEST="$test_name" > "$log" 2>&1 || status=$?
-grep -E '^(PASS|FAIL|RESULT)' "$log" | head -20
-result=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1 || true)
-top=fail
-[[ $status = 0 && -n $result && $result =~ ^[1-9][0-9]*\ passed,\ 0\ failed$ ]] && top=pass
-echo "gate: $test_name on the netlist $top (${result:-no result line}, exit $status)"
+[[ $top != "not run" ]] || echo "gate: $test_name on the netlist not run"
 
 [[ $xcheck = pass && $top = pass ]]
