@@ -14,19 +14,26 @@ fail() {
 }
 
 # Library
-# Only the ICG cells have no Liberty function, and Yosys leaves them out, so a
-# netlist that uses one fails to build rather than running with a dead clock.
-read_libs=""
+# Combinational cells get one expression per output. Only the ICG cells have
+# no Liberty function, and Yosys leaves them out, so a netlist that uses one
+# fails to build rather than running with a dead clock.
+comb_libs=()
+seq_libs=""
 for lib in "$@"; do
   [[ -s $lib ]] || fail "no Liberty file $lib"
   case $lib in
-    *_SEQ_*) read_libs+="read_liberty -ignore_miss_func $lib; " ;;
-    *) read_libs+="read_liberty $lib; " ;;
+    *_SEQ_*) seq_libs+="read_liberty -ignore_miss_func $lib; " ;;
+    *) comb_libs+=("$lib") ;;
   esac
 done
-yosys -q -l "$out/cells.log" -p "$read_libs write_verilog -noattr $out/cells.v" > /dev/null ||
-  fail "Yosys could not read the Liberty files, see $out/cells.log"
+[[ -n $seq_libs && ${#comb_libs[@]} -gt 0 ]] || fail "no sequential or no combinational Liberty file"
+awk -f dv/gate/liberty_comb.awk "${comb_libs[@]}" > "$out/comb_cells.v" ||
+  fail "could not read the combinational Liberty functions"
+yosys -q -l "$out/cells.log" -p "$seq_libs write_verilog -noattr $out/seq_cells.v" > /dev/null ||
+  fail "Yosys could not read the sequential Liberty file, see $out/cells.log"
+cat "$out/comb_cells.v" "$out/seq_cells.v" > "$out/cells.v"
 grep -o '^module [A-Za-z0-9_]*' "$out/cells.v" | sed 's/^module //' | sort > "$out/cells.txt"
+[[ -z $(uniq -d "$out/cells.txt") ]] || fail "a cell is defined twice in $out/cells.v"
 
 # Combinational cells against the platform's models, one SAT proof each
 gold=$out/gold_comb.v

@@ -3,10 +3,10 @@
 #   -f dv/gate/split_cells.awk <netlist.v> > <netlist with copies.v>
 #
 # Verilator 5.052 decides whether to inline each instance by walking the list
-# of every instance of its module, so a netlist with 97,000 XNOR2 cells takes
-# hours before the inlining even starts. With at most a few hundred instances
-# per module name the walk is short. The copies are the library's own text
-# under a new name, so nothing else changes.
+# of every instance of its module. With 97,000 XNOR2 cells in one module that
+# step had run for over half an hour when we stopped it. With a few hundred
+# instances per module name the walk is short. The copies are the library's
+# own text under a new name, so nothing else changes.
 
 BEGIN {
   if (group < 1 || models == "" || copies == "") {
