@@ -156,7 +156,12 @@ if [[ $steps = *" top "* ]]; then
     gate_sources=("$renamed" "$tb_dir/cell_copies.v")
   fi
   binary=$tb_dir/Vhrx_tb
-  if [[ ! -x $binary || ${gate_sources[0]} -nt $binary ]]; then
+  stale=0
+  [[ -x $binary ]] || stale=1
+  for file in "${gate_sources[@]}" dv/gate/hrx_top_gate.sv dv/tb/*; do
+    [[ $stale = 1 || $file -nt $binary ]] && stale=1
+  done
+  if [[ $stale = 1 ]]; then
     echo "gate: building the testbench on the netlist, log in $tb_dir/build.log"
     rm -f "$binary"
     # Every cell is inlined, so the C++ holds one flat module. We turn the DFG
