@@ -3,8 +3,8 @@
 We check the synthesized top in two simulators. `syn/gate.sh <build-dir>`
 (`make gate`) synthesizes `hrx_top` with the unit recipe `syn/synth.tcl`,
 with no black box, and then runs both checks on the netlist. It exits
-non-zero when a check fails or cannot run, so a missing netlist, tool or
-result line is a failure.
+non-zero when a check fails, cannot run or is left out, so a missing
+netlist, tool or result line is a failure.
 
 `GATE_SIZE` picks the parameters from `rtl/hrx_<size>.f`:
 
@@ -20,6 +20,11 @@ side, and the testbench needs it to divide 144. That leaves 16. `MLSE_BLOCK`
 16 gives one engine, and one ADC slice is the smallest correction. The set
 passes Verilator's lint and slang and runs `top_acquire` in RTL
 (`make top_acquire BUILD_SIZE=small`). Results go to `$(BUILD)/gate/<size>/`.
+
+`GATE_NETLIST=<file>` checks a netlist made elsewhere, for example a routed
+one, and `GATE_STEPS=top` runs the closed-loop test alone, on a netlist whose
+reset check has already run. The script still exits non-zero then, because
+the reset check did not run in it.
 
 ## Reset from unknown values
 
@@ -51,15 +56,65 @@ or `FAIL xcheck`.
 
 ## Closed-loop test
 
-The testbench `dv/tb/hrx_tb.sv` reaches the lane through its ports only, so
-it runs on the netlist unchanged. `hrx_top_gate.sv` takes the RTL top's name
-and parameters and instantiates the netlist, renamed `hrx_top_netlist`.
-Yosys reads the Liberty cells with `read_liberty -ignore_miss_func`,
-flattens them into the netlist and writes plain expressions, which Verilator
-builds as `tb.mk` does. The bound checkers are left out, because the
-modules they bind to are gone. The test is `top_acquire` at seed 1 unless
-`GATE_TEST` names another, and it passes on `N passed, 0 failed` with exit
-code 0.
+The testbench `dv/tb/hrx_tb.sv` runs on the netlist in Verilator.
+`hrx_top_gate.sv` takes the RTL top's name and parameters and instantiates
+the netlist, renamed `hrx_top_netlist`. The test is `top_acquire` (pam4_53g
+on the mid channel, seed 1) unless `GATE_TEST` names another, and it passes
+on `N passed, 0 failed` with exit code 0. The bound checkers are left out,
+because the modules they bind to are gone.
+
+The build defines `HRX_GATE`, which leaves out the one place where the
+testbench reads a signal inside the RTL, the climb count of `nrz_acquire`.
+That check then fails on a netlist. Run by hand on the small netlist's binary
+(`+TEST=nrz_acquire +MODE=nrz_26g`), the test locks and ends with 4 passed
+and 1 failed, the climb count.
+
+The netlist goes to Verilator as synthesis wrote it, one instance per cell,
+after two rewrites that change no connection:
+
+1. Yosys reads it with the cells as black boxes, makes every net and
+   instance name private except the ports (`rename -hide`) and writes it
+   again, so the names are short (`_123_`). The small netlist goes from
+   622 MB to 66 MB.
+2. `split_cells.awk` spreads the instances of each cell over numbered copies
+   of its model, at most 256 per copy. Verilator 5.052 walks the list of all
+   instances of a module for every instance when it decides what to inline.
+   With the 97,183 XNOR2 cells of the small netlist in one module, that step
+   had run for over half an hour when we stopped it.
+
+Verilator then inlines every cell, so the C++ holds one flat module, and
+compiles it at `-O0` with two jobs. The DFG pass is turned off
+(`-fno-dfg`). We have not measured a build with it on.
+
+## Cell models
+
+`cells.sh` builds the cell models from the same Liberty files as the
+synthesis, into the build folder, and checks them against the platform's
+own models (the ones Icarus uses) before any netlist is compiled.
+
+| Cells | Model | Check |
+| --- | --- | --- |
+| 169 combinational | one `assign` per output from the Liberty function (`liberty_comb.awk`) | a Yosys SAT proof per cell that the model equals the platform's |
+| 23 flops and latches | Yosys `read_liberty -ignore_miss_func` and `write_verilog` | `hrx_gate_cells_tb.sv` in both simulators, traces equal line by line |
+| 10 ICG | none, because Liberty gives no function | a netlist that uses one fails to build |
+
+The sequential check drives every flop and latch from one LFSR. Each of its
+20,000 steps changes one pin (clock, data, `RESETN`, `SETN`, scan enable or
+scan input), so no two edges race, and prints every output. It runs in
+Icarus with the platform's models and in Verilator with ours, and the two
+traces must match with no unknown value in the platform's. In 5,227 steps
+both `SETN` and `RESETN` of `DFFASRHQNx1` are low. The flop then holds `QN`
+low, as its Liberty says (`clear_preset_var1 : L`), and it follows whichever
+pin is released last. Swapping the set and reset priority in our model makes
+8,693 steps differ, and a wrong expression in one combinational model fails
+its proof.
+
+The models were first tried on the sequencer's own netlist
+(`make synth UNIT=seq`, 1,809 cells with 318 set/reset flops). A testbench
+made for that run drove it for 40,000 cycles with random inputs, resets and
+two configurations, in Icarus with the platform's models and in Verilator with
+ours, short names and copies, and the outputs matched in every cycle. That
+testbench is not kept.
 
 ## Mapping
 
@@ -76,38 +131,44 @@ to `DLLx1` and its gating to ordinary cells.
 With `GATE_MAPPING=generic` the netlist stops at Yosys's own gates
 (`synth -flatten -booth -noabc`, no Liberty), Icarus uses Yosys's
 `simcells.v`, and Verilator builds the expression form written in the same
-run. `GATE_NETLIST=<file>` checks a netlist made elsewhere, for example a
-routed one.
+run.
 
-## Size and resources
+## Results
 
-Measured with `make gate` (`GATE_SIZE=small`) on the shared build machine,
-with `/usr/bin/time` around each tool:
+Both netlists were synthesized from the same revision and measured on the
+shared build machine (8 cores, 24 GB) with `/usr/bin/time` around each tool,
+while other builds and a layout run were going. The first four rows come
+from `make gate GATE_SIZE=<size>` run up to the reset check, and the others
+from `make gate GATE_SIZE=<size> GATE_STEPS=top GATE_NETLIST=<that netlist>`,
+whose own peak is Verilator's.
 
-| Step | Figure |
-| --- | --- |
-| Netlist | 526,003 cells (35,499 flops, 1 latch, 4 RAM macros), 69,996 um2 |
-| Yosys mapping | 3,802 s, 5.2 GB peak |
-| Icarus compile (`iverilog`) | 140 s, 6.3 GB peak |
-| Icarus run, 400 cycles (`vvp`) | 224 s, 2.6 GB peak |
+| Step | `small` | `reduced` |
+| --- | --- | --- |
+| Netlist | 527,407 cells (35,506 flops, 1 latch, 4 RAM macros), 70,156 um2 | 708,624 cells (41,522 flops, 1 latch, 4 RAM macros), 92,045 um2 |
+| Yosys mapping | 927 s, 5.4 GB | 1,281 s, 7.0 GB |
+| Icarus compile (`iverilog`) | 85 s, 6.3 GB | 104 s, 8.4 GB |
+| Icarus run, 400 cycles (`vvp`) | 191 s, 2.6 GB | 248 s, 3.6 GB |
+| Short names (Yosys) | 101 s, 7.0 GB | 161 s, 9.5 GB |
+| Verilator | 595 s, 9.0 GB | 771 s, 12.0 GB |
+| C++ build (`make -j 2`) | 465 s, 0.8 GB | 684 s, 0.8 GB |
+| `top_acquire` run | 33 s, 55 MB | 52 s, 68 MB |
 
-The reset check passes at this size: 400 edges checked, no unknown bit on a
+The reset check passes at both sizes: 400 edges checked, no unknown bit on a
 control output, no PCS data with `pcs_valid` low and no APB error
 (`RESULT xcheck cycles=400 checked_from=1 checked=400 x_samples=0`).
 
-The closed-loop test on the netlist has not run. The Liberty flattening
-wrote a 1.95 GB expression netlist (Yosys, 8.7 GB peak), because every
-flattened cell keeps its long hierarchical names, and Verilator had reached
-11.2 GB after 90 s of reading it, still growing, when we stopped it to keep
-the shared machine's layout run alive. Shorter net and cell names before
-the flattening, or a cell library built from Liberty instead of a flat
-netlist, are the next steps to try, on an otherwise idle machine.
+`top_acquire` passes on the small netlist with 12 checks passed and none
+failed. The lane locks 348,464 UI after signal detect and the data check
+finds 0 errors in 25,696 bits. It passes on the reduced netlist too, with
+the same counts. At each size every result line is the same as in RTL
+(`make top_acquire BUILD_SIZE=small` and `BUILD_SIZE=reduced`, which differ
+from each other in the FFE taps and the PPM readout). That is what we expect
+from a netlist that matches the RTL cycle for cycle, because the stimulus
+depends only on the seed.
 
-The 16-symbol reduced build does not fit on this machine while it is shared.
-Its generic netlist is about 1,170,000 cells with 74,400 flops, and with the
-RAMs as macros about 41,600 flops remain. From the Icarus compile of unit
-netlists (13.6 kB per ASAP7 cell, and 6.3 GB for the 526,003 cells above) its
-ASAP7 netlist of about 800,000 cells needs some 11 GB to compile, and the
-mapping was stopped by the out-of-memory killer at 5.4 GB when the RAMs were
-still flops.
-
+Two earlier builds of the small netlist passed the same test. With the cell
+models as Yosys writes them, one assignment per gate, Verilator peaked at
+13.2 GB. With the names as synthesized as well, it peaked at 15.7 GB, of
+which 5.7 GB was reading the netlist. The reduced netlist with those cell
+models was stopped at 15.8 GB and still growing, when the shared machine
+had 2.8 GB left.
