@@ -124,10 +124,17 @@ sub-units as macros (`doc/synthesis.rst`).
 ## Status
 
 This is not yet release 1.0. Every feature of the first release is in the
-RTL and every unit meets 2,604 ps at full size before placement, but
-`make pnr` has laid out only four units with the current flow, and the
-closed-loop test on the gate-level netlist has not run
-(`dv/known_issues.txt`, `pnr-partial` and `gate`).
+RTL, every unit meets 2,604 ps at full size before placement, and the
+gate-level netlist of the 16-symbol reduced build leaves reset from X with
+every control output known and passes a closed-loop `top_acquire`. The
+release waits on the layouts: `make pnr` has not yet laid out every unit
+with the current flow (`pnr-partial` in `dv/known_issues.txt`). The known
+issues also list a frequency step beyond the operating conditions of
+`doc/interface.rst` that reaches the PCS as slipped data (`pi_wrap_full`),
+symbol errors that `ts_relock` counts outside its checked windows and that
+are not traced yet (`ts_relock-unchecked-errors`), and a lane in the
+26.5625 GBd modes that settles late of the cursor when only the bring-up
+writes are made (`reach`).
 
 ## Measured results
 
@@ -212,11 +219,20 @@ levels (with the slice and step abstracts as macros), the window, the early
 DFE and the detector's own level have not been run. The 16-symbol top
 (about 944,000 cells) does not fit the build machine.
 
-`make gate` synthesizes the small build (16 symbols, one ADC slice,
-`MLSE_BLOCK = 16`, the smallest the RTL takes) to 526,003 ASAP7 cells with
-the four RAM macros and runs the reset check from X in Icarus with the
-project's own model of the macro. Every control output is known after
-reset (400 edges checked). The closed-loop test on the netlist has not run,
-because Verilator needed over 11 GB to read the 1.95 GB flattened netlist on
-the shared machine. The 16-symbol reduced build (about 800,000 cells) would
-need about 11 GB for the Icarus compile alone and has not been run.
+`make gate` synthesizes the whole top for ASAP7, runs the reset check from
+X in Icarus with the platform's cell models and the project's own model of
+the RAM macro, and then builds the closed-loop testbench in Verilator on the
+netlist as written, with cell models built from Liberty and proved equal to
+the platform's (`dv/gate/README.md`). Both checks pass at the 16-symbol
+reduced build and at the small build (16 symbols, one ADC slice,
+`MLSE_BLOCK = 16`), on netlists of the RTL before this release's
+acquisition changes (`gate-tests`). The reset check ran in one `make gate`
+run and the closed loop with `GATE_STEPS=top` on the same netlist.
+
+| Step | Small build | Reduced build |
+| --- | --- | --- |
+| Netlist | 527,407 cells, 35,506 flops, 4 RAM macros | 708,624 cells, 41,522 flops, 4 RAM macros |
+| Synthesis (Yosys) | 927 s, 5.4 GB | 1,281 s, 7.0 GB |
+| Reset check from X, 400 edges (Icarus) | pass, no unknown control output; 6.3 GB to compile | pass, no unknown control output; 8.4 GB to compile |
+| Closed-loop build (Verilator, then C++) | 595 s at 9.0 GB, then 465 s | 771 s at 12.0 GB, then 684 s |
+| `top_acquire` on the netlist, seed 1 | lock at 348,464 UI, no bit error, 12 passed, 0 failed | the same |
