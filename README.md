@@ -168,6 +168,24 @@ revision unless a row says otherwise. The targets are the specification's.
 | Monitor counters, snapshots, eye accumulators and one histogram bin saturate and never wrap, SYMBOLS 4 | `make formal PROP=mon_counters` | proved by k-induction of depth 14 | |
 | CI on this 8-core machine, clean clone, empty HOME | `bash .ci/run` | exit 0 in 1,189 s (20 min) and 4,794 s of CPU: lint 60, elab 74, test with coverage 695, coverage 1, formal 122, mutants 238 s wall, with a layout and a gate-level build beside it; 50 of 50 mutants killed or proved equivalent, 45 test runs passed and 1 failed as listed (`pi_wrap_full`) | about 30 minutes |
 
+The reach matrix (`make tb-reach-matrix BUILD_SIZE=reduced`, 16 symbols,
+seed 1, bring-up writes alone) in full. Phases are the mean sampling phase
+from lock against the cursor and the lock point `phi_A`, in UI of the mode,
+positive late. The clean first climb is 348,464 UI.
+
+| Mode | Channel | ppm | Lock (UI) | Climbs | Mean phase | `phi_A` |
+| --- | --- | --- | --- | --- | --- | --- |
+| pam4_53g | short | +200 / -200 | 348,464 | 1 | +0.026 / +0.026 | +0.030 |
+| pam4_53g | mid | +200 / -200 | 348,464 | 1 | +0.076 / +0.075 | +0.091 |
+| pam4_53g | long | +200 / -200 | 348,464 | 1 | -0.009 / -0.015 | -0.009 |
+| pam4_26g | short | +200 / -200 | 348,464 | 1 | +0.104 / +0.104 | +0.104 |
+| pam4_26g | mid | +200 / -200 | 348,464 | 1 | +0.283 / +0.283 | +0.283 |
+| pam4_26g | long | +200 / -200 | 348,464 | 1 | +0.383 / +0.384 | +0.385 |
+| nrz_26g | short | +200 | 811,344 | 2 | +0.104 | +0.104 |
+| nrz_26g | short | -200 | 348,464 | 1 | +0.104 | +0.104 |
+| nrz_26g | mid | +200 / -200 | 348,464 | 1 | +0.283 / +0.283 | +0.283 |
+| nrz_26g | long | +200 / -200 | 348,464 | 1 | +0.384 / +0.384 | +0.384 |
+
 Synthesis, each unit alone at full size, ASAP7 RVT slow corner, OpenSTA at
 2,604 ps before placement (`make synth UNIT=<unit>`, see
 `doc/synthesis.rst`). Cells are standard cells without the instances of
