@@ -11,7 +11,9 @@ root=$(pwd)
 mkdir -p "$work"
 export TMPDIR=/tmp
 
-make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
+# Wall time and the peak memory of the largest step go to time.txt
+/usr/bin/time -f '%e %M' -o "$work/time.txt" \
+  make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
   HRX_UNIT="$unit" HRX_ROOT="$root" HRX_BUILD="$build" WORK_HOME="$work" \
   NUM_CORES="${NUM_CORES:-4}" finish generate_abstract > "$work/flow.log" 2>&1 ||
   { tail -30 "$work/flow.log"; exit 1; }
@@ -19,9 +21,14 @@ make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk"
 reports=$work/reports/asap7/hrx_$unit/base
 summary=$reports/6_hrx_summary.rpt
 drc=$reports/5_route_drc.rpt
-for file in "$summary" "$drc" "$reports/6_finish.rpt"; do
+abstract=$work/results/asap7/hrx_$unit/base/hrx_$unit
+for file in "$summary" "$drc" "$reports/6_finish.rpt" "$abstract.lef" \
+  "${abstract}_WC.lib" "${abstract}_BC.lib"; do
   [[ -f $file ]] || { echo "pnr: no $file"; exit 1; }
 done
+read -r seconds kilobytes < "$work/time.txt"
+[[ $seconds =~ ^[0-9.]+$ && $kilobytes =~ ^[0-9]+$ ]] ||
+  { echo "pnr: unparsed $work/time.txt"; exit 1; }
 
 # One line per corner, then cells and unrouted nets, as summary.tcl writes them
 number='-?[0-9]+\.[0-9]'
@@ -42,6 +49,8 @@ routed=$(sed -n 's/.*DRT-0199\] *Number of violations = \([0-9]*\).*/\1/p' \
 echo "pnr $unit:"
 sed 's/^/  /' "$summary"
 echo "  router DRC violations $violations (last pass $routed), fmax $fmax MHz"
+awk -v s="$seconds" -v k="$kilobytes" 'BEGIN {
+  printf "  wall %d:%02d, peak memory %.1f GB\n", s / 3600, s % 3600 / 60, k / 1048576 }'
 awk -v d="$((violations + routed))" '
   /^corner/ && ($4 < 0 || $6 < 0) { bad = 1 }
   /^unrouted/ && $2 != 0 { bad = 1 }
