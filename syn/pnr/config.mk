@@ -35,6 +35,7 @@ export MACRO_PLACE_HALO = 2 2
 # most survivor bits.
 HRX_MACROS_ffe = ffe_slice
 HRX_MACROS_mlse_engine = mlse_step
+HRX_MACROS_mlse_dfe = mlse_slicer mlse_dfe_cell
 HRX_MACROS := $(HRX_MACROS_$(HRX_UNIT))
 HRX_ABSTRACT = $(HRX_BUILD)/pnr/$(1)/results/asap7/hrx_$(1)/base/hrx_$(1)
 $(foreach macro,$(HRX_MACROS),$(if $(wildcard $(call HRX_ABSTRACT,$(macro)).lef),,\
@@ -45,7 +46,7 @@ export ADDITIONAL_GDS = $(foreach macro,$(HRX_MACROS),$(dir $(call HRX_ABSTRACT,
 
 # A sub-unit keeps its wires to M5 under a power ring, so that its parent
 # routes over it on M6 and M7 and connects to its ring from M6.
-ifneq ($(filter ffe_slice mlse_step,$(HRX_UNIT)),)
+ifneq ($(filter ffe_slice mlse_step mlse_slicer mlse_dfe_cell,$(HRX_UNIT)),)
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 endif
@@ -58,9 +59,13 @@ endif
 # Units with more ports than pin positions on the edge of a core at 50 %.
 # The edge holds about 9.7 positions per um (two tracks apart on M4 and M5).
 # The phase detector has 796 ports on 168 um2 of cells, with 780 positions
-# at 50 %, and the register file 2,040 ports.
+# at 50 %, and the register file 2,040 ports. The DFE slicer has 600 ports on
+# 108 um2 (about 570 positions at 50 %). The prefix cell has only 48, but at
+# 50 % its core would be narrower than the pitch of the block's M5 stripes.
 HRX_UTILIZATION_pd = 20
 HRX_UTILIZATION_csr = 25
+HRX_UTILIZATION_mlse_slicer = 25
+HRX_UTILIZATION_mlse_dfe_cell = 25
 export CORE_UTILIZATION = $(or $(HRX_UTILIZATION_$(HRX_UNIT)),50)
 export PLACE_DENSITY = 0.6
 export CORNER = WC
