@@ -2,7 +2,11 @@
 export PLATFORM = asap7
 export DESIGN_NAME = hrx_$(HRX_UNIT)
 export DESIGN_NICKNAME = hrx_$(HRX_UNIT)
-export VERILOG_FILES = $(addprefix $(HRX_ROOT)/,$(shell cat $(HRX_ROOT)/rtl/hrx_files.f))
+# A macro's own RTL is left out, so its instances bind to the abstract's
+# Liberty cell. Blackboxed from the RTL, each instance would carry the
+# module's local parameters and genvars, which the cell does not have.
+export VERILOG_FILES = $(addprefix $(HRX_ROOT)/,$(filter-out \
+  $(foreach macro,$(HRX_MACROS),rtl/%/hrx_$(macro).sv),$(shell cat $(HRX_ROOT)/rtl/hrx_files.f)))
 export VERILOG_INCLUDE_DIRS = $(HRX_ROOT)/rtl/common
 export VERILOG_DEFINES = -D HRX_RAM_MACRO
 export SDC_FILE = $(HRX_ROOT)/syn/pnr/constraint.sdc
