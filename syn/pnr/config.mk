@@ -41,6 +41,12 @@ HRX_MACROS_ffe = ffe_slice
 HRX_MACROS_mlse_engine = mlse_step
 HRX_MACROS_mlse_dfe = mlse_slicer mlse_dfe_cell
 HRX_MACROS := $(HRX_MACROS_$(HRX_UNIT))
+
+# The engine sets STEP and MLSE_BLOCK on every step, which the step's
+# abstract has no use for, so slang is told to accept the overrides.
+ifeq ($(HRX_UNIT),mlse_engine)
+export SYNTH_SLANG_ARGS = -Wno-undefined-param-override
+endif
 HRX_ABSTRACT = $(HRX_BUILD)/pnr/$(1)/results/asap7/hrx_$(1)/base/hrx_$(1)
 $(foreach macro,$(HRX_MACROS),$(if $(wildcard $(call HRX_ABSTRACT,$(macro)).lef),,\
   $(error no abstract of $(macro) in $(HRX_BUILD), lay it out first)))
