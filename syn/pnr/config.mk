@@ -60,8 +60,11 @@ ifneq ($(filter ffe_slice mlse_step mlse_slicer mlse_dfe_cell,$(HRX_UNIT)),)
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 endif
+# The parent's ring (M5 and M6) takes 1.7 um beside the core, more than the
+# default margin of 1 um.
 ifneq ($(HRX_MACROS),)
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export CORE_MARGIN = 2
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 endif
