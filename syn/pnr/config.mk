@@ -65,6 +65,12 @@ endif
 ifneq ($(HRX_MACROS),)
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
 export CORE_MARGIN = 2
+
+# The resizer buffers long nets along their route, over the macros, where
+# there are no rows. A buffer at the middle of a macro is about 30 um from
+# the nearest row, beyond the default reach of detailed placement (500 sites
+# and 100 rows, 27 um), so the reach is doubled.
+export DETAIL_PLACEMENT_ARGS = -max_displacement {1000 200}
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 endif
