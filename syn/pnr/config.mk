@@ -69,8 +69,8 @@ export CORE_MARGIN = 2
 # The resizer buffers long nets along their route, over the macros, where
 # there are no rows. A buffer at the middle of a macro is about 30 um from
 # the nearest row, beyond the default reach of detailed placement (500 sites
-# and 100 rows, 27 um), so the reach is doubled.
-export DETAIL_PLACEMENT_ARGS = -max_displacement {1000 200}
+# and 100 rows, 27 um), so the reach is raised to 60 um each way.
+export DETAIL_PLACEMENT_ARGS = -max_displacement {60 60}
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 endif
