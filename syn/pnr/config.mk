@@ -71,6 +71,14 @@ export CORE_MARGIN = 2
 # the nearest row, beyond the default reach of detailed placement (500 sites
 # and 100 rows, 27 um), so the reach is raised to 60 um each way.
 export DETAIL_PLACEMENT_ARGS = -max_displacement {60 60}
+
+# With the default halo of 2 um the macro placer tiles the whole core with
+# macros 4 um apart, and those channels have no rows. A halo of 10 um leaves
+# channels of 16 um of rows for the buffers of the nets between macros, and
+# a core at 35 % leaves room for that halo.
+export MACRO_PLACE_HALO = 10 10
+HRX_UTILIZATION_ffe = 35
+HRX_UTILIZATION_mlse_engine = 35
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 endif
