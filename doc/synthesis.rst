@@ -259,7 +259,8 @@ declares are passed to it.
 The constraints are the 2,604 ps clock, and on every data port a maximum
 delay of 20 % of the period and a minimum delay of zero. Both corners of
 the platform are timed, WC (slow) and BC (fast), and the design is sized
-at WC.
+at WC. The early DFE's slicer and prefix cell have no clock port, so their
+ports are timed against a virtual clock of the same period, as in synthesis.
 
 Macros
 ~~~~~~
@@ -278,13 +279,14 @@ the abstract (LEF and a Liberty model per corner) that the flow's
 reads it from the same build folder, so the sub-unit must be laid out
 first. The monitor's RAMs are the only other macros:
 
-===============  ==========================
+===============  ===================================================
 Unit             Macros
-===============  ==========================
+===============  ===================================================
 ``ffe``          144 of ``ffe_slice``
 ``mlse_engine``  48 of ``mlse_step``
+``mlse_dfe``     144 of ``mlse_slicer``, 897 of ``mlse_dfe_cell``
 ``mon``          4 of ``fakeram7_256x32``
-===============  ==========================
+===============  ===================================================
 
 The trellis steps of an engine differ only in how many survivor positions
 they keep (the ``STEP`` parameter), and their ports are the same. Every step
@@ -292,6 +294,36 @@ is therefore placed as the abstract of the default step, the last written
 position, which keeps all 24 positions and is the largest. A sub-unit
 routes on M2 to M5 inside a power ring, so that the parent routes over it
 on M6 and M7 and connects its own grid to the ring from M6.
+
+The parent's sources leave out the RTL of its macros, so that each instance
+binds to the Liberty cell of the abstract. Blackboxed from the RTL instead,
+every instance carried the module's local parameters and genvars, which the
+cell does not have, and elaboration failed. The engine sets ``STEP`` and
+``MLSE_BLOCK`` on every step, so slang is told to accept parameter overrides
+that the step's cell lacks (``-Wno-undefined-param-override``, in the
+engine's run only).
+
+A parent needs more room around its macros than a unit of standard cells:
+
+* its power ring on M5 and M6 takes 1.7 um beside the core, so the core
+  margin is 2 um instead of 1 um,
+* the macro placer tiles the core with macros as close as the halo lets it,
+  and no rows are left within 2 um of a macro, so with the default halo of
+  2 um the channels between macros hold no cells at all. The halo is 10 um,
+  which leaves 16 um of rows in each channel, and the core is sized at 35 %
+  to make room for it,
+* the resizer buffers the long nets between macros along their route,
+  partly over the macros, and a buffer over the middle of a macro is about
+  30 um from the nearest row. Detailed placement may move a cell 60 um
+  instead of its default 27 um.
+
+These settings come from the engine's earlier runs. The first stopped at
+the power grid, whose ring did not fit beside the core. The second, with the
+2 um margin, the default halo and a core at 50 %, placed the 48 steps 4 um
+apart over the whole core, the resizer added 14,109 buffers on the nets
+between them, and detailed placement failed on 14 of these. Resumed from
+the same placement with the longer reach, detailed placement ran for 14
+minutes without finishing and was stopped.
 
 The detector's own level (``mlse``) would take the engines, the window and
 the early DFE as macros in the same way. None of the three has a routed
@@ -319,13 +351,16 @@ After the final report, ``syn/pnr/summary.tcl`` writes
 ``6_hrx_summary.rpt``: the worst setup and hold slack at each corner, the
 cell count and area (without taps, fillers and decaps, with macros counted
 as cells) and the number of signal nets with two or more pins and no wire.
-``syn/pnr.sh`` prints that file, the router's DRC count and the fmax of the
-final report, and fails when:
+``syn/pnr.sh`` prints that file, the router's DRC count, the fmax of the
+final report, and the wall time and peak memory of the run (``time.txt``,
+written by ``/usr/bin/time`` around the flow, where the peak is that of the
+largest single step). It fails when:
 
 * the flow fails, or a report (``6_hrx_summary.rpt``, ``5_route_drc.rpt``,
-  ``6_finish.rpt``) is missing,
-* a line of the summary cannot be read, a corner has no constrained path,
-  or the final report has no fmax,
+  ``6_finish.rpt``), ``time.txt`` or a file of the unit's abstract (the LEF
+  and the WC and BC Liberty models) is missing,
+* a line of the summary or of ``time.txt`` cannot be read, a corner has no
+  constrained path, or the final report has no fmax,
 * the router's last pass has no violation count in its log,
 * any setup or hold slack at WC or BC is negative,
 * a net is unrouted, or the router's DRC report or its last pass has a
@@ -340,15 +375,30 @@ clock tree and the hold buffers. Every row was measured with
 ``make pnr UNIT=<unit>`` with one build folder outside the repository,
 on 4 cores, one unit at a time, while other builds shared the machine.
 
-========  ============  =====  ==========  ========  =======  ========  =======  ======  ===  =====================
-Unit      Size          Cells  Area (um2)  WC setup  WC hold  BC setup  BC hold  Routed  DRC  Command
-========  ============  =====  ==========  ========  =======  ========  =======  ======  ===  =====================
-``seq``   no parameter  3,903  432.3       +910.3    +29.2    +1,555.3  +5.9     yes     0    ``make pnr UNIT=seq``
-``lf``    16 symbols    4,933  582.4       +393.8    +21.2    +1,332.9  +3.9     yes     0    ``make pnr UNIT=lf``
-``pd``    16 symbols    1,549  170.4       +1,004.2  +17.2    +1,580.4  +2.8     yes     0    ``make pnr UNIT=pd``
-``out``   16 symbols    3,406  430.9       +1,144.0  +11.6    +1,376.2  +6.3     yes     0    ``make pnr UNIT=out``
-========  ============  =====  ==========  ========  =======  ========  =======  ======  ===  =====================
+=============  ============  ======  ==========  ========  =======  ========  =======  ======  ===  ===========================
+Unit           Size          Cells   Area (um2)  WC setup  WC hold  BC setup  BC hold  Routed  DRC  Command
+=============  ============  ======  ==========  ========  =======  ========  =======  ======  ===  ===========================
+``seq``        no parameter  3,903   432.3       +910.3    +29.2    +1,555.3  +5.9     yes     0    ``make pnr UNIT=seq``
+``lf``         16 symbols    4,933   582.4       +393.8    +21.2    +1,332.9  +3.9     yes     0    ``make pnr UNIT=lf``
+``pd``         16 symbols    1,549   170.4       +1,004.2  +17.2    +1,580.4  +2.8     yes     0    ``make pnr UNIT=pd``
+``out``        16 symbols    3,406   430.9       +1,144.0  +11.6    +1,376.2  +6.3     yes     0    ``make pnr UNIT=out``
+``ffe_slice``  full          13,041  1,499.8     +536.2    +24.5    +1,389.0  +3.0     yes     0    ``make pnr UNIT=ffe_slice``
+``mlse_step``  full          11,901  1,352.1     +420.4    +38.0    +1,319.7  +8.4     yes     0    ``make pnr UNIT=mlse_step``
+=============  ============  ======  ==========  ========  =======  ========  =======  ======  ===  ===========================
 
+Slack is in ps. The FFE slice and the trellis step were laid out as blocks
+(M2 to M5 inside their ring), and their abstracts are the macros of the FFE
+and the engine. ``syn/pnr.sh`` printed the fmax of the final report, the
+wall time and the peak memory for these two:
+
+=============  ==========  =========  ===========
+Unit           fmax (MHz)  Wall time  Peak memory
+=============  ==========  =========  ===========
+``ffe_slice``  483.6       19 min     4.1 GB
+``mlse_step``  458.0       23 min     3.9 GB
+=============  ==========  =========  ===========
+
+The four older rows were measured before the check printed these figures.
 The sequencer has no size parameter, so it is the same at every build size.
 The loop filter was laid out before the change that opens its loop in NRZ
 frequency acquisition, and has not been laid out again since. The RTL of
@@ -364,37 +414,37 @@ positions).
 
 The other units have no finished layout with this configuration:
 
-===============  ==========  ==================================================
-Unit             Size        State
-===============  ==========  ==================================================
-``csr``          16 symbols  not finished: in the first pass of detailed
-                             routing when these results were written, after
-                             1,048 hold buffers at clock tree synthesis
-``adapt``        16 symbols  not run, the build machine's time ran out
-``lvl``          16 symbols  not finished: placed, clock tree and global
-                             routing done on the merged RTL, the first pass
-                             of detailed routing left 8,703 violations,
-                             and the run was stopped in its optimization
-                             passes
-``mon``          16 symbols  not run, the build machine's time ran out
-``tiadc``        16 symbols  not run, the build machine's time ran out
-``ffe_slice``    full        laid out before with all layers and no ring
-                             (+533 ps setup at WC, +15.6 ps hold at BC),
-                             not yet as a block
-``mlse_step``    full        laid out before with all layers and no ring
-                             (+441 ps setup, +8.1 ps hold), not yet as a
-                             block
-``ffe``          full        needs the abstract of ``ffe_slice``
-``mlse_engine``  full        needs the abstract of ``mlse_step``
-``mlse_window``  full        not run, 50,596 cells, about two hours of
-                             routing at the machine's usual rate
-``mlse_dfe``     144         not run, 183,198 cells flat, so its slicers
-                             and prefix cells would be macros, which the
-                             configuration does not list yet
-``mlse``         full        needs the abstracts of the engine, window and
-                             early DFE
-===============  ==========  ==================================================
+=================  ==========  ==================================================
+Unit               Size        State
+=================  ==========  ==================================================
+``csr``            16 symbols  not finished: in the first pass of detailed
+                               routing when its run was stopped, after 1,048
+                               hold buffers at clock tree synthesis
+``adapt``          16 symbols  not run, the build machine's time ran out
+``lvl``            16 symbols  not finished: placed, clock tree and global
+                               routing done, the first pass of detailed
+                               routing left 8,703 violations, and the run was
+                               stopped in its optimization passes
+``mon``            16 symbols  not run, the build machine's time ran out
+``tiadc``          16 symbols  not run, the build machine's time ran out
+``mlse_engine``    full        not finished: with the 10 um halo it was in
+                               global placement when these results were
+                               written, and no figure has been taken from it
+``ffe``            full        not laid out: its first run stopped at
+                               elaboration, before the macro's RTL was left
+                               out of its sources, and two later runs were
+                               stopped in floorplanning to free the machine
+                               for the engine
+``mlse_window``    full        not run, 50,596 cells, about two hours of
+                               routing at the machine's usual rate
+``mlse_slicer``    full        not run
+``mlse_dfe_cell``  full        not run
+``mlse_dfe``       full        not run, needs the abstracts of its slicer and
+                               prefix cell
+``mlse``           full        needs the abstracts of the engine, window and
+                               early DFE
+=================  ==========  ==================================================
 
-The level unit and the early DFE were restructured on their own branches
-while these layouts ran. Their RTL is merged here, but no layout has been
-run on it.
+The register file's and the level unit's rows are from their first runs.
+The level unit's run was on the RTL it has now, and the early DFE's RTL has
+had no layout run.
