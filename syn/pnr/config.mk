@@ -2,7 +2,11 @@
 export PLATFORM = asap7
 export DESIGN_NAME = hrx_$(HRX_UNIT)
 export DESIGN_NICKNAME = hrx_$(HRX_UNIT)
-export VERILOG_FILES = $(addprefix $(HRX_ROOT)/,$(shell cat $(HRX_ROOT)/rtl/hrx_files.f))
+# A macro's own RTL is left out, so its instances bind to the abstract's
+# Liberty cell. Blackboxed from the RTL, each instance would carry the
+# module's local parameters and genvars, which the cell does not have.
+export VERILOG_FILES = $(addprefix $(HRX_ROOT)/,$(filter-out \
+  $(foreach macro,$(HRX_MACROS),rtl/%/hrx_$(macro).sv),$(shell cat $(HRX_ROOT)/rtl/hrx_files.f)))
 export VERILOG_INCLUDE_DIRS = $(HRX_ROOT)/rtl/common
 export VERILOG_DEFINES = -D HRX_RAM_MACRO
 export SDC_FILE = $(HRX_ROOT)/syn/pnr/constraint.sdc
@@ -35,7 +39,14 @@ export MACRO_PLACE_HALO = 2 2
 # most survivor bits.
 HRX_MACROS_ffe = ffe_slice
 HRX_MACROS_mlse_engine = mlse_step
+HRX_MACROS_mlse_dfe = mlse_slicer mlse_dfe_cell
 HRX_MACROS := $(HRX_MACROS_$(HRX_UNIT))
+
+# The engine sets STEP and MLSE_BLOCK on every step, which the step's
+# abstract has no use for, so slang is told to accept the overrides.
+ifeq ($(HRX_UNIT),mlse_engine)
+export SYNTH_SLANG_ARGS = -Wno-undefined-param-override
+endif
 HRX_ABSTRACT = $(HRX_BUILD)/pnr/$(1)/results/asap7/hrx_$(1)/base/hrx_$(1)
 $(foreach macro,$(HRX_MACROS),$(if $(wildcard $(call HRX_ABSTRACT,$(macro)).lef),,\
   $(error no abstract of $(macro) in $(HRX_BUILD), lay it out first)))
@@ -45,12 +56,29 @@ export ADDITIONAL_GDS = $(foreach macro,$(HRX_MACROS),$(dir $(call HRX_ABSTRACT,
 
 # A sub-unit keeps its wires to M5 under a power ring, so that its parent
 # routes over it on M6 and M7 and connects to its ring from M6.
-ifneq ($(filter ffe_slice mlse_step,$(HRX_UNIT)),)
+ifneq ($(filter ffe_slice mlse_step mlse_slicer mlse_dfe_cell,$(HRX_UNIT)),)
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 endif
+# The parent's ring (M5 and M6) takes 1.7 um beside the core, more than the
+# default margin of 1 um.
 ifneq ($(HRX_MACROS),)
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export CORE_MARGIN = 2
+
+# The resizer buffers long nets along their route, over the macros, where
+# there are no rows. A buffer at the middle of a macro is about 30 um from
+# the nearest row, beyond the default reach of detailed placement (500 sites
+# and 100 rows, 27 um), so the reach is raised to 60 um each way.
+export DETAIL_PLACEMENT_ARGS = -max_displacement {60 60}
+
+# With the default halo of 2 um the macro placer tiles the whole core with
+# macros 4 um apart, and those channels have no rows. A halo of 10 um leaves
+# channels of 16 um of rows for the buffers of the nets between macros, and
+# a core at 35 % leaves room for that halo.
+export MACRO_PLACE_HALO = 10 10
+HRX_UTILIZATION_ffe = 35
+HRX_UTILIZATION_mlse_engine = 35
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 endif
@@ -58,9 +86,13 @@ endif
 # Units with more ports than pin positions on the edge of a core at 50 %.
 # The edge holds about 9.7 positions per um (two tracks apart on M4 and M5).
 # The phase detector has 796 ports on 168 um2 of cells, with 780 positions
-# at 50 %, and the register file 2,040 ports.
+# at 50 %, and the register file 2,040 ports. The DFE slicer has 600 ports on
+# 108 um2 (about 570 positions at 50 %). The prefix cell has only 48, but at
+# 50 % its core would be narrower than the pitch of the block's M5 stripes.
 HRX_UTILIZATION_pd = 20
 HRX_UTILIZATION_csr = 25
+HRX_UTILIZATION_mlse_slicer = 25
+HRX_UTILIZATION_mlse_dfe_cell = 25
 export CORE_UTILIZATION = $(or $(HRX_UTILIZATION_$(HRX_UNIT)),50)
 export PLACE_DENSITY = 0.6
 export CORNER = WC
