@@ -227,15 +227,24 @@ unrouted net.
 | Loop filter (before the NRZ change) | 16 symbols | 4,933 | 582.4 | +393.8 | +21.2 | +1,332.9 | +3.9 |
 | Phase detector | 16 symbols | 1,549 | 170.4 | +1,004.2 | +17.2 | +1,580.4 | +2.8 |
 | Output path | 16 symbols | 3,406 | 430.9 | +1,144.0 | +11.6 | +1,376.2 | +6.3 |
+| FFE output slice, as a block inside its power ring | full | 13,041 | 1,499.8 | +536.2 | +24.5 | +1,389.0 | +3.0 |
+| Trellis step, as a block inside its power ring | full | 11,901 | 1,352.1 | +420.4 | +38.0 | +1,319.7 | +8.4 |
 
-The other units have no layout with this flow yet. The register file
-stopped in detailed routing in its first attempt, and the level unit (on
-the merged RTL) was stopped in the optimization passes of detailed
-routing, after a first pass that left 8,703 violations. The TI-ADC,
-adaptation and monitor units at 16 symbols, the FFE's and the engine's own
-levels (with the slice and step abstracts as macros), the window, the early
-DFE and the detector's own level have not been run. The 16-symbol top
-(about 944,000 cells) does not fit the build machine.
+The FFE slice and the trellis step are laid out as blocks (wires on M2 to
+M5 under a power ring), so that the FFE and the Viterbi engine take their
+abstracts as macros. The other units have no layout with this flow yet. The
+engine with its 48 step macros failed detailed placement with a 2 um macro
+halo, and its run with a 10 um halo and a 35 % core has no figure yet
+The FFE with its 144 slice macros has not been run with the
+settings that fixed its elaboration. The register file stopped in detailed
+routing in its first attempt, and the level unit in the optimization passes
+of detailed routing after a first pass that left 8,703 violations. The
+TI-ADC, adaptation and monitor units at 16 symbols, the window, the early
+DFE (with its slicer and prefix cell as macros) and the detector's own level
+have not been run. The loop filter's row is from before its NRZ change and
+this release's acquisition changes, and the sequencer's from before the
+timeout clear. The 16-symbol top (about 944,000 cells) does not fit the
+build machine.
 
 `make gate` synthesizes the whole top for ASAP7, runs the reset check from
 X in Icarus with the platform's cell models and the project's own model of
