@@ -234,7 +234,7 @@ The FFE slice and the trellis step are laid out as blocks (wires on M2 to
 M5 under a power ring), so that the FFE and the Viterbi engine take their
 abstracts as macros. The other units have no layout with this flow yet. The
 engine with its 48 step macros failed detailed placement with a 2 um macro
-halo, and its run with a 10 um halo and a 35 % core has no figure yet
+halo, and its run with a 10 um halo and a 35 % core has no figure yet.
 The FFE with its 144 slice macros has not been run with the
 settings that fixed its elaboration. The register file stopped in detailed
 routing in its first attempt, and the level unit in the optimization passes
