@@ -254,7 +254,9 @@ the platform's (`dv/gate/README.md`). Both checks pass at the 16-symbol
 reduced build and at the small build (16 symbols, one ADC slice,
 `MLSE_BLOCK = 16`), on netlists of the RTL before this release's
 acquisition changes (`gate-tests`). The reset check ran in one `make gate`
-run and the closed loop with `GATE_STEPS=top` on the same netlist.
+run and the closed loop with `GATE_STEPS=top` on the same netlist. On the
+release RTL the small build's netlist (526,719 cells) passes the reset check
+again, 400 edges with no unknown control output (`make gate`).
 
 | Step | Small build | Reduced build |
 | --- | --- | --- |
