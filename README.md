@@ -91,6 +91,7 @@ review in `doc/design_review.rst`. The software register header is
 | `make tb-detect-ber SEED=1` | the detection measurement: dfe1 and mlse BER against SNR on the long channel |
 | `make tb-nrz-acquire BUILD_SIZE=reduced` | NRZ acquisition in 24 runs against its bound |
 | `make tb-long-seeds` | long-channel bring-up over 3 seeds |
+| `make tb-reach-matrix BUILD_SIZE=reduced` | every mode on the short, mid and long channels at +/-200 ppm from the bring-up writes alone, against the lock point (`make reach MODE=... CHANNEL=... PPM=...` for one case) |
 | `make synth` | each unit synthesized alone at full size for ASAP7 and timed at 2,604 ps (`UNIT=<name>` for one), and the lane's sum (`make synth-lane`) |
 | `make pnr UNIT=seq` | one unit through the OpenROAD flow, with the routing and timing checks at both corners |
 | `make gate` | the small build's netlist from X in Icarus, and one closed-loop test on it (`GATE_SIZE=reduced` for the reduced build) |
