@@ -127,7 +127,9 @@ sub-units as macros (`doc/synthesis.rst`).
 This is not yet release 1.0. Every feature of the first release is in the
 RTL, every unit meets 2,604 ps at full size before placement, and the
 gate-level netlist of the 16-symbol reduced build leaves reset from X with
-every control output known and passes a closed-loop `top_acquire`. The
+every control output known and passes a closed-loop `top_acquire`, on the
+RTL before this release's acquisition changes, and the small build's
+netlist passes both on the release RTL. The
 release waits on the layouts: `make pnr` has not yet laid out every unit
 with the current flow (`pnr-partial` in `dv/known_issues.txt`). The known
 issues also list a frequency step beyond the operating conditions of
@@ -256,8 +258,11 @@ reduced build and at the small build (16 symbols, one ADC slice,
 `MLSE_BLOCK = 16`), on netlists of the RTL before this release's
 acquisition changes (`gate-tests`). The reset check ran in one `make gate`
 run and the closed loop with `GATE_STEPS=top` on the same netlist. On the
-release RTL the small build's netlist (526,719 cells) passes the reset check
-again, 400 edges with no unknown control output (`make gate`).
+release RTL the small build's netlist (526,719 cells) passes both again: the
+reset check, 400 edges with no unknown control output (`make gate`), and
+`top_acquire` on the netlist, lock at 348,464 UI with no bit error, 12
+passed, 0 failed (`GATE_STEPS=top`, Verilator 524 s at 9.0 GB). The reduced
+build's netlist has not been made again from the release RTL.
 
 | Step | Small build | Reduced build |
 | --- | --- | --- |
