@@ -125,19 +125,20 @@ sub-units as macros (`doc/synthesis.rst`).
 ## Status
 
 This is not yet release 1.0. Every feature of the first release is in the
-RTL, every unit meets 2,604 ps at full size before placement, and the
-gate-level netlist of the 16-symbol reduced build leaves reset from X with
-every control output known and passes a closed-loop `top_acquire`, on the
-RTL before this release's acquisition changes, and the small build's
-netlist passes both on the release RTL. The
-release waits on the layouts: `make pnr` has not yet laid out every unit
-with the current flow (`pnr-partial` in `dv/known_issues.txt`). The known
-issues also list a frequency step beyond the operating conditions of
-`doc/interface.rst` that reaches the PCS as slipped data (`pi_wrap_full`),
-symbol errors that `ts_relock` counts outside its checked windows and that
-are not traced yet (`ts_relock-unchecked-errors`), and a lane in the
-26.5625 GBd modes that settles late of the cursor when only the bring-up
-writes are made (`reach`).
+RTL, and every unit meets 2,604 ps at full size before placement. The
+gate-level netlist leaves reset from X with every control output known and
+passes a closed-loop `top_acquire`. The small build's netlist passes both on
+the release RTL, and the 16-symbol reduced build's netlist passed both on
+the RTL before this release's acquisition changes.
+
+The release waits on the layouts, because `make pnr` has not yet laid out
+every unit with the current flow (`pnr-partial` in `dv/known_issues.txt`).
+The known issues also list three other items. A frequency step beyond the
+operating conditions of `doc/interface.rst` reaches the PCS as slipped data
+(`pi_wrap_full`). `ts_relock` counts symbol errors outside its checked
+windows, and their cause is not traced yet (`ts_relock-unchecked-errors`).
+In the 26.5625 GBd modes, a lane brought up by the bring-up writes alone
+settles late of the cursor (`reach`).
 
 ## Measured results
 
