@@ -40,7 +40,9 @@ s57-60  ``hrx_out``     precode inversion, Gray decode, NRZ packing, PCS registe
 The final decisions come 52 cycles after the early ones because that is what
 the Viterbi engines need (a cycle for the next block's look-ahead, 12 warm-up,
 24 decided and 12 look-ahead steps at one add-compare-select per stage, and
-the best-state select). The FFE adaptation engine (``hrx_adapt``) and the
+the best-state select), plus one pad register and the final select by the
+block's detect setting. The reduced build's engines have 32 steps, so it pads
+with 17 registers and keeps the same 52. The FFE adaptation engine (``hrx_adapt``) and the
 monitor (``hrx_mon``) sit off the data path. The engine writes the FFE's
 staged coefficient bank once a round of 32 cycles, and the monitor reads the
 FFE output, the decisions, the errors and the PCS port.

@@ -112,9 +112,11 @@ exercises the failing case, the last column says so.
        read after both and compared with the model) and the ``hist_clearing``
        status of every ``unit_mon`` case. ``unit_csr`` reads ``HIST_DATA``
        during a sweep and expects PSLVERR. ``mon_hist_snr`` clears and reads
-       the histograms at the top level. The gate-level check of ``make gate``
+       the histograms at the top level. The reset check of ``make gate``
        reads ``HIST_DATA`` during the sweep after reset from unknown values and
-       expects PSLVERR, but it has not run to the end. No test reads the
+       expects PSLVERR. It passes on the small build's netlist of the release
+       RTL, and the reduced build's netlist has not been made again from
+       that RTL (``dv/gate/README.md``). No test reads the
        histograms after a lane reset in mid-traffic, because the unit tests
        reset only at the start and ``reset_lane`` does not read them.
    * - 10

@@ -896,6 +896,9 @@ Assertion              Rule
 ``a_step_gear``        ``f_step`` is zero outside ``FREQ``
 ``a_kick_gear``        ``k_step`` is zero outside ``FREQ`` and while the loop is held
 ``a_kick_size``        ``k_step`` is 0, or 2^25 in ``pam4_53g`` and 2^24 at 26.5625 GBd
+``a_nrz_open_phase``   in ``FREQ`` in ``nrz_26g`` the phase advances by ``freq`` and the kick
+                       only, with no proportional step
+``a_nrz_open_freq``    ``i_step`` is zero in ``FREQ`` in ``nrz_26g``
 ``a_slow_open_freq``   ``i_step`` is zero in ``FREQ`` at 26.5625 GBd
 ``a_freq_max``         an overflowing sum leaves ``freq`` at 2^23 - 1
 ``a_freq_min``         an underflowing sum leaves ``freq`` at -2^23

@@ -43,7 +43,8 @@ adc_sample->| tiadc  |-->|  ffe  |-->| mlse: early DFE  |-->|  out  |--> pcs_dat
 - Loop-unrolled 1-tap DFE with a slicer mode at the same latency, 16
   adapted branch targets with level nonlinearity, and every block sliced
   with the table form of its own configuration.
-- 4-state MLSE: per block, SYMBOLS / 24 sliding-block Viterbi engines with
+- 4-state MLSE: per block, SYMBOLS / MLSE_BLOCK sliding-block Viterbi
+  engines (six of 24 symbols in the full build, two of 8 in the reduced one) with
   12 warm-up and 12 look-ahead symbols, register-exchange survivors, 11-bit
   modulo path metrics, windows kept inside one configuration epoch, a
   low-confidence flag per symbol, and a clock gate that runs the engines only
@@ -78,7 +79,7 @@ review in `doc/design_review.rst`. The software register header is
 | Command | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds and the small gate-level build, and the register header |
-| `make test` | every unit test at 144 and 16 symbols, then the short top-level runs |
+| `make test` | every unit test at 144 and 16 symbols, and beside them the CI's top-level runs, each at the size `dv/tb/tb.mk` gives it |
 | `make test COVERAGE=1` then `make coverage` | the same runs instrumented, then line, branch and cover-point coverage against 90 % |
 | `make elab` | Yosys reads each build and finds no latch, loop, undriven or multiply driven net |
 | `make test TEST=unit_ffe` | one unit test |

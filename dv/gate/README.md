@@ -135,9 +135,10 @@ run.
 
 ## Results
 
-Both netlists were synthesized from the same revision and measured on the
-shared build machine (8 cores, 24 GB) with `/usr/bin/time` around each tool,
-while other builds and a layout run were going. The first four rows come
+Both netlists were synthesized from the same revision, the RTL before this
+release's acquisition changes, and measured on the shared build machine
+(8 cores, 24 GB) with `/usr/bin/time` around each tool, while other builds
+and a layout run were going. The first four rows come
 from `make gate GATE_SIZE=<size>` run up to the reset check, and the others
 from `make gate GATE_SIZE=<size> GATE_STEPS=top GATE_NETLIST=<that netlist>`,
 whose own peak is Verilator's.
@@ -165,6 +166,12 @@ the same counts. At each size every result line is the same as in RTL
 from each other in the FFE taps and the PPM readout). That is what we expect
 from a netlist that matches the RTL cycle for cycle, because the stimulus
 depends only on the seed.
+
+On the release RTL the small build's netlist (526,719 cells) passes both
+checks again: the reset check in `make gate`, and `top_acquire` with
+`GATE_STEPS=top`, lock at 348,464 UI with no bit error and 12 passed, 0
+failed. The reduced build's netlist has not been made again from the release
+RTL.
 
 Two earlier builds of the small netlist passed the same test. With the cell
 models as Yosys writes them, one assignment per gate, Verilator peaked at
