@@ -265,10 +265,11 @@ Test                What it checks
 
 We ran ``detect_ber`` with ``make tb-detect-ber SEED=<n>`` at both sizes
 for seeds 1 to 3, with the start-tap preset of ``doc/units/ffe.rst``, the
-full build compiled with ``TB_OPT=-O1``. Seed 1 was run again at both sizes
-on the release RTL, after the acquisition changes of this release (the
-26.5625 GBd FREQ rules, sparse blocks and the timeout). Seeds 2 and 3 are
-from the RTL before them and were not run again. Only seed 1 reaches the
+full build compiled with ``TB_OPT=-O1``. Every run in the table is on the
+release RTL, after the acquisition changes of this release (the
+26.5625 GBd FREQ rules, sparse blocks and the timeout). At 144 symbols
+seeds 2 and 3 give the same figures as on the RTL before those changes, and
+at 16 symbols their gains are 0.01 and 0.03 dB lower. Only seed 1 reaches the
 target, by 0.01 and 0.02 dB, which is well inside the spread between seeds. The reference model predicts 0.95 dB
 (``doc/model.rst``).
 
@@ -279,8 +280,8 @@ Build                                                  Seed  mlse at 1e-4  dfe1 
 ``make tb-detect-ber BUILD_SIZE=full SEED=2``          2     19.02 dB      19.82 dB      0.80 dB
 ``make tb-detect-ber BUILD_SIZE=full SEED=3``          3     18.95 dB      19.79 dB      0.84 dB
 ``make tb-detect-ber BUILD_SIZE=reduced``              1     18.89 dB      19.91 dB      1.02 dB
-``make tb-detect-ber BUILD_SIZE=reduced SEED=2``       2     18.97 dB      19.84 dB      0.87 dB
-``make tb-detect-ber BUILD_SIZE=reduced SEED=3``       3     18.92 dB      19.85 dB      0.93 dB
+``make tb-detect-ber BUILD_SIZE=reduced SEED=2``       2     18.97 dB      19.82 dB      0.86 dB
+``make tb-detect-ber BUILD_SIZE=reduced SEED=3``       3     18.96 dB      19.86 dB      0.90 dB
 =====================================================  ====  ============  ============  =======
 
 At 144 symbols in seed 1 the points were 2.27e-4 and 7.95e-5 for mlse at
