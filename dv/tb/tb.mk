@@ -196,7 +196,7 @@ tb-reach-matrix: $(TB_BIN)
 # symbols per SNR point, the SNR at BER 1e-4 of each and their difference
 tb-detect-ber: $(TB_BIN)
 	@mkdir -p $(TB_DIR)/logs
-	@log=$(TB_DIR)/logs/detect_ber.log; echo "detect_ber running, log in $$log"; \
+	@log=$(TB_DIR)/logs/detect_ber_seed$(or $(SEED),1).log; echo "detect_ber running, log in $$log"; \
 	$(TB_RUN) +TEST=detect_ber +WATCHDOG=$(or $(WATCHDOG),20000000) \
 		$(filter-out +WATCHDOG=%,$(TB_PLUSARGS)) \
 		$(if $(BER_START_DFE1),+BER_START_DFE1=$(BER_START_DFE1)) \
