@@ -18,6 +18,8 @@ TB_TESTS_ADAPT := adapt_converge commit_tables
 TB_TESTS_MON := mon_prbs_los mon_hist_snr mon_bringup
 TB_TESTS_LONG := long_bringup
 TB_TESTS += $(TB_TESTS_MLSE) $(TB_TESTS_ADAPT) $(TB_TESTS_MON) $(TB_TESTS_LONG)
+TB_TESTS_REVIEW := hist_after_reset eye_long_dwell
+TB_TESTS += $(TB_TESTS_REVIEW)
 
 # Sizes in CI. Tests that measure a target run at 144 symbols, where the
 # targets are defined. Every other test checks behaviour that does not depend
