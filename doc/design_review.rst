@@ -116,9 +116,11 @@ exercises the failing case, the last column says so.
        reads ``HIST_DATA`` during the sweep after reset from unknown values and
        expects PSLVERR. It passes on the small build's netlist of the release
        RTL, and the reduced build's netlist has not been made again from
-       that RTL (``dv/gate/README.md``). No test reads the
-       histograms after a lane reset in mid-traffic, because the unit tests
-       reset only at the start and ``reset_lane`` does not read them.
+       that RTL (``dv/gate/README.md``). ``hist_after_reset`` resets the
+       lane in traffic at 16 symbols, reads ``HIST_DATA`` in every eighth
+       cycle of the sweep and in its last one and expects PSLVERR each time,
+       then finds every bin it read before the reset empty until relock and
+       holding no more than the samples taken since the new lock after it.
    * - 10
      - Viterbi at 384 MHz. One add-compare-select step takes about 2.3 ns,
        so two per stage do not fit.
@@ -157,9 +159,13 @@ exercises the failing case, the last column says so.
        at zero offset between bursts, so the drift stays bounded.
      - ``unit_seq`` case ``climb_eye`` for the burst schedule, and
        ``mon_bringup``, whose dwells of 1,024 blocks run in bursts of 128 at
-       +100 ppm with no symbol lost or gained. No test runs a dwell long
-       enough to drift a whole UI, so the slip that the bursts prevent is
-       not shown.
+       +100 ppm with no symbol lost or gained. ``eye_long_dwell`` runs a
+       dwell of at least 7,000 blocks at 16 symbols while the transmitter
+       ramps 18.75 ppm away from the frequency the loop holds, which a loop
+       held for the whole dwell would turn into more than a UI of drift
+       (1.444 UI in ``make eye_long_dwell BUILD_SIZE=reduced``). No symbol
+       may be lost or gained, ``pcs_valid`` must stay high and the lane must
+       stay locked.
    * - 14
      - ``adc_valid`` low for 1,000 cycles while locked, or a mode switch.
        A counter that advances per valid block misses 144,000 UI, and

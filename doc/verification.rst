@@ -706,6 +706,81 @@ Run                                         Result
 
 The ``mon_prbs_los`` figure predates the post-burst hold of ``hrx_lf``.
 
+Design-review tests
+~~~~~~~~~~~~~~~~~~~
+
+Two cases of ``doc/design_review.rst`` need a lane reset in traffic or a scan
+far longer than the unit tests run, so they are tested at the top level in
+``dv/tb/hrx_tb_tests_review.svh``. The file ends with their
+``HRX_TB_TEST`` lines, and their names are in ``TB_TESTS_REVIEW``. Both run
+in CI at 16 symbols in a few seconds each.
+
+====================  ==========================================================================
+Test                  What it checks
+====================  ==========================================================================
+``hist_after_reset``  Row 9. After lock the histograms are cleared and collect for 24,000
+                      cycles, and the bins of each level within 8 sigma and 8 bins of the
+                      model's mean are read and compared with the model as in
+                      ``mon_hist_snr``. ``rst_n`` then falls for 8 cycles with the signal on.
+                      Counting from the first cycle out of lane reset as sweep cycle 0,
+                      HIST_DATA is read in sweep cycles 0, 8 to 248 in steps of 8, and 255,
+                      and every read must end with PSLVERR, zero data and one wait state.
+                      HIST_CTRL must read 1 between them and 0 in cycle 258, and a HIST_DATA
+                      read in cycle 262 must return 0 without PSLVERR after three or four
+                      wait states. Every bin read before the reset must then read 0 while
+                      the lane is still climbing. After relock, 200 cycles of checked data
+                      and 6,000 cycles of collection, the bins are read again and compared
+                      with the model, and their sum must lie between 98 % of one sample per
+                      two cycles from the lock interrupt to the end of the collection and
+                      one per two cycles up to the last read plus 8.
+``eye_long_dwell``    Row 13. After lock the test reads the frequency the loop holds
+                      (CDR_PPM) and commits a scan at EYE_PI_OFFSET +20 and EYE_LVL_OFFSET 24
+                      with bursts of 128 blocks. From the commit on, the transmitter ramps at
+                      12 ppm/us by ``300 / SYMBOLS`` ppm (18.75 ppm at 16 symbols) away from
+                      the held frequency, or the other way where that would pass 200 ppm,
+                      and stays there. The dwell is 7,000 blocks, or a quarter more
+                      than the blocks in which a loop held from the commit would drift one UI
+                      if that is longer. The test prints that block count and the drift over
+                      the dwell and over the whole scan. The scan must complete with EYE_COUNT
+                      equal to the dwell times SYMBOLS and the lane in LOCKED. After
+                      ``(LF + 1) * 2^LW`` cycles of checked data (2,048 at 16 symbols) the
+                      scoreboard must show no slipped symbol, no new alignment, no unaligned
+                      block and the same offset, ``pcs_valid`` must not have fallen since the
+                      scan began, and STATUS must still show lock. Bit errors during the
+                      bursts are allowed and printed.
+====================  ==========================================================================
+
+The level comparison of ``hist_after_reset`` uses the share, mean and
+spread tolerances of the monitor tests, so it runs in the PAM4 modes only.
+The printed drift of ``eye_long_dwell`` is worked out from the ramp the test
+drives and the CDR_PPM reading, so it shows that the stimulus is strong
+enough and is not a check of the design. Each burst sees about 0.04 UI of
+it (``300e-6`` UI per block over 128 blocks), which the gaps pull back.
+
+We ran each test once against a copy of the RTL outside the repository
+with a fault planted for it. With the sweep flag of ``hrx_mon_hist`` reset
+to 0, so that no sweep follows a lane reset, ``hist_after_reset`` failed 5
+checks (the PSLVERR reads, HIST_CTRL, the first read after the sweep, the
+empty bins and the sum after relock). With ``cdr_hold`` of ``hrx_seq`` high
+through the gaps of a scan as well as the bursts, ``eye_long_dwell``
+failed its stream check with 47 slipped symbols counted by the
+scoreboard, while ``pcs_valid`` stayed high and the lane stayed locked.
+
+==================================================  =========================================================
+Run                                                 Result
+==================================================  =========================================================
+``make hist_after_reset BUILD_SIZE=reduced``        32 checks passed in 4.1 s. 33 HIST_DATA reads in sweep
+                                                    cycles 0 to 255 all PSLVERR, 274 bins empty after the
+                                                    sweep, 3,771 samples in 289 bins after relock against
+                                                    a bound of 4,629 (12,627 before the reset)
+``make eye_long_dwell BUILD_SIZE=reduced``          11 checks passed in 2.4 s. Dwell of 7,263 blocks, one UI
+                                                    of held drift after 5,811 blocks, -1.444 UI over the
+                                                    dwell and -3.682 UI over the scan, no slip
+==================================================  =========================================================
+
+Both tests also pass with ``SEED=2`` and ``SEED=3``, where ``eye_long_dwell``
+ramps the other way in seed 2 and chooses dwells of 7,000 and 7,216 blocks.
+
 CI runs
 -------
 
@@ -738,8 +813,8 @@ Test                      144     16       Reason
 ``mode_switch``                   yes      restart and relock across a mode change
 ``ui_pause``                      yes      UI counter and relock over a pause of ``adc_valid``
 ``reach_pam4_26g_short``          yes      ``reach`` in pam4_26g on the short reach at +200 ppm
-other tests                       yes      the rest of ``TB_TESTS_MLSE``, ``TB_TESTS_ADAPT`` and
-                                           ``TB_TESTS_MON``
+other tests                       yes      the rest of ``TB_TESTS_MLSE``, ``TB_TESTS_ADAPT``,
+                                           ``TB_TESTS_MON`` and ``TB_TESTS_REVIEW``
 ========================  ======  =======  ========================================================
 
 Build and run times
