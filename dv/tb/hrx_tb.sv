@@ -150,6 +150,18 @@ module hrx_tb
     int lvl_offset,
     real phase
   );
+  import "DPI-C" function void hrx_tb_eye_target(
+    int index,
+    int value
+  );
+  import "DPI-C" function real hrx_tb_large_fraction(
+    int  magnitude,
+    real phase
+  );
+  import "DPI-C" function real hrx_tb_eye_chain_fraction(
+    int  lvl_offset,
+    real phase
+  );
   import "DPI-C" function int hrx_tb_assert_errors();
   import "DPI-C" function void hrx_tb_exit(int code);
 

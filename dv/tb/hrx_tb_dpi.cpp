@@ -2,7 +2,10 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <map>
 #include <string>
+#include <tuple>
+#include <utility>
 #include <vector>
 
 #include "hrx_tb_model.h"
@@ -57,6 +60,10 @@ Scoreboard board;
 hrx_tb::Controls pending_controls;
 std::vector<double> phase_errors;
 int tap_values[24];
+
+// Chain figures per phase, offset and magnitude, dropped whenever the taps,
+// the table or the channel settings change
+std::map<std::tuple<long, int, int>, std::pair<double, double>> chain_cache;
 
 int get_bit(const svBitVecVal *vector, int index) {
   return (vector[index >> 5] >> (index & 31)) & 1;
@@ -187,7 +194,10 @@ int hrx_tb_load_channel(const char *path, int slow) {
   return lane().load_channel(path, slow != 0) ? 1 : 0;
 }
 
-void hrx_tb_set(const char *name, double value) { lane().set_real(name, value); }
+void hrx_tb_set(const char *name, double value) {
+  lane().set_real(name, value);
+  chain_cache.clear();
+}
 
 double hrx_tb_ppm() { return lane().ppm; }
 
@@ -440,7 +450,10 @@ int hrx_tb_block_rate(long long cycle) {
 }
 
 // FFE output of the model at a data-relative phase in symbol periods
-void hrx_tb_ffe_tap(int index, int value) { lane().set_ffe_tap(index, value); }
+void hrx_tb_ffe_tap(int index, int value) {
+  lane().set_ffe_tap(index, value);
+  chain_cache.clear();
+}
 
 double hrx_tb_ffe_level_mean(int level, double phase) { return lane().ffe_level_mean(level, phase); }
 
@@ -451,9 +464,35 @@ double hrx_tb_ffe_level_sigma(int level, double phase) {
 double hrx_tb_ffe_snr_db(double phase) { return lane().ffe_snr_db(phase); }
 
 static int eye_thresholds[12];
+static int eye_targets[16];
 
 void hrx_tb_eye_threshold(int index, int value) {
   if (index >= 0 && index < 12) eye_thresholds[index] = value;
+  chain_cache.clear();
+}
+
+void hrx_tb_eye_target(int index, int value) {
+  if (index >= 0 && index < 16) eye_targets[index] = value;
+  chain_cache.clear();
+}
+
+static std::pair<double, double> chain_figures(int magnitude, int lvl_offset, double phase) {
+  auto key = std::make_tuple(std::lround(phase * 2048.0), magnitude, lvl_offset);
+  auto found = chain_cache.find(key);
+  if (found != chain_cache.end()) return found->second;
+  std::pair<double, double> figures;
+  lane().chain_fractions(eye_thresholds, eye_targets, magnitude, lvl_offset, phase,
+                         &figures.first, &figures.second);
+  chain_cache[key] = figures;
+  return figures;
+}
+
+double hrx_tb_large_fraction(int magnitude, double phase) {
+  return chain_figures(magnitude, 0, phase).first;
+}
+
+double hrx_tb_eye_chain_fraction(int lvl_offset, double phase) {
+  return chain_figures(0, lvl_offset, phase).second;
 }
 
 double hrx_tb_eye_fraction(int lvl_offset, double phase) {

@@ -657,4 +657,35 @@ double Lane::eye_fraction(const int *thresholds, int lvl_offset, double phase) {
   return errors / double(run.output.size());
 }
 
+// The same outputs through the early DFE's chain, each symbol sliced under
+// the previous decision rather than the true previous level, because at an
+// eye-scan offset the decisions are often wrong. Gives the share of symbols
+// whose error against the target of (decision, previous decision) exceeds
+// magnitude LSB, as the lock monitor counts them, and the share that the
+// second slicer with its thresholds moved by lvl_offset LSB decides
+// differently. Targets and thresholds are in quarter LSB.
+void Lane::chain_fractions(const int *thresholds, const int *targets, int magnitude,
+                           int lvl_offset, double phase, double *large, double *eye) {
+  const FfeRun &run = ffe_run(phase);
+  double large_count = 0.0;
+  double eye_count = 0.0;
+  int previous = run.previous.empty() ? 0 : run.previous[0];
+  for (size_t n = 0; n < run.output.size(); n++) {
+    int y4 = 4 * run.output[n];
+    int base = 3 * previous;
+    int decision = 0;
+    int moved = 0;
+    for (int j = 0; j < 3; j++) {
+      decision += y4 >= thresholds[base + j];
+      moved += y4 >= thresholds[base + j] + 4 * lvl_offset;
+    }
+    int error = y4 - targets[4 * decision + previous];
+    large_count += error > 4 * magnitude || error < -4 * magnitude;
+    eye_count += decision != moved;
+    previous = decision;
+  }
+  *large = large_count / double(run.output.size());
+  *eye = eye_count / double(run.output.size());
+}
+
 }  // namespace hrx_tb

@@ -103,6 +103,8 @@ class Lane {
   double ffe_level_sigma(int level, double phase);
   double ffe_snr_db(double phase);
   double eye_fraction(const int *thresholds, int lvl_offset, double phase);
+  void chain_fractions(const int *thresholds, const int *targets, int magnitude, int lvl_offset,
+                       double phase, double *large, double *eye);
 
   int symbols = kMaxSymbols;
   int slices = kMaxSlices;
