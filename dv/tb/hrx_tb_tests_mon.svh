@@ -386,12 +386,451 @@ task automatic test_mon_bringup();
         pcs_falls - falls_before));
 endtask
 
+// Eye scan whose bursts carry far more large errors than a lock-monitor
+// window may hold, on a locked lane
+localparam logic [11:0] EyeAddrLockLimit = 12'h084;
+localparam logic [11:0] EyeAddrSymerr = 12'h518;
+localparam logic [11:0] EyeAddrTrimLive = 12'h400;
+localparam int EyeBurst = 64;
+localparam int EyeDwell = 2048;
+localparam int EyePiOffset = 48;
+localparam int EyeLvlOffset = 12;
+localparam int EyeStepCodes = 4;
+localparam int EyeNearCodes = 4;
+// The FFE history and the early DFE's carried decision reach back two
+// blocks at 16 symbols, and we allow two more for error propagation
+localparam int EyeFfeSpan = 4;
+localparam int EyeStateCount = 24 + 16 + 12 + ADC_SLICES;
+
+// Per-cycle record of a scan, index i is cycle eye_record_start + i: the
+// model's data phase of the block on adc_sample, and pcs_valid and the
+// scoreboard's bit errors of the block on the PCS port
+real eye_record_phase[$];
+bit eye_record_valid[$];
+int eye_record_errors[$];
+longint eye_record_start;
+bit eye_recording;
+
+task automatic eye_record();
+  real errors_last;
+  real errors_now;
+  eye_record_phase.delete();
+  eye_record_valid.delete();
+  eye_record_errors.delete();
+  errors_last = hrx_sb_stat("errors");
+  @(negedge clk);
+  eye_record_start = cycle;
+  while (eye_recording) begin
+    // Past the testbench's own falling-edge work for this cycle
+    #1;
+    errors_now = hrx_sb_stat("errors");
+    eye_record_phase.push_back(hrx_tb_block_phase(cycle));
+    eye_record_valid.push_back(pcs_valid);
+    eye_record_errors.push_back(int'(errors_now - errors_last));
+    errors_last = errors_now;
+    @(negedge clk);
+  end
+endtask
+
+// Taps, targets, thresholds and trims as applied
+task automatic eye_read_state(output int state[EyeStateCount]);
+  logic [31:0] value;
+  for (int j = 0; j < 24; j++) begin
+    apb_read(AddrFfeTapLive + 12'(4 * j), value);
+    state[j] = $signed(value);
+  end
+  for (int i = 0; i < 16; i++) begin
+    apb_read(AdaptAddrTargetLive + 12'(4 * i), value);
+    state[24+i] = $signed(value);
+  end
+  for (int i = 0; i < 12; i++) begin
+    apb_read(MonAddrThrLive + 12'(4 * i), value);
+    state[40+i] = $signed(value);
+  end
+  for (int s = 0; s < ADC_SLICES; s++) begin
+    apb_read(EyeAddrTrimLive + 12'(4 * s), value);
+    state[52+s] = int'(value[21:0]);
+  end
+endtask
+
+function automatic real eye_offset_codes(input int index, input real base);
+  return mon_wrap(eye_record_phase[index] - base) * 128.0;
+endfunction
+
+function automatic real eye_quantized(input real phase);
+  return $floor(phase * 512.0 + 0.5) / 512.0;
+endfunction
+
+// One scan. The lane must stay locked through it and the PCS stream must
+// keep every symbol, with clean data wherever the phase is the normal one.
+task automatic eye_lock_scan(input string name, input int pi_offset, input int lvl_offset,
+                             input int window, input int lock_limit, input int err_mag);
+  logic [31:0] value;
+  logic [31:0] status;
+  logic [31:0] eye_errors;
+  logic [31:0] eye_symbols;
+  int state_first[EyeStateCount];
+  int state_last[EyeStateCount];
+  int state_changes;
+  int scan_cycles;
+  int bursts;
+  int ramp_limit;
+  longint commit_cycle;
+  longint poll_cycle;
+  longint eye_first;
+  longint locked_again;
+  longint snapshot_next;
+  longint snapshot_when[$];
+  longint snapshot_count[$];
+  bit first_read;
+  bit last_read;
+  int bad_states;
+  int lock_low;
+  int active_high;
+  int active_low;
+  real base;
+  real errors_before;
+  real alignments_before;
+  real unaligned_before;
+  real offset_before;
+  real slips_before;
+  int falls_before;
+  real model_large[$];
+  real window_sum;
+  real window_min;
+  real window_max;
+  int symerr_min;
+  int symerr_max;
+  int burst_start[$];
+  int bursts_timed;
+  real worst_last;
+  real worst_back;
+  int scan_end;
+  real expected_eye;
+  int counted;
+  int normal_blocks;
+  int normal_errors;
+  int offset_blocks;
+  int offset_errors;
+  int valid_low;
+  bit normal;
+  real limit;
+
+  scan_cycles = EyeDwell + EyeDwell / EyeBurst * EyeBurst;
+  bursts = EyeDwell / EyeBurst;
+  ramp_limit = (pi_offset < 0 ? -pi_offset : pi_offset) / (int'(HRX_CFG_DEFAULT.cdr.slew) - 1) + 2;
+
+  // The offsets go in with eye_en at 0, because the loop filter takes its
+  // offset from a copy that loads a few cycles after the sequencer has
+  // started the scan. Committed together, the first burst would begin at
+  // the offset of the scan before.
+  apb_write(MonAddrEyePiOffset, 32'(pi_offset) & 32'h7F);
+  apb_write(MonAddrEyeLvlOffset, 32'(lvl_offset) & 32'hFF);
+  apb_write(MonAddrEyeCtrl, 32'h0);
+  mon_commit();
+  mon_model_taps();
+  for (int i = 0; i < 16; i++) begin
+    apb_read(AdaptAddrTargetLive + 12'(4 * i), value);
+    hrx_tb_eye_target(i, $signed(value));
+  end
+  mon_wait_phase(64, base);
+  apb_write(AddrIrqStatus, 32'h7F);
+  errors_before = hrx_sb_stat("errors");
+  alignments_before = hrx_sb_stat("alignments");
+  unaligned_before = hrx_sb_stat("unaligned");
+  offset_before = hrx_sb_stat("offset");
+  slips_before = hrx_sb_stat("slips");
+  falls_before = pcs_falls;
+
+  eye_first = -1;
+  locked_again = -1;
+  first_read = 1'b0;
+  last_read = 1'b0;
+  bad_states = 0;
+  lock_low = 0;
+  active_high = 0;
+  active_low = 0;
+  eye_recording = 1'b1;
+  fork
+    eye_record();
+    begin
+      apb_write(MonAddrEyeCtrl, 32'(EyeDwell) << 16 | 32'(EyeBurst) << 8 | 32'h1);
+      apb_write(AddrCommit, 32'h1);
+      commit_cycle = cycle;
+
+      // STATUS is polled throughout. A snapshot of the counters every window
+      // and the adapted state near both ends of the scan go in between.
+      while (cycle - commit_cycle < scan_cycles + 400 &&
+             (locked_again < 0 || cycle < locked_again + 100)) begin
+        if (eye_first >= 0 && locked_again < 0 && cycle + 240 < eye_first + scan_cycles) begin
+          if (!first_read && cycle >= eye_first + 64) begin
+            eye_read_state(state_first);
+            first_read = 1'b1;
+            continue;
+          end
+          if (!last_read && cycle >= eye_first + scan_cycles - 320) begin
+            eye_read_state(state_last);
+            last_read = 1'b1;
+            continue;
+          end
+          if (cycle + 3 >= snapshot_next) begin
+            // Snapshots exactly a window apart
+            while (cycle < snapshot_next) @(negedge clk);
+            apb_write(MonAddrCntCtrl, 32'h1);
+            snapshot_when.push_back(apb_done_cycle);
+            apb_read(EyeAddrSymerr, value);
+            snapshot_count.push_back(longint'(value));
+            snapshot_next += longint'(1) << window;
+            continue;
+          end
+        end
+        apb_read(AddrStatus, status);
+        poll_cycle = apb_done_cycle - 1;
+        if (status[11:8] == 4'(HRX_SEQ_EYE)) begin
+          if (eye_first < 0) begin
+            eye_first = poll_cycle;
+            snapshot_next = eye_first + 16;
+          end
+          if (locked_again >= 0) bad_states++;
+          if (status[6]) active_high++;
+          else active_low++;
+        end else if (status[11:8] == 4'(HRX_SEQ_LOCKED)) begin
+          if (eye_first >= 0 && locked_again < 0) locked_again = poll_cycle;
+          if (status[6]) bad_states++;
+        end else begin
+          bad_states++;
+        end
+        if (!status[0]) lock_low++;
+      end
+      eye_recording = 1'b0;
+    end
+  join
+
+  // Lane state through and after the scan
+  check(eye_first >= 0 && locked_again >= 0, {name, "_ran"}, $sformatf(
+        "EYE first seen %0d cycles after the commit, LOCKED again %0d cycles later",
+        eye_first - commit_cycle, locked_again - eye_first));
+  check(locked_again - eye_first >= scan_cycles - 3 && locked_again - eye_first <= scan_cycles + 3,
+        {name, "_length"}, $sformatf(
+        "%0d cycles in EYE by the STATUS polls (3 cycles apart), schedule %0d", locked_again -
+        eye_first, scan_cycles));
+  check(bad_states == 0 && lock_low == 0 && active_high > 0 && active_low > 0, {name, "_status"},
+        $sformatf({"%0d polls in a state other than EYE then LOCKED, %0d with lock low, ",
+                   "eye_active high in %0d and low in %0d polls of EYE"}, bad_states, lock_low,
+                  active_high, active_low));
+  apb_read(AddrIrqStatus, value);
+  check(value[MonIrqEyeDone] && value[IrqLock] == 1'b0 && value[IrqLol] == 1'b0 &&
+        value[IrqLos] == 1'b0 && value[IrqTimeout] == 1'b0, {name, "_irq"}, $sformatf(
+        "IRQ_STATUS 0x%02h, eye_done must be set and lock, lol, los and timeout clear", value[6:0]));
+  check(irq_rise_cycle >= locked_again + 6 && irq_rise_cycle <= locked_again + 11, {name,
+        "_done_time"}, $sformatf(
+        "irq rose %0d cycles after LOCKED was first polled, expected 6 to 11",
+        irq_rise_cycle - locked_again));
+  apb_read(AddrStatus, status);
+  check(status[0] && status[11:8] == 4'(HRX_SEQ_LOCKED) && !status[6] && !status[4], {name,
+        "_locked"}, $sformatf("STATUS 0x%08h", status));
+  apb_write(AddrIrqStatus, 32'h1 << MonIrqEyeDone);
+
+  // Adaptation frozen between the two reads
+  state_changes = 0;
+  for (int k = 0; k < EyeStateCount; k++) state_changes += state_first[k] != state_last[k];
+  check(first_read && last_read && state_changes == 0, {name, "_frozen"}, $sformatf(
+        "%0d of %0d taps, targets, thresholds and trims changed between cycles 64 and %0d of the scan",
+        state_changes, EyeStateCount, scan_cycles - 320));
+
+  // Bursts as the model's phase shows them. Tracking moves the code by a
+  // code or so per block, and a burst starts with a step of nearly the slew
+  // towards the offset, in the first counted block. The offset must still
+  // be there in the last counted block and be gone ramp_limit blocks later.
+  bursts_timed = 0;
+  for (int i = 1; i < eye_record_phase.size(); i++) begin
+    real step;
+    step = eye_offset_codes(i, base) - eye_offset_codes(i - 1, base);
+    if (pi_offset < 0) step = -step;
+    if (step >= EyeStepCodes && (burst_start.size() == 0 ||
+                                 i >= burst_start[$] + EyeBurst + ramp_limit))
+      burst_start.push_back(i);
+  end
+  worst_last = 0.0;
+  worst_back = 0.0;
+  foreach (burst_start[k]) begin
+    int last;
+    int back;
+    real at_last;
+    real at_back;
+    last = burst_start[k] + EyeBurst - 1;
+    back = last + ramp_limit + 1;
+    if (back >= eye_record_phase.size()) continue;
+    at_last = eye_offset_codes(last, base) - eye_offset_codes(burst_start[k] - 1, base) - pi_offset;
+    at_back = eye_offset_codes(back, base) - eye_offset_codes(burst_start[k] - 1, base);
+    at_last = at_last < 0.0 ? -at_last : at_last;
+    at_back = at_back < 0.0 ? -at_back : at_back;
+    if (at_last > worst_last) worst_last = at_last;
+    if (at_back > worst_back) worst_back = at_back;
+    if (at_last <= EyeNearCodes && at_back <= EyeNearCodes) bursts_timed++;
+  end
+  check(burst_start.size() == bursts && bursts_timed == bursts, {name, "_bursts"}, $sformatf(
+        {"%0d bursts seen in the sampling phase, %0d scheduled. In the last counted block ",
+         "the phase was up to %0.1f codes from %0d, and %0d blocks later up to %0.1f codes ",
+         "from 0, against the block before the burst, limit %0d codes for both"}, burst_start.size(), bursts,
+        worst_last, pi_offset, ramp_limit + 1, worst_back, EyeNearCodes));
+
+  // Large errors per window, by the model and by SYMERR_COUNT
+  for (int i = 0; i < eye_record_phase.size(); i++) begin
+    model_large.push_back(SYMBOLS * hrx_tb_large_fraction(err_mag,
+                                                          eye_quantized(eye_record_phase[i])));
+  end
+  window_min = -1.0;
+  window_max = 0.0;
+  if (burst_start.size() > 0) begin
+    window_sum = 0.0;
+    scan_end = burst_start[$] + EyeBurst + ramp_limit;
+    if (scan_end > eye_record_phase.size()) scan_end = eye_record_phase.size();
+    for (int i = burst_start[0]; i < scan_end; i++) begin
+      window_sum += model_large[i];
+      if (i - burst_start[0] >= (1 << window)) window_sum -= model_large[i-(1<<window)];
+      if (i - burst_start[0] >= (1 << window) - 1) begin
+        if (window_min < 0.0 || window_sum < window_min) window_min = window_sum;
+        if (window_sum > window_max) window_max = window_sum;
+      end
+    end
+  end
+  symerr_min = -1;
+  symerr_max = 0;
+  for (int k = 1; k < snapshot_when.size(); k++) begin
+    int amount;
+    amount = int'(snapshot_count[k] - snapshot_count[k-1]);
+    if (snapshot_when[k] - snapshot_when[k-1] == longint'(1) << window) begin
+      if (symerr_min < 0 || amount < symerr_min) symerr_min = amount;
+      if (amount > symerr_max) symerr_max = amount;
+    end
+  end
+  note($sformatf({"%s: a window of %0d blocks fails with more than %0d large errors. ",
+                  "The model puts %0.0f to %0.0f in every window of the scan, and SYMERR_COUNT ",
+                  "grew by %0d to %0d over windows of the scan"}, name, 1 << window,
+                 lock_limit, window_min, window_max, symerr_min, symerr_max));
+  check(window_min >= 1.5 * (lock_limit + 1), {name, "_model_errors"}, $sformatf(
+        "the model's emptiest window holds %0.0f large errors, at least 1.5 times the %0d of a failing window",
+        window_min, lock_limit + 1));
+  check(symerr_min > lock_limit, {name, "_lane_errors"}, $sformatf(
+        "SYMERR_COUNT grew by at least %0d per window over %0d windows, limit %0d", symerr_min,
+        snapshot_when.size() - 1, lock_limit));
+
+  // EYE_COUNT exact, EYE_ERR against the model's counted blocks
+  apb_read(MonAddrEyeErr, eye_errors);
+  apb_read(MonAddrEyeCount, eye_symbols);
+  check(eye_symbols == EyeDwell * SYMBOLS, {name, "_count"}, $sformatf(
+        "EYE_COUNT %0d, dwell %0d blocks of %0d", eye_symbols, EyeDwell, SYMBOLS));
+  expected_eye = 0.0;
+  counted = 0;
+  foreach (burst_start[k]) begin
+    for (int i = burst_start[k]; i < burst_start[k] + EyeBurst && i < eye_record_phase.size(); i++) begin
+      expected_eye += SYMBOLS * hrx_tb_eye_chain_fraction(lvl_offset,
+                                                           eye_quantized(eye_record_phase[i]));
+      counted++;
+    end
+  end
+  if (lvl_offset == 0) begin
+    // The table is frozen, so the second slicer is the early DFE itself
+    check(eye_errors == 0, {name, "_eye_err"}, $sformatf(
+          "EYE_ERR %0d at level offset 0, the model gives %0.0f", eye_errors, expected_eye));
+  end else begin
+    limit = 0.2 * expected_eye + 3.0 * $sqrt(expected_eye * (1.0 + eye_symbols / 32768.0)) + 2.0;
+    check(real'(eye_errors) - expected_eye <= limit && expected_eye - real'(eye_errors) <= limit &&
+          eye_errors <= eye_symbols, {name, "_eye_err"}, $sformatf(
+          "EYE_ERR %0d of %0d, model %0.0f over %0d blocks, limit %0.0f", eye_errors, eye_symbols,
+          expected_eye, counted, limit));
+  end
+
+  // PCS blocks: valid throughout, clean at the normal phase
+  normal_blocks = 0;
+  normal_errors = 0;
+  offset_blocks = 0;
+  offset_errors = 0;
+  valid_low = 0;
+  for (int i = 0; i < eye_record_valid.size(); i++) begin
+    int input_block;
+    valid_low += !eye_record_valid[i];
+    input_block = i - HRX_LANE_LAT;
+    if (input_block - EyeFfeSpan < 0) continue;
+    normal = 1'b1;
+    foreach (burst_start[k]) begin
+      if (input_block - EyeFfeSpan < burst_start[k] + EyeBurst + ramp_limit &&
+          input_block >= burst_start[k])
+        normal = 1'b0;
+    end
+    if (normal) begin
+      normal_blocks++;
+      normal_errors += eye_record_errors[i];
+    end else begin
+      offset_blocks++;
+      offset_errors += eye_record_errors[i];
+    end
+  end
+  check(valid_low == 0 && pcs_falls == falls_before, {name, "_valid"}, $sformatf(
+        "pcs_valid low in %0d of %0d cycles, %0d falls", valid_low, eye_record_valid.size(),
+        pcs_falls - falls_before));
+  check(normal_blocks > 0 && normal_errors == 0, {name, "_normal_data"}, $sformatf(
+        "%0d bit errors in %0d blocks decided at the normal phase", normal_errors, normal_blocks));
+  check(offset_errors > 0, {name, "_offset_data"}, $sformatf(
+        "%0d bit errors in %0d blocks decided with an offset block in their span", offset_errors,
+        offset_blocks));
+  check(hrx_sb_stat("alignments") == alignments_before &&
+        hrx_sb_stat("unaligned") == unaligned_before && hrx_sb_stat("offset") == offset_before &&
+        hrx_sb_stat("slips") == slips_before, {name, "_stream"}, $sformatf(
+        "%0.0f new alignments, %0.0f unaligned blocks, offset %0.0f to %0.0f, %0.0f slips",
+        hrx_sb_stat("alignments") - alignments_before, hrx_sb_stat("unaligned") - unaligned_before,
+        offset_before, hrx_sb_stat("offset"), hrx_sb_stat("slips") - slips_before));
+endtask
+
+task automatic test_eye_lock_mask();
+  bit locked;
+  longint lock_symbols;
+  logic [31:0] value;
+  int window;
+  int lock_limit;
+  int err_mag;
+
+  acquire(tx_mode, main_position, "eye_lock", locked, lock_symbols);
+  if (!locked) return;
+  run_data(400, "eye_lock_before");
+
+  // The reset lock settings of this build, and the errors a window needs to fail
+  window = int'(HRX_CFG_DEFAULT.seq.lock_window) + GainShift;
+  lock_limit = int'(HRX_CFG_DEFAULT.seq.lock_limit);
+  err_mag = int'(HRX_CFG_DEFAULT.seq.lock_err_mag);
+  apb_read(AddrLockCtrl, value);
+  check(value == {8'h0, 8'(err_mag), 4'h0, HRX_CFG_DEFAULT.seq.lock_fail,
+                  HRX_CFG_DEFAULT.seq.lock_good, 4'(window)}, "eye_lock_ctrl", $sformatf(
+        "LOCK_CTRL 0x%08h, window %0d, fail windows %0d, error magnitude %0d LSB", value, window,
+        HRX_CFG_DEFAULT.seq.lock_fail, err_mag));
+  apb_read(EyeAddrLockLimit, value);
+  check(value == 32'(lock_limit), "eye_lock_limit", $sformatf("LOCK_LIMIT %0d", value));
+  note($sformatf({"a window of %0d blocks (%0d symbols) fails with %0d large errors or more, ",
+                  "and %0d failing windows in a row lose lock"}, 1 << window,
+                 (1 << window) * SYMBOLS, lock_limit + 1, HRX_CFG_DEFAULT.seq.lock_fail));
+
+  apb_write(AddrIrqEnable, 32'h1 << MonIrqEyeDone);
+  eye_lock_scan("eye_lock_late", EyePiOffset, 0, window, lock_limit, err_mag);
+  eye_lock_scan("eye_lock_early", -EyePiOffset, EyeLvlOffset, window, lock_limit, err_mag);
+
+  // Long enough after the scans for a monitor that kept their errors to drop lock
+  apb_write(MonAddrEyeCtrl, 32'h0);
+  mon_commit();
+  run_data((int'(HRX_CFG_DEFAULT.seq.lock_fail) + 1) << window, "eye_lock_after");
+  apb_read(AddrIrqStatus, value);
+  check(value[IrqLock] == 1'b0 && value[IrqLol] == 1'b0 && value[IrqLos] == 1'b0 &&
+        value[IrqTimeout] == 1'b0, "eye_lock_after_irq", $sformatf(
+        "IRQ_STATUS 0x%02h, lock, lol, los and timeout must stay clear", value[6:0]));
+endtask
+
 task automatic run_mon_test(input string name, output bit found);
   found = 1'b1;
   case (name)
     "mon_prbs_los": test_mon_prbs_los();
     "mon_hist_snr": test_mon_hist_snr();
     "mon_bringup": test_mon_bringup();
+    "eye_lock_mask": test_eye_lock_mask();
     default: found = 1'b0;
   endcase
 endtask

@@ -15,7 +15,7 @@ TB_TESTS := top_acquire top_sj pi_wrap pi_wrap_ramp single_level los_relock sigd
 # Tests of the detector, the adaptation and the monitor
 TB_TESTS_MLSE := detect_short mlse_fullscale detect_switch
 TB_TESTS_ADAPT := adapt_converge commit_tables
-TB_TESTS_MON := mon_prbs_los mon_hist_snr mon_bringup
+TB_TESTS_MON := mon_prbs_los mon_hist_snr mon_bringup eye_lock_mask
 TB_TESTS_LONG := long_bringup
 TB_TESTS += $(TB_TESTS_MLSE) $(TB_TESTS_ADAPT) $(TB_TESTS_MON) $(TB_TESTS_LONG)
 
