@@ -94,13 +94,19 @@ exercises the failing case, the last column says so.
        the loop holds its P and I updates.
      - ``unit_seq`` (case ``climb_eye`` and the directed scans: lock held,
        adaptation frozen and the loop held in bursts), ``unit_lf`` eye
-       cases, ``unit_mon`` eye case, and ``mon_bringup``, which scans at PI
+       cases, ``unit_mon`` eye case, ``mon_bringup``, which scans at PI
        offsets of 0 and +/-20 and checks that ``pcs_valid`` never falls and
-       no symbol is lost or gained. No test checks a scan with errors above
-       the lock limit. The checked scans of ``unit_seq`` keep the errors
-       below it, its random part has no expected states, and
-       ``mon_bringup`` does not measure them, so a lock monitor left running
-       during the scan would pass every test.
+       no symbol is lost or gained, and ``eye_lock_mask``. That test scans
+       the locked 16-symbol lane at PI offsets of +48 and -48 codes, where
+       every lock-monitor window of the scan holds about 1,700 large errors
+       against the 961 that fail a window (``make eye_lock_mask
+       BUILD_SIZE=reduced``). It checks that the lane stays locked in
+       ``EYE`` and ``LOCKED`` with no loss-of-lock or lock event and
+       ``pcs_valid`` high, that blocks at the normal phase stay clean with
+       no symbol lost or gained, that the taps, targets, thresholds and
+       trims do not move during the scan, and EYE_ERR, EYE_COUNT and
+       eye_done. On a copy of the RTL whose lock monitor also ran in
+       ``EYE`` it failed with a loss of lock in the first scan.
    * - 9
      - Histogram after power-up or lane reset. The RAMs have no reset, so
        the first update reads unknown data and old counts survive a reset.

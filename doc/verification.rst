@@ -607,34 +607,51 @@ clear sweep (PSLVERR), and a lane reset while a read waits.
 The top-level monitor tests are in ``dv/tb/hrx_tb_tests_mon.svh`` and their
 names in ``TB_TESTS_MON``.
 
-================  ===========================================================================
-Test              What it checks
-================  ===========================================================================
-``mon_prbs_los``  The transmitter sends ``PRBS`` (PRBS31 when the knob is 0) and MON_CTRL
-                  selects the same polynomial with raw clear. After lock PRBS_STATUS must show
-                  lock, and between two CNT_CTRL snapshots 400 cycles apart PRBS_BITS must grow
-                  by exactly M bits per cycle between the two writes (2 * SYMBOLS in PAM4,
-                  SYMBOLS in nrz_26g) and PRBS_ERR by the scoreboard's bit errors over the
-                  same stretch. Signal detect and the signal then go away for 160 cycles. The
-                  checker must drop lock, and after the lane relocks the same counts are
-                  checked again.
-``mon_hist_snr``  After lock on the mid channel, with an SNR window of 2^10 blocks, the
-                  histograms are cleared and collect for 24,000 cycles. Each level's mean and
-                  spread, and the SNR register, are compared with the channel model. The
-                  channel SNR then drops by 5 dB and the comparison is repeated after two
-                  whole windows.
-``mon_bringup``   Step 4 of the firmware bring-up on a locked lane. Each point commits
-                  EYE_PI_OFFSET, EYE_LVL_OFFSET and EYE_CTRL (burst 128, dwell 1024 blocks),
-                  waits for the eye_done interrupt and reads EYE_ERR and EYE_COUNT. The
-                  points run vertically at the centre (0, 8, 20, 26, 30 and -26 LSB) and
-                  horizontally at 24 LSB (-20, 0 and +20 codes). Every scan must complete
-                  with EYE_COUNT equal to the dwell times SYMBOLS, and each eye fraction is
-                  compared with the model's. The fractions must rise away from the centre
-                  in both directions. The scoreboard must see no bit error across the scans
-                  at PI offset zero, and no new alignment, no offset change and no fall of
-                  ``pcs_valid`` from before the first scan to after the last. Bursts at a
-                  PI offset may carry bit errors.
-================  ===========================================================================
+=================  ===========================================================================
+Test               What it checks
+=================  ===========================================================================
+``mon_prbs_los``   The transmitter sends ``PRBS`` (PRBS31 when the knob is 0) and MON_CTRL
+                   selects the same polynomial with raw clear. After lock PRBS_STATUS must show
+                   lock, and between two CNT_CTRL snapshots 400 cycles apart PRBS_BITS must grow
+                   by exactly M bits per cycle between the two writes (2 * SYMBOLS in PAM4,
+                   SYMBOLS in nrz_26g) and PRBS_ERR by the scoreboard's bit errors over the
+                   same stretch. Signal detect and the signal then go away for 160 cycles. The
+                   checker must drop lock, and after the lane relocks the same counts are
+                   checked again.
+``mon_hist_snr``   After lock on the mid channel, with an SNR window of 2^10 blocks, the
+                   histograms are cleared and collect for 24,000 cycles. Each level's mean and
+                   spread, and the SNR register, are compared with the channel model. The
+                   channel SNR then drops by 5 dB and the comparison is repeated after two
+                   whole windows.
+``mon_bringup``    Step 4 of the firmware bring-up on a locked lane. Each point commits
+                   EYE_PI_OFFSET, EYE_LVL_OFFSET and EYE_CTRL (burst 128, dwell 1024 blocks),
+                   waits for the eye_done interrupt and reads EYE_ERR and EYE_COUNT. The
+                   points run vertically at the centre (0, 8, 20, 26, 30 and -26 LSB) and
+                   horizontally at 24 LSB (-20, 0 and +20 codes). Every scan must complete
+                   with EYE_COUNT equal to the dwell times SYMBOLS, and each eye fraction is
+                   compared with the model's. The fractions must rise away from the centre
+                   in both directions. The scoreboard must see no bit error across the scans
+                   at PI offset zero, and no new alignment, no offset change and no fall of
+                   ``pcs_valid`` from before the first scan to after the last. Bursts at a
+                   PI offset may carry bit errors.
+``eye_lock_mask``  Two eye scans on the locked lane at PI offsets of +48 and -48 codes, with
+                   level offsets of 0 and 12 LSB (burst 64, dwell 2,048 blocks). Every
+                   lock-monitor window of a scan holds far more large errors than LOCK_LIMIT
+                   allows. The test prints the count that fails a window (LOCK_LIMIT + 1)
+                   beside the counts per window from the model and SYMERR_COUNT. STATUS must
+                   show EYE and then LOCKED with lock high, for the 4,096 cycles of the
+                   schedule within the 3-cycle poll, and IRQ_STATUS must end with eye_done set
+                   no later than 11 cycles after LOCKED and no lock, lol, los or timeout
+                   event. ``pcs_valid`` must stay high, every block decided at the normal
+                   phase must be clean, and the scoreboard must see no new alignment and no
+                   slip. The bursts must bring bit errors to the blocks decided at the offset.
+                   FFE_TAP_LIVE, LVL_TARGET_LIVE, LVL_THR_LIVE and TRIM_LIVE must read the
+                   same near both ends of the scan. EYE_COUNT must be the dwell times SYMBOLS,
+                   and EYE_ERR must be 0 at level offset 0, because the table is frozen and
+                   the second slicer then repeats the early decisions, and must match the
+                   model at 12 LSB. After the scans the lane must keep lock and clean data for
+                   four windows.
+=================  ===========================================================================
 
 The counts of ``mon_prbs_los`` are exact because the checker is locked
 throughout the stretch and ``pcs_valid`` never falls, so every block adds M
@@ -687,6 +704,30 @@ fraction allows both counting errors on three standard errors, and 20 % for
 the first blocks of every burst, which are sampled while the code still
 ramps and are matched to model blocks by phase only.
 
+For ``eye_lock_mask`` the model sends the same outputs through the early
+DFE's chain. Each symbol is sliced under the previous decision and compared
+with the target of its own and the previous decision, as ``hrx_lvl`` counts
+large errors and ``hrx_mon`` counts eye errors. At a large offset many
+decisions are wrong, so the true previous level would give other figures.
+The bursts are found in the model's sampling phase. A burst begins with a
+step of nearly the slew towards the offset, several times what tracking
+moves the code in a block once locked, and its first 64 blocks are the
+counted ones. Against the block before the burst, the phase of the last of
+them must be within 4 codes of the offset, and 9 blocks later within 4 codes
+of zero. A PCS block counts as decided at the normal phase when neither its
+input block nor the four before it lies in a burst or in the 8 blocks after
+it. EYE_ERR at 12 LSB is held to the eye-fraction tolerance above, in
+symbols. The model's emptiest window must hold at least 1.5 times the
+failing count, so that a monitor left running would fail every window of the
+scan.
+
+The test commits the offsets with eye_en at 0 and starts the scan with a
+second commit. ``hrx_lf`` takes ``mon.pi_offset`` from its own copy at s6,
+which loads a few cycles after the sequencer has entered ``EYE`` at s1, so
+when both go in one commit the first burst begins at the offset of the scan
+before. A trial version of ``eye_lock_mask`` that did so saw the first
+burst of the -48 scan start with three blocks at +6, +14 and +22 codes.
+
 The unit results on the working tree at the time of writing were:
 
 ==========================================  ==================================================
@@ -701,6 +742,13 @@ Run                                         Result
                                             over 420 cycles before and after the loss of signal,
                                             PRBS_ERR and the scoreboard both 0, relock after
                                             21,779 cycles
+``make eye_lock_mask BUILD_SIZE=reduced``   40 checks passed. Per window of 512 blocks the
+                                            model gives 1,741 to 1,758 large errors at +48
+                                            codes and 1,690 to 1,728 at -48, SYMERR_COUNT
+                                            1,676 to 1,760, against 961 to fail. EYE_ERR 0 at
+                                            +48 codes and 0 LSB, and 5,529 of 32,768 at -48
+                                            codes and 12 LSB (model 5,498). No bit error in
+                                            1,714 blocks at the normal phase in each scan
 ==========================================  ==================================================
 
 The ``mon_prbs_los`` figure predates the post-burst hold of ``hrx_lf``.
