@@ -175,14 +175,23 @@ task automatic wait_lock(input int limit, output bit locked, output longint lock
 endtask
 
 // Checked traffic: every valid block against the transmitter, no valid drop
+// and no slip. The scoreboard compares each symbol with the one the ADC
+// sampled, so a lost or repeated symbol shows only in its slip count.
 task automatic run_data(input int count, input string name);
   real errors_before;
   real bits_before;
+  real slips_before;
+  real alignments_before;
   int  falls_before;
-  errors_before = hrx_sb_stat("errors");
-  bits_before   = hrx_sb_stat("bits");
-  falls_before  = pcs_falls;
+  errors_before     = hrx_sb_stat("errors");
+  bits_before       = hrx_sb_stat("bits");
+  slips_before      = hrx_sb_stat("slips");
+  alignments_before = hrx_sb_stat("alignments");
+  falls_before      = pcs_falls;
   wait_cycles(count);
+  check(hrx_sb_stat("slips") == slips_before && hrx_sb_stat("alignments") == alignments_before,
+        {name, "_slip"}, $sformatf("%0.0f symbols lost or repeated, %0.0f new alignments",
+        hrx_sb_stat("slips") - slips_before, hrx_sb_stat("alignments") - alignments_before));
   check(hrx_sb_stat("errors") == errors_before && hrx_sb_stat("bits") > bits_before, {name, "_data"
         }, $sformatf(
         "%0.0f bits checked, %0.0f errors, alignment offset %0.0f",
