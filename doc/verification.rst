@@ -108,6 +108,24 @@ from the transmitted levels under the bank the block should have used, so a
 commit of LANE_CTRL changes the expectation at the epoch edge, and every
 block must match one bank completely.
 
+A reconfiguration that restarts the lane (a new MODE or FFE main position,
+as in ``mode_switch`` and ``ts_relock``) is done receiver first. The bring-up
+writes and COMMIT go out while the transmitter keeps its stream, and the
+transmitter starts its new stream only once the restart has dropped
+``pcs_valid``. That fall must come within ``HRX_LANE_LAT + 2`` cycles of the
+COMMIT write, because the restart block is loaded at the next block boundary
+and is invalid when it reaches the port. We switch the transmitter last
+because its new stream starts at a random symbol phase, which is a phase
+step outside the operating conditions of ``doc/interface.rst``. With the
+transmitter first, the valid blocks of the old lock between the step and the
+fall carried errors that the specification does not rule out (up to 84 of
+the 88 such blocks of a reconfiguration in ``ts_relock`` at 16 symbols). The
+scoreboard keeps the old bank until the first block with ``pcs_valid`` low,
+because blocks in flight at the commit finish under the old bank
+(Configuration, shadows and commit). With the new bank taken at the COMMIT
+write, the 4 valid blocks between the write and the fall were counted as
+errors.
+
 Tests
 -----
 
@@ -220,9 +238,30 @@ Test                  What it checks
 ``ts_relock``         ``RELOCKS`` relocks per mode (all three) and main position (``MAIN`` and
                       ``MAIN2``). Arrival time within 2 PI steps of the model, PI_PHASE,
                       the marked block, LATENCY_UI equal to its formula and constant.
+                      Every valid block of the run is checked, not only those of the data
+                      windows, with no bit error, no slip within a lock and no set bit
+                      while ``pcs_valid`` is low (see below).
 ``ui_pause``          ``adc_valid`` low for 1,000 cycles while locked, relock, and a
                       timestamp still within 2 PI steps.
 ====================  ==========================================================================
+
+``ts_relock`` compares every block that ``doc/interface.rst`` promises to be
+correct, which is every block with ``pcs_valid`` high from the first lock to
+the end of the run, and fails on a single bit error among them
+(``ts_relock_all_data``). The rule rests on three sections of that document:
+
+* Operating conditions. The transmitter keeps a static 100 ppm offset while
+  any valid block is sampled, so no symbol may be wrong, lost or repeated
+  within a lock (``ts_relock_no_slip``).
+* Latency. At each loss of signal the signal and ``sigdet_async`` drop
+  together, and the blocks that stay valid for up to 8 cycles were sampled
+  before the drop. While ``pcs_valid`` is low, the data, flags and marker
+  must be zero (``ts_relock_idle_outputs``).
+* Configuration, shadows and commit. At a restart the blocks in flight finish
+  under the old bank, and ``pcs_valid`` stays low until the new lock, which
+  is why the transmitter may switch once it has fallen.
+
+Blocks with ``pcs_valid`` low are the only ones not compared.
 
 Detector tests
 ~~~~~~~~~~~~~~

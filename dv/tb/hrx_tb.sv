@@ -107,6 +107,12 @@ module hrx_tb
     int precode,
     int main_position
   );
+  import "DPI-C" function void hrx_sb_restart_bank(
+    int mode,
+    int gray,
+    int precode,
+    int main_position
+  );
   import "DPI-C" function void hrx_sb_unalign();
   import "DPI-C" function int hrx_sb_block(
     longint cycle,
@@ -252,6 +258,7 @@ module hrx_tb
   bit idle_check_on;
   longint origin_cycle;
   longint apb_done_cycle;
+  longint commit_write_cycle;
   longint sigdet_cycle;
   longint pcs_rise_cycle;
   longint pcs_fall_cycle;

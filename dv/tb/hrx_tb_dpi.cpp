@@ -29,6 +29,8 @@ struct Bank {
 struct Scoreboard {
   Bank bank[2];
   bool alternate = false;
+  Bank restart_bank;
+  bool restart_pending = false;
   bool aligned = false;
   int offset = 0;
   double mean_phase = 0.0;
@@ -239,12 +241,25 @@ void hrx_sb_bank(int slot, int mode, int gray, int precode, int main_position) {
   if (slot == 0) board.alternate = false;
 }
 
+// Bank of a commit that restarts the lane. Blocks in flight at the commit
+// finish under the old bank with pcs_valid high, so the new bank is taken
+// at the first block with pcs_valid low.
+void hrx_sb_restart_bank(int mode, int gray, int precode, int main_position) {
+  board.restart_bank = Bank{mode, gray, precode, main_position};
+  board.restart_pending = true;
+}
+
 void hrx_sb_unalign() { board.aligned = false; }
 
 int hrx_sb_block(long long cycle, int valid, int marker, const svBitVecVal *data,
                  const svBitVecVal *low) {
   int symbols = lane().symbols;
   if (!valid) {
+    if (board.restart_pending) {
+      board.bank[0] = board.restart_bank;
+      board.alternate = false;
+      board.restart_pending = false;
+    }
     int dirty = marker;
     for (int b = 0; b < 2 * symbols; b++) dirty |= get_bit(data, b);
     for (int b = 0; b < symbols; b++) dirty |= get_bit(low, b);
@@ -353,12 +368,13 @@ void hrx_sb_report() {
 }
 
 void hrx_sb_clear() {
-  Bank keep[2] = {board.bank[0], board.bank[1]};
-  bool alternate = board.alternate;
+  Scoreboard keep = board;
   board = Scoreboard{};
-  board.bank[0] = keep[0];
-  board.bank[1] = keep[1];
-  board.alternate = alternate;
+  board.bank[0] = keep.bank[0];
+  board.bank[1] = keep.bank[1];
+  board.alternate = keep.alternate;
+  board.restart_bank = keep.restart_bank;
+  board.restart_pending = keep.restart_pending;
 }
 
 // Sampling phase of every sample of a block, in UIs of the live segment

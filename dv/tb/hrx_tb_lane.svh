@@ -69,8 +69,11 @@ task automatic signal_off();
   hrx_tb_set("signal", 0.0);
 endtask
 
-// Firmware bring-up: mode, detector, precoding, FFE, loop gains, commit
-task automatic bring_up(input int mode, input int detector, input int main, input bit use_precode);
+// Firmware bring-up: mode, detector, precoding, FFE, loop gains, commit.
+// With at_restart set the commit restarts a locked lane, and the scoreboard
+// keeps the old bank until pcs_valid falls.
+task automatic bring_up(input int mode, input int detector, input int main, input bit use_precode,
+                        input bit at_restart = 1'b0);
   int from_file;
   int taps[24];
   logic [31:0] value;
@@ -125,6 +128,7 @@ task automatic bring_up(input int mode, input int detector, input int main, inpu
   apb_write(AddrIrqStatus, 32'h7F);
   apb_write(AddrIrqEnable, 32'h1 << IrqLock);
   apb_write(AddrCommit, 32'h1);
+  commit_write_cycle = apb_done_cycle;
   for (int j = 0; j < 24; j++) programmed_taps[j] = taps[j];
 
   rx_mode = mode;
@@ -132,7 +136,8 @@ task automatic bring_up(input int mode, input int detector, input int main, inpu
   rx_precode = mode == int'(HRX_MODE_NRZ_26G) ? 0 : int'(use_precode);
   rx_gray = gray;
   rx_detect = detector;
-  hrx_sb_bank(0, rx_mode, rx_gray, rx_precode, rx_main);
+  if (at_restart) hrx_sb_restart_bank(rx_mode, rx_gray, rx_precode, rx_main);
+  else hrx_sb_bank(0, rx_mode, rx_gray, rx_precode, rx_main);
   apb_read(AddrStatus, value);
 endtask
 

@@ -2,6 +2,9 @@
 
 localparam int LossReactionCycles = 8;
 localparam int CommitFlightCycles = HRX_LANE_LAT;
+// The restart block is loaded at the block boundary after the COMMIT write
+// and leaves pcs_valid low when it reaches the port
+localparam int RestartDropCycles = CommitFlightCycles + 2;
 
 int wraps_forward;
 int wraps_back;
@@ -102,11 +105,18 @@ task automatic loss_and_relock(input string name, input int gap, output bit lock
   relock(name, int'(watchdog_cycles), locked);
 endtask
 
-// Switches transmitter and receiver to a mode and main position
+// Switches receiver and transmitter to a mode and main position. The lane
+// goes first and the transmitter follows once the restart has dropped
+// pcs_valid. A new transmitter segment starts at a random phase, which is
+// outside the operating conditions, so it must not reach a valid block of
+// the old lock. Blocks in flight at the commit are checked under the old
+// bank.
 task automatic reconfigure(input int mode, input int main, input string name, output bit locked);
+  bring_up(mode, detect, main, precode, 1'b1);
+  while (pcs_valid === 1'b1 && cycle - commit_write_cycle <= RestartDropCycles) @(negedge clk);
+  check(pcs_valid !== 1'b1, {name, "_restart_drop"}, $sformatf(
+        "pcs_valid low %0d cycles after the restarting COMMIT", cycle - commit_write_cycle));
   hrx_tb_segment(mode, gray, precode, prbs);
-  hrx_sb_unalign();
-  bring_up(mode, detect, main, precode);
   relock(name, int'(watchdog_cycles), locked);
 endtask
 
@@ -775,8 +785,28 @@ task automatic test_mode_switch();
   ts_check("mode_switch_ts");
 endtask
 
+// Every valid block of the run, not only those of the data windows. The
+// stimulus stays within the operating conditions of the interface
+// specification whenever pcs_valid can be high, so each such block must be
+// correct, and no symbol may be lost or repeated within a lock.
+task automatic ts_relock_all_data();
+  check(hrx_sb_stat("errors") == 0.0 && hrx_sb_stat("bits") > 0.0, "ts_relock_all_data", $sformatf(
+        "%0.0f bit errors in %0.0f bits of %0.0f valid blocks (%0.0f not aligned) over the run",
+        hrx_sb_stat("errors"), hrx_sb_stat("bits"), hrx_sb_stat("blocks"),
+        hrx_sb_stat("unaligned")));
+  check(hrx_sb_stat("slips") == 0.0, "ts_relock_no_slip", $sformatf(
+        "%0.0f slipped symbols within a lock", hrx_sb_stat("slips")));
+  check(hrx_sb_stat("idle_errors") == 0.0, "ts_relock_idle_outputs", $sformatf(
+        "%0.0f blocks with pcs_valid low carried a set bit", hrx_sb_stat("idle_errors")));
+endtask
+
 // Timestamps over relocks, in each mode and at two main positions
 task automatic test_ts_relock();
+  ts_relock_run();
+  ts_relock_all_data();
+endtask
+
+task automatic ts_relock_run();
   bit locked;
   longint lock_symbols;
   string modes;
