@@ -122,9 +122,10 @@ fall carried errors that the specification does not rule out (up to 84 of
 the 88 such blocks of a reconfiguration in ``ts_relock`` at 16 symbols). The
 scoreboard keeps the old bank until the first block with ``pcs_valid`` low,
 because blocks in flight at the commit finish under the old bank
-(Configuration, shadows and commit). With the new bank taken at the COMMIT
-write, the 4 valid blocks between the write and the fall were counted as
-errors.
+(Configuration, shadows and commit). This holds for ``commit_ffe_main`` as
+well, where the transmitter keeps its stream. With the new bank taken at the
+COMMIT write, the 4 valid blocks between the write and the fall were counted
+as errors.
 
 Tests
 -----
@@ -232,31 +233,30 @@ Test                  What it checks
 ``commit_precode``    PRECODE commits under traffic. Blocks of the old epoch decode without,
                       the new with, and the edge is ``HRX_LANE_LAT`` after the commit.
 ``commit_ffe_main``   A new main position restarts the climb, relocks, and LATENCY_UI
-                      follows the new position.
+                      follows the new position. Every valid block is checked (see below).
 ``mode_switch``       ``FROM`` to ``TO`` under traffic, relock, data in the new mode and a
-                      timestamp.
+                      timestamp. Every valid block is checked (see below).
 ``ts_relock``         ``RELOCKS`` relocks per mode (all three) and main position (``MAIN`` and
                       ``MAIN2``). Arrival time within 2 PI steps of the model, PI_PHASE,
                       the marked block, LATENCY_UI equal to its formula and constant.
-                      Every valid block of the run is checked, not only those of the data
-                      windows, with no bit error, no slip within a lock and no set bit
-                      while ``pcs_valid`` is low (see below).
+                      Every valid block is checked (see below).
 ``ui_pause``          ``adc_valid`` low for 1,000 cycles while locked, relock, and a
                       timestamp still within 2 PI steps.
 ====================  ==========================================================================
 
-``ts_relock`` compares every block that ``doc/interface.rst`` promises to be
-correct, which is every block with ``pcs_valid`` high from the first lock to
-the end of the run, and fails on a single bit error among them
-(``ts_relock_all_data``). The rule rests on three sections of that document:
+``ts_relock``, ``mode_switch`` and ``commit_ffe_main`` compare every block
+that ``doc/interface.rst`` promises to be correct. That is every block with
+``pcs_valid`` high from the first lock to the end of the run, and a single
+bit error among them fails the test (``<test>_all_data``). The rule rests on
+three sections of that document:
 
-* Operating conditions. The transmitter keeps a static 100 ppm offset while
-  any valid block is sampled, so no symbol may be wrong, lost or repeated
-  within a lock (``ts_relock_no_slip``).
-* Latency. At each loss of signal the signal and ``sigdet_async`` drop
+* Operating conditions. The transmitter keeps a static offset (100 ppm by
+  default) while any valid block is sampled, so no symbol may be wrong, lost
+  or repeated within a lock (``<test>_no_slip``).
+* Latency. At a loss of signal the signal and ``sigdet_async`` drop
   together, and the blocks that stay valid for up to 8 cycles were sampled
   before the drop. While ``pcs_valid`` is low, the data, flags and marker
-  must be zero (``ts_relock_idle_outputs``).
+  must be zero (``<test>_idle_outputs``).
 * Configuration, shadows and commit. At a restart the blocks in flight finish
   under the old bank, and ``pcs_valid`` stays low until the new lock, which
   is why the transmitter may switch once it has fallen.

@@ -762,13 +762,14 @@ task automatic test_commit_ffe_main();
   next_main = main_position == 4 ? 7 : 4;
   pcs_fall_cycle = -1;
   hrx_sb_unalign();
-  bring_up(tx_mode, detect, next_main, precode);
+  bring_up(tx_mode, detect, next_main, precode, 1'b1);
   wait_cycles(HRX_LANE_LAT + 8);
   check(pcs_fall_cycle >= 0, "commit_ffe_main_restart", "pcs_valid fell after the FFE_MAIN commit");
   relock("commit_ffe_main", int'(watchdog_cycles), locked);
   if (!locked) return;
   run_data(200, "commit_ffe_main_after");
   ts_check("commit_ffe_main_ts");
+  check_every_block("commit_ffe_main");
 endtask
 
 task automatic test_mode_switch();
@@ -783,27 +784,28 @@ task automatic test_mode_switch();
   if (!locked) return;
   run_data(data_cycles, "mode_switch_after");
   ts_check("mode_switch_ts");
+  check_every_block("mode_switch");
 endtask
 
 // Every valid block of the run, not only those of the data windows. The
 // stimulus stays within the operating conditions of the interface
 // specification whenever pcs_valid can be high, so each such block must be
 // correct, and no symbol may be lost or repeated within a lock.
-task automatic ts_relock_all_data();
-  check(hrx_sb_stat("errors") == 0.0 && hrx_sb_stat("bits") > 0.0, "ts_relock_all_data", $sformatf(
+task automatic check_every_block(input string name);
+  check(hrx_sb_stat("errors") == 0.0 && hrx_sb_stat("bits") > 0.0, {name, "_all_data"}, $sformatf(
         "%0.0f bit errors in %0.0f bits of %0.0f valid blocks (%0.0f not aligned) over the run",
         hrx_sb_stat("errors"), hrx_sb_stat("bits"), hrx_sb_stat("blocks"),
         hrx_sb_stat("unaligned")));
-  check(hrx_sb_stat("slips") == 0.0, "ts_relock_no_slip", $sformatf(
+  check(hrx_sb_stat("slips") == 0.0, {name, "_no_slip"}, $sformatf(
         "%0.0f slipped symbols within a lock", hrx_sb_stat("slips")));
-  check(hrx_sb_stat("idle_errors") == 0.0, "ts_relock_idle_outputs", $sformatf(
+  check(hrx_sb_stat("idle_errors") == 0.0, {name, "_idle_outputs"}, $sformatf(
         "%0.0f blocks with pcs_valid low carried a set bit", hrx_sb_stat("idle_errors")));
 endtask
 
 // Timestamps over relocks, in each mode and at two main positions
 task automatic test_ts_relock();
   ts_relock_run();
-  ts_relock_all_data();
+  check_every_block("ts_relock");
 endtask
 
 task automatic ts_relock_run();
