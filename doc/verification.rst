@@ -1035,7 +1035,12 @@ mid, +/-100 and +/-200 ppm, seeds 1 to 3)                          348,464 UI, a
 bring-up writes alone, +200 ppm, seed 1)                           pass
 ``make ts_relock RELOCKS=50 BUILD_SIZE=full``                      306 captures over three modes and main
                                                                    positions 4 and 9, worst arrival error
-                                                                   0.00 PI steps, LATENCY_UI constant, 2,460
+                                                                   0.00 PI steps, LATENCY_UI constant, no bit
+                                                                   error in 9,332,064 bits of 38,834 valid
+                                                                   blocks and no slip, 2,468 checks pass
+``make ts_relock RELOCKS=50 BUILD_SIZE=reduced``                   306 captures, worst arrival error 0.00 PI
+                                                                   steps, no bit error in 1,040,352 bits of
+                                                                   38,954 valid blocks and no slip, 2,468
                                                                    checks pass
 ``make top_acquire BUILD_SIZE=reduced CHANNEL=short PPM=+/-200``   Lock at 348,464 UI, no bit error in 25,696
 (pam4_53g from the start-tap preset)                               bits at either sign
