@@ -108,6 +108,25 @@ from the transmitted levels under the bank the block should have used, so a
 commit of LANE_CTRL changes the expectation at the epoch edge, and every
 block must match one bank completely.
 
+A reconfiguration that restarts the lane (a new MODE or FFE main position,
+as in ``mode_switch`` and ``ts_relock``) is done receiver first. The bring-up
+writes and COMMIT go out while the transmitter keeps its stream, and the
+transmitter starts its new stream only once the restart has dropped
+``pcs_valid``. That fall must come within ``HRX_LANE_LAT + 2`` cycles of the
+COMMIT write, because the restart block is loaded at the next block boundary
+and is invalid when it reaches the port. We switch the transmitter last
+because its new stream starts at a random symbol phase, which is a phase
+step outside the operating conditions of ``doc/interface.rst``. With the
+transmitter first, the valid blocks of the old lock between the step and the
+fall carried errors that the specification does not rule out (up to 84 of
+the 88 such blocks of a reconfiguration in ``ts_relock`` at 16 symbols). The
+scoreboard keeps the old bank until the first block with ``pcs_valid`` low,
+because blocks in flight at the commit finish under the old bank
+(Configuration, shadows and commit). This holds for ``commit_ffe_main`` as
+well, where the transmitter keeps its stream. With the new bank taken at the
+COMMIT write, the 4 valid blocks between the write and the fall were counted
+as errors.
+
 Tests
 -----
 
@@ -216,15 +235,35 @@ Test                  What it checks
 ``commit_precode``    PRECODE commits under traffic. Blocks of the old epoch decode without,
                       the new with, and the edge is ``HRX_LANE_LAT`` after the commit.
 ``commit_ffe_main``   A new main position restarts the climb, relocks, and LATENCY_UI
-                      follows the new position.
+                      follows the new position. Every valid block is checked (see below).
 ``mode_switch``       ``FROM`` to ``TO`` under traffic, relock, data in the new mode and a
-                      timestamp.
+                      timestamp. Every valid block is checked (see below).
 ``ts_relock``         ``RELOCKS`` relocks per mode (all three) and main position (``MAIN`` and
                       ``MAIN2``). Arrival time within 2 PI steps of the model, PI_PHASE,
                       the marked block, LATENCY_UI equal to its formula and constant.
+                      Every valid block is checked (see below).
 ``ui_pause``          ``adc_valid`` low for 1,000 cycles while locked, relock, and a
                       timestamp still within 2 PI steps.
 ====================  ==========================================================================
+
+``ts_relock``, ``mode_switch`` and ``commit_ffe_main`` compare every block
+that ``doc/interface.rst`` promises to be correct. That is every block with
+``pcs_valid`` high from the first lock to the end of the run, and a single
+bit error among them fails the test (``<test>_all_data``). The rule rests on
+three sections of that document:
+
+* Operating conditions. The transmitter keeps a static offset (100 ppm by
+  default) while any valid block is sampled, so no symbol may be wrong, lost
+  or repeated within a lock (``<test>_no_slip``).
+* Latency. At a loss of signal the signal and ``sigdet_async`` drop
+  together, and the blocks that stay valid for up to 8 cycles were sampled
+  before the drop. While ``pcs_valid`` is low, the data, flags and marker
+  must be zero (``<test>_idle_outputs``).
+* Configuration, shadows and commit. At a restart the blocks in flight finish
+  under the old bank, and ``pcs_valid`` stays low until the new lock, which
+  is why the transmitter may switch once it has fallen.
+
+Blocks with ``pcs_valid`` low are the only ones not compared.
 
 Detector tests
 ~~~~~~~~~~~~~~
@@ -1122,7 +1161,12 @@ mid, +/-100 and +/-200 ppm, seeds 1 to 3)                          348,464 UI, a
 bring-up writes alone, +200 ppm, seed 1)                           pass
 ``make ts_relock RELOCKS=50 BUILD_SIZE=full``                      306 captures over three modes and main
                                                                    positions 4 and 9, worst arrival error
-                                                                   0.00 PI steps, LATENCY_UI constant, 2,460
+                                                                   0.00 PI steps, LATENCY_UI constant, no bit
+                                                                   error in 9,332,064 bits of 38,834 valid
+                                                                   blocks and no slip, 2,468 checks pass
+``make ts_relock RELOCKS=50 BUILD_SIZE=reduced``                   306 captures, worst arrival error 0.00 PI
+                                                                   steps, no bit error in 1,040,352 bits of
+                                                                   38,954 valid blocks and no slip, 2,468
                                                                    checks pass
 ``make top_acquire BUILD_SIZE=reduced CHANNEL=short PPM=+/-200``   Lock at 348,464 UI, no bit error in 25,696
 (pam4_53g from the start-tap preset)                               bits at either sign
