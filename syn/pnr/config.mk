@@ -93,7 +93,18 @@ HRX_UTILIZATION_pd = 20
 HRX_UTILIZATION_csr = 25
 HRX_UTILIZATION_mlse_slicer = 25
 HRX_UTILIZATION_mlse_dfe_cell = 25
+
+# The early DFE's 1,041 macros are placed by a script in a grid of symbol
+# tiles, because the macro placer cannot fit them. The core is sized for that
+# grid (629.2 x 448.1 um from the abstracts of today) with the ring margin
+# around it, and the script stops if the grid does not fit.
+ifeq ($(HRX_UNIT),mlse_dfe)
+export MACRO_PLACEMENT_TCL = $(HRX_ROOT)/syn/pnr/mlse_dfe_macros.tcl
+export DIE_AREA = 0 0 636 454
+export CORE_AREA = 2 2 634 452
+else
 export CORE_UTILIZATION = $(or $(HRX_UTILIZATION_$(HRX_UNIT)),50)
+endif
 export PLACE_DENSITY = 0.6
 export CORNER = WC
 export CORNERS = WC BC
