@@ -60,6 +60,15 @@ ifneq ($(filter ffe_slice mlse_step mlse_slicer mlse_dfe_cell,$(HRX_UNIT)),)
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 endif
+
+# Eight prefix cells sit in series on the early DFE's critical path. With the
+# flow's port buffers a cell took 145 ps from port to port, 56 ps of it in its
+# input and output buffer, so the cell is laid out without them and the DFE
+# buffers the nets between cells itself.
+ifeq ($(HRX_UNIT),mlse_dfe_cell)
+export DONT_BUFFER_PORTS = 1
+endif
+
 # The parent's ring (M5 and M6) takes 1.7 um beside the core, more than the
 # default margin of 1 um.
 ifneq ($(HRX_MACROS),)
