@@ -17,7 +17,7 @@ export SYNTH_HIERARCHICAL = 1
 # Unit size: the FFE and detector units at full width, the rest of the lane at
 # 16 symbols. Only the parameters that the unit's top declares are passed.
 HRX_TOP_FILE := $(firstword $(wildcard $(HRX_ROOT)/rtl/*/hrx_$(HRX_UNIT).sv))
-ifneq ($(filter ffe_slice ffe mlse_%,$(HRX_UNIT)),)
+ifneq ($(filter ffe_slice ffe mlse mlse_%,$(HRX_UNIT)),)
 HRX_SIZE := full
 else
 HRX_SIZE := reduced
