@@ -40,6 +40,7 @@ export MACRO_PLACE_HALO = 2 2
 HRX_MACROS_ffe = ffe_slice
 HRX_MACROS_mlse_engine = mlse_step
 HRX_MACROS_mlse_dfe = mlse_slicer mlse_dfe_cell
+HRX_MACROS_mlse = mlse_engine mlse_window mlse_dfe
 HRX_MACROS := $(HRX_MACROS_$(HRX_UNIT))
 
 # The engine sets STEP and MLSE_BLOCK on every step, which the step's
@@ -54,9 +55,10 @@ ADDITIONAL_LEFS += $(foreach macro,$(HRX_MACROS),$(call HRX_ABSTRACT,$(macro)).l
 ADDITIONAL_LIBS += $(foreach macro,$(HRX_MACROS),$(call HRX_ABSTRACT,$(macro))_WC.lib)
 export ADDITIONAL_GDS = $(foreach macro,$(HRX_MACROS),$(dir $(call HRX_ABSTRACT,$(macro)))6_final.gds)
 
-# A sub-unit keeps its wires to M5 under a power ring, so that its parent
-# routes over it on M6 and M7 and connects to its ring from M6.
-ifneq ($(filter ffe_slice mlse_step mlse_slicer mlse_dfe_cell,$(HRX_UNIT)),)
+# A unit that its parent takes as a macro, and that holds no macro itself,
+# keeps its wires to M5 under a power ring, so that its parent routes over it
+# on M6 and M7 and connects to its ring from M6.
+ifneq ($(filter ffe_slice mlse_step mlse_slicer mlse_dfe_cell mlse_window,$(HRX_UNIT)),)
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 endif
@@ -88,6 +90,12 @@ export DETAIL_PLACEMENT_ARGS = -max_displacement {60 60}
 export MACRO_PLACE_HALO = 10 10
 HRX_UTILIZATION_ffe = 35
 HRX_UTILIZATION_mlse_engine = 35
+
+# The detector's level holds few but large macros: six engines of about
+# 618 um square, the early DFE (636 x 454 um) and the window, about 2.6 mm2
+# in all, beside 11,318 um2 of its own cells. At 60 % the core is about
+# 2.1 mm wide, enough for three engines side by side with their halos.
+HRX_UTILIZATION_mlse = 60
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 endif
@@ -98,10 +106,13 @@ endif
 # at 50 %, and the register file 2,040 ports. The DFE slicer has 600 ports on
 # 108 um2 (about 570 positions at 50 %). The prefix cell has only 48, but at
 # 50 % its core would be narrower than the pitch of the block's M5 stripes.
+# The detector window has 12,853 ports on 18,442 um2, which need a core of
+# about 330 um square, and at 14 % it gets about 360 um.
 HRX_UTILIZATION_pd = 20
 HRX_UTILIZATION_csr = 25
 HRX_UTILIZATION_mlse_slicer = 25
 HRX_UTILIZATION_mlse_dfe_cell = 25
+HRX_UTILIZATION_mlse_window = 14
 
 # The early DFE's 1,041 macros are placed by a script in a grid of symbol
 # tiles, because the macro placer cannot fit them. The core is sized for that
