@@ -256,8 +256,8 @@ The units of the lane (``tiadc``, ``lvl``, ``pd``, ``lf``, ``seq``, ``csr``,
 parameters of ``rtl/hrx_reduced.f`` (``SYMBOLS = 16``, ``ADC_SLICES = 16``,
 ``MLSE_BLOCK = 8``). The FFE and the detector are laid out at full width
 unit by unit (``ffe_slice``, ``ffe``, ``mlse_step``, ``mlse_engine``,
-``mlse_window``, ``mlse_dfe`` at 144 symbols and ``mlse``), with the
-parameters of ``rtl/hrx_full.f``. Only the parameters that the unit's top
+``mlse_window``, ``mlse_slicer``, ``mlse_dfe_cell``, ``mlse_dfe`` at 144
+symbols and ``mlse``), with the parameters of ``rtl/hrx_full.f``. Only the parameters that the unit's top
 declares are passed to it.
 
 The constraints are the 2,604 ps clock, and on every data port a maximum
@@ -281,7 +281,9 @@ the abstract (LEF and a Liberty model per corner) that the flow's
 ``generate_abstract`` writes from the sub-unit's own routed layout.
 ``syn/pnr.sh`` writes the abstract of every unit it lays out, and the parent
 reads it from the same build folder, so the sub-unit must be laid out
-first. The monitor's RAMs are the only other macros:
+first. The detector's level also takes its window and early DFE as
+macros, although neither is repeated (see Detector level below). The
+monitor's RAMs are the only other macros:
 
 ===============  ===================================================
 Unit             Macros
@@ -289,15 +291,18 @@ Unit             Macros
 ``ffe``          144 of ``ffe_slice``
 ``mlse_engine``  48 of ``mlse_step``
 ``mlse_dfe``     144 of ``mlse_slicer``, 897 of ``mlse_dfe_cell``
+``mlse``         6 of ``mlse_engine``, ``mlse_window``, ``mlse_dfe``
 ``mon``          4 of ``fakeram7_256x32``
 ===============  ===================================================
 
 The trellis steps of an engine differ only in how many survivor positions
 they keep (the ``STEP`` parameter), and their ports are the same. Every step
 is therefore placed as the abstract of the default step, the last written
-position, which keeps all 24 positions and is the largest. A sub-unit
-routes on M2 to M5 inside a power ring, so that the parent routes over it
-on M6 and M7 and connects its own grid to the ring from M6.
+position, which keeps all 24 positions and is the largest. A macro that
+holds no macro itself (the FFE slice, the trellis step, the DFE slicer and
+prefix cell, and the window) routes on M2 to M5 inside a power ring, so
+that the parent routes over it on M6 and M7 and connects its own grid to
+the ring from M6.
 
 The parent's sources leave out the RTL of its macros, so that each instance
 binds to the Liberty cell of the abstract. Blackboxed from the RTL instead,
@@ -305,7 +310,9 @@ every instance carried the module's local parameters and genvars, which the
 cell does not have, and elaboration failed. The engine sets ``STEP`` and
 ``MLSE_BLOCK`` on every step, so slang is told to accept parameter overrides
 that the step's cell lacks (``-Wno-undefined-param-override``, in the
-engine's run only).
+engine's run only). The early DFE sets ``HYPOTHESES`` and ``BOUND_W`` on
+its slicers and cells, and its synthesis in the flow passed without that
+option.
 
 A parent needs more room around its macros than a unit of standard cells:
 
@@ -329,10 +336,118 @@ between them, and detailed placement failed on 14 of these. Resumed from
 the same placement with the longer reach, detailed placement ran for 14
 minutes without finishing and was stopped.
 
-The detector's own level (``mlse``) would take the engines, the window and
-the early DFE as macros in the same way. None of the three has a routed
-layout yet, so the flow stops at once with a message naming the missing
-abstract.
+Early DFE
+~~~~~~~~~
+
+The early DFE (``mlse_dfe``) holds 144 slicers and 897 prefix cells, 1,041
+macros in all, beside 12,984 cells (1,783 um2) of its own. The slicer's
+abstract is 25.51 um square, because its 600 ports need the edge of a core
+at 25 %, and the prefix cell's is 6.21 um square. The flow's macro placer
+cannot take them. With the 10 um halo and a core at 50 % (510 um square)
+it stopped after 8 s with ``MPL-0065`` (the movable cells do not fit in the
+macro placement area), and a 10 um halo around a 6.21 um cell would take
+about 18 times the cell's area anyway.
+
+The macros are placed instead by ``syn/pnr/mlse_dfe_macros.tcl``, which the
+flow sources as ``MACRO_PLACEMENT_TCL`` just before its macro placer. We
+give every symbol a tile: the slicer, and to its right the symbol's prefix
+cells in two columns of four, levels 0 to 3 going up and 4 to 7 coming
+down, so the chain of one symbol stays inside its tile. The cells are 2 um
+apart, and a 6 um channel runs between the slicer and its cells and around
+every tile. The 144 tiles (51.93 x 36.84 um) form 12 rows of 12 in a
+serpentine, so that symbol 12 sits above symbol 11 where the first row
+turns. Every macro is fixed, and the macro placer then reports that no
+macro is left to place. The core (631.9 x 449.8 um in a die of 636 x 454 um)
+is set for this grid of 629.2 x 448.1 um, and the script stops with a
+message if the grid does not fit, for example after an abstract has grown.
+
+No row is kept within 2 um of a macro, so each 6 um channel keeps 2 um of
+rows. That leaves 81,657 um2 of rows for the DFE's own 1,783 um2 of cells
+and 2,183 um2 of tap and end cells, which is room for the buffers of the
+nets between the tiles. ``check_power_grid`` found every shape of VDD and
+VSS connected after the power grid step, which also warned 900 times that
+it removed vias and 364 times that it could not place one between M5 and
+M6 where the parent's stripes meet the rings of the macros. The engine's
+floorplan gave 275 warnings of the first kind.
+
+The prefix cell is laid out without the flow's port buffers
+(``DONT_BUFFER_PORTS``). Eight cells lie in series on the DFE's critical
+path, and with the buffers each took 145 ps from port to port, of which
+56 ps were the input and output buffer. Without them the DFE's own
+resizer buffers the nets between the cells where their length needs it.
+
+The DFE was run only to the end of the floorplan (``floorplan``, which
+includes macro placement, tap cells and the power grid), each time alone
+on 2 cores in a build folder of its own, reading the abstracts of the
+slicer and the prefix cell from the shared build folder:
+
+=============================  ================  ==========  ===========  ============
+Trial                          Macro placement   Wall time   Peak memory  Repair slack
+=============================  ================  ==========  ===========  ============
+Macro placer, core at 50 %     failed after 8 s  5 min 23 s  0.5 GB       -1,284 ps
+Tiles, buffered prefix cell    fixed, 9 s        7 min 39 s  1.1 GB       -1,284 ps
+Tiles, unbuffered prefix cell  fixed, 8 s        8 min 36 s  1.1 GB       -1,021 ps
+=============================  ================  ==========  ===========  ============
+
+Wall time and peak memory are those of ``/usr/bin/time`` around the make
+command. The first and third trials include synthesis (about 40 s), the
+second does not. Of the floorplan step, about 220 s went to the flow's setup
+repair before placement. That repair sees the nets without wires and
+without buffers, so its slack is not a result. In the first two trials its
+worst path ran from ``ffe_mlse_side_s3`` through the table select, a net of
+432 loads that is not yet buffered (1,271 ps), one slicer (424 ps)
+and eight prefix cells (148 ps each) to ``mlse_pd_dec_s4``. In the third
+it took the same way through one slicer and seven unbuffered cells (for
+symbol 127), which took 86 to 163 ps each under the wire-load model,
+depending on their fanout.
+
+The full flow of the DFE has not been run. Two things are open. The table
+and the bounds (568 bits) reach every slicer, which makes 568 nets of 144
+macro pins each across the whole grid. The s3 to s4 path crosses eight
+levels of cells whose wires span up to 128 symbols, about 800 um in this
+grid, and whether it meets 2,604 ps is not known before placement.
+
+Detector level
+~~~~~~~~~~~~~~
+
+The detector's level (``mlse``) takes its six engines, its window and its
+early DFE as macros (``HRX_MACROS_mlse``), beside its own 32,372 cells
+(11,318 um2), which are mostly the decision delay line. It is laid out at
+full width like its macros. Before this, the size rule of the configuration
+matched ``mlse_*`` only, so ``mlse`` itself would have been laid out at 16
+symbols around macros of 144.
+
+The core is at 60 %. The macros come to about 2.6 mm2: six engines of about
+618 um square (the engine's floorplan at 35 %), the DFE of 636 x 454 um and
+the window. At 60 % the core is about 2.1 mm wide, which holds two rows of
+three engines with their 10 um halos, and the DFE and the window beside
+them.
+
+The window holds no macro, so it is laid out as a block inside a power ring
+with its wires on M2 to M5. Its 12,853 ports need about 1,325 um of edge at
+9.7 pin positions per um, so its core is at 14 % (about 360 um square)
+instead of 50 %.
+
+None of the three macros has a routed layout yet, so ``mlse`` has not been
+run, and the flow stops at once with a message naming the missing abstract.
+With empty stand-in LEF files in a scratch build folder,
+``make -f $FLOW_HOME/Makefile ... print-<variable>`` showed the settings
+above: ``hrx_mlse`` with ``SYMBOLS`` 144, ``MLSE_BLOCK`` 24 and
+``ACS_PER_STAGE`` 1, the sources without the engine, window and DFE RTL,
+the LEF, WC and BC Liberty and GDS of the three abstracts, the parent's
+power grid, a 2 um margin, the 10 um halo and 60 % utilization.
+
+One problem is known and not solved. The engine and the DFE are parents
+themselves. Each routes up to M7 over its own macros and has its power pins
+on M6, so its abstract will block every layer up to M7. ``mlse`` routes up to
+M7 and connects to its macros between M5 and M6, so as set up it has no
+layer on which to cross the engines and the DFE, and whether its grid can
+reach their pins on M6 is not known. Routing between the macros cannot
+carry the window's target bus either (7,680 bits to each of the six
+engines). Before ``mlse`` can be laid
+out, either the engine and the DFE must leave a layer free above them, or
+``mlse`` must route on M8 and M9, for which the platform's ``setRC.tcl``
+sets no resistance or capacitance.
 
 Hold repair
 ~~~~~~~~~~~
@@ -377,30 +492,39 @@ ASAP7, 2,604 ps, after detailed routing with parasitics from the flow's
 extraction. Cells and area are those of the routed netlist, including the
 clock tree and the hold buffers. Every row was measured with
 ``make pnr UNIT=<unit>`` with one build folder outside the repository,
-on 4 cores, one unit at a time, while other builds shared the machine.
+on 4 cores (the DFE slicer and prefix cell on 2), while other builds
+shared the machine.
 
-=============  ============  ======  ==========  ========  =======  ========  =======  ======  ===  ===========================
-Unit           Size          Cells   Area (um2)  WC setup  WC hold  BC setup  BC hold  Routed  DRC  Command
-=============  ============  ======  ==========  ========  =======  ========  =======  ======  ===  ===========================
-``seq``        no parameter  3,903   432.3       +910.3    +29.2    +1,555.3  +5.9     yes     0    ``make pnr UNIT=seq``
-``lf``         16 symbols    4,933   582.4       +393.8    +21.2    +1,332.9  +3.9     yes     0    ``make pnr UNIT=lf``
-``pd``         16 symbols    1,549   170.4       +1,004.2  +17.2    +1,580.4  +2.8     yes     0    ``make pnr UNIT=pd``
-``out``        16 symbols    3,406   430.9       +1,144.0  +11.6    +1,376.2  +6.3     yes     0    ``make pnr UNIT=out``
-``ffe_slice``  full          13,041  1,499.8     +536.2    +24.5    +1,389.0  +3.0     yes     0    ``make pnr UNIT=ffe_slice``
-``mlse_step``  full          11,901  1,352.1     +420.4    +38.0    +1,319.7  +8.4     yes     0    ``make pnr UNIT=mlse_step``
-=============  ============  ======  ==========  ========  =======  ========  =======  ======  ===  ===========================
+=================  ============  ======  ==========  ========  =======  ========  =======  ======  ===  =================================
+Unit               Size          Cells   Area (um2)  WC setup  WC hold  BC setup  BC hold  Routed  DRC  Command
+=================  ============  ======  ==========  ========  =======  ========  =======  ======  ===  =================================
+``seq``            no parameter  3,903   432.3       +910.3    +29.2    +1,555.3  +5.9     yes     0    ``make pnr UNIT=seq``
+``lf``             16 symbols    4,933   582.4       +393.8    +21.2    +1,332.9  +3.9     yes     0    ``make pnr UNIT=lf``
+``pd``             16 symbols    1,549   170.4       +1,004.2  +17.2    +1,580.4  +2.8     yes     0    ``make pnr UNIT=pd``
+``out``            16 symbols    3,406   430.9       +1,144.0  +11.6    +1,376.2  +6.3     yes     0    ``make pnr UNIT=out``
+``ffe_slice``      full          13,041  1,499.8     +536.2    +24.5    +1,389.0  +3.0     yes     0    ``make pnr UNIT=ffe_slice``
+``mlse_step``      full          11,901  1,352.1     +420.4    +38.0    +1,319.7  +8.4     yes     0    ``make pnr UNIT=mlse_step``
+``mlse_slicer``    no parameter  1,759   175.5       +548.0    +77.8    +1,100.0  +38.0    yes     0    ``make pnr UNIT=mlse_slicer``
+``mlse_dfe_cell``  no parameter  32      4.4         +1,479.0  +26.2    +1,523.7  +12.6    yes     0    ``make pnr UNIT=mlse_dfe_cell``
+=================  ============  ======  ==========  ========  =======  ========  =======  ======  ===  =================================
 
-Slack is in ps. The FFE slice and the trellis step were laid out as blocks
-(M2 to M5 inside their ring), and their abstracts are the macros of the FFE
-and the engine. ``syn/pnr.sh`` printed the fmax of the final report, the
-wall time and the peak memory for these two:
+Slack is in ps. The FFE slice, the trellis step, the DFE slicer and the
+prefix cell were laid out as blocks (M2 to M5 inside their ring), and their
+abstracts are the macros of the FFE, the engine and the early DFE. The
+slicer and the prefix cell have no clock, so their slack and fmax are those
+of the paths from port to port against the virtual clock, with 20 % of the
+period at each end. Clock tree synthesis found no clock net in them and went
+on. ``syn/pnr.sh`` printed the fmax of the final report, the wall time and
+the peak memory for these four:
 
-=============  ==========  =========  ===========
-Unit           fmax (MHz)  Wall time  Peak memory
-=============  ==========  =========  ===========
-``ffe_slice``  483.6       19 min     4.1 GB
-``mlse_step``  458.0       23 min     3.9 GB
-=============  ==========  =========  ===========
+=================  ==========  =========  ===========
+Unit               fmax (MHz)  Wall time  Peak memory
+=================  ==========  =========  ===========
+``ffe_slice``      483.6       19 min     4.1 GB
+``mlse_step``      458.0       23 min     3.9 GB
+``mlse_slicer``    486.4       8 min      1.1 GB
+``mlse_dfe_cell``  888.9       6 min      1.0 GB
+=================  ==========  =========  ===========
 
 The four older rows were measured before the check printed these figures.
 The sequencer has no size parameter, so it is the same at every build size.
@@ -409,12 +533,21 @@ frequency acquisition, and has not been laid out again since. The RTL of
 the other three has not changed since, apart from a package function that
 they do not use.
 
+The prefix cell's row is its second layout, without port buffers. Its first,
+with them, had 80 cells of 7.9 um2, setup slack +1,417.3 ps at WC and
++1,496.3 ps at BC, hold slack +78.8 ps and +38.6 ps, no DRC violation, an
+fmax of 842.6 MHz, 5 min and 0.9 GB. The slicer and both layouts of the cell
+passed the checks at the first attempt. Like the sequencer, the slicer and
+the cell have no size parameter.
+
 The hold slack of every unit rests on the buffers of the uncapped repair
 above. The phase detector and the register file get a larger core
 (``CORE_UTILIZATION`` 20 % and 25 %) because their ports need more pin
 positions than the edge of a core at 50 % has. The first run of the phase
 detector stopped at pin placement for that reason (796 ports, 780
-positions).
+positions). The DFE slicer (600 ports) gets 25 % and the window (12,853
+ports) 14 % for the same reason. The prefix cell gets 25 % so that its core
+is wider than the pitch of its M5 stripes.
 
 The other units have no finished layout with this configuration:
 
@@ -440,15 +573,15 @@ Unit               Size        State
                                stopped in floorplanning to free the machine
                                for the engine
 ``mlse_window``    full        not run, 50,596 cells, about two hours of
-                               routing at the machine's usual rate
-``mlse_slicer``    full        not run
-``mlse_dfe_cell``  full        not run
-``mlse_dfe``       full        not run, needs the abstracts of its slicer and
-                               prefix cell
-``mlse``           full        needs the abstracts of the engine, window and
-                               early DFE
+                               routing at the machine's usual rate, now set
+                               up as a block with its core at 14 %
+``mlse_dfe``       full        floorplan and macro placement only (see Early
+                               DFE), the full flow not run
+``mlse``           full        set up and not run, needs the abstracts of the
+                               engine, window and early DFE and a way to
+                               route over them (see Detector level)
 =================  ==========  ==================================================
 
 The register file's and the level unit's rows are from their first runs.
-The level unit's run was on the RTL it has now, and the early DFE's RTL has
-had no layout run.
+The level unit's run was on the RTL it has now, and so were the layouts of
+the DFE slicer and prefix cell.
