@@ -88,6 +88,8 @@ export DETAIL_PLACEMENT_ARGS = -max_displacement {60 60}
 # channels of 16 um of rows for the buffers of the nets between macros, and
 # a core at 35 % leaves room for that halo.
 export MACRO_PLACE_HALO = 10 10
+export MACRO_ROWS_HALO_X = 2
+export MACRO_ROWS_HALO_Y = 2
 HRX_UTILIZATION_ffe = 35
 HRX_UTILIZATION_mlse_engine = 35
 
@@ -96,8 +98,6 @@ HRX_UTILIZATION_mlse_engine = 35
 # in all, beside 11,318 um2 of its own cells. At 60 % the core is about
 # 2.1 mm wide, enough for three engines side by side with their halos.
 HRX_UTILIZATION_mlse = 60
-export MACRO_ROWS_HALO_X = 2
-export MACRO_ROWS_HALO_Y = 2
 endif
 
 # Units with more ports than pin positions on the edge of a core at 50 %.
@@ -116,7 +116,7 @@ HRX_UTILIZATION_mlse_window = 14
 
 # The early DFE's 1,041 macros are placed by a script in a grid of symbol
 # tiles, because the macro placer cannot fit them. The core is sized for that
-# grid (629.2 x 448.1 um from the abstracts of today) with the ring margin
+# grid (629.2 x 448.1 um with the current abstracts) and the ring margin
 # around it, and the script stops if the grid does not fit.
 ifeq ($(HRX_UNIT),mlse_dfe)
 export MACRO_PLACEMENT_TCL = $(HRX_ROOT)/syn/pnr/mlse_dfe_macros.tcl

@@ -1,11 +1,4 @@
 # Early DFE macros in a grid of symbol tiles
-#
-# A tile holds the slicer of one symbol and, to its right, that symbol's
-# prefix cells in two columns of four. Levels 0 to 3 go up the first column
-# and 4 to 7 come down the second, so the chain of a symbol stays in its own
-# tile. The tiles run in a serpentine over the rows, which keeps symbol k next
-# to symbol k - 1 where a row turns. The rtl_macro_placer that follows finds
-# every macro fixed and leaves it in place.
 
 set channel 6.0
 set cell_gap 2.0
@@ -77,7 +70,8 @@ if { $grid_width > $core_width || $grid_height > $core_height } {
 set grid_x [expr { [$core xMin] + ($core_width - $grid_width) / 2 + $channel }]
 set grid_y [expr { [$core yMin] + ($core_height - $grid_height) / 2 + $channel }]
 
-# Origins snap to the site grid of the rows, so that the rows are cut cleanly
+# Origins snap to the site grid so that the rows are cut cleanly. The macro
+# placer that runs next leaves fixed macros where they are.
 proc place_macro { inst x y } {
   set core [[ord::get_db_block] getCoreArea]
   set site_width [$::site getWidth]
@@ -89,6 +83,9 @@ proc place_macro { inst x y } {
   $inst setPlacementStatus FIRM
 }
 
+# A tile holds the slicer and, to its right, the prefix cells of one symbol,
+# levels 0 to 3 going up and 4 to 7 coming down. The rows of tiles run in a
+# serpentine, so symbol k stays next to symbol k - 1 where a row turns.
 set placed 0
 dict for {symbol slicer} $slicers {
   set row [expr { $symbol / $columns }]
