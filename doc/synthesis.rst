@@ -492,8 +492,8 @@ ASAP7, 2,604 ps, after detailed routing with parasitics from the flow's
 extraction. Cells and area are those of the routed netlist, including the
 clock tree and the hold buffers. Every row was measured with
 ``make pnr UNIT=<unit>`` with one build folder outside the repository,
-on 4 cores (the DFE slicer and prefix cell on 2), while other builds
-shared the machine.
+on 4 cores (the DFE slicer and prefix cell on 2), one unit at a time,
+while other builds shared the machine.
 
 =================  ============  ======  ==========  ========  =======  ========  =======  ======  ===  =================================
 Unit               Size          Cells   Area (um2)  WC setup  WC hold  BC setup  BC hold  Routed  DRC  Command
