@@ -83,6 +83,10 @@ export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 endif
 
+# The level unit's first routing at 50 % left 8,703 violations in the sign
+# trees' wiring, so its core is opened to 35 %.
+HRX_UTILIZATION_lvl = 35
+
 # Units with more ports than pin positions on the edge of a core at 50 %.
 # The edge holds about 9.7 positions per um (two tracks apart on M4 and M5).
 # The phase detector has 796 ports on 168 um2 of cells, with 780 positions
