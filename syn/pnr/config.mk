@@ -100,6 +100,10 @@ HRX_UTILIZATION_mlse_engine = 35
 HRX_UTILIZATION_mlse = 60
 endif
 
+# The level unit's first routing at 50 % left 8,703 violations in the sign
+# trees' wiring, so its core is opened to 35 %.
+HRX_UTILIZATION_lvl = 35
+
 # Units with more ports than pin positions on the edge of a core at 50 %.
 # The edge holds about 9.7 positions per um (two tracks apart on M4 and M5).
 # The phase detector has 796 ports on 168 um2 of cells, with 780 positions
