@@ -323,6 +323,7 @@ task automatic test_mon_bringup();
   longint lock_symbols;
   real errors_before;
   real alignments_before;
+  real slips_before;
   real unaligned_before;
   real offset_before;
   int falls_before;
@@ -341,6 +342,7 @@ task automatic test_mon_bringup();
   run_data(400, "mon_bringup_before");
   errors_before = hrx_sb_stat("errors");
   alignments_before = hrx_sb_stat("alignments");
+  slips_before = hrx_sb_stat("slips");
   unaligned_before = hrx_sb_stat("unaligned");
   offset_before = hrx_sb_stat("offset");
   falls_before = pcs_falls;
@@ -379,11 +381,12 @@ task automatic test_mon_bringup();
   // allowed there, but no symbol may be lost or gained
   check(hrx_sb_stat("alignments") == alignments_before &&
         hrx_sb_stat("unaligned") == unaligned_before && hrx_sb_stat("offset") == offset_before &&
-        pcs_falls == falls_before, "mon_bringup_stream", $sformatf(
-        "%0.0f errors, %0.0f alignments, %0.0f unaligned blocks, offset %0.0f to %0.0f, %0d valid falls",
+        hrx_sb_stat("slips") == slips_before && pcs_falls == falls_before, "mon_bringup_stream",
+        $sformatf(
+        "%0.0f errors, %0.0f alignments, %0.0f unaligned blocks, %0.0f slipped symbols, offset %0.0f to %0.0f, %0d valid falls",
         hrx_sb_stat("errors") - errors_before, hrx_sb_stat("alignments") - alignments_before,
-        hrx_sb_stat("unaligned") - unaligned_before, offset_before, hrx_sb_stat("offset"),
-        pcs_falls - falls_before));
+        hrx_sb_stat("unaligned") - unaligned_before, hrx_sb_stat("slips") - slips_before,
+        offset_before, hrx_sb_stat("offset"), pcs_falls - falls_before));
 endtask
 
 // Eye scan whose bursts carry far more large errors than a lock-monitor
