@@ -286,7 +286,8 @@ module hrx_seq
   assign eye_dwell_step = (&eye_dwell_q) ? eye_dwell_q : eye_dwell_q + 1'b1;
   assign eye_part_end = ({1'b0, eye_count_q} + 1'b1) >= {1'b0, cfg_q.burst};
   assign eye_burst_end = eye_part_end || (eye_dwell_step >= cfg_q.dwell);
-  assign eye_scan_done = !eye_burst_q && eye_part_end && (eye_dwell_q >= cfg_q.dwell);
+  assign eye_scan_done = !eye_burst_q && eye_part_end && (|eye_dwell_q) &&
+      (eye_dwell_q >= cfg_q.dwell);
 
   // Next state, in priority order
   always_comb begin
@@ -449,8 +450,12 @@ module hrx_seq
     eye_burst_next = eye_burst_q;
     eye_count_next = eye_count_q;
     eye_dwell_next = eye_dwell_q;
+
+    // A scan opens with a settle gap, not a burst. The other units load
+    // their configuration copies a few cycles after we do, and the gap lets
+    // hrx_lf take the new pi_offset before the first burst asks for it.
     if (state_change) begin
-      eye_burst_next = state_next == HRX_SEQ_EYE;
+      eye_burst_next = 1'b0;
       eye_count_next = '0;
       eye_dwell_next = '0;
     end else if (state_q == HRX_SEQ_EYE) begin
