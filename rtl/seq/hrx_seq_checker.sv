@@ -58,6 +58,15 @@ module hrx_seq_checker
   logic [COUNT_W-1:0] state_age;
   logic [COUNT_W-1:0] state_bound;
   logic state_bounded;
+  logic [COUNT_W-1:0] dwell_blocks;
+  logic [COUNT_W-1:0] burst_blocks;
+  logic [COUNT_W-1:0] scan_cycles;
+
+  // Scan length: leading gap, then n bursts each followed by a gap
+  assign dwell_blocks = at_least_one(COUNT_W'(cfg_dwell));
+  assign burst_blocks = at_least_one(COUNT_W'(cfg_burst));
+  assign scan_cycles = dwell_blocks +
+      ((dwell_blocks + burst_blocks - 1'b1) / burst_blocks + 1'b1) * burst_blocks;
 
   assign state_age = (state_q != state_seen_q || load_seen_q) ? '0 : state_age_q;
 
@@ -71,8 +80,7 @@ module hrx_seq_checker
       HRX_SEQ_ADAPT_LVL, HRX_SEQ_ADAPT_FFE, HRX_SEQ_ADAPT_TGT:
       state_bound = at_least_one(COUNT_W'(cfg_seq.t_adapt));
       HRX_SEQ_DETECT: state_bound = COUNT_W'(16) << cfg_seq.lock_window;
-      HRX_SEQ_EYE:
-      state_bound = 2 * (at_least_one(COUNT_W'(cfg_dwell)) + at_least_one(COUNT_W'(cfg_burst)));
+      HRX_SEQ_EYE: state_bound = scan_cycles;
       HRX_SEQ_WAIT_SD: begin
         state_bounded = watchdog_run_q;
         state_bound   = at_least_one(COUNT_W'(cfg_seq.watchdog));
@@ -108,6 +116,34 @@ module hrx_seq_checker
     end
   end
 
+  // Eye scan seen from the outputs: the gap cycles just before this one
+  // and the burst cycles of the scan so far
+  logic [COUNT_W-1:0] scan_gap_q;
+  logic [COUNT_W-1:0] scan_burst_q;
+  logic scan_load_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_gap_q   <= '0;
+      scan_burst_q <= '0;
+      scan_load_q  <= 1'b0;
+    end else if (state_q != HRX_SEQ_EYE) begin
+      scan_gap_q   <= '0;
+      scan_burst_q <= '0;
+      scan_load_q  <= 1'b0;
+    end else begin
+      scan_load_q <= scan_load_q || cfg_load;
+      if (seq_lane_ctrl.eye_active) begin
+        scan_gap_q <= '0;
+        if (!(&scan_burst_q)) begin
+          scan_burst_q <= scan_burst_q + 1'b1;
+        end
+      end else if (!(&scan_gap_q)) begin
+        scan_gap_q <= scan_gap_q + 1'b1;
+      end
+    end
+  end
+
   // Control and status
   a_lock_state :
   assert property (@(posedge clk) disable iff (!rst_n) seq_lane_ctrl.lock == locked);
@@ -115,6 +151,28 @@ module hrx_seq_checker
   a_eye_burst_only :
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_lane_ctrl.eye_active |-> state_q == HRX_SEQ_EYE && seq_lane_ctrl.cdr_hold);
+
+  // The later units load their copies after us, so a scan must open with a
+  // gap, and every burst and the end of the scan follow a full gap
+  a_eye_opens_with_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == HRX_SEQ_EYE && state_seen_q != HRX_SEQ_EYE |-> !seq_lane_ctrl.eye_active);
+
+  a_eye_gap_before_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_lane_ctrl.eye_active && scan_gap_q != '0 |->
+    scan_gap_q >= at_least_one(COUNT_W'($past(cfg_burst))));
+
+  a_eye_gap_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_csr_status.eye_done_event |-> scan_gap_q >= at_least_one(COUNT_W'($past(cfg_burst))));
+
+  // A completed scan holds the dwell in bursts, exactly when no load came during it
+  a_eye_dwell :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_csr_status.eye_done_event |->
+    scan_burst_q >= at_least_one(COUNT_W'($past(cfg_dwell))) &&
+    (scan_load_q || scan_burst_q == at_least_one(COUNT_W'($past(cfg_dwell)))));
 
   a_status_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
