@@ -71,6 +71,21 @@ def cases():
          150: dict(seq=dict(lock_limit=400))},
         lambda t: 1, lambda t: 1,
         lambda t, rng: int(rng.integers(4, 255)))
+
+    # Scan edges: dwell and burst of 0, one-block bursts and gaps, commits
+    # that change the burst and the dwell mid-scan, and a clear in the
+    # leading gap
+    def scan(burst, dwell):
+        return dict(mon=dict(eye_en=1, burst=burst, dwell=dwell))
+
+    off = dict(mon=dict(eye_en=0))
+    result["eye_schedule"] = build(
+        220, 85,
+        {0: SMALL, 50: scan(0, 0), 58: off, 60: scan(5, 1), 76: off, 78: scan(1, 4),
+         90: off, 92: scan(4, 10), 101: dict(mon=dict(burst=2)), 110: dict(mon=dict(dwell=3)),
+         130: off, 132: scan(3, 6), 134: off, 140: scan(2, 2), 150: off, 152: scan(6, 3),
+         154: dict(mon=dict(burst=1))},
+        lambda t: 1, lambda t: 1, lambda t, rng: 0)
     return result
 
 

@@ -95,7 +95,7 @@ class Seq:
         # Eye scan evaluation
         scan_done = False
         if state == S["EYE"] and not self.burst:
-            scan_done = self.eye_count + 1 >= mon["burst"] and self.dwell >= mon["dwell"]
+            scan_done = self.eye_count + 1 >= mon["burst"] and self.dwell >= max(mon["dwell"], 1)
 
         climbing = state in CLIMB
         locked = state in LOCKED_STATES
@@ -165,12 +165,10 @@ class Seq:
             self.win_count = min(self.win_count + 1, (1 << 16) - 1)
             self.err_sum = total
 
-        # Eye-scan registers
-        if transition and nxt == S["EYE"]:
-            self.burst, self.eye_count, self.dwell = 1, 0, 0
-        elif new_state != S["EYE"]:
-            self.burst = 0
-        else:
+        # Eye-scan registers, a scan opens with a settle gap
+        if transition:
+            self.burst, self.eye_count, self.dwell = 0, 0, 0
+        elif state == S["EYE"]:
             if self.burst:
                 self.dwell = min(self.dwell + 1, 65535)
                 if self.eye_count + 1 >= mon["burst"] or self.dwell >= mon["dwell"]:

@@ -224,6 +224,7 @@ module hrx_seq_tb;
   // restarts and an eye scan ended by a commit
   task automatic test_climb();
     hrx_cfg_t cfg;
+    logic scan_bursts[9] = '{1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0};
     test_name = "climb";
     reset_dut();
     cfg = small_cfg();
@@ -243,23 +244,14 @@ module hrx_seq_tb;
     // Eye scan requested by a load in cycle 26
     cfg.mon.eye_en = 1'b1;
     commit(cfg);
+    // Gap, gap, burst, burst, gap, gap, burst, gap, gap
     expect_run(HRX_SEQ_LOCKED, 2, EV_NONE);
-    expect_cycle(HRX_SEQ_EYE, 1'b1, EV_NONE);
-    next_cycle();
-    expect_cycle(HRX_SEQ_EYE, 1'b1, EV_NONE);
-    next_cycle();
-    expect_cycle(HRX_SEQ_EYE, 1'b0, EV_NONE);
-    next_cycle();
-    expect_cycle(HRX_SEQ_EYE, 1'b0, EV_NONE);
-    next_cycle();
-    expect_cycle(HRX_SEQ_EYE, 1'b1, EV_NONE);
-    next_cycle();
-    expect_cycle(HRX_SEQ_EYE, 1'b0, EV_NONE);
-    next_cycle();
-    expect_cycle(HRX_SEQ_EYE, 1'b0, EV_NONE);
-    next_cycle();
-    check(cycle == 35, "scan over in cycle 35");
-    expect_run(HRX_SEQ_LOCKED, 6, EV_EYE_DONE);
+    foreach (scan_bursts[i]) begin
+      expect_cycle(HRX_SEQ_EYE, scan_bursts[i], EV_NONE);
+      next_cycle();
+    end
+    check(cycle == 37, "scan over in cycle 37");
+    expect_run(HRX_SEQ_LOCKED, 4, EV_EYE_DONE);
 
     // Two bad windows from cycle 41 lose lock
     lvl_seq_errors_s5 = 8'd10;
@@ -321,11 +313,11 @@ module hrx_seq_tb;
     cfg.mon.eye_en = 1'b1;
     commit(cfg);
     expect_run(HRX_SEQ_LOCKED, 2, EV_NONE);
-    expect_cycle(HRX_SEQ_EYE, 1'b1, EV_NONE);
+    expect_cycle(HRX_SEQ_EYE, 1'b0, EV_NONE);
     next_cycle();
     cfg.mon.eye_en = 1'b0;
     commit(cfg);
-    expect_cycle(HRX_SEQ_EYE, 1'b1, EV_NONE);
+    expect_cycle(HRX_SEQ_EYE, 1'b0, EV_NONE);
     next_cycle();
     expect_run(HRX_SEQ_LOCKED, 20, EV_NONE);
   endtask
