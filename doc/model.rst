@@ -229,7 +229,9 @@ the same.
      - ``default`` (reset timers), ``climb_eye`` (climb, eye scan, a scan ended
        by a commit, loss of lock), ``flap_restart`` (signal-detect and
        ``adc_valid`` drops, restarts, watchdog 0), ``detect_timeout``
-       (``DETECT`` runs out of windows, then locks)
+       (``DETECT`` runs out of windows, then locks), ``eye_schedule`` (scans
+       with dwell and burst of 0, one-block bursts and gaps, burst and dwell
+       commits during a scan, a scan ended in its leading gap)
    * - ``hrx_mon``
      - ``hist`` (blocks around the four reset levels with a lock gap, an eye
        burst and invalid blocks, about 80 reads of the bins in use, a second

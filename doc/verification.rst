@@ -724,10 +724,13 @@ scan.
 
 The test commits the offsets with eye_en at 0 and starts the scan with a
 second commit. ``hrx_lf`` takes ``mon.pi_offset`` from its own copy at s6,
-which loads a few cycles after the sequencer has entered ``EYE`` at s1, so
-when both go in one commit the first burst begins at the offset of the scan
-before. A trial version of ``eye_lock_mask`` that did so saw the first
-burst of the -48 scan start with three blocks at +6, +14 and +22 codes.
+which loads a few cycles after the sequencer has entered ``EYE`` at s1. While
+a scan opened with a burst, a single commit of both let the first burst begin
+at the offset of the scan before, and a trial version of ``eye_lock_mask``
+that did so saw the first burst of the -48 scan start with three blocks at
++6, +14 and +22 codes. A scan now opens with a settle gap
+(``doc/units/seq.rst``, Eye scan), so one commit is enough, but no top-level
+test commits the offsets and ``eye_en`` together.
 
 The unit results on the working tree at the time of writing were:
 

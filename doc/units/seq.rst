@@ -263,32 +263,39 @@ starts the scan (rule 5). After a scan the sequencer stays in ``LOCKED``
 until ``mon.eye_en`` is committed to 0 and then to 1 again. A request made
 during the climb waits for lock.
 
-The scan alternates bursts and settle gaps, starting with a burst and ending
-with a gap. During a burst ``eye_active`` and ``cdr_hold`` are high, so
-``hrx_lf`` applies ``mon.pi_offset`` and holds its P and I updates. During a
-gap both are low, so the loop pulls the phase back before the next burst.
-Adaptation stays frozen and ``lock`` stays high through the whole scan.
+The scan alternates settle gaps and bursts, starting and ending with a gap.
+During a burst ``eye_active`` and ``cdr_hold`` are high, so ``hrx_lf``
+applies ``mon.pi_offset`` and holds its P and I updates. During a gap both
+are low, so the loop pulls the phase back before the next burst. Adaptation
+stays frozen and ``lock`` stays high through the whole scan.
+
+The leading gap is there because ``hrx_lf`` takes ``mon.pi_offset`` from its
+own configuration copy at s6, which loads a few cycles after ours at s1. When
+the offsets and ``mon.eye_en`` go in one commit, a scan that opened with a
+burst would run its first blocks at the previous scan's offset.
 
 Three registers run the scan: the burst flag, an 8-bit block count of the
 current burst or gap, and a 16-bit count of burst blocks done (``dwell``,
-saturating). Entering ``EYE`` sets the flag and clears both counts. Outside
-``EYE`` the flag is 0. In an ``EYE`` cycle without another transition:
+saturating). Every transition clears all three, so the flag is 0 outside
+``EYE`` and a scan begins in a gap. In an ``EYE`` cycle without another
+transition:
 
+* In a gap, the gap ends when ``count + 1 >= B``. If ``dwell >= max(D, 1)``
+  the scan is complete, so ``eye_done_event`` follows and the state returns
+  to ``LOCKED``. Otherwise the flag sets and the count returns to 0. While
+  the gap lasts the count adds 1.
 * In a burst, ``dwell`` adds 1. The burst ends when ``count + 1 >= B`` or the
   new ``dwell >= D``. Then the flag clears and the count returns to 0,
   otherwise the count adds 1.
-* In a gap, the gap ends when ``count + 1 >= B``. If ``dwell >= D`` the scan
-  is complete, so ``eye_done_event`` follows and the state returns to
-  ``LOCKED``. Otherwise the flag sets and the count returns to 0. While the
-  gap lasts the count adds 1.
 
 Every gap is as long as a full burst. With ``D`` and ``B`` fixed, a scan takes
-``max(D, 1) + n * max(B, 1)`` cycles with ``n = ceil(max(D, 1) / max(B, 1))``
-bursts. For example ``D = 3`` and ``B = 2`` give burst, burst, gap, gap,
-burst, gap, gap and then ``LOCKED``, seven cycles. A gap of ``B`` blocks is
-enough when ``B`` is at least ``|pi_offset| / slew`` plus the 9-cycle loop
-delay, so the code is back and the loop has settled. Firmware should choose
-``B`` accordingly.
+``max(D, 1) + (n + 1) * max(B, 1)`` cycles with
+``n = ceil(max(D, 1) / max(B, 1))`` bursts. For example ``D = 3`` and
+``B = 2`` give gap, gap, burst, burst, gap, gap, burst, gap, gap and then
+``LOCKED``, nine cycles. A gap of ``B`` blocks is enough when ``B`` is at
+least ``|pi_offset| / slew`` plus the 9-cycle loop delay, so the code is back
+and the loop has settled. Firmware should choose ``B`` accordingly. Such a
+gap also covers the few cycles by which the other copies trail ours.
 
 Loss of signal and restart end a scan as they end ``LOCKED``. A load that
 clears ``mon.eye_en`` ends it in the load cycle without ``eye_done_event``.
@@ -343,12 +350,15 @@ Verification
 The bound checker ``hrx_seq_checker`` asserts in simulation that lock is
 high only in the locked states, ``eye_active`` only in ``EYE`` bursts and
 always with ``cdr_hold``, each state is left within its bound (the timers
-above, ``16 * 2^LW`` for ``DETECT``, ``2 (max(D, 1) + max(B, 1))`` for
-``EYE``, ``W`` for ``WAIT_SD`` while the watchdog runs, one cycle for
-``RESET`` and ``TIMEOUT``), every climbing state runs under the watchdog, the
-watchdog bound above holds, and the events and the sticky timeout flag follow
-the table. A bound restarts at a load cycle, because a commit may change the
-timers.
+above, ``16 * 2^LW`` for ``DETECT``, the scan length above for ``EYE``,
+``W`` for ``WAIT_SD`` while the watchdog runs, one cycle for ``RESET`` and
+``TIMEOUT``), every climbing state runs under the watchdog, the watchdog
+bound above holds, and the events and the sticky timeout flag follow the
+table. A bound restarts at a load cycle, because a commit may change the
+timers. For the scan it also asserts that the first ``EYE`` cycle is a gap,
+that every burst and the end of a completed scan follow at least
+``max(B, 1)`` gap cycles, and that a completed scan held at least
+``max(D, 1)`` burst cycles, exactly that many when no load came during it.
 
 The unit test replays the reference model's vectors and then runs directed
 sequences whose expected states, controls and events are worked out from this
