@@ -461,10 +461,26 @@ function automatic real eye_quantized(input real phase);
   return $floor(phase * 512.0 + 0.5) / 512.0;
 endfunction
 
+// Scan schedule of the sequencer. Bursts come first, and each is followed by
+// a gap as long as a full burst, so a scan of D blocks takes max(D, 1) plus
+// n gaps of max(B, 1) cycles in EYE.
+function automatic void eye_schedule(input int dwell, input int burst, output int cycles,
+                                     output int bursts);
+  int dwell_blocks;
+  int burst_blocks;
+  dwell_blocks = dwell > 1 ? dwell : 1;
+  burst_blocks = burst > 1 ? burst : 1;
+  bursts = (dwell_blocks + burst_blocks - 1) / burst_blocks;
+  cycles = dwell_blocks + bursts * burst_blocks;
+endfunction
+
 // One scan. The lane must stay locked through it and the PCS stream must
 // keep every symbol, with clean data wherever the phase is the normal one.
+// With one_commit set the offsets go in with the enable, as firmware would
+// write them.
 task automatic eye_lock_scan(input string name, input int pi_offset, input int lvl_offset,
-                             input int window, input int lock_limit, input int err_mag);
+                             input int window, input int lock_limit, input int err_mag,
+                             input bit one_commit);
   logic [31:0] value;
   logic [31:0] status;
   logic [31:0] eye_errors;
@@ -503,6 +519,14 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
   int symerr_max;
   int burst_start[$];
   int bursts_timed;
+  int first_start;
+  int first_bad;
+  int first_worst_block;
+  real first_worst;
+  real first_low;
+  real first_high;
+  real first_worst_moved;
+  string first_ramp;
   real worst_last;
   real worst_back;
   int scan_end;
@@ -516,16 +540,17 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
   bit normal;
   real limit;
 
-  scan_cycles = EyeDwell + EyeDwell / EyeBurst * EyeBurst;
-  bursts = EyeDwell / EyeBurst;
+  eye_schedule(EyeDwell, EyeBurst, scan_cycles, bursts);
   ramp_limit = (pi_offset < 0 ? -pi_offset : pi_offset) / (int'(HRX_CFG_DEFAULT.cdr.slew) - 1) + 2;
 
-  // The offsets go in with eye_en at 0, because the loop filter takes its
-  // offset from a copy that loads a few cycles after the sequencer has
-  // started the scan. Committed together, the first burst would begin at
-  // the offset of the scan before.
-  apb_write(MonAddrEyePiOffset, 32'(pi_offset) & 32'h7F);
-  apb_write(MonAddrEyeLvlOffset, 32'(lvl_offset) & 32'hFF);
+  // The loop filter loads its offset a few cycles after the sequencer has
+  // started the scan. Without one_commit the offsets go in with eye_en at 0
+  // ahead of the scan, otherwise the copies keep the previous scan's offsets
+  // until the commit that starts this one.
+  if (!one_commit) begin
+    apb_write(MonAddrEyePiOffset, 32'(pi_offset) & 32'h7F);
+    apb_write(MonAddrEyeLvlOffset, 32'(lvl_offset) & 32'hFF);
+  end
   apb_write(MonAddrEyeCtrl, 32'h0);
   mon_commit();
   mon_model_taps();
@@ -554,6 +579,10 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
   fork
     eye_record();
     begin
+      if (one_commit) begin
+        apb_write(MonAddrEyePiOffset, 32'(pi_offset) & 32'h7F);
+        apb_write(MonAddrEyeLvlOffset, 32'(lvl_offset) & 32'hFF);
+      end
       apb_write(MonAddrEyeCtrl, 32'(EyeDwell) << 16 | 32'(EyeBurst) << 8 | 32'h1);
       apb_write(AddrCommit, 32'h1);
       commit_cycle = cycle;
@@ -675,6 +704,60 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
          "from 0, against the block before the burst, limit %0d codes for both"}, burst_start.size(), bursts,
         worst_last, pi_offset, ramp_limit + 1, worst_back, EyeNearCodes));
 
+  // The first burst block by block. It starts at the first step of
+  // EyeStepCodes either way after the commit. Each of its counted blocks must
+  // lie on the ramp towards this scan's offset, which gains slew - 1 to slew
+  // codes a block, within EyeNearCodes.
+  first_start = -1;
+  for (int i = 1; i < eye_record_phase.size() && first_start < 0; i++) begin
+    real step;
+    step = eye_offset_codes(i, base) - eye_offset_codes(i - 1, base);
+    if (eye_record_start + i > commit_cycle && (step >= EyeStepCodes || step <= -EyeStepCodes))
+      first_start = i;
+  end
+  first_bad = 0;
+  first_worst = 0.0;
+  first_worst_block = -1;
+  first_ramp = "";
+  if (first_start >= 0) begin
+    for (int k = 0; k < EyeBurst && first_start + k < eye_record_phase.size(); k++) begin
+      int magnitude;
+      int slew;
+      real moved;
+      real low;
+      real high;
+      real miss;
+      magnitude = pi_offset < 0 ? -pi_offset : pi_offset;
+      slew = int'(HRX_CFG_DEFAULT.cdr.slew);
+      moved = eye_offset_codes(first_start + k, base) - eye_offset_codes(first_start - 1, base);
+      if (pi_offset < 0) moved = -moved;
+      low = real'((k + 1) * (slew - 1) < magnitude ? (k + 1) * (slew - 1) : magnitude) - EyeNearCodes;
+      high = real'((k + 1) * slew < magnitude ? (k + 1) * slew : magnitude) + EyeNearCodes;
+      miss = moved < low ? low - moved : (moved > high ? moved - high : 0.0);
+      if (miss > 0.0) first_bad++;
+      if (miss > first_worst) begin
+        first_worst = miss;
+        first_worst_block = k;
+        first_low = low;
+        first_high = high;
+        first_worst_moved = moved;
+      end
+      if (k <= ramp_limit)
+        first_ramp = k == 0 ? $sformatf("%0.1f", pi_offset < 0 ? -moved : moved) :
+            {first_ramp, $sformatf(", %0.1f", pi_offset < 0 ? -moved : moved)};
+    end
+  end
+  note($sformatf("%s: the first burst's first %0d blocks sat at %s codes from the block before it",
+                 name, ramp_limit + 1, first_ramp));
+  check(first_start >= 0 && first_start + EyeBurst <= eye_record_phase.size() && first_bad == 0,
+        {name, "_first_burst"}, first_worst_block < 0 ? $sformatf(
+        "first burst %0d cycles after the commit, every one of %0d blocks on the ramp to %0d codes",
+        eye_record_start + first_start - commit_cycle, EyeBurst, pi_offset) : $sformatf(
+        {"first burst %0d cycles after the commit, %0d of %0d blocks off the ramp to %0d codes. ",
+         "Block %0d moved %0.1f codes towards the offset, allowed %0.1f to %0.1f"},
+        eye_record_start + first_start - commit_cycle, first_bad, EyeBurst, pi_offset,
+        first_worst_block, first_worst_moved, first_low, first_high));
+
   // Large errors per window, by the model and by SYMERR_COUNT
   for (int i = 0; i < eye_record_phase.size(); i++) begin
     model_large.push_back(SYMBOLS * hrx_tb_large_fraction(err_mag,
@@ -759,6 +842,11 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
           input_block >= burst_start[k])
         normal = 1'b0;
     end
+    // A first burst that set off the wrong way began before the step seen
+    // towards the offset
+    if (first_start >= 0 && input_block - EyeFfeSpan < first_start + EyeBurst + ramp_limit &&
+        input_block >= first_start)
+      normal = 1'b0;
     if (normal) begin
       normal_blocks++;
       normal_errors += eye_record_errors[i];
@@ -811,8 +899,12 @@ task automatic test_eye_lock_mask();
                  (1 << window) * SYMBOLS, lock_limit + 1, HRX_CFG_DEFAULT.seq.lock_fail));
 
   apb_write(AddrIrqEnable, 32'h1 << MonIrqEyeDone);
-  eye_lock_scan("eye_lock_late", EyePiOffset, 0, window, lock_limit, err_mag);
-  eye_lock_scan("eye_lock_early", -EyePiOffset, EyeLvlOffset, window, lock_limit, err_mag);
+  eye_lock_scan("eye_lock_late", EyePiOffset, 0, window, lock_limit, err_mag, 1'b0);
+  eye_lock_scan("eye_lock_early", -EyePiOffset, EyeLvlOffset, window, lock_limit, err_mag, 1'b0);
+
+  // Both offsets far from the previous scan's, committed with the enable
+  eye_lock_scan("eye_lock_one_commit", EyePiOffset, -EyeLvlOffset, window, lock_limit, err_mag,
+                1'b1);
 
   // Long enough after the scans for a monitor that kept their errors to drop lock
   apb_write(MonAddrEyeCtrl, 32'h0);
