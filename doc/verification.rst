@@ -635,23 +635,30 @@ Test               What it checks
                    at PI offset zero, and no new alignment, no offset change and no fall of
                    ``pcs_valid`` from before the first scan to after the last. Bursts at a
                    PI offset may carry bit errors.
-``eye_lock_mask``  Two eye scans on the locked lane at PI offsets of +48 and -48 codes, with
-                   level offsets of 0 and 12 LSB (burst 64, dwell 2,048 blocks). Every
-                   lock-monitor window of a scan holds far more large errors than LOCK_LIMIT
-                   allows. The test prints the count that fails a window (LOCK_LIMIT + 1)
-                   beside the counts per window from the model and SYMERR_COUNT. STATUS must
-                   show EYE and then LOCKED with lock high, for the 4,096 cycles of the
-                   schedule within the 3-cycle poll, and IRQ_STATUS must end with eye_done set
+``eye_lock_mask``  Three eye scans on the locked lane (burst 64, dwell 2,048 blocks). The first
+                   two run at PI offsets of +48 and -48 codes with level offsets of 0 and
+                   12 LSB, and commit the offsets with eye_en at 0 before the commit that
+                   starts the scan. The third runs at +48 codes and -12 LSB and commits both
+                   offsets with eye_en in one commit. Every lock-monitor window of a scan
+                   holds far more large errors than LOCK_LIMIT allows. The test prints the
+                   count that fails a window (LOCK_LIMIT + 1) beside the counts per window
+                   from the model and SYMERR_COUNT. STATUS must show EYE and then LOCKED with
+                   lock high, for the length of the schedule in ``doc/units/seq.rst`` (4,096
+                   cycles) within the 3-cycle poll, and IRQ_STATUS must end with eye_done set
                    no later than 11 cycles after LOCKED and no lock, lol, los or timeout
-                   event. ``pcs_valid`` must stay high, every block decided at the normal
-                   phase must be clean, and the scoreboard must see no new alignment and no
-                   slip. The bursts must bring bit errors to the blocks decided at the offset.
-                   FFE_TAP_LIVE, LVL_TARGET_LIVE, LVL_THR_LIVE and TRIM_LIVE must read the
-                   same near both ends of the scan. EYE_COUNT must be the dwell times SYMBOLS,
-                   and EYE_ERR must be 0 at level offset 0, because the table is frozen and
-                   the second slicer then repeats the early decisions, and must match the
-                   model at 12 LSB. After the scans the lane must keep lock and clean data for
-                   four windows.
+                   event. The model's phase must show as many bursts as the schedule, every
+                   block of the first burst on the ramp towards the scan's own offset, and
+                   the last counted block of every burst at the offset. ``pcs_valid`` must
+                   stay high, every block decided at the normal phase must be clean, and the
+                   scoreboard must see no new alignment and no slip. The bursts must bring
+                   bit errors to the blocks decided at the offset. FFE_TAP_LIVE,
+                   LVL_TARGET_LIVE, LVL_THR_LIVE and TRIM_LIVE must read the same near both
+                   ends of the scan. EYE_COUNT must be the dwell times SYMBOLS, and EYE_ERR
+                   must be 0 at level offset 0, because the table is frozen and the second
+                   slicer then repeats the early decisions, and must match the model at 12
+                   and -12 LSB. After the scans the lane must keep lock and clean data for
+                   four windows. The third scan fails on the present RTL
+                   (``eye_lock_mask_reduced`` in ``dv/known_issues.txt``).
 =================  ===========================================================================
 
 The counts of ``mon_prbs_los`` are exact because the checker is locked
@@ -715,19 +722,27 @@ step of nearly the slew towards the offset, several times what tracking
 moves the code in a block once locked, and its first 64 blocks are the
 counted ones. Against the block before the burst, the phase of the last of
 them must be within 4 codes of the offset, and 9 blocks later within 4 codes
-of zero. A PCS block counts as decided at the normal phase when neither its
-input block nor the four before it lies in a burst or in the 8 blocks after
-it. EYE_ERR at 12 LSB is held to the eye-fraction tolerance above, in
+of zero. The first burst of a scan is also checked block by block from the
+first step of 4 codes or more, either way, after the commit. Block ``k``
+(from 0) must have moved towards the offset ``P`` by at least
+``min(|P|, (k + 1) (slew - 1)) - 4`` and at most ``min(|P|, (k + 1) slew) + 4``
+codes against the block before it, because the offset takes what tracking
+leaves of the slew. A PCS block counts as decided at the normal phase when
+neither its input block nor the four before it lies in a burst or in the 8
+blocks after it. EYE_ERR at 12 LSB is held to the eye-fraction tolerance above, in
 symbols. The model's emptiest window must hold at least 1.5 times the
 failing count, so that a monitor left running would fail every window of the
 scan.
 
-The test commits the offsets with eye_en at 0 and starts the scan with a
-second commit. ``hrx_lf`` takes ``mon.pi_offset`` from its own copy at s6,
+The first two scans commit the offsets with eye_en at 0 and start the scan
+with a second commit. ``hrx_lf`` takes ``mon.pi_offset`` from its own copy at s6,
 which loads a few cycles after the sequencer has entered ``EYE`` at s1, so
 when both go in one commit the first burst begins at the offset of the scan
-before. A trial version of ``eye_lock_mask`` that did so saw the first
-burst of the -48 scan start with three blocks at +6, +14 and +22 codes.
+before. The third scan commits them together, as firmware would, and its
+first burst starts with three blocks at -7.8, -15.6 and -23.4 codes, towards
+the -48 of the scan before, before it turns and reaches +48 near its tenth
+block. The change that starts every scan with a settle gap is meant to
+remove this.
 
 The unit results on the working tree at the time of writing were:
 
@@ -743,13 +758,21 @@ Run                                         Result
                                             over 420 cycles before and after the loss of signal,
                                             PRBS_ERR and the scoreboard both 0, relock after
                                             21,779 cycles
-``make eye_lock_mask BUILD_SIZE=reduced``   40 checks passed. Per window of 512 blocks the
-                                            model gives 1,741 to 1,758 large errors at +48
-                                            codes and 1,690 to 1,728 at -48, SYMERR_COUNT
-                                            1,676 to 1,760, against 961 to fail. EYE_ERR 0 at
-                                            +48 codes and 0 LSB, and 5,529 of 32,768 at -48
-                                            codes and 12 LSB (model 5,498). No bit error in
-                                            1,714 blocks at the normal phase in each scan
+``make eye_lock_mask BUILD_SIZE=reduced``   57 checks passed and 2 failed, both of the third
+                                            scan (``eye_lock_one_commit_first_burst``, 11 of
+                                            64 blocks off the ramp, and
+                                            ``eye_lock_one_commit_bursts``, 24.0 codes from 0
+                                            nine blocks after the first burst as detected).
+                                            Per window of 512 blocks the model gives 1,741 to
+                                            1,758 large errors at +48 codes, 1,690 to 1,728 at
+                                            -48 and 1,707 to 1,746 in the third scan,
+                                            SYMERR_COUNT 1,676 to 1,780, against 961 to fail.
+                                            EYE_ERR 0 at +48 codes and 0 LSB, 5,529 of 32,768
+                                            at -48 codes and 12 LSB (model 5,498) and 5,587 at
+                                            +48 codes and -12 LSB (model 5,619). No bit error
+                                            in 1,714, 1,714 and 1,719 blocks at the normal
+                                            phase. With SEED=2 and SEED=3 the same two checks
+                                            fail and the other 57 pass
 ==========================================  ==================================================
 
 The ``mon_prbs_los`` figure predates the post-burst hold of ``hrx_lf``.
