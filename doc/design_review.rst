@@ -314,3 +314,16 @@ exercises the failing case, the last column says so.
        is specified and checked, and firmware for these modes should write
        FFE_PRE1 and FFE_TAP. Listed as ``reach``.
      - ``make tb-reach-matrix BUILD_SIZE=reduced``
+   * - 28
+     - Eye scan whose offsets go in one commit with ``EYE_CTRL.enable``. The
+       sequencer enters ``EYE`` at s1, but ``hrx_lf`` loads ``pi_offset``
+       from its own copy at s6, so a scan that opens with a burst starts it
+       at the previous scan's offset and counts those blocks in
+       ``EYE_ERR``.
+     - low
+     - Every scan opens with a settle gap of one burst length, during which
+       every configuration copy takes the new offsets.
+     - ``unit_seq`` case ``eye_schedule``, the checker's
+       ``a_eye_opens_with_gap`` and ``a_eye_gap_before_burst``, and the
+       third scan of ``eye_lock_mask``, which commits the offsets with the
+       enable and checks its first burst block by block
