@@ -8,9 +8,9 @@ reading of the plan added rows 12 to 15. The changes made while the Viterbi
 engines, the tap adaptation and the monitor were built (table forms, branch
 metrics computed per use, the NRZ state set, the eye-scan code path) had the
 same kind of review, and rows 16 to 22 are its findings. Row 23 came from the
-reference model's analysis of the branch-metric precision. Rows 24 to 27 are
-faults that probes, the reach matrix and the frequency-step tests found in
-the built lane, worked through in the same way. Where no test
+reference model's analysis of the branch-metric precision. Rows 24 to 28 are
+faults that probes, the reach matrix, the frequency-step tests and the
+eye-scan tests found in the built lane, worked through in the same way. Where no test
 exercises the failing case, the last column says so.
 
 .. list-table::
