@@ -1,15 +1,17 @@
 #!/usr/bin/env bash
 # Gate-level checks of the synthesized top for ASAP7.
 # Usage: syn/gate.sh <build-dir>   (GATE_SIZE picks rtl/hrx_<size>.f, small by default)
-# GATE_STEPS=top runs the closed-loop test alone, and the script then fails
-# because the reset check did not run.
+# GATE_STEPS=top runs the closed-loop tests alone, and the script then fails
+# because the reset check did not run. GATE_TESTS lists the closed-loop runs.
 set -euo pipefail
 
 build=${1:?build directory}
 size=${GATE_SIZE:-small}
 size_file=rtl/hrx_$size.f
 out=$build/gate/$size
-test_name=${GATE_TEST:-top_acquire}
+# One closed-loop run per word, a test name with optional knobs as plusargs
+# (top_acquire+SEED=2+MODE=pam4_26g). GATE_TEST is the older one-name form.
+tests=${GATE_TESTS:-${GATE_TEST:-top_acquire}}
 # asap7 maps with syn/synth.tcl. generic stops at Yosys's own gates, for
 # when abc cannot finish on the whole top.
 mapping=${GATE_MAPPING:-asap7}
@@ -20,6 +22,12 @@ fail() {
   echo "gate: $*" >&2
   exit 1
 }
+
+for run in $tests; do
+  [[ $run =~ ^[a-z][a-z0-9_]*(\+[A-Z][A-Z0-9_]*=[A-Za-z0-9_.-]+)*$ ]] ||
+    fail "GATE_TESTS word '$run' is not <test>+<KNOB>=<value>..."
+done
+[[ $tests =~ [^[:space:]] ]] || fail "GATE_TESTS names no test"
 
 for tool in yosys iverilog vvp verilator; do
   command -v $tool > /dev/null || fail "$tool not found"
@@ -180,16 +188,38 @@ if [[ $steps = *" top "* ]]; then
       make -C "$tb_dir" -f Vhrx_tb.mk -j 2 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 default \
       >> "$tb_dir/build.log" 2>&1 || fail "C++ build failed, see $tb_dir/build.log"
   fi
-  log=$tb_dir/$test_name.log
-  status=0
-  /usr/bin/time -v -o "$tb_dir/$test_name.memory" \
-    "$binary" +verilator+rand+reset+2 +verilator+seed+1 +TEST="$test_name" > "$log" 2>&1 || status=$?
-  grep -E '^(PASS|FAIL|RESULT)' "$log" | head -20
-  result=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1 || true)
+
+  # Each run as tb.mk starts it, SEED seeding Verilator too
+  runs=0
+  failures=0
+  for run in $tests; do
+    IFS=+ read -r -a fields <<< "$run"
+    test_name=${fields[0]}
+    seed=1
+    plusargs=(+TEST="$test_name")
+    for knob in "${fields[@]:1}"; do
+      [[ $knob = SEED=* ]] && seed=${knob#SEED=}
+      plusargs+=("+$knob")
+    done
+    label=${run//[+=]/_}
+    label=${label,,}
+    log=$tb_dir/$label.log
+    status=0
+    /usr/bin/time -v -o "$tb_dir/$label.memory" \
+      "$binary" +verilator+rand+reset+2 +verilator+seed+"$seed" "${plusargs[@]}" > "$log" 2>&1 ||
+      status=$?
+    grep -E '^(PASS|FAIL|RESULT)' "$log" | head -20
+    result=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1 || true)
+    outcome=fail
+    [[ $status = 0 && -n $result && $result =~ ^[1-9][0-9]*\ passed,\ 0\ failed$ ]] && outcome=pass
+    echo "gate: $run on the netlist $outcome (${result:-no result line}, exit $status)"
+    runs=$((runs + 1))
+    [[ $outcome = pass ]] || failures=$((failures + 1))
+  done
   top=fail
-  [[ $status = 0 && -n $result && $result =~ ^[1-9][0-9]*\ passed,\ 0\ failed$ ]] && top=pass
-  echo "gate: $test_name on the netlist $top (${result:-no result line}, exit $status)"
+  [[ $failures = 0 ]] && top=pass
+  echo "gate: closed loop on the netlist $top ($((runs - failures)) of $runs runs passed)"
 fi
-[[ $top != "not run" ]] || echo "gate: $test_name on the netlist not run"
+[[ $top != "not run" ]] || echo "gate: closed loop on the netlist not run"
 
 [[ $xcheck = pass && $top = pass ]]

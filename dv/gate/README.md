@@ -22,7 +22,7 @@ passes Verilator's lint and slang and runs `top_acquire` in RTL
 (`make top_acquire BUILD_SIZE=small`). Results go to `$(BUILD)/gate/<size>/`.
 
 `GATE_NETLIST=<file>` checks a netlist made elsewhere, for example a routed
-one, and `GATE_STEPS=top` runs the closed-loop test alone, on a netlist whose
+one, and `GATE_STEPS=top` runs the closed-loop tests alone, on a netlist whose
 reset check has already run. The script still exits non-zero then, because
 the reset check did not run in it.
 
@@ -59,9 +59,27 @@ or `FAIL xcheck`.
 The testbench `dv/tb/hrx_tb.sv` runs on the netlist in Verilator.
 `hrx_top_gate.sv` takes the RTL top's name and parameters and instantiates
 the netlist, renamed `hrx_top_netlist`. The test is `top_acquire` (pam4_53g
-on the mid channel, seed 1) unless `GATE_TEST` names another, and it passes
-on `N passed, 0 failed` with exit code 0. The bound checkers are left out,
-because the modules they bind to are gone.
+on the mid channel, seed 1) unless `GATE_TESTS` lists others. The bound
+checkers are left out, because the modules they bind to are gone.
+
+`GATE_TESTS` takes one word per run. A word is a test name of `dv/tb/tb.mk`,
+optionally followed by knobs joined with `+`, which go to the binary as
+plusargs. For example
+
+```
+make gate GATE_SIZE=reduced GATE_STEPS=top \
+  GATE_TESTS="reset_lane top_acquire+SEED=2 top_acquire+MODE=nrz_26g+PPM=-200"
+```
+
+runs three tests one after the other, on the netlist and binary of an earlier
+`make gate` in the same `BUILD`, which are not made again while no source is
+newer. `SEED`
+also seeds Verilator, as `make top_acquire SEED=<n>` does, and otherwise the
+seed is 1. Each run writes its log to `tb_asap7/<word>.log`, with `+` and `=`
+turned into `_` and the name in lower case, and passes on `N passed, 0 failed`
+with exit code 0. The script runs every word and fails if any run fails, so
+a test with a known failure on a netlist (`nrz_acquire`, below) fails it too.
+`GATE_TEST`, the older one-name form, is read when `GATE_TESTS` is not set.
 
 The build defines `HRX_GATE`, which leaves out the one place where the
 testbench reads a signal inside the RTL, the climb count of `nrz_acquire`.
