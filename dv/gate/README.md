@@ -190,3 +190,76 @@ models as Yosys writes them, one assignment per gate, Verilator peaked at
 which 5.7 GB was reading the netlist. The reduced netlist with those cell
 models was stopped at 15.8 GB and still growing, when the shared machine
 had 2.8 GB left.
+
+### More tests on the reduced netlist
+
+The reduced build's netlist of the release RTL has 708,226 cells. It passes
+both checks of `make gate GATE_SIZE=reduced`. The reset check finds no
+unknown bit in its 400 edges, and `top_acquire` passes its 12 checks with a
+log equal line for line to the RTL's. We then ran 44 more runs of 28 tests
+on its binary, with
+`make gate GATE_SIZE=reduced GATE_STEPS=top GATE_TESTS="<words>"` in six
+batches, at most two runs at a time while other jobs loaded the machine, so
+the wall times are only a guide. Each log was compared with the log of the
+same plusargs on the RTL binary of `make tb-build BUILD_SIZE=reduced`.
+
+| Test | Knobs | Result | Wall time | Log as in RTL |
+| --- | --- | --- | --- | --- |
+| `top_acquire` | `SEED=2` | 12 passed, 0 failed | 53 s | yes |
+| `top_acquire` | `MODE=pam4_26g` | 12 passed, 0 failed | 60 s | yes |
+| `top_acquire` | `SEED=3` | 12 passed, 0 failed | 59 s | yes |
+| `top_acquire` | `MODE=nrz_26g` | 12 passed, 0 failed | 41 s | yes |
+| `top_acquire` | `MODE=pam4_26g CHANNEL=short PPM=-200 SEED=2` | 12 passed, 0 failed | 57 s | yes |
+| `top_acquire` | `CHANNEL=short PPM=-200 SEED=3` | 12 passed, 0 failed | 39 s | yes |
+| `top_acquire` | `DETECT=mlse CHANNEL=long` | 12 passed, 0 failed | 154 s | yes |
+| `top_acquire` | `PRECODE=1 MODE=pam4_26g` | 12 passed, 0 failed | 57 s | yes |
+| `top_acquire` | `CHANNEL=long PPM=-200 MODE=nrz_26g` | 12 passed, 0 failed | 14 s | yes |
+| `top_sj` | defaults | 4 passed, 0 failed | 61 s | yes |
+| `pi_wrap` | defaults | 10 passed, 0 failed | 80 s | yes |
+| `pi_wrap_ramp` | defaults | 8 passed, 0 failed | 342 s | yes |
+| `single_level` | defaults | 59 passed, 0 failed | 64 s | yes |
+| `los_relock` | defaults | 11 passed, 0 failed | 179 s | yes |
+| `los_relock` | `MODE=nrz_26g` | 11 passed, 0 failed | 54 s | yes |
+| `sigdet_flap` | defaults | 9 passed, 0 failed | 220 s | yes |
+| `sigdet_flap` | `SEED=2` | 9 passed, 0 failed | 62 s | yes |
+| `reset_lane` | defaults | 23 passed, 0 failed | 39 s | yes |
+| `reset_lane` | `MODE=pam4_26g` | 23 passed, 0 failed | 54 s | yes |
+| `reset_apb` | defaults | 16 passed, 0 failed | 47 s | yes |
+| `reset_apb` | `MODE=nrz_26g` | 16 passed, 0 failed | 13 s | yes |
+| `commit_back2back` | defaults | 9 passed, 0 failed | 56 s | yes |
+| `commit_inflight` | defaults | 7 passed, 0 failed | 98 s | yes |
+| `commit_detect` | defaults | 7 passed, 0 failed | 69 s | yes |
+| `commit_precode` | defaults | 11 passed, 0 failed | 40 s | yes |
+| `commit_ffe_main` | defaults | 14 passed, 0 failed | 118 s | yes |
+| `mode_switch` | defaults | 14 passed, 0 failed | 93 s | yes |
+| `mode_switch` | `FROM=nrz_26g TO=pam4_53g` | 14 passed, 0 failed | 75 s | yes |
+| `ts_relock` | defaults | 108 passed, 0 failed | 577 s | yes |
+| `ts_relock` | `SEED=2` | 108 passed, 0 failed | 186 s | yes |
+| `ui_pause` | defaults | 18 passed, 0 failed | 123 s | yes |
+| `detect_short` | defaults | 12 passed, 0 failed | 192 s | yes |
+| `mlse_fullscale` | defaults | 7 passed, 0 failed | 373 s | yes |
+| `detect_switch` | defaults | 12 passed, 0 failed | 71 s | yes |
+| `adapt_converge` | defaults | 5 passed, 0 failed | 472 s | yes |
+| `commit_tables` | defaults | 43 passed, 0 failed | 367 s | yes |
+| `commit_tables` | `MODE=pam4_26g` | 43 passed, 0 failed | 132 s | yes |
+| `mon_prbs_los` | defaults | 15 passed, 0 failed | 142 s | yes |
+| `mon_hist_snr` | defaults | 25 passed, 0 failed | 233 s | yes |
+| `mon_bringup` | defaults | 38 passed, 0 failed | 175 s | yes |
+| `long_bringup` | defaults | 7 passed, 0 failed | 38 s | yes |
+| `nrz_acquire` | `MODE=nrz_26g` | 4 passed, 1 failed | 53 s | no |
+| `reach` | `MODE=pam4_53g CHANNEL=mid PPM=200` | 15 passed, 0 failed | 21 s | yes |
+| `reach` | `MODE=pam4_26g CHANNEL=short PPM=200` | 15 passed, 0 failed | 18 s | yes |
+
+Every log is the same as the RTL's except that of `nrz_acquire`, where the
+netlist build leaves out the climb count. Its `RESULT` line then gives
+`climbs=0` and `nrz_acquire_first_climb` fails, while the lock (348,464 UI)
+and the other checks match. The stimulus depends on the seed and on the
+lane's own outputs, because `pi_code` closes the loop through the ADC model.
+A netlist that went wrong in some cycle would therefore most likely show it
+in a lock time, a phase, a register value or a data check of the log. An
+equal log is still not a comparison of the outputs cycle by cycle.
+
+These runs cover every test and variant of the 16-symbol CI list, with
+`detect_short` and `top_sj` from the 144-symbol list. The long runs of
+`dv/tb/tb.mk` (`detect_ber` and the seed and reach matrices) have not run on
+a netlist.
