@@ -255,21 +255,23 @@ build machine.
 X in Icarus with the platform's cell models and the project's own model of
 the RAM macro, and then builds the closed-loop testbench in Verilator on the
 netlist as written, with cell models built from Liberty and proved equal to
-the platform's (`dv/gate/README.md`). Both checks pass at the 16-symbol
-reduced build and at the small build (16 symbols, one ADC slice,
-`MLSE_BLOCK = 16`), on netlists of the RTL before this release's
-acquisition changes (`gate-tests`). The reset check ran in one `make gate`
-run and the closed loop with `GATE_STEPS=top` on the same netlist. On the
-release RTL the small build's netlist (526,719 cells) passes both again: the
-reset check, 400 edges with no unknown control output (`make gate`), and
-`top_acquire` on the netlist, lock at 348,464 UI with no bit error, 12
-passed, 0 failed (`GATE_STEPS=top`, Verilator 524 s at 9.0 GB). The reduced
-build's netlist has not been made again from the release RTL.
+the platform's (`dv/gate/README.md`). On the 16-symbol reduced build, the
+size the specification asks for, the netlist (708,226 cells) leaves reset
+from X with no unknown control output over 400 edges, and `top_acquire` on
+the netlist locks at 348,464 UI with no bit error, 12 passed and 0 failed
+(`make gate GATE_SIZE=reduced`, 59:46 of wall time, with small builds
+beside it and a layout in its last 20 minutes). On the same netlist, 44 more runs of 28 tests
+(`GATE_TESTS`, listed in `dv/gate/README.md`) give logs equal line for line
+to the RTL's, except `nrz_acquire`, whose climb count the netlist build
+leaves out (`gate-nrz`). The small build (16 symbols, one ADC slice,
+`MLSE_BLOCK = 16`) passes both checks too. Both netlists were made from the
+RTL before the eye scan's leading settle gap, which changed `hrx_seq` only,
+and not again since (`gate-tests`).
 
 | Step | Small build | Reduced build |
 | --- | --- | --- |
-| Netlist | 527,407 cells, 35,506 flops, 4 RAM macros | 708,624 cells, 41,522 flops, 4 RAM macros |
-| Synthesis (Yosys) | 927 s, 5.4 GB | 1,281 s, 7.0 GB |
-| Reset check from X, 400 edges (Icarus) | pass, no unknown control output; 6.3 GB to compile | pass, no unknown control output; 8.4 GB to compile |
-| Closed-loop build (Verilator, then C++) | 595 s at 9.0 GB, then 465 s | 771 s at 12.0 GB, then 684 s |
-| `top_acquire` on the netlist, seed 1 | lock at 348,464 UI, no bit error, 12 passed, 0 failed | the same |
+| Netlist | 526,719 cells | 708,226 cells, 41,522 flops, 4 RAM macros |
+| Synthesis (Yosys) | 927 s, 5.4 GB (earlier RTL) | 1,406 s, 6.9 GB |
+| Reset check from X, 400 edges (Icarus) | pass, no unknown control output; 6.3 GB to compile | pass, no unknown control output; 8.4 GB to compile, 4:14 to run |
+| Closed-loop build (Verilator, then C++) | 524 s at 9.0 GB, then 465 s (C++ time from the earlier RTL) | 760 s at 12.0 GB, then 744 s |
+| `top_acquire` on the netlist, seed 1 | lock at 348,464 UI, no bit error, 12 passed, 0 failed | the same, 119 s |
