@@ -2,6 +2,10 @@
 
 int apb_waits;
 int apb_wait_limit = 64;
+// irq in the first access cycle, and every full-word write that completed
+// without PSLVERR
+logic apb_irq_first;
+logic [31:0] apb_written[int];
 
 // One transfer. With at_edge set the caller is already at a falling edge and
 // the setup phase starts in this cycle.
@@ -23,6 +27,7 @@ task automatic apb_transfer(input bit write, input logic [11:0] addr, input logi
   waits   = 0;
   forever begin
     #(ClockHalf / 2.0);
+    if (waits == 0) apb_irq_first = irq;
     if (pready === 1'b1) break;
     @(negedge clk);
     waits++;
@@ -35,6 +40,7 @@ task automatic apb_transfer(input bit write, input logic [11:0] addr, input logi
   error = pslverr === 1'b1;
   apb_waits = waits;
   apb_done_cycle = cycle;
+  if (write && !error && strobe == 4'hF) apb_written[int'(addr)] = data;
 
   @(negedge clk);
   psel = 1'b0;
