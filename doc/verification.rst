@@ -891,6 +891,173 @@ Run                                                 Result
 Both tests also pass with ``SEED=2`` and ``SEED=3``, where ``eye_long_dwell``
 ramps the other way in seed 2 and chooses dwells of 7,000 and 7,216 blocks.
 
+Soak test
+~~~~~~~~~
+
+The directed tests take one feature each. ``soak`` (``dv/tb/hrx_tb_tests_soak.svh``)
+brings the lane up as the other tests do and then runs a random sequence of
+firmware operations on it in traffic, drawn from a generator seeded by
+``SEED``. The first 15 operations are every kind once in a random order, and
+the rest are weighted draws. CI runs the default of 120 operations at 16
+symbols, and ``SOAK_OPS=<n>`` sets a longer run, for example
+``make soak BUILD_SIZE=reduced SEED=21 PPM=200 SOAK_OPS=5000``. The
+transmitter keeps its mode and a static offset (``PPM``, 100 ppm by default)
+and sends PRBS31 unless ``PRBS`` is given. Each operation is printed with its
+cycles, so a failure can be replayed from its seed and cut down.
+
+==============  ===================================================================================
+Operation       What it does
+==============  ===================================================================================
+status          Reads every status, live and counter register (see the checks below).
+readback        Reads up to eight shadowed or RW registers that were written.
+detect          Commits a random DETECT, now and then with a second COMMIT during the flight.
+lane_ctrl       Commits Gray, precoding and ``lowconf_margin``. Half the commits return to the
+                transmitter's coding and the others draw it at random.
+adapt           Commits ADAPT_CTRL (decimation 1 to 6, random TI-ADC enables) and ADAPT_MU within
+                one step of the reset values.
+tables          Writes the live taps and targets to FFE_TAP, FFE_MAIN, FFE_PRE1 and LVL_TARGET with
+                FFE, level and target adaptation off, or moves one free tap at least four places
+                after the main position by one LSB, or turns adaptation back on.
+lock            Commits LOCK_CTRL (window within one of the build's reset value, 1 to 3 good and 2
+                to 4 fail windows, error magnitude 16 to 24) and a LOCK_LIMIT of 3/8 to 6/8 of
+                twice the reset value, scaled with the window.
+eye             One scan with EYE_PI_OFFSET of -32 to 32 (0 in a quarter of the scans), a level
+                offset of -40 to 40 (or 0), a burst of ``|pi_offset| / 6 + 12`` to 64 blocks and a
+                dwell of 1 to 400 blocks, with the offsets committed ahead of or together with the
+                enable. A quarter of the scans are ended at a random point by a commit of
+                ``eye_en`` = 0, unless they complete first.
+ts              One timestamp capture, checked as in ``ts_relock``.
+hist            A histogram clear with reads during the sweep, or a read of one bin.
+counters        CNT_CTRL snapshots, with the clear bit in a quarter of them.
+los             Signal and ``sigdet_async`` drop together for 1 to 3,000 cycles.
+bad_access      An access that the register interface answers with PSLVERR (unmapped, write to a
+                read-only register, misaligned, reserved encoding), or one it must not (a reserved
+                value in an unstrobed byte, a COMMIT without byte 0).
+irq             Random IRQ_ENABLE, IRQ_SET and write-one-to-clear.
+mon             MON_CTRL with a random SNR window, mostly PRBS31, sometimes another pattern or raw.
+==============  ===================================================================================
+
+Every valid block of the run is compared with the transmitter, as in
+``check_every_block``, except the blocks that the interface specification
+lets an eye-scan burst spoil (Lane side, eye scan). The test records the
+model's data phase of every input block. An output block is exempt when an
+input block from four before to one after its own, inside a scan with a
+nonzero EYE_PI_OFFSET, was sampled 2 codes or more from the circular mean of
+the 64 blocks before that scan. The span covers the FFE history and the
+early DFE (two blocks at 16 symbols), two blocks of error propagation and the
+MLSE traceback. Exempt blocks still count for slips. We keep EYE_PI_OFFSET
+within 32 codes, because the scoreboard finds a slip from the nearest
+transmitted symbol and cannot judge a sample near half a UI.
+
+=================  ===============================================================================
+Check              Rule
+=================  ===============================================================================
+``all_data``       No bit error in a valid block outside the exempt spans.
+``no_slip``        No slipped symbol and no block that fails alignment.
+``idle_outputs``   Blocks with ``pcs_valid`` low carry no set bit.
+``valid``          ``pcs_valid`` never falls except after a loss of signal.
+``los_fall``       ``pcs_valid`` falls within 8 cycles of the drop of ``sigdet_async``.
+``relock``         ``pcs_valid`` is back within ``SD + 3 + TF + TP + 3 TA + 16 * 2^LW + 8`` cycles
+                   of the return of signal detect, with the window as last committed.
+``apb_response``   PSLVERR exactly where the register interface lists it, one wait state for every
+                   access except a HIST_DATA read (three to five), no access without ``pready``.
+``readback``       Shadows and RW registers read what was written, masked to their fields and
+                   sign-extended where the register map says so. The adapt, lock and mon
+                   operations read their registers back after the commit.
+``bank_switch``    After a Gray or precoding change the scoreboard takes the new bank between
+                   ``HRX_LANE_LAT`` and ``HRX_LANE_LAT + 4`` cycles after the COMMIT write.
+``irq_cause``      Every IRQ_STATUS bit read as set has a cause since it was last cleared: a cycle
+                   with ``pcs_valid`` low for lock and timeout, a fall for loss of lock, the
+                   signal drop, COMMIT, TS_CAPTURE or scan for the others, or IRQ_SET.
+``irq_pin``        ``irq`` in the first access cycle of an IRQ_STATUS read equals the OR of the
+                   read bits with IRQ_ENABLE.
+``irq_*``          commit_done after every commit, ts_done after a capture, eye_done after a
+                   completed scan, los and lock after a loss of signal. Bits set by IRQ_SET read
+                   as set, and bits written with one read as clear.
+``commit_*``       A commit leaves flight within its flight time (two with a held second COMMIT),
+                   and a second COMMIT during a flight shows commit_busy and commit_pending.
+``eye_*``          A completed scan raises eye_done within its schedule plus 32 cycles, with
+                   EYE_COUNT equal to the dwell times SYMBOLS, EYE_ERR at most EYE_COUNT and 0 at
+                   level offset 0. A scan ended early leaves EYE_ERR and EYE_COUNT as they were,
+                   and both keep their values between scans. The lane stays in LOCKED.
+``tables_follow``  With FFE, level and target adaptation off, once the commit has left flight,
+                   FFE_TAP_LIVE equals the registers and LVL_TARGET_LIVE and LVL_THR_LIVE equal
+                   the form of ``doc/units/lvl.rst`` worked out from LVL_TARGET (the level means
+                   under the slicer).
+``lowconf_count``  LOWCONF_COUNT between two snapshots equals the flags the scoreboard saw on the
+                   port blocks that the counter rules assign to them.
+``prbs_*``         With the checker on PRBS31 and LANE_CTRL as the transmitter encodes, at least
+                   200 cycles after a change and with clean blocks, PRBS_STATUS shows lock,
+                   PRBS_BITS grows by the bits of a block per cycle and PRBS_ERR by nothing.
+``hist_*``         HIST_CTRL reads 1 for 256 cycles after a clear, HIST_DATA answers PSLVERR and 0
+                   during the sweep, and a bin never holds more than one sample per two cycles
+                   since the sweep nor less than at its previous read.
+status reads       ID, BUILD, STATUS consistent with the lane, LATENCY_UI 0 before the first
+                   capture and its formula after it, UI_COUNT and PI_PHASE as the last capture
+                   left them, CDR_PPM within 5 ppm plus 5 % of the offset, unlisted bits zero,
+                   live taps, targets, thresholds and SNR sign-extended, TRIM_LIVE equal to the
+                   trim ports, write-only registers 0.
+=================  ===============================================================================
+
+The test does not reset either domain, does not change MODE or the FFE main
+position, and leaves the CDR gains, the sequencer timers, TS_CTRL, CDR_CTRL
+and CDR_PDMASK at their bring-up values, because the operating conditions
+and the relock bound are stated for those. It makes no loss-of-signal gap
+during a climb and no other operation during a scan except STATUS and
+IRQ_STATUS polls. SYMERR_COUNT and SNR are read but only their form is
+checked, and CDR_FREQ is not read.
+
+We checked that the checks can fail by planting one fault at a time at the
+ports of the DUT, in a copy of the testbench outside the repository, and
+running that copy at seed 1 with 200 operations. Each fault failed the
+checks in the table and no other.
+
+=========================================================  =====================================================
+Planted fault                                              Failed checks
+=========================================================  =====================================================
+One ``pcs_data`` bit inverted in cycle 50,000              ``all_data`` (1 bit error in 1 block)
+Bit 4 of every MON_CTRL read inverted                      ``readback`` (12 of 162)
+``irq`` seen low in every IRQ_STATUS read                  ``irq_pin`` (81 of 181)
+One ``pcs_lowconf`` flag inverted in cycle 47,800          ``lowconf_count`` (1 of 24)
+PSLVERR never seen                                         ``apb_response`` (7), ``apb_waits`` (1, the HIST_DATA
+                                                           read in a sweep), ``strobes`` (2)
+EYE_COUNT read 16 too high                                 ``eye_result`` (11 of 11), ``eye_kept`` (1)
+=========================================================  =====================================================
+
+Every run below ended with no failed check and no bit error outside the
+exempt spans. The counts are the testbench's result lines, where each of
+the checks above prints one line for all its instances. The times are wall
+times on the shared machine at a load average of 4 to 8, and a run keeps one
+core busy.
+
+=============================================================================  ==============================================
+Run                                                                            Result
+=============================================================================  ==============================================
+``make soak BUILD_SIZE=reduced SEED=1``                                        131 passed in 14.0 s, 135,841 cycles,
+                                                                               4 losses of signal, 8 scans
+``make soak BUILD_SIZE=reduced SEED=2``                                        140 passed in 18.7 s, 195,756 cycles,
+                                                                               7 losses of signal, 16 scans
+``make soak BUILD_SIZE=reduced SEED=3``                                        84 passed in 18.9 s, 184,225 cycles,
+                                                                               6 losses of signal, 9 scans
+``make soak BUILD_SIZE=reduced SEED=<1,2,3> SOAK_OPS=200``                     189, 161 and 141 passed in 11 to 21 s
+``make soak BUILD_SIZE=reduced SEED=<4,5> SOAK_OPS=2000``                      1,093 and 953 passed in 3.0 minutes each,
+                                                                               about 2.1 million cycles and over 200 scans
+                                                                               each
+``make soak BUILD_SIZE=reduced SEED=6 PPM=-200 DETECT=mlse SOAK_OPS=500``      288 passed in 49 s
+``make soak BUILD_SIZE=reduced SEED=7 MODE=nrz_26g PPM=150 SOAK_OPS=500``      343 passed in 60 s
+``make soak BUILD_SIZE=reduced SEED=8 MODE=pam4_26g PPM=200 SOAK_OPS=500``     224 passed in 65 s
+``make soak BUILD_SIZE=reduced SEED=9 CHANNEL=short PPM=200 SOAK_OPS=1000``    540 passed in 116 s
+``make soak BUILD_SIZE=reduced SEED=21 PPM=200 SOAK_OPS=5000``                 2,598 passed in 12.8 minutes, 5.8 million
+                                                                               cycles, 185 losses of signal, 460 scans, 123
+                                                                               PRBS count checks
+``make soak BUILD_SIZE=reduced SEED=22 PPM=-200 DETECT=mlse SOAK_OPS=5000``    2,311 passed in 13.0 minutes, 6.1 million
+                                                                               cycles, 197 losses of signal, 524 scans, 104
+                                                                               PRBS count checks
+=============================================================================  ==============================================
+
+No run has shown a fault of the design. The test has not been run at 144
+symbols.
+
 CI runs
 -------
 
@@ -923,6 +1090,7 @@ Test                      144     16       Reason
 ``mode_switch``                   yes      restart and relock across a mode change
 ``ui_pause``                      yes      UI counter and relock over a pause of ``adc_valid``
 ``reach_pam4_26g_short``          yes      ``reach`` in pam4_26g on the short reach at +200 ppm
+``soak``                          yes      register and data behaviour under firmware activity
 other tests                       yes      the rest of ``TB_TESTS_MLSE``, ``TB_TESTS_ADAPT``,
                                            ``TB_TESTS_MON`` and ``TB_TESTS_REVIEW``
 ========================  ======  =======  ========================================================

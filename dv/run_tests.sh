@@ -78,7 +78,7 @@ export -f run_top run_args
 export build coverage variants
 
 # The long runs start first, so that none of them is left alone at the end
-slow_first="ts_relock adapt_converge pi_wrap_ramp mon_bringup"
+slow_first="ts_relock adapt_converge pi_wrap_ramp mon_bringup soak"
 by_length() {
   local test
   for test in $slow_first; do
