@@ -435,19 +435,47 @@ With empty stand-in LEF files in a scratch build folder,
 above: ``hrx_mlse`` with ``SYMBOLS`` 144, ``MLSE_BLOCK`` 24 and
 ``ACS_PER_STAGE`` 1, the sources without the engine, window and DFE RTL,
 the LEF, WC and BC Liberty and GDS of the three abstracts, the parent's
-power grid, a 2 um margin, the 10 um halo and 60 % utilization.
+power grid, a 2 um margin, the 10 um halo, 60 % utilization and M9 as the
+top routing layer (M7 for the engine and the early DFE).
 
-One problem is known and not solved. The engine and the DFE are parents
-themselves. Each routes up to M7 over its own macros and has its power pins
-on M6, so its abstract will block every layer up to M7. ``mlse`` routes up to
-M7 and connects to its macros between M5 and M6, so as set up it has no
-layer on which to cross the engines and the DFE, and whether its grid can
-reach their pins on M6 is not known. Routing between the macros cannot
-carry the window's target bus either (7,680 bits to each of the six
-engines). Before ``mlse`` can be laid
-out, either the engine and the DFE must leave a layer free above them, or
-``mlse`` must route on M8 and M9, for which the platform's ``setRC.tcl``
-sets no resistance or capacitance.
+The engine and the early DFE are parents themselves. Each routes up to M7
+over its own macros and has its power pins on M6, so its abstract blocks
+every layer up to M7. ``mlse`` therefore routes up to M9 and crosses them on
+M8 and M9, and over the window (M5 and below) it has M6 to M9. The engine and
+the DFE stay at M7, because an abstract routed to M9 would leave nothing
+above it for ``mlse``.
+
+The platform's ``setRC.tcl`` gives no resistance or capacitance for M8 and
+M9, and an estimate would count wire on them as ideal. The flow reads layer
+RC from ``LAYER_PARASITICS_FILE`` (the platform's ``SET_RC_TCL`` is read by
+no script), and for ``mlse`` that is ``syn/pnr/layer_rc.tcl``. It sources the
+platform's file, which already has the V7 and V8 vias, and adds M8 and M9.
+The tech LEF gives widths and pitches but no thickness, so we take M8 and M9
+as M7 scaled by their width (0.040 against 0.032 um) in every dimension of
+the cross-section:
+
+=========  ========  ============  ===============  ===============
+Layer      Width     Pitch         R (kohm/um)      C (fF/um)
+=========  ========  ============  ===============  ===============
+M7         0.032 um  0.064 um      1.25311e-2       0.147030
+M8, M9     0.040 um  0.080 um      8.01990e-3       0.147030
+=========  ========  ============  ===============  ===============
+
+The platform's extraction rules, which the final timing uses, agree with
+``setRC.tcl`` within 0.2 % for M6 and M7, and for M8 and M9 at minimum width
+they have 8.45e-3 and 8.89e-3. Our estimate is therefore 5 % and 10 % low in
+resistance on those layers. Note that only the estimates taken from global
+routes use layer values. Before global routing the resizer takes the
+platform's average wire RC (``set_wire_rc``) for every net, and a long net
+over the macros is then estimated at about four times the resistance it will
+have on M8.
+
+The file was loaded in an OpenROAD session on the tech LEF, one cell library
+and a one-cell netlist (``set_layer_rc`` stops without a linked design), and
+``report_layer_rc`` listed the values above. ``mlse`` has not been laid out
+with these settings. Whether M8 and M9 have room for the window's target bus
+(7,680 bits to each of the six engines), and whether the grid of ``mlse``
+can reach the power pins of its macros on M6, is not known.
 
 Hold repair
 ~~~~~~~~~~~
@@ -578,8 +606,8 @@ Unit               Size        State
 ``mlse_dfe``       full        floorplan and macro placement only (see Early
                                DFE), the full flow not run
 ``mlse``           full        set up and not run, needs the abstracts of the
-                               engine, window and early DFE and a way to
-                               route over them (see Detector level)
+                               engine, window and early DFE (see Detector
+                               level)
 =================  ==========  ==================================================
 
 The register file's and the level unit's rows are from their first runs.

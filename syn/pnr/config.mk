@@ -63,6 +63,16 @@ export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 endif
 
+# The engine and the early DFE route to M7 over their own macros, and their
+# abstracts block every layer up to M7, so the detector crosses them on M8 and
+# M9. They stay at M7, since at M9 nothing would be left above them. The flow
+# takes layer RC from LAYER_PARASITICS_FILE, not from the platform's
+# SET_RC_TCL, and the platform's own file has none for M8 and M9.
+ifneq ($(filter mlse,$(HRX_UNIT)),)
+export MAX_ROUTING_LAYER = M9
+export LAYER_PARASITICS_FILE = $(HRX_ROOT)/syn/pnr/layer_rc.tcl
+endif
+
 # Eight prefix cells sit in series on the early DFE's critical path. With the
 # flow's port buffers a cell took 145 ps from port to port, 56 ps of it in its
 # input and output buffer, so the cell is laid out without them and the DFE
