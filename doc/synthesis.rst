@@ -450,21 +450,20 @@ M9, and an estimate would count wire on them as ideal. The flow reads layer
 RC from ``LAYER_PARASITICS_FILE`` (the platform's ``SET_RC_TCL`` is read by
 no script), and for ``mlse`` that is ``syn/pnr/layer_rc.tcl``. It sources the
 platform's file, which already has the V7 and V8 vias, and adds M8 and M9.
-The tech LEF gives widths and pitches but no thickness, so we take M8 and M9
-as M7 scaled by their width (0.040 against 0.032 um) in every dimension of
-the cross-section:
+Their resistance is that of the platform's extraction rules at minimum
+width, which the final timing uses and which agree with ``setRC.tcl``
+within 0.2 % on M6 and M7. The tech LEF gives widths and pitches but no
+thickness, so the capacitance per um is taken as M7's:
 
 =========  ========  ============  ===============  ===============
 Layer      Width     Pitch         R (kohm/um)      C (fF/um)
 =========  ========  ============  ===============  ===============
 M7         0.032 um  0.064 um      1.25311e-2       0.147030
-M8, M9     0.040 um  0.080 um      8.01990e-3       0.147030
+M8         0.040 um  0.080 um      8.45e-3          0.147030
+M9         0.040 um  0.080 um      8.89e-3          0.147030
 =========  ========  ============  ===============  ===============
 
-The platform's extraction rules, which the final timing uses, agree with
-``setRC.tcl`` within 0.2 % for M6 and M7, and for M8 and M9 at minimum width
-they have 8.45e-3 and 8.89e-3. Our estimate is therefore 5 % and 10 % low in
-resistance on those layers. Note that only the estimates taken from global
+Note that only the estimates taken from global
 routes use layer values. Before global routing the resizer takes the
 platform's average wire RC (``set_wire_rc``) for every net, and a long net
 over the macros is then estimated at about four times the resistance it will

@@ -3,7 +3,8 @@
 # placement sources the platform's file again on its own.
 source $::env(PLATFORM_DIR)/setRC.tcl
 
-# The tech LEF gives no thickness, so we take M8 and M9 as M7 scaled by their
-# width (0.040 against 0.032 um) in every dimension: R by 1/1.25^2, C unchanged.
-set_layer_rc -layer M8 -resistance 8.01990E-03 -capacitance 1.47030E-01
-set_layer_rc -layer M9 -resistance 8.01990E-03 -capacitance 1.47030E-01
+# Resistance at minimum width from the platform's extraction rules, which
+# agree with setRC.tcl within 0.2 % on M6 and M7. The tech LEF gives no
+# thickness, so the capacitance is taken as M7's.
+set_layer_rc -layer M8 -resistance 8.45E-03 -capacitance 1.47030E-01
+set_layer_rc -layer M9 -resistance 8.89E-03 -capacitance 1.47030E-01
