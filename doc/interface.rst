@@ -426,6 +426,8 @@ Offset  Name               Type    Fields                                       
 STATUS reads the live lane state. While the lane is in reset it reads
 ``lane_reset`` = 1 and zero in the lane fields (lock, sigdet, timeout,
 eye_active, ts_valid, seq_state, commit_busy, epoch). ``timeout`` is sticky until the next lock.
+``eye_active`` is high only in the bursts of an eye scan, while ``seq_state``
+reads EYE for the whole scan, its settle gaps included.
 ``seq_state`` uses the encoding of ``hrx_seq_state_e`` in ``hrx_pkg``.
 
 Shadowed configuration
@@ -471,7 +473,8 @@ Offset  Name               Type    Fields                                       
 
 The fields map one to one onto ``hrx_cfg_t`` in ``hrx_pkg``. Its function
 ``hrx_cfg_default(SYMBOLS)`` gives the reset values of a build, which are
-``HRX_CFG_DEFAULT`` except for the lock-monitor window. A signed field alone in its
+``HRX_CFG_DEFAULT`` except for ``LOCK_CTRL.window`` and ``CDR_CTRL.min_trans``
+(see Parameters and builds). A signed field alone in its
 register is read back sign-extended to 32 bits, and FFE_MAIN reads back its
 main tap value sign-extended in bits 31:25. The reset targets are -384, -128, +128 and +384 for
 levels 0 to 3 (quarter LSBs of the FFE output), the same for every
