@@ -292,10 +292,23 @@ Every gap is as long as a full burst. With ``D`` and ``B`` fixed, a scan takes
 ``max(D, 1) + (n + 1) * max(B, 1)`` cycles with
 ``n = ceil(max(D, 1) / max(B, 1))`` bursts. For example ``D = 3`` and
 ``B = 2`` give gap, gap, burst, burst, gap, gap, burst, gap, gap and then
-``LOCKED``, nine cycles. A gap of ``B`` blocks is enough when ``B`` is at
-least ``|pi_offset| / slew`` plus the 9-cycle loop delay, so the code is back
-and the loop has settled. Firmware should choose ``B`` accordingly. Such a
-gap also covers the few cycles by which the other copies trail ours.
+``LOCKED``, nine cycles.
+
+After a burst ``hrx_lf`` ramps the offset back in ``R`` cycles and holds the
+loop for 9 more (``doc/units/cdr.rst``, Code generator). ``R`` is
+``ceil(|pi_offset| / slew)`` with ``freq`` at 0 and grows while tracking
+takes its share of the slew, so the loop gets updates in a gap only when
+``B`` is larger than ``R + 9``. For example, an offset of 64 at slew 8 needs
+more than 17 blocks with ``freq`` at 0 and more than 24 at 200 ppm and 144
+symbols, and with the reset burst of 16 the loop stays held from the first
+burst to the end of the scan. Firmware should choose ``B`` accordingly.
+
+The leading gap covers the copy of ``hrx_lf`` only when ``B`` is at least 3.
+That copy holds the new bank four cycles after ours does (s5 against s1),
+and the first cycle of ``EYE`` comes one cycle after ours does. With a burst
+of 1 or 2 blocks and the offset committed together with ``mon.eye_en``, the
+burst cycles before the fourth cycle of ``EYE`` still run at the previous
+``pi_offset``.
 
 Loss of signal and restart end a scan as they end ``LOCKED``. A load that
 clears ``mon.eye_en`` ends it in the load cycle without ``eye_done_event``.
