@@ -120,9 +120,10 @@ exercises the failing case, the last column says so.
        during a sweep and expects PSLVERR. ``mon_hist_snr`` clears and reads
        the histograms at the top level. The reset check of ``make gate``
        reads ``HIST_DATA`` during the sweep after reset from unknown values and
-       expects PSLVERR. It passes on the small build's netlist of the release
-       RTL, and the reduced build's netlist has not been made again from
-       that RTL (``dv/gate/README.md``). ``hist_after_reset`` resets the
+       expects PSLVERR. It passes on the netlists of the small and the
+       reduced build, both made before the eye scan's leading settle gap,
+       which changed ``hrx_seq`` only (``dv/gate/README.md``).
+       ``hist_after_reset`` resets the
        lane in traffic at 16 symbols, reads ``HIST_DATA`` in every eighth
        cycle of the sweep and in its last one and expects PSLVERR each time,
        then finds every bin it read before the reset empty until relock and
@@ -322,8 +323,10 @@ exercises the failing case, the last column says so.
        ``EYE_ERR``.
      - low
      - Every scan opens with a settle gap of one burst length, during which
-       every configuration copy takes the new offsets.
+       every configuration copy takes the new offsets when the burst is at
+       least 3 blocks (``doc/units/seq.rst``, Eye scan).
      - ``unit_seq`` case ``eye_schedule``, the checker's
        ``a_eye_opens_with_gap`` and ``a_eye_gap_before_burst``, and the
        third scan of ``eye_lock_mask``, which commits the offsets with the
-       enable and checks its first burst block by block
+       enable and checks its first burst block by block. No test runs a
+       one-commit scan with bursts of 1 or 2 blocks.
