@@ -696,8 +696,9 @@ Test               What it checks
                    must be 0 at level offset 0, because the table is frozen and the second
                    slicer then repeats the early decisions, and must match the model at 12
                    and -12 LSB. After the scans the lane must keep lock and clean data for
-                   four windows. The third scan fails on the present RTL
-                   (``eye_lock_mask_reduced`` in ``dv/known_issues.txt``).
+                   four windows. The third scan failed on the RTL before the eye scan's
+                   leading settle gap (results below), and no run on the present RTL is
+                   recorded.
 =================  ===========================================================================
 
 The counts of ``mon_prbs_los`` are exact because the checker is locked
@@ -797,7 +798,8 @@ Run                                         Result
                                             over 420 cycles before and after the loss of signal,
                                             PRBS_ERR and the scoreboard both 0, relock after
                                             21,779 cycles
-``make eye_lock_mask BUILD_SIZE=reduced``   57 checks passed and 2 failed, both of the third
+``make eye_lock_mask BUILD_SIZE=reduced``   On the RTL before the leading settle gap, 57
+                                            checks passed and 2 failed, both of the third
                                             scan (``eye_lock_one_commit_first_burst``, 11 of
                                             64 blocks off the ramp, and
                                             ``eye_lock_one_commit_bursts``, 24.0 codes from 0
