@@ -185,11 +185,11 @@ from each other in the FFE taps and the PPM readout). That is what we expect
 from a netlist that matches the RTL cycle for cycle, because the stimulus
 depends only on the seed.
 
-On the release RTL the small build's netlist (526,719 cells) passes both
-checks again: the reset check in `make gate`, and `top_acquire` with
-`GATE_STEPS=top`, lock at 348,464 UI with no bit error and 12 passed, 0
-failed. The reduced build's netlist has not been made again from the release
-RTL.
+On this release's RTL as it stood before the eye scan's leading settle gap,
+the small build's netlist (526,719 cells) passes both checks again: the reset
+check in `make gate`, and `top_acquire` with `GATE_STEPS=top`, lock at
+348,464 UI with no bit error and 12 passed, 0 failed. The reduced build's
+netlist was made from the same RTL, as the next section says.
 
 Two earlier builds of the small netlist passed the same test. With the cell
 models as Yosys writes them, one assignment per gate, Verilator peaked at
@@ -200,7 +200,7 @@ had 2.8 GB left.
 
 ### More tests on the reduced netlist
 
-The reduced build's netlist of the release RTL has 708,226 cells. It passes
+The reduced build's netlist of that RTL has 708,226 cells. It passes
 both checks of `make gate GATE_SIZE=reduced`. The reset check finds no
 unknown bit in its 400 edges, and `top_acquire` passes its 12 checks with a
 log equal line for line to the RTL's. We then ran 44 more runs of 28 tests
