@@ -144,18 +144,23 @@ settles late of the cursor (`reach`).
 ## Measured results
 
 Each figure names the command that measured it, on the RTL of this
-revision unless a row says otherwise. The targets are the specification's.
+revision unless a row says otherwise. Rows without an eye scan may come from
+the RTL just before the eye scan's leading settle gap, which changed
+`hrx_seq` only inside `EYE`, so a run without a scan is the same cycle for
+cycle. Where the last column gives a target, it is the specification's. Its
+other entries are limits of the interface specification or of a unit
+document, or a test's tolerance, and each names its source.
 `dv/known_issues.txt` lists every open item.
 
-| Measurement | Command | Result | Target |
+| Measurement | Command | Result | Target or limit |
 | --- | --- | --- | --- |
 | Signal detect to lock, pam4_53g, mid channel, +/-200 ppm, 20 seeds, 144 symbols | `make tb-acquire-seeds SEEDS=20 BUILD_SIZE=full` | 352,944 UI in all 40 runs, every run passing its data checks | 400,000 UI |
-| Lock on the long channel from the bring-up writes alone, +/-200 ppm, seeds 1 to 3 | `make tb-long-seeds` at both sizes, and with `PPM=-200` | first climb in all 12 runs, 352,944 UI at 144 symbols and 348,464 UI at 16, no bit error | first climb |
+| Lock on the long channel from the bring-up writes alone, +/-200 ppm, seeds 1 to 3 | `make tb-long-seeds` at both sizes, and with `PPM=-200` | first climb in all 12 runs, 352,944 UI at 144 symbols and 348,464 UI at 16, no bit error | first climb (`long_bringup`, `doc/verification.rst`) |
 | Reach matrix: pam4_53g, pam4_26g and nrz_26g on the short, mid and long channels, +/-200 ppm, bring-up writes alone (FFE_TAP too on the short channel), seed 1, 16 symbols | `make tb-reach-matrix BUILD_SIZE=reduced` | 17 of 18 lock on the first climb in 348,464 UI with no bit error and settle within 0.016 UI of the lock point; nrz_26g short at +200 ppm locks on its second climb, in 811,344 UI (`reach`) | first climb within the mode's bound, mean phase within 0.05 UI of the lock point `phi_A` (`doc/units/cdr.rst`, Lock point) |
 | Settled phase against the cursor in the 26.5625 GBd modes, bring-up writes alone | same | +0.10 UI on the short, +0.28 UI on the mid and +0.38 UI on the long channel, where `phi_A` lies with FFE_PRE1 at 0 (`reach`); with the taps files written, within 0.04 UI (`make top_acquire BUILD_SIZE=reduced MODE=pam4_26g CHANNEL=<channel>`) | reported |
 | NRZ acquisition, short and mid channel, +/-100 and +/-200 ppm, seeds 1 to 3, 16 symbols | `make tb-nrz-acquire BUILD_SIZE=reduced` | 24 of 24 on the first climb, each at 348,464 UI | first climb, within 463,152 UI (the bound of `doc/units/cdr.rst`) |
-| Frequency step from +100 to -100 ppm while locked, outside the operating conditions, 144 symbols | `make pi_wrap BUILD_SIZE=full` | the lane slips 3 symbols and `pcs_valid` falls 11,952 UI after the first slipped block reaches the port, then the lane relocks on its first climb 350,208 UI later (`pi_wrap_full`); at 16 symbols the same step causes no slip | at most 29,088 UI of slipped data and 479,232 UI to relock (`doc/interface.rst`, Operating conditions) |
-| Wrap of the PI code through 127 to 0 and back under a ramp of 12 ppm/us between +100 and -100 ppm | `make pi_wrap_ramp BUILD_SIZE=full` and `BUILD_SIZE=reduced` | both ways at both sizes (44 forward and 47 back at 144 symbols, 138 each at 16), no slip, no bit error, `pcs_valid` high throughout, peak phase error 0.061 UI at 144 and 0.059 UI at 16 | no symbol lost or repeated, `pcs_valid` high |
+| Frequency step from +100 to -100 ppm while locked, outside the operating conditions, 144 symbols | `make pi_wrap BUILD_SIZE=full` | the lane slips 3 symbols and `pcs_valid` falls 11,952 UI after the first slipped block reaches the port, then the lane relocks on its first climb 350,208 UI later (`pi_wrap_full`); at 16 symbols (`BUILD_SIZE=reduced`) the same step causes no slip | at most 29,088 UI of slipped data and 479,232 UI to relock (`doc/interface.rst`, Operating conditions) |
+| Wrap of the PI code through 127 to 0 and back under a ramp of 12 ppm/us between +100 and -100 ppm | `make pi_wrap_ramp BUILD_SIZE=full` and `BUILD_SIZE=reduced` | both ways at both sizes (44 forward and 47 back at 144 symbols, 138 each at 16), no slip, no bit error, `pcs_valid` high throughout, peak phase error 0.061 UI at 144 and 0.059 UI at 16 | no symbol lost or repeated, `pcs_valid` high (`doc/interface.rst`, Operating conditions) |
 | Switch from pam4_53g to nrz_26g under traffic, 16 symbols | `make test TEST=mode_switch FROM=pam4_53g TO=nrz_26g BUILD_SIZE=reduced` | relock after 21,760 cycles, 14 checks pass | |
 | Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, mid channel, seeds 1 to 5, 144 symbols | `make tb-sj-seeds SEEDS=5 BUILD_SIZE=full` | 0.0462 to 0.0589 UI, worst 0.0589 UI (seed 2) | 0.06 UI |
 | Same, pam4_26g and nrz_26g, seed 1 (reported only) | `make top_sj MODE=... BUILD_SIZE=full` | 0.1453 UI (lock on the second climb, `pam4-26g-144`) and 0.1085 UI | not built for 0.06 UI |
@@ -165,13 +170,13 @@ revision unless a row says otherwise. The targets are the specification's.
 | Windowed fixed-point MLSE against a full-length float Viterbi, long channel, 18.81 dB | `make model` | 3 of 1,000,080 symbols differ | at most 1e-5 |
 | FFE against its float twin on the same taps | `make model` | within 0.500 LSB | 1 LSB |
 | Tracking error predicted by the loop model, pam4_53g, mid channel | `make model` | 0.064 UI at 25 dB, 0.082 UI at 21 dB | 0.06 UI |
-| Monitor SNR against the model's SNR, mid channel, 16 symbols | `make test TEST=mon_hist_snr BUILD_SIZE=reduced` | 19.46 dB against 19.92 dB at 30 dB, 16.33 dB against 16.42 dB at 25 dB | 0.5 dB, stated in `doc/verification.rst` |
+| Monitor SNR against the model's SNR, mid channel, 16 symbols | `make test TEST=mon_hist_snr BUILD_SIZE=reduced` | 19.46 dB against 19.92 dB at 30 dB, 16.33 dB against 16.42 dB at 25 dB | 0.5 dB, the test's tolerance (`doc/verification.rst`) |
 | Eye scan at PI offset 0, level offsets 0, 8, 20, 26, 30 LSB, 16 symbols | `make test TEST=mon_bringup BUILD_SIZE=reduced` | error fractions 0, 0, 0.00128, 0.0767, 0.297 (model 0, 0, 0.00185, 0.0774, 0.307), no symbol lost or gained | |
 | Eye scan at level offset 24 LSB, PI offsets -20, 0, +20 codes | same | error fractions 0.313, 0.023, 0.209 (model 0.310, 0.027, 0.218) | |
-| Line and branch coverage of the RTL over the CI tests, with the 47 exclusions of `dv/coverage/exclusions.txt` | `make test COVERAGE=1` then `make coverage` | lines 98.0 % (2,292 of 2,338), branches 97.1 % (532 of 548); 96.1 % and 96.0 % without exclusions | 90 % |
+| Line and branch coverage of the RTL over the CI tests, with the 47 exclusions of `dv/coverage/exclusions.txt` | `make test COVERAGE=1` then `make coverage`, in the CI run below | lines 98.0 % (2,292 of 2,338), branches 97.1 % (532 of 548); 96.1 % and 96.0 % without exclusions | 90 % |
 | Cover points of the test plan hit by CI tests | same | all 42 points hit (each mode with each detect setting, PI wrap both ways, swap meeting an FFE_TAP commit, histogram sample meeting a read and the sweep, path-metric spread near its bound, eye bursts at both signs, loss of signal while locked, loss of lock and relock, watchdog, every interrupt, every APB error, first access after each reset) | every point |
 | Monitor counters, snapshots, eye accumulators and one histogram bin saturate and never wrap, SYMBOLS 4 | `make formal PROP=mon_counters` | proved by k-induction of depth 14 | |
-| CI on this 8-core machine, clean clone, empty HOME | `bash .ci/run` | exit 0 in 1,189 s (20 min) and 4,794 s of CPU: lint 60, elab 74, test with coverage 695, coverage 1, formal 122, mutants 238 s wall, with a layout and a gate-level build beside it; 50 of 50 mutants killed or proved equivalent, 45 test runs passed and 1 failed as listed (`pi_wrap_full`) | about 30 minutes |
+| CI on this 8-core machine, clean clone, empty HOME | `bash .ci/run` | exit 0 in 1,189 s (20 min) and 4,794 s of CPU: lint 60, elab 74, test with coverage 695, coverage 1, formal 122, mutants 238 s wall, with a layout and a gate-level build beside it; 50 of 50 mutants killed or proved equivalent, 45 test runs passed and 1 failed as listed (`pi_wrap_full`), on the RTL before the leading settle gap and before `eye_lock_mask`, `hist_after_reset` and `eye_long_dwell` joined the CI list, which now has 49 runs | about 30 minutes |
 
 The reach matrix (`make tb-reach-matrix BUILD_SIZE=reduced`, 16 symbols,
 seed 1, bring-up writes alone) in full. Phases are the mean sampling phase
