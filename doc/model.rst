@@ -568,6 +568,12 @@ SNR, and the loop has no gain setting with margin left. In the
 26.5625 GBd modes ``kp`` = 7 is better (0.12 UI against 0.15 UI at 8), which
 firmware can set per mode.
 
+``dv/model/step.py`` (``make model-step``) runs the loop of the acquisition
+model locked in ``TRACK``, over a whole-UI S-curve so that the phase can
+slip, and steps the input frequency. It also holds the step assists that were tried and an
+oracle that bounds them. Its figures are in the clock-recovery unit
+document (Frequency steps).
+
 Tap adaptation
 --------------
 

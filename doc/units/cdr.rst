@@ -872,6 +872,114 @@ channel and +0.009 and -0.003 UI on the long channel in ``pam4_26g``, and
 the worst of the further runs (seeds 2 and 3 at 30 dB, seed 1 at 21 dB) was
 -0.039 UI, on the mid channel at 21 dB, 0.034 UI from its lock point.
 
+Frequency steps
+---------------
+
+The operating conditions hold the far-end frequency within +/-200 ppm and
+let it ramp by at most 12 ppm/us, which the loop follows at either block
+size (``pi_wrap_ramp``). An instant step is outside them, and at 144
+symbols the loop cannot follow a large one. In ``TRACK`` the proportional
+path holds at most about one code per block (54 ppm) at the peak of the
+S-curve, and the integral path needs several hundred blocks to gather the
+rest. A larger step therefore runs the phase through the lobe. In the loop
+model a 200 ppm step on the mid channel takes the phase past half a UI
+about 20 blocks later, and the lane then keeps slipping, about one UI in 35
+blocks, until the lock monitor drops it. ``dv/known_issues.txt`` gives the
+closed-loop figures (``pi_wrap_full``).
+
+No filter can keep that error small, because of the loop delay. A block
+sampled in cycle ``s`` reaches the filter in ``s + 5``, and the first code
+that answers it governs the samples from ``s + 9``. The nine blocks sampled
+from the step onwards, 1,296 UI at 144 symbols, therefore see no correction
+at all, and by their end a 200 ppm step has moved the phase by 0.26 UI. At
+16 symbols the same nine blocks last 144 UI, or 0.03 UI at 200 ppm, so the
+reduced build does not slip.
+
+``make model-step`` (``dv/model/step.py``) measures this. It runs the locked
+loop of the acquisition model in ``TRACK`` over a whole-UI S-curve of the
+mid channel, steps the input frequency and takes the largest error of any
+sample after the step, over both signs and two seeds. To bound what any
+correction could do, an oracle sets ``freq`` to the new frequency in the
+filter in the very cycle that the first block after the step reaches it
+(delay 0), or two cycles later (delay 2). A second oracle sets the phase
+to the input's as well, which at delay 0 changes nothing by more than
+0.001 UI. A real detector cannot do as well, because one block cannot tell
+a step from noise and jitter.
+
+==================================  ===========  ===========  ===========  ===========
+Peak error, 144 symbols             60 ppm       100 ppm      140 ppm      200 ppm
+==================================  ===========  ===========  ===========  ===========
+as built, 25 dB                     2 of 4 slip  4 of 4 slip  4 of 4 slip  4 of 4 slip
+oracle, delay 0, 25 dB              0.080 UI     0.131 UI     0.184 UI     0.255 UI
+oracle, delay 2, 25 dB              0.095 UI     0.161 UI     0.220 UI     0.401 UI
+oracle with phase, delay 2, 25 dB   0.095 UI     0.161 UI     0.220 UI     0.307 UI
+as built, 30 dB                     2 of 4 slip  4 of 4 slip  4 of 4 slip  4 of 4 slip
+oracle, delay 0, 30 dB              0.094 UI     0.139 UI     0.192 UI     0.271 UI
+oracle, delay 2, 30 dB              0.103 UI     0.161 UI     0.220 UI     0.395 UI
+oracle with phase, delay 2, 30 dB   0.103 UI     0.161 UI     0.220 UI     0.315 UI
+==================================  ===========  ===========  ===========  ===========
+
+As built, a 60 ppm step slips in the two runs of one sign, and in the other
+two the peak is 0.15 UI at 25 dB. The same script gives the symbol error
+ratio of the FFE from the taps file and a plain slicer at a fixed sampling
+offset on that channel at 25 dB. At 30 dB the figures from 0.20 UI on are
+within a factor of 1.6 of these, and 0.15 UI late gives 7.1e-5.
+
+=========  ========  ========  ========  ========  ========
+Offset     0.10 UI   0.15 UI   0.20 UI   0.25 UI   0.30 UI
+=========  ========  ========  ========  ========  ========
+late       0         9.9e-4    1.9e-2    7.9e-2    1.6e-1
+early      5.7e-4    3.0e-2    1.4e-1    2.8e-1    3.8e-1
+=========  ========  ========  ========  ========  ========
+
+A 200 ppm step therefore brings symbol errors whatever the loop does after
+it. The oracle without the phase correction also ends up 0.40 UI out, beyond
+the zeros that end the lobes (-0.23 and +0.34 UI), and stays locked only
+because it sets ``freq`` exactly. The closed loop shows the same edge, with
+no error after a 54 ppm step and two bit errors after 56 ppm.
+
+We also tried step assists that the filter could carry. A block counts when
+its error lies beyond ``level`` times its kept terms, and after ``run`` such
+blocks of one sign the assist either lowers ``ki_eff`` by 8 for 8 blocks or
+by 4 for 32 blocks, or adds the frequency detector's 27 ppm step in each of
+2, 4 or 8 blocks. It then ignores the detector for 64 blocks. We ran
+``level`` 1.5 and 1.8 and ``run`` 2 and 4, 20 settings in all, at 25 and 30
+dB. The S-curve peaks at 1.7 (early) and 2.3 (late) per kept term at 25 dB,
+and the tracking target's jitter alone fires a ``level`` of 1.5 between 6
+and 101 times in three runs of 2,500 blocks. Every setting with ``level``
+1.5 or a ``run`` of 2 raised the SJ peak beyond 0.06 UI, and most of them
+slipped under the jitter alone. Of the five with ``level`` 1.8 and a ``run``
+of 4, the two larger assists (``ki_eff`` lowered by 8, or the step in 8
+blocks) broke lock under jitter at 30 dB. The three that left the SJ peak
+alone at both SNRs stop at most the 60 ppm slips and fire too late for
+larger steps.
+
+==================================  =====  =========  ======  =======  =======  =======
+Setting (144 symbols)               SNR    SJ peak    60 ppm  100 ppm  140 ppm  200 ppm
+==================================  =====  =========  ======  =======  =======  =======
+as built                            25 dB  0.0607 UI  2 of 4  4 of 4   4 of 4   4 of 4
+``ki_eff`` - 4 for 32 blocks        25 dB  0.0607 UI  2 of 4  4 of 4   4 of 4   4 of 4
+detector step in 2 blocks           25 dB  0.0607 UI  2 of 4  2 of 4   4 of 4   4 of 4
+detector step in 4 blocks           25 dB  0.0607 UI  4 of 4  2 of 4   4 of 4   4 of 4
+as built                            30 dB  0.0594 UI  2 of 4  4 of 4   4 of 4   4 of 4
+``ki_eff`` - 4 for 32 blocks        30 dB  0.0594 UI  0 of 4  2 of 4   4 of 4   4 of 4
+detector step in 2 blocks           30 dB  0.0594 UI  0 of 4  2 of 4   4 of 4   4 of 4
+detector step in 4 blocks           30 dB  0.0594 UI  4 of 4  2 of 4   4 of 4   4 of 4
+==================================  =====  =========  ======  =======  =======  =======
+
+The step columns count the runs that slipped. The SJ peak is the worst of
+seeds 1 to 3 at 200 ppm with 0.2 UIpp at 2 MHz in this model, which is
+not the closed-loop figure of the tracking target. The three settings have
+``level`` 1.8 and a ``run`` of 4. At 16 symbols the loop as built takes
+every step up to 200 ppm with no slip and a peak of 0.056 UI at 25 dB and
+0.059 UI at 30 dB, and its SJ peak is 0.048 and 0.050 UI. The three
+settings never fire there, neither under jitter nor after a step, so they
+give the same figures.
+
+We therefore keep the filter as it is. Following a 200 ppm step without
+errors would need a loop several times shorter in UI than the nine cycles
+of 144 symbols.
+
 Checks
 ------
 
