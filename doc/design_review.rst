@@ -163,9 +163,17 @@ exercises the failing case, the last column says so.
        close on the neighbouring symbol, slipping the PCS stream.
      - medium
      - The dwell is split into bursts at the offset, with the loop closed
-       at zero offset between bursts, so the drift stays bounded.
-     - ``unit_seq`` case ``climb_eye`` for the burst schedule, and
-       ``mon_bringup``, whose dwells of 1,024 blocks run in bursts of 128 at
+       at zero offset between bursts, so the drift stays bounded. A gap
+       ends only after ``hrx_lf`` has returned the offset and ended its
+       post-burst hold (``lf_seq_eye_hold_s7``), so every gap runs the loop
+       closed for at least one block, also when the hold outlasts ``B``
+       (the reset burst of 16 at an offset of 56 or more at slew 8).
+     - ``unit_seq`` cases ``climb_eye`` for the burst schedule and
+       ``eye_long_return`` (bursts of 16 at offsets of -64 and 56, run with
+       the ``hrx_lf`` model) and ``eye_hold``, the same ``unit_lf`` case,
+       the checkers' ``a_eye_burst_released``, ``a_eye_done_released`` and
+       ``a_eye_hold_reported``, formal ``seq_bound`` with the hold bounded
+       by 73 cycles, and ``mon_bringup``, whose dwells of 1,024 blocks run in bursts of 128 at
        +100 ppm with no symbol lost or gained. ``eye_long_dwell`` runs a
        dwell of at least 7,000 blocks at 16 symbols while the transmitter
        ramps 18.75 ppm away from the frequency the loop holds, which a loop
@@ -322,11 +330,14 @@ exercises the failing case, the last column says so.
        at the previous scan's offset and counts those blocks in
        ``EYE_ERR``.
      - low
-     - Every scan opens with a settle gap of one burst length, during which
-       every configuration copy takes the new offsets when the burst is at
-       least 3 blocks (``doc/units/seq.rst``, Eye scan).
-     - ``unit_seq`` case ``eye_schedule``, the checker's
-       ``a_eye_opens_with_gap`` and ``a_eye_gap_before_burst``, and the
-       third scan of ``eye_lock_mask``, which commits the offsets with the
-       enable and checks its first burst block by block. No test runs a
-       one-commit scan with bursts of 1 or 2 blocks.
+     - Every scan opens with a settle gap of at least three cycles and one
+       burst length, and its first burst waits until four cycles after the
+       last load, when the copy of ``hrx_lf`` holds the new offsets
+       (``doc/units/seq.rst``, Eye scan).
+     - ``unit_seq`` cases ``eye_schedule`` and ``eye_short`` (one-commit
+       scans with bursts of 1 and 2 blocks, run with the ``hrx_lf`` model),
+       the same ``unit_lf`` case, the directed ``eye_hold`` sequence with a
+       load in the leading gap, the checker's ``a_eye_opens_with_gap``,
+       ``a_eye_lead_gap`` and ``a_eye_first_burst_copied``, and the third
+       scan of ``eye_lock_mask``, which commits the offsets with the enable
+       and checks its first burst block by block.

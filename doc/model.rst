@@ -217,7 +217,9 @@ the same.
        ``acquire`` (frequency-detector slips, kicks and holds in the FREQ gear,
        and the ``pam4_26g`` integral path and kick across rate commits),
        ``acquire_nrz`` (NRZ slip-rate steps with shorter, equal and longer
-       periods, the 255 hold, rises outside FREQ, across mode commits)
+       periods, the 255 hold, rises outside FREQ, across mode commits),
+       ``eye_short`` and ``eye_long_return`` (the scans of the ``hrx_seq``
+       cases of those names, with the controls from the sequencer model)
    * - ``hrx_out``
      - ``default``, ``precode_gray`` (precode and Gray commits, lock and valid
        gaps), ``mode_switch`` (NRZ and 26.5625 GBd modes, main positions 0, 23
@@ -231,7 +233,13 @@ the same.
        ``adc_valid`` drops, restarts, watchdog 0), ``detect_timeout``
        (``DETECT`` runs out of windows, then locks), ``eye_schedule`` (scans
        with dwell and burst of 0, one-block bursts and gaps, burst and dwell
-       commits during a scan, a scan ended in its leading gap)
+       commits during a scan, a scan ended in its leading gap), ``eye_hold``
+       (a loop hold longer than the gaps, a hold in the leading gap, loads
+       in the leading gap). ``eye_short`` (one-commit scans with bursts of 1
+       and 2 blocks) and ``eye_long_return`` (bursts of 16 at offsets of
+       -64, 56, 8 and 63) run the sequencer model together with the
+       ``hrx_lf`` model, which gives ``lf_seq_eye_hold_s7`` and sees each
+       commit four cycles after the sequencer
    * - ``hrx_mon``
      - ``hist`` (blocks around the four reset levels with a lock gap, an eye
        burst and invalid blocks, about 80 reads of the bins in use, a second

@@ -150,18 +150,19 @@ register resets to all zeros.
 Loop filter and code generator (hrx_lf)
 ---------------------------------------
 
-=====================  ===  ======================  ==============================================
-Port                   Dir  Type                    Use
-=====================  ===  ======================  ==============================================
-``clk``                in   logic                   lane clock
-``rst_n``              in   logic                   lane reset, active low
-``pd_lf_cs_s5``        in   ``hrx_pd_cs_t``         carry-save sums of the block at s5
-``csr_lane_cfg``       in   ``hrx_cfg_t``           active configuration
-``seq_lane_ctrl``      in   ``hrx_seq_ctrl_t``      gear, holds and ``eye_active``, used as they stand
-``pi_code``            out  ``hrx_pi_t``            phase-interpolator code, registered (s7)
-``lf_lvl_sparse``      out  logic                   sparse-block flag with hang-over, registered
-``lf_csr_status``      out  ``hrx_cdr_status_t``    code, integrator, ppm and sparse flag
-=====================  ===  ======================  ==============================================
+======================  ===  ======================  ==============================================
+Port                    Dir  Type                    Use
+======================  ===  ======================  ==============================================
+``clk``                 in   logic                   lane clock
+``rst_n``               in   logic                   lane reset, active low
+``pd_lf_cs_s5``         in   ``hrx_pd_cs_t``         carry-save sums of the block at s5
+``csr_lane_cfg``        in   ``hrx_cfg_t``           active configuration
+``seq_lane_ctrl``       in   ``hrx_seq_ctrl_t``      gear, holds and ``eye_active``, used as they stand
+``pi_code``             out  ``hrx_pi_t``            phase-interpolator code, registered (s7)
+``lf_lvl_sparse``       out  logic                   sparse-block flag with hang-over, registered
+``lf_seq_eye_hold_s7``  out  logic                   eye-scan offset applied or its hold running, registered
+``lf_csr_status``       out  ``hrx_cdr_status_t``    code, integrator, ppm and sparse flag
+======================  ===  ======================  ==============================================
 
 The module has one parameter, ``SYMBOLS`` (default 144), which only sets the
 ppm constant.
@@ -488,6 +489,7 @@ Register           Width           Reset  Content
 ``pi_applied``     7 bits, signed  0      applied eye-scan offset, -64 to 63, never wrapped
 ``pi_code``        7 bits          0      ``(pi_track + pi_applied) mod 128``
 ``eye_settle``     4 bits          0      cycles left in the post-burst hold
+``eye_hold``       1 bit           0      ``lf_seq_eye_hold_s7``
 =================  ==============  =====  ==============================================
 
 With ``cfg`` the copy as it stands (the bank of the block at s6) and
@@ -535,6 +537,20 @@ loop is released ``R + 9`` cycles after the fall. ``R`` is ``ceil(|pi_offset| / 
 when ``freq`` is 0 and grows as tracking takes its share, so it is 8 for -64
 at slew 8 and ``freq`` 0, and 15 at 3.75 codes per block (200 ppm at 144
 symbols). An offset of 0 leaves ``pi_applied`` at 0 and adds no hold.
+
+The sequencer must not start a burst, or end a scan, before that hold is
+over. ``lf_seq_eye_hold_s7`` tells it: the register is high in a cycle
+where ``pi_applied`` or ``eye_settle`` is not 0. After a burst it is high
+from the first gap cycle up to and including the last held cycle, ``R + 9``
+cycles in all, and it stays low until the next burst moves the offset. The
+flag covers ``pi_applied`` as well as ``eye_settle`` because after a
+one-block burst ``pi_applied`` is already non-zero in the first gap cycle
+while ``eye_settle`` loads only at the end of it. That cycle runs the loop
+(its block at s5 was sampled before the offset), but the hold still lies
+ahead. Tracking leaves at least one code of the slew to the offset, so for
+any non-zero slew ``R`` is at most 64 and the flag falls within 73 cycles of
+the burst. With slew 0 a non-zero ``pi_applied`` stays where it is and so
+does the flag.
 
 Sparse flag
 ~~~~~~~~~~~
@@ -878,44 +894,47 @@ Checks
 Bound checkers (``hrx_pd_checker``, ``hrx_lf_checker``) hold these
 assertions in simulation.
 
-=====================  ============================================================================
-Assertion              Rule
-=====================  ============================================================================
-``a_side_follows``     ``pd_lf_cs_s5.side`` is the s4 sideband of the cycle before
-``a_invalid_zero``     an invalid block at s5 has a zero sum and a zero count
-``a_mask_empty``       an all-zero mask gives a zero count
-``a_count_bound``      the count never exceeds ``SYMBOLS``
-``a_total_bound``      the sum is even and its size is at most 6 times the count
-``a_pi_slew``          ``pi_code`` moves by at most last cycle's slew, measured modulo 128
-``a_freq_hold``        a held cycle leaves ``freq`` unchanged, unless it clears it
-``a_freq_clear``       ``cdr_hold`` high and ``cdr_freq_hold`` low in ``FREQ`` leave ``freq`` at 0
-``a_freq_rise``        a non-negative step (``f_step``, plus ``i_step`` unless sparse) never
-                       lowers ``freq`` (no wrap)
-``a_freq_fall``        a non-positive step (``f_step``, plus ``i_step`` unless sparse) never
-                       raises ``freq`` (no wrap)
-``a_step_gear``        ``f_step`` is zero outside ``FREQ``
-``a_kick_gear``        ``k_step`` is zero outside ``FREQ`` and while the loop is held
-``a_kick_size``        ``k_step`` is 0, or 2^25 in ``pam4_53g`` and 2^24 at 26.5625 GBd
-``a_nrz_open_phase``   in ``FREQ`` in ``nrz_26g`` the phase advances by ``freq`` and the kick
-                       only, with no proportional step
-``a_nrz_open_freq``    ``i_step`` is zero in ``FREQ`` in ``nrz_26g``
-``a_slow_open_freq``   ``i_step`` is zero in ``FREQ`` at 26.5625 GBd
-``a_freq_max``         an overflowing sum leaves ``freq`` at 2^23 - 1
-``a_freq_min``         an underflowing sum leaves ``freq`` at -2^23
-``a_freq_saturates``   a cycle without hold leaves ``freq`` at the saturated sum of ``freq``,
-                       ``f_step`` and, unless sparse, ``i_step``, never a wrapped one
-``a_hold_phase``       while the loop is held the phase advances by ``freq`` alone
-``a_code_sum``         ``pi_code`` equals ``(pi_track + pi_applied) mod 128``
-``a_offset_range``     the next ``pi_applied``, formed in 8 bits, lies in -64 to 63
-``a_offset_return``    with ``eye_active`` low, ``pi_applied`` never grows in size or changes sign
-``a_offset_progress``  with ``eye_active`` low and a non-zero slew, a non-zero ``pi_applied``
-                       shrinks in every cycle, so it returns to exactly 0
-``a_offset_settle``    7, 8 and 9 cycles after a code with an offset the loop adds no
-                       proportional step and holds ``freq``
-``a_sparse_zero``      a sparse block adds no proportional step
-``a_sparse_flag``      a sparse block raises ``lf_lvl_sparse`` in the next cycle
-``a_sparse_rise``      ``lf_lvl_sparse`` rises only after a sparse block
-=====================  ============================================================================
+=======================  ============================================================================
+Assertion                Rule
+=======================  ============================================================================
+``a_side_follows``       ``pd_lf_cs_s5.side`` is the s4 sideband of the cycle before
+``a_invalid_zero``       an invalid block at s5 has a zero sum and a zero count
+``a_mask_empty``         an all-zero mask gives a zero count
+``a_count_bound``        the count never exceeds ``SYMBOLS``
+``a_total_bound``        the sum is even and its size is at most 6 times the count
+``a_pi_slew``            ``pi_code`` moves by at most last cycle's slew, measured modulo 128
+``a_freq_hold``          a held cycle leaves ``freq`` unchanged, unless it clears it
+``a_freq_clear``         ``cdr_hold`` high and ``cdr_freq_hold`` low in ``FREQ`` leave ``freq`` at 0
+``a_freq_rise``          a non-negative step (``f_step``, plus ``i_step`` unless sparse) never
+                         lowers ``freq`` (no wrap)
+``a_freq_fall``          a non-positive step (``f_step``, plus ``i_step`` unless sparse) never
+                         raises ``freq`` (no wrap)
+``a_step_gear``          ``f_step`` is zero outside ``FREQ``
+``a_kick_gear``          ``k_step`` is zero outside ``FREQ`` and while the loop is held
+``a_kick_size``          ``k_step`` is 0, or 2^25 in ``pam4_53g`` and 2^24 at 26.5625 GBd
+``a_nrz_open_phase``     in ``FREQ`` in ``nrz_26g`` the phase advances by ``freq`` and the kick
+                         only, with no proportional step
+``a_nrz_open_freq``      ``i_step`` is zero in ``FREQ`` in ``nrz_26g``
+``a_slow_open_freq``     ``i_step`` is zero in ``FREQ`` at 26.5625 GBd
+``a_freq_max``           an overflowing sum leaves ``freq`` at 2^23 - 1
+``a_freq_min``           an underflowing sum leaves ``freq`` at -2^23
+``a_freq_saturates``     a cycle without hold leaves ``freq`` at the saturated sum of ``freq``,
+                         ``f_step`` and, unless sparse, ``i_step``, never a wrapped one
+``a_hold_phase``         while the loop is held the phase advances by ``freq`` alone
+``a_code_sum``           ``pi_code`` equals ``(pi_track + pi_applied) mod 128``
+``a_offset_range``       the next ``pi_applied``, formed in 8 bits, lies in -64 to 63
+``a_offset_return``      with ``eye_active`` low, ``pi_applied`` never grows in size or changes sign
+``a_offset_progress``    with ``eye_active`` low and a non-zero slew, a non-zero ``pi_applied``
+                         shrinks in every cycle, so it returns to exactly 0
+``a_offset_settle``      7, 8 and 9 cycles after a code with an offset the loop adds no
+                         proportional step and holds ``freq``
+``a_eye_hold_reported``  ``lf_seq_eye_hold_s7`` is high whenever ``pi_applied`` is not 0 or
+                         the loop is held without ``cdr_hold``
+``a_eye_hold_release``   with ``eye_active`` low, a low ``lf_seq_eye_hold_s7`` stays low
+``a_sparse_zero``        a sparse block adds no proportional step
+``a_sparse_flag``        a sparse block raises ``lf_lvl_sparse`` in the next cycle
+``a_sparse_rise``        ``lf_lvl_sparse`` rises only after a sparse block
+=======================  ============================================================================
 
 The slew rule is also proved on ``hrx_lf`` alone with every input free,
 ``rst_n`` included (``dv/formal/pi_slew.sby``, run from the repository

@@ -28,6 +28,7 @@ Port                     Dir  Type                  Use
 ``tiadc_seq_side_s1``    in   ``hrx_side_t``        sideband of the block at s1, only its epoch is used
 ``lvl_seq_errors_s5``    in   8 bits                large-error count of the block at s5
 ``lvl_seq_valid_s5``     in   logic                 the block at s5 was valid
+``lf_seq_eye_hold_s7``   in   logic                 ``hrx_lf`` still has an eye-scan offset applied or holds the loop after one
 ``seq_lane_ctrl``        out  ``hrx_seq_ctrl_t``    gears, holds, adaptation enables, lock, eye scan
 ``seq_csr_status``       out  ``hrx_seq_status_t``  status and one-cycle events for the register file
 =======================  ===  ====================  ==========================================================
@@ -59,7 +60,7 @@ Field                        Use
 ``seq.lock_fail``            consecutive bad windows for loss of lock (``LF``)
 ``seq.lock_limit``           errors a window may hold and still be good
 ``mon.eye_en``               eye-scan request
-``mon.burst``                blocks per eye-scan burst and per settle gap (``B``)
+``mon.burst``                blocks per eye-scan burst and shortest settle gap (``B``)
 ``mon.dwell``                total burst blocks of one scan (``D``)
 ===========================  ============================================================
 
@@ -269,46 +270,69 @@ applies ``mon.pi_offset`` and holds its P and I updates. During a gap both
 are low, so the loop pulls the phase back before the next burst. Adaptation
 stays frozen and ``lock`` stays high through the whole scan.
 
-The leading gap is there because ``hrx_lf`` takes ``mon.pi_offset`` from its
-own configuration copy at s6, which loads a few cycles after ours at s1. When
-the offsets and ``mon.eye_en`` go in one commit, a scan that opened with a
-burst would run its first blocks at the previous scan's offset.
+A gap ends only when ``hrx_lf`` is ready for what follows it, in two ways.
 
-Three registers run the scan: the burst flag, an 8-bit block count of the
-current burst or gap, and a 16-bit count of burst blocks done (``dwell``,
-saturating). Every transition clears all three, so the flag is 0 outside
-``EYE`` and a scan begins in a gap. In an ``EYE`` cycle without another
-transition:
+* ``hrx_lf`` takes ``mon.pi_offset`` from its own configuration copy, which
+  loads when the block reaches s5, four cycles after ours at s1. The first
+  burst of a scan therefore waits until four cycles after the last load
+  cycle. When the offsets go in with ``mon.eye_en``, ``EYE`` starts one
+  cycle after our copy takes them, so the leading gap is always at least
+  three cycles long. That keeps a one-commit scan from running its first
+  burst blocks at the previous offset.
+* After every burst ``hrx_lf`` ramps the offset back in ``R`` cycles and
+  then holds the loop for 9 more (``doc/units/cdr.rst``, Code generator). It
+  keeps ``lf_seq_eye_hold_s7`` high for all of that, and we end no gap in a
+  cycle where it is high. The last cycle of every gap thus runs the loop
+  closed at zero offset, even when the hold is longer than ``B``.
 
-* In a gap, the gap ends when ``count + 1 >= B``. If ``dwell >= max(D, 1)``
-  the scan is complete, so ``eye_done_event`` follows and the state returns
-  to ``LOCKED``. Otherwise the flag sets and the count returns to 0. While
-  the gap lasts the count adds 1.
+Four registers run the scan: the burst flag, an 8-bit block count of the
+current burst or gap, a 16-bit count of burst blocks done (``dwell``,
+saturating) and a 2-bit count of cycles since the last load (``copy_age``).
+Every transition clears the first three, so the flag is 0 outside ``EYE``
+and a scan begins in a gap. ``copy_age`` runs in every state. It resets to
+3, returns to 0 at the end of every load cycle and otherwise adds 1 up to 3.
+In an ``EYE`` cycle without another transition:
+
+* A gap is long enough when ``count + 1 >= B``, and the leading gap (``dwell``
+  still 0) also needs ``count >= 2``. The count adds 1 until the gap is long
+  enough and then stays.
+* A gap ends when it is long enough, ``lf_seq_eye_hold_s7`` is low and, for
+  the leading gap only, the cycle is not a load cycle and ``copy_age`` is 3.
+  If ``dwell >= max(D, 1)`` the scan is complete, so ``eye_done_event``
+  follows and the state returns to ``LOCKED``. Otherwise the flag sets and
+  the count returns to 0.
 * In a burst, ``dwell`` adds 1. The burst ends when ``count + 1 >= B`` or the
   new ``dwell >= D``. Then the flag clears and the count returns to 0,
   otherwise the count adds 1.
 
-Every gap is as long as a full burst. With ``D`` and ``B`` fixed, a scan takes
-``max(D, 1) + (n + 1) * max(B, 1)`` cycles with
-``n = ceil(max(D, 1) / max(B, 1))`` bursts. For example ``D = 3`` and
-``B = 2`` give gap, gap, burst, burst, gap, gap, burst, gap, gap and then
-``LOCKED``, nine cycles.
+With ``D`` and ``B`` fixed and no load during the scan, a scan has
+``n = ceil(max(D, 1) / max(B, 1))`` bursts and takes
 
-After a burst ``hrx_lf`` ramps the offset back in ``R`` cycles and holds the
-loop for 9 more (``doc/units/cdr.rst``, Code generator). ``R`` is
-``ceil(|pi_offset| / slew)`` with ``freq`` at 0 and grows while tracking
-takes its share of the slew, so the loop gets updates in a gap only when
-``B`` is larger than ``R + 9``. For example, an offset of 64 at slew 8 needs
-more than 17 blocks with ``freq`` at 0 and more than 24 at 200 ppm and 144
-symbols, and with the reset burst of 16 the loop stays held from the first
-burst to the end of the scan. Firmware should choose ``B`` accordingly.
+``max(D, 1) + max(B, 3) + G_1 + ... + G_n`` cycles,
 
-The leading gap covers the copy of ``hrx_lf`` only when ``B`` is at least 3.
-That copy holds the new bank four cycles after ours does (s5 against s1),
-and the first cycle of ``EYE`` comes one cycle after ours does. With a burst
-of 1 or 2 blocks and the offset committed together with ``mon.eye_en``, the
-burst cycles before the fourth cycle of ``EYE`` still run at the previous
-``pi_offset``.
+where ``G_k = max(B, H_k + 1)`` and ``H_k`` is the number of cycles after
+burst ``k`` in which ``lf_seq_eye_hold_s7`` is high. ``H_k`` is ``R + 9``
+after a burst that moved the offset and 0 after one that did not. When
+``B >= 3`` and ``B > R + 9`` every gap is exactly ``B`` and the scan takes
+``max(D, 1) + (n + 1) * B``. For example ``D = 3``, ``B = 2`` and
+``mon.pi_offset`` 0 give gap, gap, gap, burst, burst, gap, gap, burst, gap,
+gap and then ``LOCKED``, ten cycles.
+
+``R`` is ``ceil(|pi_offset| / slew)`` with ``freq`` at 0 and grows while
+tracking takes its share of the slew. With the reset burst of 16, an offset
+of -64 at slew 8 and ``freq`` at 0, ``R`` is 8 and ``hrx_lf`` holds for 17
+cycles after each burst, so each later gap lasts 18 cycles and the loop
+updates in the last one. At 200 ppm and 144 symbols ``R`` is 15 and the gaps
+last 25 cycles. An offset of 8 gives ``R = 1`` and gaps of exactly 16.
+Tracking never takes more than ``slew - 1`` codes while an offset is
+pending, so for any non-zero slew ``R`` is at most 64 and the hold ends
+within 73 cycles of the last burst cycle. A commit of slew 0 while an offset
+is applied freezes the offset, and the scan then waits in its gap until a
+later commit gives a non-zero slew or clears ``mon.eye_en``.
+
+A load during the leading gap restarts its wait for the copy. For example,
+with ``B = 2``, a scan started by a load in cycle 20 enters ``EYE`` in cycle
+22, and a second load in cycle 23 keeps the first burst until cycle 28.
 
 Loss of signal and restart end a scan as they end ``LOCKED``. A load that
 clears ``mon.eye_en`` ends it in the load cycle without ``eye_done_event``.
@@ -343,8 +367,8 @@ Reset
 All state is control state and is reset: the state register to ``RESET``,
 the controls to the ``RESET`` row of the table, the status to 0 (state
 ``RESET`` encodes as 0), the synchronizer, debounce, timers, monitor, eye
-registers and the request to 0, and the configuration copy to
-``HRX_CFG_DEFAULT``.
+registers and the request to 0, ``copy_age`` to 3 and the configuration copy
+to ``HRX_CFG_DEFAULT``.
 
 Timing example
 --------------
@@ -368,25 +392,46 @@ above, ``16 * 2^LW`` for ``DETECT``, the scan length above for ``EYE``,
 ``TIMEOUT``), every climbing state runs under the watchdog, the watchdog
 bound above holds, and the events and the sticky timeout flag follow the
 table. A bound restarts at a load cycle, because a commit may change the
-timers. For the scan it also asserts that the first ``EYE`` cycle is a gap,
-that every burst and the end of a completed scan follow at least
-``max(B, 1)`` gap cycles, and that a completed scan held at least
-``max(D, 1)`` burst cycles, exactly that many when no load came during it.
+timers. The scan's bound adds every gap cycle that waited on
+``lf_seq_eye_hold_s7`` or, in the leading gap, on a recent load. For the
+scan it also asserts the following.
+
+* The first ``EYE`` cycle is a gap.
+* Every burst and the end of a completed scan follow at least
+  ``max(B, 1)`` gap cycles, and the first burst at least 3.
+* The first burst of a scan comes at least five cycles after the last load,
+  when ``hrx_lf`` uses the bank of that load (``a_eye_first_burst_copied``).
+* No burst starts and no scan ends right after a cycle with
+  ``lf_seq_eye_hold_s7`` high, so every gap ends with at least one cycle of
+  closed loop (``a_eye_burst_released``, ``a_eye_done_released``).
+* A completed scan held at least ``max(D, 1)`` burst cycles, exactly that
+  many when no load came during it.
 
 The unit test replays the reference model's vectors and then runs directed
 sequences whose expected states, controls and events are worked out from this
-document: the timing example extended by an eye scan, a loss of lock, a
+document. The vectors include scans that run the sequencer model together
+with the ``hrx_lf`` model, so that ``lf_seq_eye_hold_s7`` is the one the loop
+filter would give: one-commit scans with bursts of 1 and 2 blocks
+(``eye_short``) and bursts of 16 at offsets of -64, 56, 8 and 63
+(``eye_long_return``). The same runs give the ``hrx_lf`` vectors of those
+names. The directed sequences are the timing example extended by an eye
+scan, a scan with a second load in its leading gap and a hold after its
+first burst (the cycles of the example under Eye scan), a loss of lock, a
 ``DETECT`` timeout, a loss of signal, restarts in the climb and in
 ``LOCKED`` and a scan ended by a commit, then an ``adc_valid`` drop every 12
 cycles (timeouts exactly ``W + 1`` cycles after signal detect), restarting
 commits every 8 cycles (the same timeout), the reset debounce with a pin
 drop, one-block windows at and just over ``lock_limit``, a window whose sum
 only the saturation keeps over the limit, and 40,000 cycles of random inputs
-and commits under the checker.
+and commits under the checker. In the random run ``lf_seq_eye_hold_s7`` is
+high in every burst and for up to 30 cycles after it, and on 1 % of the
+other cycles.
 
 The SymbiYosys proof ``seq_bound`` runs on ``hrx_seq`` with
 ``sigdet_async``, ``adc_valid``, the error count and its valid, the epoch,
-``mon.eye_en``, ``lane.mode`` and ``ffe.main_pos`` free in every cycle. The
+``mon.eye_en``, ``lane.mode``, ``ffe.main_pos`` and ``lf_seq_eye_hold_s7``
+free in every cycle. The hold is assumed to stay high for at most 73
+cycles in a row outside ``cdr_hold``, the bound given under Eye scan. The
 other fields are constants (``SD = 2``, ``TF = TP = 2``, ``TA = 1``,
 ``W = 24``, ``LW = 1``, ``LG = LF = 2``, ``lock_limit`` 3, ``D = 3``,
 ``B = 2``), and the first cycle after reset carries a new epoch so that the
@@ -394,9 +439,10 @@ copy holds them from cycle 1. An observer built from the outputs starts at
 each ``FREQ`` cycle that is not inside a watched climb. The proof shows that
 the state is ``LOCKED`` or ``TIMEOUT`` no later than ``W`` cycles after that
 start, that no climbing state is seen outside a watched climb, that lock is
-high exactly in the locked states and that ``eye_active`` comes only with
-``EYE`` and ``cdr_hold``. The engine is ``abc pdr``, so the proof is
-unbounded.
+high exactly in the locked states, that ``eye_active`` comes only with
+``EYE`` and ``cdr_hold``, and that ``EYE`` lasts fewer than
+``4 + D + n * B + (n + 1) * 73 = 230`` cycles from its entry or from the
+last load. The engine is ``abc pdr``, so the proof is unbounded.
 
 The proof runs with ``make formal PROP=seq_bound`` and the unit test with
 ``make test TEST=unit_seq``.

@@ -30,6 +30,7 @@ module saturation_lf
 
   hrx_pi_t pi_code;
   logic lf_lvl_sparse;
+  logic lf_seq_eye_hold_s7;
   hrx_cdr_status_t lf_csr_status;
 
   hrx_lf #(
@@ -42,6 +43,7 @@ module saturation_lf
       .seq_lane_ctrl(seq_lane_ctrl),
       .pi_code(pi_code),
       .lf_lvl_sparse(lf_lvl_sparse),
+      .lf_seq_eye_hold_s7(lf_seq_eye_hold_s7),
       .lf_csr_status(lf_csr_status)
   );
 

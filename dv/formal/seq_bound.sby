@@ -29,11 +29,28 @@ module seq_bound_top
     input logic [HRX_FFE_POS_W-1:0] main_pos,
     input logic eye_en,
     input logic [7:0] errors,
-    input logic errors_valid
+    input logic errors_valid,
+    input logic eye_hold
 );
 
   localparam int WATCHDOG = 24;
   localparam int COUNT_W = 6;
+  localparam int DWELL = 3;
+  localparam int BURST = 2;
+  localparam int BURSTS = (DWELL + BURST - 1) / BURST;
+
+  // hrx_lf returns the offset by at least one code a cycle for any nonzero
+  // slew, however much of the slew tracking takes, and then holds the loop
+  // for 9 more cycles. An offset is at most 64 codes, so its hold ends within
+  // 73 cycles of the last burst cycle.
+  localparam int HOLD_MAX = 64 + 9;
+  localparam int HOLD_W = 7;
+
+  // After entry or a load the scan needs at most four cycles of leading gap
+  // before hrx_lf has the bank, every burst cycle of the dwell, one gap per
+  // burst, and a full hold in each gap.
+  localparam int EYE_BOUND = 4 + DWELL + BURSTS * BURST + (BURSTS + 1) * HOLD_MAX;
+  localparam int EYE_AGE_W = 8;
 
   logic rst_n = 1'b0;
   logic first_cycle = 1'b1;
@@ -61,8 +78,8 @@ module seq_bound_top
     cfg.seq.lock_fail = 4'd2;
     cfg.seq.lock_limit = 16'd3;
     cfg.mon.eye_en = eye_en;
-    cfg.mon.dwell = 16'd3;
-    cfg.mon.burst = 8'd2;
+    cfg.mon.dwell = 16'(DWELL);
+    cfg.mon.burst = 8'(BURST);
     side = '0;
     side.epoch = block_epoch;
   end
@@ -76,6 +93,7 @@ module seq_bound_top
       .tiadc_seq_side_s1(side),
       .lvl_seq_errors_s5(errors),
       .lvl_seq_valid_s5(errors_valid),
+      .lf_seq_eye_hold_s7(eye_hold),
       .seq_lane_ctrl(ctrl),
       .seq_csr_status(status)
   );
@@ -83,6 +101,30 @@ module seq_bound_top
   // The implicit commit at lane release brings the small timers
   always_comb begin
     if (first_cycle) assume (block_epoch);
+  end
+
+  // The hold lasts at most HOLD_MAX cycles outside the sequencer's own hold
+  logic [HOLD_W-1:0] hold_run = '0;
+
+  always_ff @(posedge clk) begin
+    hold_run <= (eye_hold && !ctrl.cdr_hold) ? hold_run + 1'b1 : '0;
+  end
+
+  always_comb begin
+    if (eye_hold && !ctrl.cdr_hold) assume (hold_run < HOLD_W'(HOLD_MAX));
+  end
+
+  // Scan length since entry or the last load
+  logic epoch_seen = 1'b0;
+  logic [EYE_AGE_W-1:0] eye_age = '0;
+
+  always_ff @(posedge clk) begin
+    epoch_seen <= rst_n && block_epoch;
+    if (status.seq_state != HRX_SEQ_EYE || block_epoch != epoch_seen) begin
+      eye_age <= '0;
+    end else if (!(&eye_age)) begin
+      eye_age <= eye_age + 1'b1;
+    end
   end
 
   // Watchdog seen from the outputs
@@ -120,6 +162,8 @@ module seq_bound_top
       assert (ctrl.lock == locked && status.lock == locked);
       // Eye scan only while locked
       assert (!ctrl.eye_active || (state == HRX_SEQ_EYE && ctrl.cdr_hold));
+      // Every scan ends within its bound
+      assert (state != HRX_SEQ_EYE || eye_age < EYE_AGE_W'(EYE_BOUND));
     end
   end
 

@@ -2,6 +2,7 @@
 
 import numpy as np
 
+import cases_seq
 import harness
 import pkg
 import stim
@@ -19,7 +20,7 @@ def pd_ports(symbols):
 def lf_ports():
     inputs = [("pd_lf_cs_s5", pkg.PD_CS), ("csr_lane_cfg", pkg.CFG),
               ("seq_lane_ctrl", pkg.SEQ_CTRL)]
-    outputs = [("pi_code", pkg.PI_W), ("lf_lvl_sparse", 1),
+    outputs = [("pi_code", pkg.PI_W), ("lf_lvl_sparse", 1), ("lf_seq_eye_hold_s7", 1),
                ("lf_csr_status", pkg.CDR_STATUS)]
     return inputs, outputs
 
@@ -142,6 +143,10 @@ def lf_cases(symbols):
         lambda t, rng: 2 * int(rng.integers(-20, 30)),
         lambda t, rng: 40)
     result["eye_wrap"] = eye_wrap(symbols)
+
+    # The sequencer's schedule for scans committed in one go
+    for name, (cycles, seed, commits) in cases_seq.one_commit_scans().items():
+        result[name] = cases_seq.eye_loop(symbols, cycles, seed, commits)[1]
     result["acquire"] = acquire(symbols)
     result["acquire_nrz"] = acquire_nrz(symbols)
     return result

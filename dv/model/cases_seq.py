@@ -5,13 +5,17 @@ import numpy as np
 import harness
 import pkg
 import stim
+from cdr import Lf
 from seq import Seq
+
+# Blocks reach hrx_lf at s5 four cycles after the sequencer sees them at s1
+LF_LAG = 4
 
 
 def ports():
     inputs = [("sigdet_async", 1), ("adc_valid", 1), ("csr_lane_cfg", pkg.CFG),
               ("tiadc_seq_side_s1", pkg.SIDE), ("lvl_seq_errors_s5", 8),
-              ("lvl_seq_valid_s5", 1)]
+              ("lvl_seq_valid_s5", 1), ("lf_seq_eye_hold_s7", 1)]
     outputs = [("seq_lane_ctrl", pkg.SEQ_CTRL), ("seq_csr_status", pkg.SEQ_STATUS)]
     return inputs, outputs
 
@@ -20,7 +24,7 @@ SMALL = dict(seq=dict(sd_debounce=4, t_freq=6, t_phase=5, t_adapt=3, watchdog=12
                       lock_window=2, lock_good=2, lock_fail=2, lock_limit=20))
 
 
-def build(cycles, seed, commits, sigdet, valid, errors):
+def build(cycles, seed, commits, sigdet, valid, errors, hold=lambda t: 0):
     rng = np.random.default_rng(seed)
     schedule = stim.Schedule(commits, 0)
     out = []
@@ -28,8 +32,57 @@ def build(cycles, seed, commits, sigdet, valid, errors):
         cfg, _, epoch = schedule.at(t)
         out.append(dict(sigdet_async=sigdet(t), adc_valid=valid(t), csr_lane_cfg=cfg,
                         tiadc_seq_side_s1=pkg.side(valid=valid(t), epoch=epoch),
-                        lvl_seq_errors_s5=errors(t, rng), lvl_seq_valid_s5=valid(t)))
+                        lvl_seq_errors_s5=errors(t, rng), lvl_seq_valid_s5=valid(t),
+                        lf_seq_eye_hold_s7=hold(t)))
     return out
+
+
+def eye_loop(symbols, cycles, seed, commits):
+    """hrx_seq and hrx_lf run together on clean signal, the loop filter on
+    small random detector sums, each unit seeing the commits at its own stage.
+    Returns the stimulus of each unit."""
+    rng = np.random.default_rng(seed)
+    seq_schedule = stim.Schedule(commits, 0)
+    lf_schedule = stim.Schedule(commits, LF_LAG)
+    seq_model = Seq()
+    lf_model = Lf(symbols)
+    seq_stimulus = []
+    lf_stimulus = []
+    for t in range(cycles):
+        cfg, _, seq_epoch = seq_schedule.at(t)
+        _, _, lf_epoch = lf_schedule.at(t)
+        total = 2 * int(rng.integers(-12, 13))
+        part = int(rng.integers(0, 1 << pkg.PD_W)) & ~1
+        cs = dict(side=pkg.side(epoch=lf_epoch), term_sum=part,
+                  term_carry=(total - part) & ((1 << pkg.PD_W) - 1),
+                  count_sum=symbols // 2, count_carry=0)
+        lf_inp = dict(pd_lf_cs_s5=cs, csr_lane_cfg=cfg,
+                      seq_lane_ctrl=seq_model.outputs()["seq_lane_ctrl"])
+        hold = lf_model.step(lf_inp)["lf_seq_eye_hold_s7"]
+        seq_inp = dict(sigdet_async=1, adc_valid=1, csr_lane_cfg=cfg,
+                       tiadc_seq_side_s1=pkg.side(epoch=seq_epoch), lvl_seq_errors_s5=0,
+                       lvl_seq_valid_s5=1, lf_seq_eye_hold_s7=hold)
+        seq_model.step(seq_inp)
+        seq_stimulus.append(seq_inp)
+        lf_stimulus.append(lf_inp)
+    return seq_stimulus, lf_stimulus
+
+
+def one_commit_scans():
+    """Scans whose offsets go in with eye_en: one-block and two-block bursts,
+    and the reset burst of 16 at offsets whose return holds the loop past it."""
+    def scan(burst, dwell, offset):
+        return dict(mon=dict(eye_en=1, burst=burst, dwell=dwell, pi_offset=offset))
+
+    off = dict(mon=dict(eye_en=0))
+    short = {0: merge(SMALL, dict(seq=dict(watchdog=400), cdr=dict(slew=8))),
+             60: scan(1, 3, 20), 140: off, 142: scan(2, 5, -12), 240: off,
+             242: scan(1, 2, -64), 360: off, 362: scan(2, 2, 5)}
+    long = {0: merge(SMALL, dict(seq=dict(watchdog=400), cdr=dict(slew=8))),
+            60: scan(16, 48, -64), 260: off, 262: scan(16, 32, 56), 400: off,
+            402: scan(16, 32, 8), 500: off, 502: dict(cdr=dict(slew=3)),
+            504: scan(16, 20, 63)}
+    return dict(eye_short=(440, 86, short), eye_long_return=(680, 87, long))
 
 
 def merge(*groups):
@@ -86,13 +139,26 @@ def cases():
          130: off, 132: scan(3, 6), 134: off, 140: scan(2, 2), 150: off, 152: scan(6, 3),
          154: dict(mon=dict(burst=1))},
         lambda t: 1, lambda t: 1, lambda t, rng: 0)
+
+    # A hold from hrx_lf that outlasts the gaps, a hold in the leading gap,
+    # and loads in the leading gap that delay the first burst
+    hold_marks = set(range(71, 80)) | set(range(84, 96)) | set(range(121, 125))
+    result["eye_hold"] = build(
+        200, 88,
+        {0: SMALL, 60: scan(2, 4), 110: off, 112: scan(3, 3), 113: dict(mon=dict(dwell=4)),
+         114: dict(mon=dict(dwell=3)), 150: off, 152: scan(1, 1)},
+        lambda t: 1, lambda t: 1, lambda t, rng: 0,
+        hold=lambda t: int(t in hold_marks or 155 <= t < 160))
     return result
 
 
 def write(out, symbols):
     inputs, outputs = ports()
     paths = []
-    for name, stimulus in cases().items():
+    stimuli = dict(cases())
+    for name, (cycles, seed, commits) in one_commit_scans().items():
+        stimuli[name] = eye_loop(symbols, cycles, seed, commits)[0]
+    for name, stimulus in stimuli.items():
         path = harness.case_path(out, "seq", name, symbols)
         harness.run(Seq(), stimulus, inputs, outputs, path,
                     notes=[f"hrx_seq case {name}, SYMBOLS = {symbols}"])

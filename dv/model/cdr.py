@@ -134,6 +134,7 @@ class Lf:
     def step(self, inp):
         sparse_out = int(self.hang != 0)
         outputs = dict(pi_code=self.pi_code, lf_lvl_sparse=sparse_out,
+                       lf_seq_eye_hold_s7=int(self.applied != 0 or self.settle != 0),
                        lf_csr_status=dict(pi_code=self.pi_code, freq=self.freq,
                                           ppm=self.ppm, sparse=sparse_out))
         cs = inp["pd_lf_cs_s5"]

@@ -8,6 +8,11 @@ S = pkg.SEQ_STATES
 CLIMB = [S["FREQ"], S["PHASE"], S["ADAPT_LVL"], S["ADAPT_FFE"], S["ADAPT_TGT"], S["DETECT"]]
 LOCKED_STATES = [S["LOCKED"], S["EYE"]]
 
+# hrx_lf copies the bank at s5, four cycles after the sequencer at s1, and a
+# scan's first burst waits for it. The leading gap is at least three cycles.
+COPY_LAG = 4
+LEAD_MIN = COPY_LAG - 1
+
 
 def ctrl_of(state, burst):
     row = dict(cdr_gear=pkg.GEAR_FREQ, cdr_hold=0, cdr_freq_hold=0, tiadc_adapt=0,
@@ -58,6 +63,7 @@ class Seq:
         self.eye_count = 0
         self.dwell = 0
         self.request = 0
+        self.copy_age = COPY_LAG - 1
         self.timeout_flag = 0
         self.events = dict(lock_event=0, lol_event=0, los_event=0, timeout_event=0,
                            eye_done_event=0)
@@ -92,10 +98,16 @@ class Seq:
             window_end = self.win_count >= (1 << cfg["lock_window"]) - 1
             good = total <= cfg["lock_limit"]
 
-        # Eye scan evaluation
+        # Eye scan evaluation: a gap ends once it is long enough, hrx_lf has
+        # released the loop and, before the first burst, its copy holds the bank
+        leading = self.dwell == 0
+        gap_long = self.eye_count + 1 >= mon["burst"] and (
+            not leading or self.eye_count + 1 >= LEAD_MIN)
+        copies_ready = not load and self.copy_age >= COPY_LAG - 1
+        gap_end = gap_long and not inp["lf_seq_eye_hold_s7"] and (not leading or copies_ready)
         scan_done = False
         if state == S["EYE"] and not self.burst:
-            scan_done = self.eye_count + 1 >= mon["burst"] and self.dwell >= max(mon["dwell"], 1)
+            scan_done = gap_end and self.dwell >= max(mon["dwell"], 1)
 
         climbing = state in CLIMB
         locked = state in LOCKED_STATES
@@ -175,12 +187,12 @@ class Seq:
                     self.burst, self.eye_count = 0, 0
                 else:
                     self.eye_count += 1
-            else:
-                if self.eye_count + 1 >= mon["burst"]:
-                    self.burst, self.eye_count = 1, 0
-                else:
-                    self.eye_count += 1
+            elif gap_end:
+                self.burst, self.eye_count = 1, 0
+            elif not gap_long:
+                self.eye_count += 1
             self.eye_count &= 0xFF
+        self.copy_age = 0 if load else min(self.copy_age + 1, COPY_LAG - 1)
 
         # Eye-scan request
         if load and incoming["mon"]["eye_en"] and not self.cfg["mon"]["eye_en"]:

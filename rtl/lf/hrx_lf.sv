@@ -21,6 +21,7 @@ module hrx_lf
     input hrx_seq_ctrl_t seq_lane_ctrl,
     output hrx_pi_t pi_code,
     output logic lf_lvl_sparse,
+    output logic lf_seq_eye_hold_s7,
     output hrx_cdr_status_t lf_csr_status
 );
 
@@ -577,15 +578,23 @@ module hrx_lf
 
   // Post-burst settle count
   logic [EYE_SETTLE_W-1:0] eye_settle_next_s6;
+  logic eye_hold_next_s6;
 
   assign eye_settle_next_s6 = (pi_applied_s7 != '0) ? EYE_SETTLE :
       (eye_settle_s6 != '0) ? eye_settle_s6 - 1'b1 : '0;
 
+  // The sequencer waits on this before a burst. It includes the offset
+  // itself, because in the first cycle after a short burst the settle count
+  // has not been loaded yet.
+  assign eye_hold_next_s6 = HRX_PI_W'(pi_applied_next_s6) != '0 || eye_settle_next_s6 != '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eye_settle_s6 <= '0;
+      lf_seq_eye_hold_s7 <= 1'b0;
     end else begin
       eye_settle_s6 <= eye_settle_next_s6;
+      lf_seq_eye_hold_s7 <= eye_hold_next_s6;
     end
   end
 

@@ -8,6 +8,8 @@ module hrx_lf_checker
     input logic clk,
     input logic rst_n,
     input logic loop_hold,
+    input logic cdr_hold,
+    input logic eye_hold,
     input logic cdr_freq_hold,
     input logic freq_clear,
     input logic eye_active,
@@ -214,6 +216,18 @@ module hrx_lf_checker
       pi_applied_s7 != '0 |-> ##7 (p_step_s5 == '0 && freq_hold_s5) [* 3])
   else $error("lf: a block sampled at the eye-scan offset reached the loop");
 
+  // The sequencer's view of the hold covers every held cycle outside its own
+  // hold and every cycle with an offset applied
+  a_eye_hold_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (loop_hold && !cdr_hold) || pi_applied_s7 != '0 |-> eye_hold)
+  else $error("lf: loop held or offset applied without telling the sequencer");
+
+  // Once released the loop stays released until the next burst
+  a_eye_hold_release :
+  assert property (@(posedge clk) disable iff (!rst_n) !eye_hold && !eye_active |=> !eye_hold)
+  else $error("lf: eye hold rose without a burst");
+
   // Sparse blocks contribute nothing and raise the flag
   a_sparse_zero :
   assert property (@(posedge clk) disable iff (!rst_n) block_sparse_s5 |-> p_step_s5 == '0)
@@ -246,6 +260,8 @@ bind hrx_lf hrx_lf_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .loop_hold(loop_hold_s5),
+    .cdr_hold(seq_lane_ctrl.cdr_hold),
+    .eye_hold(lf_seq_eye_hold_s7),
     .cdr_freq_hold(seq_lane_ctrl.cdr_freq_hold),
     .freq_clear(freq_clear_s5),
     .eye_active(seq_lane_ctrl.eye_active),

@@ -17,6 +17,7 @@ module hrx_seq
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [7:0] lvl_seq_errors_s5,
     input logic lvl_seq_valid_s5,
+    input logic lf_seq_eye_hold_s7,
     output hrx_seq_ctrl_t seq_lane_ctrl,
     output hrx_seq_status_t seq_csr_status
 );
@@ -30,6 +31,15 @@ module hrx_seq
   localparam int EYE_COUNT_W = $bits(HRX_CFG_DEFAULT.mon.burst);
   localparam int DWELL_W = $bits(HRX_CFG_DEFAULT.mon.dwell);
   localparam logic [RUN_W-1:0] DETECT_LAST_WINDOW = '1;
+
+  // hrx_lf loads its copy when a block reaches s5, four cycles after we load
+  // at s1, and a scan enters EYE one cycle after our copy has the request at
+  // the earliest. The first burst therefore waits until four cycles after the
+  // last load, and the leading gap lasts at least three.
+  localparam int COPY_LAG = 5 - 1;
+  localparam int EYE_LEAD_MIN = COPY_LAG - 1;
+  localparam int COPY_AGE_W = $clog2(COPY_LAG);
+  localparam logic [COPY_AGE_W-1:0] COPY_AGE_READY = COPY_AGE_W'(COPY_LAG - 1);
 
   // Fields kept from the active bank
   typedef struct packed {
@@ -241,7 +251,13 @@ module hrx_seq
   logic [DWELL_W-1:0] eye_dwell_step;
   logic eye_part_end;
   logic eye_burst_end;
+  logic eye_gap_long;
+  logic eye_gap_end;
   logic eye_scan_done;
+  logic [COPY_AGE_W-1:0] copy_age_q;
+  logic [COPY_AGE_W-1:0] copy_age_next;
+  logic copy_age_en;
+  logic copies_ready;
 
   // Events
   logic lock_entry;
@@ -286,8 +302,27 @@ module hrx_seq
   assign eye_dwell_step = (&eye_dwell_q) ? eye_dwell_q : eye_dwell_q + 1'b1;
   assign eye_part_end = ({1'b0, eye_count_q} + 1'b1) >= {1'b0, cfg_q.burst};
   assign eye_burst_end = eye_part_end || (eye_dwell_step >= cfg_q.dwell);
-  assign eye_scan_done = !eye_burst_q && eye_part_end && (|eye_dwell_q) &&
+
+  // A gap before any burst (dwell still 0) is the leading one. Every gap
+  // also waits for hrx_lf to release the loop, so its last cycle runs closed.
+  assign eye_gap_long = eye_part_end &&
+      ((|eye_dwell_q) || eye_count_q >= EYE_COUNT_W'(EYE_LEAD_MIN - 1));
+  assign eye_gap_end = eye_gap_long && !lf_seq_eye_hold_s7 && ((|eye_dwell_q) || copies_ready);
+  assign eye_scan_done = !eye_burst_q && eye_gap_end && (|eye_dwell_q) &&
       (eye_dwell_q >= cfg_q.dwell);
+
+  // Cycles since the last load
+  assign copies_ready = !cfg_load && copy_age_q == COPY_AGE_READY;
+  assign copy_age_en = cfg_load || copy_age_q != COPY_AGE_READY;
+  assign copy_age_next = cfg_load ? '0 : copy_age_q + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_age_q <= COPY_AGE_READY;
+    end else if (copy_age_en) begin
+      copy_age_q <= copy_age_next;
+    end
+  end
 
   // Next state, in priority order
   always_comb begin
@@ -451,9 +486,6 @@ module hrx_seq
     eye_count_next = eye_count_q;
     eye_dwell_next = eye_dwell_q;
 
-    // A scan opens with a settle gap, not a burst. The other units load
-    // their configuration copies a few cycles after we do, and the gap lets
-    // hrx_lf take the new pi_offset before the first burst asks for it.
     if (state_change) begin
       eye_burst_next = 1'b0;
       eye_count_next = '0;
@@ -467,10 +499,10 @@ module hrx_seq
         end else begin
           eye_count_next = eye_count_q + 1'b1;
         end
-      end else if (eye_part_end) begin
+      end else if (eye_gap_end) begin
         eye_burst_next = 1'b1;
         eye_count_next = '0;
-      end else begin
+      end else if (!eye_gap_long) begin
         eye_count_next = eye_count_q + 1'b1;
       end
     end

@@ -15,6 +15,7 @@ module hrx_seq_checker
     input logic [DWELL_W-1:0] cfg_dwell,
     input logic [BURST_W-1:0] cfg_burst,
     input logic cfg_load,
+    input logic lf_seq_eye_hold_s7,
     input logic sigdet_present,
     input logic watchdog_run_q,
     input logic [WATCHDOG_W-1:0] watchdog_count_q,
@@ -22,6 +23,12 @@ module hrx_seq_checker
 );
 
   localparam int COUNT_W = WATCHDOG_W + 2;
+  localparam int AGE_W = 3;
+
+  // hrx_lf copies the bank when the load's block reaches s5, four cycles
+  // after the sequencer at s1, and uses it from the cycle after that
+  localparam int LF_COPY_READY = 5;
+  localparam int LEAD_MIN = 3;
 
   logic climbing;
   logic locked;
@@ -60,13 +67,17 @@ module hrx_seq_checker
   logic state_bounded;
   logic [COUNT_W-1:0] dwell_blocks;
   logic [COUNT_W-1:0] burst_blocks;
+  logic [COUNT_W-1:0] lead_blocks;
   logic [COUNT_W-1:0] scan_cycles;
+  logic [COUNT_W-1:0] scan_wait_q;
 
-  // Scan length: leading gap, then n bursts each followed by a gap
+  // Scan length: leading gap, then n bursts each followed by a gap, and
+  // every gap cycle that waited on hrx_lf
   assign dwell_blocks = at_least_one(COUNT_W'(cfg_dwell));
   assign burst_blocks = at_least_one(COUNT_W'(cfg_burst));
-  assign scan_cycles = dwell_blocks +
-      ((dwell_blocks + burst_blocks - 1'b1) / burst_blocks + 1'b1) * burst_blocks;
+  assign lead_blocks = (burst_blocks > COUNT_W'(LEAD_MIN)) ? burst_blocks : COUNT_W'(LEAD_MIN);
+  assign scan_cycles = dwell_blocks + lead_blocks +
+      ((dwell_blocks + burst_blocks - 1'b1) / burst_blocks) * burst_blocks + scan_wait_q;
 
   assign state_age = (state_q != state_seen_q || load_seen_q) ? '0 : state_age_q;
 
@@ -116,11 +127,31 @@ module hrx_seq_checker
     end
   end
 
+  // Cycles since the last load, saturating
+  logic [AGE_W-1:0] bank_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_age_q <= '1;
+    end else if (cfg_load) begin
+      bank_age_q <= AGE_W'(1);
+    end else if (!(&bank_age_q)) begin
+      bank_age_q <= bank_age_q + 1'b1;
+    end
+  end
+
   // Eye scan seen from the outputs: the gap cycles just before this one
   // and the burst cycles of the scan so far
   logic [COUNT_W-1:0] scan_gap_q;
   logic [COUNT_W-1:0] scan_burst_q;
   logic scan_load_q;
+  logic scan_waiting;
+
+  // A gap cycle may wait on the loop hold, and the leading gap also on the
+  // copy of hrx_lf after a load
+  assign scan_waiting = state_q == HRX_SEQ_EYE && !seq_lane_ctrl.eye_active &&
+      (lf_seq_eye_hold_s7 || (scan_burst_q == '0 &&
+                              (cfg_load || bank_age_q < AGE_W'(LF_COPY_READY - 1))));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,6 +172,17 @@ module hrx_seq_checker
       end else if (!(&scan_gap_q)) begin
         scan_gap_q <= scan_gap_q + 1'b1;
       end
+    end
+  end
+
+  // Waiting gap cycles since the bound last restarted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_wait_q <= '0;
+    end else if (state_q != HRX_SEQ_EYE || state_seen_q != HRX_SEQ_EYE || load_seen_q) begin
+      scan_wait_q <= COUNT_W'(scan_waiting);
+    end else if (scan_waiting && !(&scan_wait_q)) begin
+      scan_wait_q <= scan_wait_q + 1'b1;
     end
   end
 
@@ -166,6 +208,30 @@ module hrx_seq_checker
   a_eye_gap_before_done :
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_csr_status.eye_done_event |-> scan_gap_q >= at_least_one(COUNT_W'($past(cfg_burst))));
+
+  a_eye_lead_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_lane_ctrl.eye_active && scan_burst_q == '0 && scan_gap_q != '0 |->
+    scan_gap_q >= COUNT_W'(LEAD_MIN));
+
+  // The first burst of a scan runs on the bank that hrx_lf holds
+  a_eye_first_burst_copied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_lane_ctrl.eye_active && scan_burst_q == '0 |-> bank_age_q >= AGE_W'(LF_COPY_READY));
+
+  // No burst starts and no scan ends while hrx_lf holds the loop, so the
+  // last cycle of every gap ran closed
+  a_eye_burst_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == HRX_SEQ_EYE && seq_lane_ctrl.eye_active && $past(
+      state_q == HRX_SEQ_EYE && !seq_lane_ctrl.eye_active
+  ) |-> !$past(
+      lf_seq_eye_hold_s7
+  ));
+
+  a_eye_done_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_csr_status.eye_done_event |-> !$past(lf_seq_eye_hold_s7) && !$past(seq_lane_ctrl.cdr_hold));
 
   // A completed scan holds the dwell in bursts, exactly when no load came during it
   a_eye_dwell :
@@ -339,6 +405,7 @@ bind hrx_seq hrx_seq_checker u_checker (
     .cfg_dwell(cfg_q.dwell),
     .cfg_burst(cfg_q.burst),
     .cfg_load(cfg_load),
+    .lf_seq_eye_hold_s7(lf_seq_eye_hold_s7),
     .sigdet_present(sigdet_present),
     .watchdog_run_q(watchdog_run_q),
     .watchdog_count_q(watchdog_count_q),

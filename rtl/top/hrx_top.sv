@@ -104,6 +104,7 @@ module hrx_top
   logic [7:0] lvl_seq_errors_s5;
   logic lvl_seq_valid_s5;
   logic lf_lvl_sparse;
+  logic lf_seq_eye_hold_s7;
   logic [SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_adapt_err_s5;
 
   // FFE tap adaptation
@@ -169,6 +170,7 @@ module hrx_top
       .tiadc_seq_side_s1(tiadc_ffe_side_s1),
       .lvl_seq_errors_s5(lvl_seq_errors_s5),
       .lvl_seq_valid_s5(lvl_seq_valid_s5),
+      .lf_seq_eye_hold_s7(lf_seq_eye_hold_s7),
       .seq_lane_ctrl(seq_lane_ctrl),
       .seq_csr_status(seq_csr_status)
   );
@@ -265,6 +267,7 @@ module hrx_top
       .seq_lane_ctrl(seq_lane_ctrl),
       .pi_code(pi_code),
       .lf_lvl_sparse(lf_lvl_sparse),
+      .lf_seq_eye_hold_s7(lf_seq_eye_hold_s7),
       .lf_csr_status(lf_csr_status)
   );
 

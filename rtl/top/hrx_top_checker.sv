@@ -1,4 +1,4 @@
-// Cover points of the whole lane, bound to the top
+// Cover points and cross-unit assertions of the whole lane, bound to the top
 module hrx_top_checker
   import hrx_pkg::*;
 (
@@ -6,8 +6,31 @@ module hrx_top_checker
     input logic rst_n,
     input logic pcs_valid,
     input logic lane_in_flight,
-    input hrx_cfg_t csr_lane_cfg
+    input hrx_cfg_t csr_lane_cfg,
+    input hrx_seq_ctrl_t seq_lane_ctrl,
+    input hrx_seq_state_e seq_state,
+    input logic seq_cfg_epoch,
+    input logic lf_cfg_epoch
 );
+
+  // The first burst of a scan runs on the bank the sequencer holds, in the
+  // loop filter as well
+  logic scan_burst_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_burst_seen_q <= 1'b0;
+    end else if (seq_state != HRX_SEQ_EYE) begin
+      scan_burst_seen_q <= 1'b0;
+    end else if (seq_lane_ctrl.eye_active) begin
+      scan_burst_seen_q <= 1'b1;
+    end
+  end
+
+  a_first_burst_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_lane_ctrl.eye_active && !scan_burst_seen_q |-> lf_cfg_epoch == seq_cfg_epoch)
+  else $error("top: first eye-scan burst before hrx_lf holds the bank");
 
   // Locked data out of a settled bank, whose mode and detector are the active ones
   logic settled;
@@ -62,5 +85,9 @@ bind hrx_top hrx_top_checker u_checker (
     .rst_n(lane_rst_n),
     .pcs_valid(pcs_valid),
     .lane_in_flight(u_csr.lane_in_flight),
-    .csr_lane_cfg(csr_lane_cfg)
+    .csr_lane_cfg(csr_lane_cfg),
+    .seq_lane_ctrl(seq_lane_ctrl),
+    .seq_state(seq_csr_status.seq_state),
+    .seq_cfg_epoch(u_seq.cfg_epoch),
+    .lf_cfg_epoch(u_lf.cfg_epoch_s5)
 );

@@ -9,7 +9,8 @@ module hrx_seq_miter
     input hrx_cfg_t csr_lane_cfg,
     input hrx_side_t tiadc_seq_side_s1,
     input logic [7:0] lvl_seq_errors_s5,
-    input logic lvl_seq_valid_s5
+    input logic lvl_seq_valid_s5,
+    input logic lf_seq_eye_hold_s7
 );
 
   hrx_seq_ctrl_t   original_ctrl;
@@ -26,6 +27,7 @@ module hrx_seq_miter
       .tiadc_seq_side_s1(tiadc_seq_side_s1),
       .lvl_seq_errors_s5(lvl_seq_errors_s5),
       .lvl_seq_valid_s5(lvl_seq_valid_s5),
+      .lf_seq_eye_hold_s7(lf_seq_eye_hold_s7),
       .seq_lane_ctrl(original_ctrl),
       .seq_csr_status(original_status)
   );
@@ -39,6 +41,7 @@ module hrx_seq_miter
       .tiadc_seq_side_s1(tiadc_seq_side_s1),
       .lvl_seq_errors_s5(lvl_seq_errors_s5),
       .lvl_seq_valid_s5(lvl_seq_valid_s5),
+      .lf_seq_eye_hold_s7(lf_seq_eye_hold_s7),
       .seq_lane_ctrl(mutant_ctrl),
       .seq_csr_status(mutant_status)
   );
@@ -80,7 +83,8 @@ module hrx_seq_miter
       u_original.sd_run_q == u_mutant.sd_run_q &&
       u_original.watchdog_run_q == u_mutant.watchdog_run_q &&
       u_original.watchdog_count_q == u_mutant.watchdog_count_q &&
-      u_original.eye_pending_q == u_mutant.eye_pending_q;
+      u_original.eye_pending_q == u_mutant.eye_pending_q &&
+      u_original.copy_age_q == u_mutant.copy_age_q;
 
   assign monitor_equal = u_original.window_count_q == u_mutant.window_count_q &&
       u_original.err_sum_q == u_mutant.err_sum_q &&

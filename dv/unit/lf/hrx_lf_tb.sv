@@ -15,6 +15,7 @@ module hrx_lf_tb;
   hrx_seq_ctrl_t seq_lane_ctrl;
   hrx_pi_t pi_code;
   logic lf_lvl_sparse;
+  logic lf_seq_eye_hold_s7;
   hrx_cdr_status_t lf_csr_status;
 
   hrx_lf #(
@@ -27,6 +28,7 @@ module hrx_lf_tb;
       .seq_lane_ctrl(seq_lane_ctrl),
       .pi_code(pi_code),
       .lf_lvl_sparse(lf_lvl_sparse),
+      .lf_seq_eye_hold_s7(lf_seq_eye_hold_s7),
       .lf_csr_status(lf_csr_status)
   );
 
@@ -46,13 +48,15 @@ module hrx_lf_tb;
         "seq_lane_ctrl": return $bits(seq_lane_ctrl);
         "pi_code": return $bits(pi_code);
         "lf_lvl_sparse": return $bits(lf_lvl_sparse);
+        "lf_seq_eye_hold_s7": return $bits(lf_seq_eye_hold_s7);
         "lf_csr_status": return $bits(lf_csr_status);
         default: return -1;
       endcase
     endfunction
 
     virtual function bit port_is_output(input string name);
-      return name == "pi_code" || name == "lf_lvl_sparse" || name == "lf_csr_status";
+      return name == "pi_code" || name == "lf_lvl_sparse" || name == "lf_seq_eye_hold_s7" ||
+          name == "lf_csr_status";
     endfunction
 
     virtual task drive_port(input string name, input hrx_replay_word_t value);
@@ -69,6 +73,7 @@ module hrx_lf_tb;
       case (name)
         "pi_code": return hrx_replay_word_t'(pi_code);
         "lf_lvl_sparse": return hrx_replay_word_t'(lf_lvl_sparse);
+        "lf_seq_eye_hold_s7": return hrx_replay_word_t'(lf_seq_eye_hold_s7);
         "lf_csr_status": return hrx_replay_word_t'(lf_csr_status);
         default: return 'x;
       endcase

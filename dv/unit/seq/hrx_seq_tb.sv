@@ -15,6 +15,7 @@ module hrx_seq_tb;
   hrx_side_t tiadc_seq_side_s1;
   logic [7:0] lvl_seq_errors_s5;
   logic lvl_seq_valid_s5;
+  logic lf_seq_eye_hold_s7;
   hrx_seq_ctrl_t seq_lane_ctrl;
   hrx_seq_status_t seq_csr_status;
 
@@ -27,6 +28,7 @@ module hrx_seq_tb;
       .tiadc_seq_side_s1(tiadc_seq_side_s1),
       .lvl_seq_errors_s5(lvl_seq_errors_s5),
       .lvl_seq_valid_s5(lvl_seq_valid_s5),
+      .lf_seq_eye_hold_s7(lf_seq_eye_hold_s7),
       .seq_lane_ctrl(seq_lane_ctrl),
       .seq_csr_status(seq_csr_status)
   );
@@ -58,6 +60,7 @@ module hrx_seq_tb;
     tiadc_seq_side_s1 = '0;
     lvl_seq_errors_s5 = '0;
     lvl_seq_valid_s5 = 1'b0;
+    lf_seq_eye_hold_s7 = 1'b0;
     cycle = 0;
   endtask
 
@@ -71,6 +74,7 @@ module hrx_seq_tb;
         "tiadc_seq_side_s1": return $bits(hrx_side_t);
         "lvl_seq_errors_s5": return $bits(lvl_seq_errors_s5);
         "lvl_seq_valid_s5": return 1;
+        "lf_seq_eye_hold_s7": return 1;
         "seq_lane_ctrl": return $bits(hrx_seq_ctrl_t);
         "seq_csr_status": return $bits(hrx_seq_status_t);
         default: return -1;
@@ -89,6 +93,7 @@ module hrx_seq_tb;
         "tiadc_seq_side_s1": tiadc_seq_side_s1 = value[$bits(hrx_side_t)-1:0];
         "lvl_seq_errors_s5": lvl_seq_errors_s5 = value[7:0];
         "lvl_seq_valid_s5": lvl_seq_valid_s5 = value[0];
+        "lf_seq_eye_hold_s7": lf_seq_eye_hold_s7 = value[0];
         default: ;
       endcase
     endtask
@@ -224,7 +229,7 @@ module hrx_seq_tb;
   // restarts and an eye scan ended by a commit
   task automatic test_climb();
     hrx_cfg_t cfg;
-    logic scan_bursts[9] = '{1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0};
+    logic scan_bursts[10] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0};
     test_name = "climb";
     reset_dut();
     cfg = small_cfg();
@@ -244,19 +249,19 @@ module hrx_seq_tb;
     // Eye scan requested by a load in cycle 26
     cfg.mon.eye_en = 1'b1;
     commit(cfg);
-    // Gap, gap, burst, burst, gap, gap, burst, gap, gap
+    // Three gaps, burst, burst, gap, gap, burst, gap, gap
     expect_run(HRX_SEQ_LOCKED, 2, EV_NONE);
     foreach (scan_bursts[i]) begin
       expect_cycle(HRX_SEQ_EYE, scan_bursts[i], EV_NONE);
       next_cycle();
     end
-    check(cycle == 37, "scan over in cycle 37");
+    check(cycle == 38, "scan over in cycle 38");
     expect_run(HRX_SEQ_LOCKED, 4, EV_EYE_DONE);
 
-    // Two bad windows from cycle 41 lose lock
+    // Two bad windows from cycle 42 lose lock
     lvl_seq_errors_s5 = 8'd10;
     expect_run(HRX_SEQ_LOCKED, 4, EV_NONE);
-    check(cycle == 45, "loss of lock in cycle 45");
+    check(cycle == 46, "loss of lock in cycle 46");
     expect_run(HRX_SEQ_FREQ, 2, EV_LOL);
     expect_run(HRX_SEQ_PHASE, 2, EV_NONE);
     expect_run(HRX_SEQ_ADAPT_LVL, 1, EV_NONE);
@@ -265,7 +270,7 @@ module hrx_seq_tb;
 
     // Every window stays bad, so DETECT runs out of its 16 windows
     expect_run(HRX_SEQ_DETECT, 32, EV_NONE);
-    check(cycle == 84, "DETECT timeout in cycle 84");
+    check(cycle == 85, "DETECT timeout in cycle 85");
     lvl_seq_errors_s5 = 8'd0;
     expect_cycle(HRX_SEQ_TIMEOUT, 1'b0, EV_TIMEOUT);
     check(seq_csr_status.timeout, "timeout flag set");
@@ -273,13 +278,13 @@ module hrx_seq_tb;
     expect_run(HRX_SEQ_WAIT_SD, 1, EV_NONE);
     check(seq_csr_status.timeout, "timeout flag sticky");
     expect_clean_climb(2);
-    check(cycle == 97, "relock in cycle 97");
+    check(cycle == 98, "relock in cycle 98");
     expect_cycle(HRX_SEQ_LOCKED, 1'b0, EV_LOCK);
     check(!seq_csr_status.timeout, "timeout flag cleared by lock");
     next_cycle();
     expect_run(HRX_SEQ_LOCKED, 2, EV_NONE);
 
-    // One invalid block in cycle 100
+    // One invalid block in cycle 101
     adc_valid = 1'b0;
     expect_run(HRX_SEQ_LOCKED, 1, EV_NONE);
     adc_valid = 1'b1;
@@ -287,15 +292,15 @@ module hrx_seq_tb;
     check(!seq_csr_status.sigdet, "sigdet status low after the drop");
     next_cycle();
     expect_run(HRX_SEQ_WAIT_SD, 1, EV_NONE);
-    check(cycle == 103 && seq_csr_status.sigdet, "sigdet status back in cycle 103");
+    check(cycle == 104 && seq_csr_status.sigdet, "sigdet status back in cycle 104");
 
-    // Restart during the climb in cycle 105, then in LOCKED in cycle 120
+    // Restart during the climb in cycle 106, then in LOCKED in cycle 121
     expect_run(HRX_SEQ_FREQ, 2, EV_NONE);
     cfg.lane.mode = HRX_MODE_PAM4_26G;
     commit(cfg);
     expect_run(HRX_SEQ_PHASE, 1, EV_NONE);
     expect_clean_climb(2);
-    check(cycle == 117, "relock after restart in cycle 117");
+    check(cycle == 118, "relock after restart in cycle 118");
     expect_run(HRX_SEQ_LOCKED, 3, EV_LOCK);
     cfg.ffe.main_pos = 5'd6;
     commit(cfg);
@@ -305,7 +310,7 @@ module hrx_seq_tb;
 
     // A commit that keeps mode and position changes nothing, a load of
     // eye_en 1 over 0 starts a scan and a load of 0 ends it early
-    check(cycle == 135, "cycle 135");
+    check(cycle == 136, "cycle 136");
     cfg.mon.eye_en = 1'b0;
     cfg.seq.lock_limit = 16'd5;
     commit(cfg);
@@ -320,6 +325,40 @@ module hrx_seq_tb;
     expect_cycle(HRX_SEQ_EYE, 1'b0, EV_NONE);
     next_cycle();
     expect_run(HRX_SEQ_LOCKED, 20, EV_NONE);
+  endtask
+
+  // Scan under a loop hold from hrx_lf and a load in the leading gap. The
+  // commit in cycle 20 starts the scan in cycle 22, the load in cycle 23
+  // keeps the first burst until cycle 28, and the hold in cycles 30 to 34
+  // stretches the next gap to six cycles.
+  task automatic test_eye_hold();
+    hrx_cfg_t cfg;
+    logic scan_bursts[17] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0,
+                              1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0};
+    test_name = "eye_hold";
+    reset_dut();
+    cfg = small_cfg();
+    commit(cfg);
+    sigdet_async = 1'b1;
+    adc_valid = 1'b1;
+    lvl_seq_valid_s5 = 1'b1;
+    wait_until(20);
+    check(seq_csr_status.seq_state == HRX_SEQ_LOCKED, "locked by cycle 20");
+    cfg.mon.eye_en = 1'b1;
+    commit(cfg);
+    expect_run(HRX_SEQ_LOCKED, 2, EV_NONE);
+    foreach (scan_bursts[i]) begin
+      if (cycle == 23) begin
+        cfg.seq.lock_limit = 16'd5;
+        commit(cfg);
+      end
+      lf_seq_eye_hold_s7 = cycle >= 30 && cycle <= 34;
+      expect_cycle(HRX_SEQ_EYE, scan_bursts[i], EV_NONE);
+      next_cycle();
+    end
+    lf_seq_eye_hold_s7 = 1'b0;
+    check(cycle == 39, "scan over in cycle 39");
+    expect_run(HRX_SEQ_LOCKED, 4, EV_EYE_DONE);
   endtask
 
   // Signal detect that drops every 12 cycles: the climb never completes
@@ -474,6 +513,7 @@ module hrx_seq_tb;
     int locks;
     int timeouts;
     int scans;
+    int hold_left;
     test_name = "random";
     reset_dut();
     cfg = small_cfg();
@@ -482,7 +522,16 @@ module hrx_seq_tb;
     locks = 0;
     timeouts = 0;
     scans = 0;
+    hold_left = 0;
     for (int i = 0; i < RANDOM_CYCLES; i++) begin
+      // The hold follows each burst for up to 30 cycles, as hrx_lf's would
+      if (seq_lane_ctrl.eye_active) begin
+        hold_left = $urandom_range(0, 30);
+      end else if (hold_left > 0) begin
+        hold_left--;
+      end
+      lf_seq_eye_hold_s7 = seq_lane_ctrl.eye_active || hold_left > 0 ||
+          $urandom_range(0, 99) == 0;
       sigdet_async = ($urandom_range(0, 199) != 0);
       adc_valid = ($urandom_range(0, 299) != 0);
       lvl_seq_valid_s5 = ($urandom_range(0, 9) != 0);
@@ -522,6 +571,7 @@ module hrx_seq_tb;
     if (!$value$plusargs("cases=%s", cases_dir)) cases_dir = "dv/tests/cases/seq";
     replay_all(cases_dir);
     test_climb();
+    test_eye_hold();
     test_flapping();
     test_restart_flood();
     test_default_debounce();
