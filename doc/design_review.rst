@@ -172,8 +172,8 @@ exercises the failing case, the last column says so.
        ``eye_long_return`` (bursts of 16 at offsets of -64 and 56, run with
        the ``hrx_lf`` model) and ``eye_hold``, the same ``unit_lf`` case,
        the checkers' ``a_eye_burst_released``, ``a_eye_done_released`` and
-       ``a_eye_hold_reported``, formal ``seq_bound`` with the hold bounded
-       by 73 cycles, and ``mon_bringup``, whose dwells of 1,024 blocks run in bursts of 128 at
+       ``a_eye_hold_reported``, formal ``seq_bound`` (a gap that is long
+       enough ends in its first cycle without the hold), and ``mon_bringup``, whose dwells of 1,024 blocks run in bursts of 128 at
        +100 ppm with no symbol lost or gained. ``eye_long_dwell`` runs a
        dwell of at least 7,000 blocks at 16 symbols while the transmitter
        ramps 18.75 ppm away from the frequency the loop holds, which a loop

@@ -439,10 +439,20 @@ copy holds them from cycle 1. An observer built from the outputs starts at
 each ``FREQ`` cycle that is not inside a watched climb. The proof shows that
 the state is ``LOCKED`` or ``TIMEOUT`` no later than ``W`` cycles after that
 start, that no climbing state is seen outside a watched climb, that lock is
-high exactly in the locked states, that ``eye_active`` comes only with
-``EYE`` and ``cdr_hold``, and that ``EYE`` lasts fewer than
-``4 + D + n * B + (n + 1) * 73 = 230`` cycles from its entry or from the
-last load. The engine is ``abc pdr``, so the proof is unbounded.
+high exactly in the locked states and that ``eye_active`` comes only with
+``EYE`` and ``cdr_hold``. For the scan it shows that no burst starts and no
+scan ends after a gap cycle with ``lf_seq_eye_hold_s7`` high, and that the
+first burst comes at least five cycles after the last load. It also shows
+that a gap which has run three cycles ends in its first cycle with
+``lf_seq_eye_hold_s7`` low and no load in that cycle or the three before
+it, that no burst runs longer than ``B`` cycles and that a scan holds at
+most ``D`` burst cycles. These hold whatever the hold input does. With the
+assumed hold they bound the scan: every gap ends within 77 cycles of its
+start or of the last load, and there are at most ``D`` bursts, so ``EYE``
+lasts at most ``(D + 1) * 77 + D = 311`` cycles from its entry or from the
+last load. A direct proof of a whole-scan bound was still open after 47
+minutes of ``abc pdr``, so the proof checks these steps instead. The engine
+is ``abc pdr``, so the proof is unbounded.
 
 The proof runs with ``make formal PROP=seq_bound`` and the unit test with
 ``make test TEST=unit_seq``.

@@ -37,7 +37,6 @@ module seq_bound_top
   localparam int COUNT_W = 6;
   localparam int DWELL = 3;
   localparam int BURST = 2;
-  localparam int BURSTS = (DWELL + BURST - 1) / BURST;
 
   // hrx_lf returns the offset by at least one code a cycle for any nonzero
   // slew, however much of the slew tracking takes, and then holds the loop
@@ -45,12 +44,6 @@ module seq_bound_top
   // 73 cycles of the last burst cycle.
   localparam int HOLD_MAX = 64 + 9;
   localparam int HOLD_W = 7;
-
-  // After entry or a load the scan needs at most four cycles of leading gap
-  // before hrx_lf has the bank, every burst cycle of the dwell, one gap per
-  // burst, and a full hold in each gap.
-  localparam int EYE_BOUND = 4 + DWELL + BURSTS * BURST + (BURSTS + 1) * HOLD_MAX;
-  localparam int EYE_AGE_W = 8;
 
   logic rst_n = 1'b0;
   logic first_cycle = 1'b1;
@@ -103,7 +96,9 @@ module seq_bound_top
     if (first_cycle) assume (block_epoch);
   end
 
-  // The hold lasts at most HOLD_MAX cycles outside the sequencer's own hold
+  // The hold lasts at most HOLD_MAX cycles outside the sequencer's own hold.
+  // The assertions below hold for any hold, and the scan bound follows from
+  // them and this bound.
   logic [HOLD_W-1:0] hold_run = '0;
 
   always_ff @(posedge clk) begin
@@ -114,17 +109,46 @@ module seq_bound_top
     if (eye_hold && !ctrl.cdr_hold) assume (hold_run < HOLD_W'(HOLD_MAX));
   end
 
-  // Scan length since entry or the last load
+  // Scan phases seen from the outputs: gap cycles so far, cycles since the
+  // last load, burst cycles in a row and burst cycles of the scan
   logic epoch_seen = 1'b0;
-  logic [EYE_AGE_W-1:0] eye_age = '0;
+  logic eye_gap;
+  logic [1:0] gap_run = '0;
+  logic [2:0] load_age = '0;
+  logic [1:0] burst_run = '0;
+  logic [2:0] scan_burst_cycles = '0;
+
+  assign eye_gap = status.seq_state == HRX_SEQ_EYE && !ctrl.eye_active;
 
   always_ff @(posedge clk) begin
     epoch_seen <= rst_n && block_epoch;
-    if (status.seq_state != HRX_SEQ_EYE || block_epoch != epoch_seen) begin
-      eye_age <= '0;
-    end else if (!(&eye_age)) begin
-      eye_age <= eye_age + 1'b1;
+    if (!eye_gap) begin
+      gap_run <= '0;
+    end else if (!(&gap_run)) begin
+      gap_run <= gap_run + 1'b1;
     end
+    if (!rst_n || block_epoch != epoch_seen) begin
+      load_age <= '0;
+    end else if (!(&load_age)) begin
+      load_age <= load_age + 1'b1;
+    end
+    burst_run <= ctrl.eye_active ? burst_run + 1'b1 : '0;
+    if (status.seq_state != HRX_SEQ_EYE) begin
+      scan_burst_cycles <= '0;
+    end else if (ctrl.eye_active && !(&scan_burst_cycles)) begin
+      scan_burst_cycles <= scan_burst_cycles + 1'b1;
+    end
+  end
+
+  // A gap that has run three cycles ends in its first cycle with the hold
+  // low and no load in the last four cycles
+  logic gap_may_end_q = 1'b0;
+  logic held_gap_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    gap_may_end_q <= rst_n && eye_gap && gap_run >= 2'd2 && !eye_hold &&
+        block_epoch == epoch_seen && load_age >= 3'd3;
+    held_gap_q <= rst_n && eye_gap && eye_hold;
   end
 
   // Watchdog seen from the outputs
@@ -162,8 +186,16 @@ module seq_bound_top
       assert (ctrl.lock == locked && status.lock == locked);
       // Eye scan only while locked
       assert (!ctrl.eye_active || (state == HRX_SEQ_EYE && ctrl.cdr_hold));
-      // Every scan ends within its bound
-      assert (state != HRX_SEQ_EYE || eye_age < EYE_AGE_W'(EYE_BOUND));
+      // Every gap ends once it may, no burst outlasts B and no scan holds
+      // more than D burst cycles
+      assert (!gap_may_end_q || !eye_gap);
+      assert (burst_run <= 2'(BURST));
+      assert (scan_burst_cycles <= 3'(DWELL));
+      // No burst starts and no scan ends after a held gap cycle, and the
+      // first burst comes five or more cycles after the last load
+      assert (!held_gap_q || eye_gap || state == HRX_SEQ_WAIT_SD || state == HRX_SEQ_FREQ ||
+              (state == HRX_SEQ_LOCKED && !status.eye_done_event));
+      assert (!ctrl.eye_active || scan_burst_cycles != '0 || load_age >= 3'd4);
     end
   end
 
