@@ -173,7 +173,8 @@ exercises the failing case, the last column says so.
        the ``hrx_lf`` model) and ``eye_hold``, the same ``unit_lf`` case,
        the checkers' ``a_eye_burst_released``, ``a_eye_done_released`` and
        ``a_eye_hold_reported``, formal ``seq_bound`` (a gap that is long
-       enough ends in its first cycle without the hold), and ``mon_bringup``, whose dwells of 1,024 blocks run in bursts of 128 at
+       enough ends in its first cycle without the hold), and
+       ``mon_bringup``, whose dwells of 1,024 blocks run in bursts of 128 at
        +100 ppm with no symbol lost or gained. ``eye_long_dwell`` runs a
        dwell of at least 7,000 blocks at 16 symbols while the transmitter
        ramps 18.75 ppm away from the frequency the loop holds, which a loop
@@ -338,6 +339,7 @@ exercises the failing case, the last column says so.
        scans with bursts of 1 and 2 blocks, run with the ``hrx_lf`` model),
        the same ``unit_lf`` case, the directed ``eye_hold`` sequence with a
        load in the leading gap, the checker's ``a_eye_opens_with_gap``,
-       ``a_eye_lead_gap`` and ``a_eye_first_burst_copied``, and the third
-       scan of ``eye_lock_mask``, which commits the offsets with the enable
-       and checks its first burst block by block.
+       ``a_eye_lead_gap`` and ``a_eye_first_burst_copied``, the top
+       checker's ``a_first_burst_bank`` in every top-level run, and the
+       third scan of ``eye_lock_mask``, which commits the offsets with the
+       enable and checks its first burst block by block.

@@ -559,13 +559,14 @@ first burst and after every burst. EYE_PI_OFFSET and EYE_LVL_OFFSET may go
 in the same commit as the enable, because the leading gap lasts at least 3
 blocks and until every configuration copy holds them. Every later gap lasts
 at least ``B`` blocks and until the PI code is back on the tracking code and
-the loop has run for a block, which takes ``R + 10`` blocks after a burst
-at offset ``o``. ``R`` is ``ceil(|o| / slew)`` with the loop at rest, grows
-with the frequency offset and never exceeds 64. With ``B >= 3`` and ``B > R + 9`` a scan reads EYE in
-``STATUS.seq_state`` for ``D + (ceil(D / B) + 1) * B`` cycles. The exact
-schedule is in ``doc/units/seq.rst``. A commit of slew 0 during a scan stops
-the offset where it is, and the scan then waits in its gap until a later
-commit restores the slew or clears the enable.
+the loop has run for a block, which takes ``R + 10`` blocks after a burst at
+offset ``o``. ``R`` is ``ceil(|o| / slew)`` with the loop at rest, grows
+with the frequency offset and never exceeds 64. With ``B >= 3`` and
+``B > R + 9`` a scan reads EYE in ``STATUS.seq_state`` for
+``D + (ceil(D / B) + 1) * B`` cycles. The exact schedule is in
+``doc/units/seq.rst``. A commit of slew 0 during a scan stops the offset
+where it is, and the scan then waits in its gap until a later commit
+restores the slew or clears the enable.
 
 An eye scan moves the phase of the whole data path, not of a separate
 sampler. During a burst with a nonzero EYE_PI_OFFSET the blocks on the PCS
