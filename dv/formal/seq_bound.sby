@@ -29,11 +29,21 @@ module seq_bound_top
     input logic [HRX_FFE_POS_W-1:0] main_pos,
     input logic eye_en,
     input logic [7:0] errors,
-    input logic errors_valid
+    input logic errors_valid,
+    input logic eye_hold
 );
 
   localparam int WATCHDOG = 24;
   localparam int COUNT_W = 6;
+  localparam int DWELL = 3;
+  localparam int BURST = 2;
+
+  // hrx_lf returns the offset by at least one code a cycle for any nonzero
+  // slew, however much of the slew tracking takes, and then holds the loop
+  // for 9 more cycles. An offset is at most 64 codes, so its hold ends within
+  // 73 cycles of the last burst cycle.
+  localparam int HOLD_MAX = 64 + 9;
+  localparam int HOLD_W = 7;
 
   logic rst_n = 1'b0;
   logic first_cycle = 1'b1;
@@ -61,8 +71,8 @@ module seq_bound_top
     cfg.seq.lock_fail = 4'd2;
     cfg.seq.lock_limit = 16'd3;
     cfg.mon.eye_en = eye_en;
-    cfg.mon.dwell = 16'd3;
-    cfg.mon.burst = 8'd2;
+    cfg.mon.dwell = 16'(DWELL);
+    cfg.mon.burst = 8'(BURST);
     side = '0;
     side.epoch = block_epoch;
   end
@@ -76,6 +86,7 @@ module seq_bound_top
       .tiadc_seq_side_s1(side),
       .lvl_seq_errors_s5(errors),
       .lvl_seq_valid_s5(errors_valid),
+      .lf_seq_eye_hold_s7(eye_hold),
       .seq_lane_ctrl(ctrl),
       .seq_csr_status(status)
   );
@@ -83,6 +94,61 @@ module seq_bound_top
   // The implicit commit at lane release brings the small timers
   always_comb begin
     if (first_cycle) assume (block_epoch);
+  end
+
+  // The hold lasts at most HOLD_MAX cycles outside the sequencer's own hold.
+  // The assertions below hold for any hold, and the scan bound follows from
+  // them and this bound.
+  logic [HOLD_W-1:0] hold_run = '0;
+
+  always_ff @(posedge clk) begin
+    hold_run <= (eye_hold && !ctrl.cdr_hold) ? hold_run + 1'b1 : '0;
+  end
+
+  always_comb begin
+    if (eye_hold && !ctrl.cdr_hold) assume (hold_run < HOLD_W'(HOLD_MAX));
+  end
+
+  // Scan phases seen from the outputs: gap cycles so far, cycles since the
+  // last load, burst cycles in a row and burst cycles of the scan
+  logic epoch_seen = 1'b0;
+  logic eye_gap;
+  logic [1:0] gap_run = '0;
+  logic [2:0] load_age = '0;
+  logic [1:0] burst_run = '0;
+  logic [2:0] scan_burst_cycles = '0;
+
+  assign eye_gap = status.seq_state == HRX_SEQ_EYE && !ctrl.eye_active;
+
+  always_ff @(posedge clk) begin
+    epoch_seen <= rst_n && block_epoch;
+    if (!eye_gap) begin
+      gap_run <= '0;
+    end else if (!(&gap_run)) begin
+      gap_run <= gap_run + 1'b1;
+    end
+    if (!rst_n || block_epoch != epoch_seen) begin
+      load_age <= '0;
+    end else if (!(&load_age)) begin
+      load_age <= load_age + 1'b1;
+    end
+    burst_run <= ctrl.eye_active ? burst_run + 1'b1 : '0;
+    if (status.seq_state != HRX_SEQ_EYE) begin
+      scan_burst_cycles <= '0;
+    end else if (ctrl.eye_active && !(&scan_burst_cycles)) begin
+      scan_burst_cycles <= scan_burst_cycles + 1'b1;
+    end
+  end
+
+  // A gap that has run three cycles ends in its first cycle with the hold
+  // low and no load in the last four cycles
+  logic gap_may_end_q = 1'b0;
+  logic held_gap_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    gap_may_end_q <= rst_n && eye_gap && gap_run >= 2'd2 && !eye_hold &&
+        block_epoch == epoch_seen && load_age >= 3'd3;
+    held_gap_q <= rst_n && eye_gap && eye_hold;
   end
 
   // Watchdog seen from the outputs
@@ -120,6 +186,16 @@ module seq_bound_top
       assert (ctrl.lock == locked && status.lock == locked);
       // Eye scan only while locked
       assert (!ctrl.eye_active || (state == HRX_SEQ_EYE && ctrl.cdr_hold));
+      // Every gap ends once it may, no burst outlasts B and no scan holds
+      // more than D burst cycles
+      assert (!gap_may_end_q || !eye_gap);
+      assert (burst_run <= 2'(BURST));
+      assert (scan_burst_cycles <= 3'(DWELL));
+      // No burst starts and no scan ends after a held gap cycle, and the
+      // first burst comes five or more cycles after the last load
+      assert (!held_gap_q || eye_gap || state == HRX_SEQ_WAIT_SD || state == HRX_SEQ_FREQ ||
+              (state == HRX_SEQ_LOCKED && !status.eye_done_event));
+      assert (!ctrl.eye_active || scan_burst_cycles != '0 || load_age >= 3'd4);
     end
   end
 
