@@ -156,10 +156,11 @@ For example, with ``pi_offset = 40``, slew 8 and ``freq`` at 0, let
 the blocks at s4 in ``F + 7`` to ``F + 10`` were sampled 32, 24, 16 and 8
 codes off. ``eye_flag`` is last set in ``F + 6``, so ``h`` is 48 in ``F + 7``
 and the first block that can be qualified is the one in ``F + 55``. The hold
-runs after the last burst of a scan too. A settle gap of ``mon.burst``
-blocks that is no longer than the hold gives no qualified blocks until the
-scan ends. With the reset burst of 16 blocks that is the case for every
-``|pi_offset|`` of 8 or more.
+runs after the last burst of a scan too. A settle gap lasts ``mon.burst``
+blocks, or longer while ``hrx_lf`` still holds the loop
+(``doc/units/seq.rst``, Eye scan). A gap no longer than the hold gives no
+qualified blocks until the scan ends. With the reset burst of 16 blocks that
+is the case for every ``|pi_offset|`` of 8 or more.
 
 Histograms
 ----------
