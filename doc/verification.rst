@@ -1516,7 +1516,7 @@ Run, before the preset                          Seed    Peak error     RMS error
 Every pam4_53g run meets the specification's 0.06 UI. With the preset the
 worst is seed 2 at 0.0589 UI, 0.001 UI inside the target, so the margin is
 thin. The RMS figures are
-from the logs the target writes (``tb_full/logs/sj_<seed>.log``). The 26.5625 GBd modes are reported only.
+from the logs the target writes (``tb_full/logs/sj_<seed>.log``). The 26.5625 GBd modes miss the target and are listed (``target:tracking``).
 
 The phase check below was made on the RTL before the preset. We checked that the sampling phase does not move while the taps adapt. A
 copy of ``hrx_ph_block`` that prints the mean data-relative phase of every
