@@ -261,22 +261,26 @@ X in Icarus with the platform's cell models and the project's own model of
 the RAM macro, and then builds the closed-loop testbench in Verilator on the
 netlist as written, with cell models built from Liberty and proved equal to
 the platform's (`dv/gate/README.md`). On the 16-symbol reduced build, the
-size the specification asks for, the netlist (708,226 cells) leaves reset
-from X with no unknown control output over 400 edges, and `top_acquire` on
-the netlist locks at 348,464 UI with no bit error, 12 passed and 0 failed
-(`make gate GATE_SIZE=reduced`, 59:46 of wall time, with small builds
-beside it and a layout in its last 20 minutes). On the same netlist, 44 more runs of 28 tests
-(`GATE_TESTS`, listed in `dv/gate/README.md`) give logs equal line for line
-to the RTL's, except `nrz_acquire`, whose climb count the netlist build
-leaves out (`gate-nrz`). The small build (16 symbols, one ADC slice,
-`MLSE_BLOCK = 16`) passes both checks too. Both netlists were made from the
-RTL before the eye scan's leading settle gap, which changed `hrx_seq` only,
-and not again since (`gate-tests`).
+size the specification asks for, the netlist (707,500 cells) leaves reset
+from X with no unknown control output over 400 edges, and passes
+`top_acquire` (lock at 348,464 UI with no bit error), `eye_lock_mask`,
+`hist_after_reset` and `eye_long_dwell`, each with a log equal line for line
+to the RTL's (`make gate GATE_SIZE=reduced GATE_TESTS="top_acquire
+eye_lock_mask hist_after_reset eye_long_dwell"`, 80 minutes of wall time
+with the machine to itself until the closed-loop runs). This netlist was
+made from the RTL before the eye-scan gaps were made to wait for `hrx_lf`,
+a change to `hrx_seq`, `hrx_lf` and the top's wiring that has not been
+through `make gate` (`gate-tests`). An earlier reduced netlist, of the RTL
+before the leading settle gap, passed 44 more runs of 28 tests with logs
+equal to the RTL's, except `nrz_acquire`, whose climb count the netlist
+build leaves out (`gate-nrz`). The small build (16 symbols, one ADC slice,
+`MLSE_BLOCK = 16`) passes both checks on that earlier RTL too.
 
-| Step | Small build | Reduced build |
+| Step | Small build (earlier RTL) | Reduced build |
 | --- | --- | --- |
-| Netlist | 526,719 cells | 708,226 cells, 41,522 flops, 4 RAM macros |
-| Synthesis (Yosys) | 927 s, 5.4 GB (earlier RTL) | 1,406 s, 6.9 GB |
-| Reset check from X, 400 edges (Icarus) | pass, no unknown control output; 6.3 GB to compile | pass, no unknown control output; 8.4 GB to compile, 4:14 to run |
-| Closed-loop build (Verilator, then C++) | 524 s at 9.0 GB, then 465 s (C++ time from the earlier RTL) | 760 s at 12.0 GB, then 744 s |
-| `top_acquire` on the netlist, seed 1 | lock at 348,464 UI, no bit error, 12 passed, 0 failed | the same, 119 s |
+| Netlist | 526,719 cells | 707,500 cells, 41,522 flops, 4 RAM macros |
+| Synthesis (Yosys) | 927 s, 5.4 GB | 1,528 s, 6.8 GB |
+| Reset check from X, 400 edges (Icarus) | pass, no unknown control output; 6.3 GB to compile | pass, no unknown control output; 8.4 GB to compile, 233 s to run |
+| Closed-loop build (Verilator, then C++) | 524 s at 9.0 GB, then 465 s | 822 s at 12.0 GB, then 957 s |
+| `top_acquire` on the netlist, seed 1 | lock at 348,464 UI, no bit error, 12 passed, 0 failed | lock at 348,464 UI, no bit error, 13 passed, 0 failed, 138 s |
+| `eye_lock_mask`, `hist_after_reset`, `eye_long_dwell` on the netlist | not run | 61, 34 and 13 passed, 0 failed |

@@ -153,8 +153,40 @@ run.
 
 ## Results
 
-Both netlists were synthesized from the same revision, the RTL before this
-release's acquisition changes, and measured on the shared build machine
+### The reduced netlist of the eye scan with a leading settle gap
+
+The latest netlist is that of the reduced build (16 symbols) from the RTL
+with the eye scan's leading settle gap, before the gaps were made to wait
+for `hrx_lf` (a change to `hrx_seq`, `hrx_lf` and the top's wiring only).
+It was made and checked with
+`make gate GATE_SIZE=reduced GATE_TESTS="top_acquire eye_lock_mask hist_after_reset eye_long_dwell"`
+in a clean clone, alone on the build machine (8 cores, 24 GB) until the
+closed-loop runs began, when one layout started beside them.
+
+| Step | Result |
+| --- | --- |
+| Netlist | 707,500 cells (41,522 flops, 1 latch, 4 RAM macros), 91,937.9 um2 |
+| Yosys mapping | 1,528 s, 6.8 GB |
+| Icarus compile (`iverilog`) | 105 s, 8.4 GB |
+| Icarus run, 400 cycles (`vvp`) | 233 s, 3.5 GB |
+| Short names (Yosys) | 144 s, 9.4 GB |
+| Verilator | 822 s, 12.0 GB |
+| C++ build (`make -j 2`) | 957 s, 1.1 GB |
+| `top_acquire` | 13 passed, 0 failed, lock at 348,464 UI, 138 s |
+| `eye_lock_mask` | 61 passed, 0 failed, 320 s |
+| `hist_after_reset` | 34 passed, 0 failed, 412 s |
+| `eye_long_dwell` | 13 passed, 0 failed, 204 s |
+
+The reset check passes (`RESULT xcheck cycles=400 checked_from=1
+checked=400 x_samples=0 first_x=-1 data_faults=0 apb_errors=0`). Each of
+the four logs is equal line for line to the log of the same test on the
+RTL binary of `make tb-build BUILD_SIZE=reduced` built from the same
+revision. The whole run took 80 minutes.
+
+### Earlier netlists
+
+The netlists below were synthesized from the RTL before this release's
+acquisition changes, and measured on the shared build machine
 (8 cores, 24 GB) with `/usr/bin/time` around each tool, while other builds
 and a layout run were going. The first four rows come
 from `make gate GATE_SIZE=<size>` run up to the reset check, and the others
@@ -198,7 +230,7 @@ which 5.7 GB was reading the netlist. The reduced netlist with those cell
 models was stopped at 15.8 GB and still growing, when the shared machine
 had 2.8 GB left.
 
-### More tests on the reduced netlist
+### More tests on the earlier reduced netlist
 
 The reduced build's netlist of that RTL has 708,226 cells. It passes
 both checks of `make gate GATE_SIZE=reduced`. The reset check finds no
