@@ -121,9 +121,9 @@ exercises the failing case, the last column says so.
        the histograms at the top level. The reset check of ``make gate``
        reads ``HIST_DATA`` during the sweep after reset from unknown values and
        expects PSLVERR. It passes on the netlists of the small and the
-       reduced build, both made before the eye scan's leading settle gap,
-       which changed ``hrx_seq`` only (``dv/gate/README.md``).
-       ``hist_after_reset`` resets the
+       reduced build, and ``hist_after_reset`` passes on the reduced one.
+       The latest netlist predates the eye-scan gaps that wait for
+       ``hrx_lf`` (``dv/gate/README.md``). ``hist_after_reset`` resets the
        lane in traffic at 16 symbols, reads ``HIST_DATA`` in every eighth
        cycle of the sweep and in its last one and expects PSLVERR each time,
        then finds every bin it read before the reset empty until relock and
