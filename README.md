@@ -127,19 +127,30 @@ sub-units as macros (`doc/synthesis.rst`).
 
 This is not yet release 1.0. Every feature of the first release is in the
 RTL, and every unit meets 2,604 ps at full size before placement. The
-gate-level netlist leaves reset from X with every control output known and
-passes a closed-loop `top_acquire`. The small build's netlist passes both on
-the release RTL, and the 16-symbol reduced build's netlist passed both on
-the RTL before this release's acquisition changes.
+16-symbol reduced build's netlist leaves reset from X with every control
+output known and passes four closed-loop tests, on the RTL before the
+eye-scan gaps were made to wait for the loop filter (`gate-tests` in
+`dv/known_issues.txt`).
 
-The release waits on the layouts, because `make pnr` has not yet laid out
-every unit with the current flow (`pnr-partial` in `dv/known_issues.txt`).
-The known issues also list three other items. A frequency step beyond the
-operating conditions of `doc/interface.rst` reaches the PCS as slipped data
-(`pi_wrap_full`). `ts_relock` counts symbol errors outside its checked
-windows, and their cause is not traced yet (`ts_relock-unchecked-errors`).
-In the 26.5625 GBd modes, a lane brought up by the bring-up writes alone
-settles late of the cursor (`reach`).
+The release waits on three things:
+
+* The layouts. `make pnr` has not yet laid out every unit with the current
+  flow (`pnr-partial`).
+* The gate-level check on the RTL that ships.
+* A decision on the two cases outside the operating conditions of
+  `doc/interface.rst`, which reach the PCS as wrong data with `pcs_valid`
+  high. A frequency step of 60 ppm or more slips the lane at 144 symbols
+  until the lock monitor drops it, within the bound that the interface
+  gives (`pi_wrap_full`). The loop delay of the specification's 10-cycle
+  loop alone lets such a step move the phase by a quarter UI, so no loop
+  filter can pass it cleanly (`make model-step`). A transmitter that
+  restarts at another symbol phase gives the same kind of error
+  (`tx-phase-step`).
+
+The known issues also list the missed targets with their best figures
+(detection, and tracking in the 26.5625 GBd modes), the thin tracking
+margin in pam4_53g, and two acquisition cases that lock on a later climb
+(`reach`, `pam4-26g-144`).
 
 ## Measured results
 
