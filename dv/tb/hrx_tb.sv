@@ -405,6 +405,7 @@ module hrx_tb
   `include "hrx_tb_tests_reach.svh"
   `include "hrx_tb_tests.svh"
   `include "hrx_tb_tests_review.svh"
+  `include "hrx_tb_tests_phase.svh"
 
   // Plusargs and test selection
   function automatic int mode_code(input string name);

@@ -55,6 +55,10 @@ struct Scoreboard {
   int64_t slip_base = 0;
   int64_t first_slip_cycle = -1;
   uint64_t slips = 0;
+
+  // Valid blocks with any symbol off against the shift of this lock's alignment
+  int64_t align_base = 0;
+  uint64_t slipped_blocks = 0;
   uint64_t position_errors[hrx_tb::kMaxSymbols] = {};
 };
 
@@ -170,6 +174,10 @@ void track_slips(int64_t cycle) {
   int symbols = lane().symbols;
   int64_t shifts[hrx_tb::kMaxSymbols];
   symbol_shifts(board.bank[0], cycle, board.offset, board.mean_phase, shifts);
+  bool moved = false;
+  for (int n = 0; n < symbols; n++) moved |= shifts[n] != INT64_MIN && shifts[n] != board.align_base;
+  board.slipped_blocks += moved;
+
   bool off = false;
   for (int n = 0; n < symbols; n++) off |= shifts[n] != INT64_MIN && shifts[n] != board.slip_base;
   if (!off) return;
@@ -311,6 +319,7 @@ int hrx_sb_block(long long cycle, int valid, int marker, const svBitVecVal *data
     int64_t shifts[hrx_tb::kMaxSymbols];
     symbol_shifts(bank, cycle, best_offset, mean_phase, shifts);
     board.slip_base = common_shift(shifts, symbols);
+    board.align_base = board.slip_base;
   }
   track_slips(cycle);
 
@@ -358,6 +367,8 @@ double hrx_sb_stat(const char *name) {
   if (key == "first_error_cycle") return double(board.first_error_cycle);
   if (key == "slip_cycle") return double(board.first_slip_cycle);
   if (key == "slips") return double(board.slips);
+  if (key == "shift") return double(board.slip_base - board.align_base);
+  if (key == "slipped_blocks") return double(board.slipped_blocks);
   if (key == "alternate") return board.alternate ? 1.0 : 0.0;
   return NAN;
 }
@@ -410,6 +421,19 @@ double hrx_tb_block_phase(long long cycle) {
     sum_sin += std::sin(2.0 * M_PI * truth->coordinate);
   }
   return std::atan2(sum_sin, sum_cos) / (2.0 * M_PI);
+}
+
+// Largest sampling-phase error of a block's samples against a given centre,
+// taken to the nearest symbol, so a block that slipped a whole UI reads small
+double hrx_tb_block_phase_peak(long long cycle, double centre) {
+  int symbols = lane().symbols;
+  double peak = -1.0;
+  for (int i = 0; i < symbols; i++) {
+    const hrx_tb::SampleTruth *truth = lane().sample(cycle * symbols + i);
+    if (!truth || truth->segment < 0) continue;
+    peak = std::max(peak, std::fabs(wrap_half(truth->coordinate - centre)));
+  }
+  return peak;
 }
 
 // Peak error after the mean offset of the lock point is removed

@@ -269,6 +269,11 @@ void Lane::set_real(const std::string &name, double value) {
   else if (name == "gain_spread") gain_spread = value;
   else if (name == "skew_spread") skew_spread = value;
   else if (name == "compression") compression = value;
+  else if (name == "phase_step") {
+    // The live stream jumps ahead by value symbol periods and carries on, so
+    // every later sample lands value UI later in its symbol
+    if (!segments_.empty()) segments_.back().start -= value * segments_.back().period;
+  }
   else if (name == "ppm_live") {
     ramp_ui = 0.0;
     retime(value);
