@@ -63,7 +63,10 @@ precoding) or NRZ symbols from random data or PRBS7/15/31, at an offset of
 ``PPM`` from the ADC clock. A test can step the offset in traffic
 (``ppm_live``) or let it follow a triangle from its present value to the
 negative and back (``ppm_ramp_ui``, the length of one leg in UI), updated
-once per block with the symbol phase kept continuous. The received signal is the sum of the symbols'
+once per block with the symbol phase kept continuous. It can also move the
+live stream by a fraction of a symbol period without restarting it
+(``phase_step``), so that every later sample lands that much later in its
+symbol. The received signal is the sum of the symbols'
 pulse responses, read from ``dv/tests/cases/channel/<name>.txt`` and
 ``<name>_26g.txt`` with the levels (and so the nonlinearity) given in the
 file. Sinusoidal jitter (``SJ_UIPP``, ``SJ_MHZ``) moves the data edges, random
@@ -102,7 +105,9 @@ compared. The coordinate follows the sampling instant, so a slipped symbol
 would match its own transmitted symbol. The scoreboard therefore also keeps
 the shift between transmitted and sample index that the alignment found, and
 counts a slip on the first valid block in which any symbol comes from
-another transmitted symbol. While ``pcs_valid`` is low, the data,
+another transmitted symbol. It also counts the valid blocks of a lock that
+hold any symbol off against that lock's alignment, which are the blocks
+with slipped data of ``doc/interface.rst``. While ``pcs_valid`` is low, the data,
 low-confidence flags and marker must be zero. The expected bits are derived
 from the transmitted levels under the bank the block should have used, so a
 commit of LANE_CTRL changes the expectation at the epoch edge, and every
@@ -184,6 +189,8 @@ Knob               Meaning
                    (``2 * PPM / 12``, 16.7 at the default 100 ppm)
 ``PI_SIGN``        -1 turns the interpolator around, to diagnose a loop that
                    settles on the wrong side of the eye; tests never use it
+``STEP_UI``        phase step of ``phase_step`` in symbol periods, positive for later
+                   sampling (0.25 by default)
 =================  ==================================================================
 
 ====================  ==========================================================================
@@ -891,6 +898,98 @@ Run                                                 Result
 Both tests also pass with ``SEED=2`` and ``SEED=3``, where ``eye_long_dwell``
 ramps the other way in seed 2 and chooses dwells of 7,000 and 7,216 blocks.
 
+Phase-step test
+~~~~~~~~~~~~~~~
+
+A transmitter that restarts its stream at a new symbol phase while the lane
+is locked makes a phase step. ``doc/interface.rst`` does not list phase
+steps among its operating conditions and gives no rule for one, so
+``phase_step`` (``dv/tb/hrx_tb_tests_phase.svh``, named in
+``TB_TESTS_PHASE``) measures what the lane does and checks only the bounds
+that the specification gives for slipped data and for the relock after a
+loss of lock (Operating conditions).
+
+After lock and ``DATA_CYCLES`` of checked data, the test takes the mean
+sampling phase as the lock point and moves the live stream by ``STEP_UI``
+symbol periods. The stream and its frequency offset carry on, so a step of
+0.25 makes every later sample land a quarter UI late. The test then watches
+for twice the time the lock monitor needs to flag a lane that keeps slipping
+(4,108 cycles at 16 symbols, ``DATA_CYCLES`` at 144), or until ``pcs_valid``
+falls. It checks the following:
+
+* The valid blocks with slipped data must number at most
+  ``(LF + 1) * 2^LW - 54`` (1,994 at 16 symbols, 202 at 144). A lone slip
+  that the lock monitor never flags therefore fails.
+* When ``pcs_valid`` falls, it must be back within
+  ``TF + TP + 3 TA + 16 * 2^LW`` blocks of the fall (28,928 at 16 symbols,
+  3,328 at 144).
+* Once the lane has settled or relocked, ``DATA_CYCLES`` of checked data
+  must have no bit error, no slip and no fall of ``pcs_valid``.
+
+The RESULT line gives the slipped symbols (as the scoreboard counts them,
+and the net shift), the valid blocks with slipped data, the bit errors on
+valid blocks, the fall of ``pcs_valid`` and the relock in UI, and the settle
+time. The settle time runs from the step to the last block in which a sample
+lay more than 0.06 UI (the tracking target) from the old lock point, taken
+to the nearest symbol, and it is given only when at least 64 blocks inside
+follow it. Whether a step below half a UI was tracked without a slip is
+printed but not checked, because the specification has no such rule.
+``VERBOSE=1`` also prints the code and the data phase every 64 blocks after
+the step, and CDR_PPM, LVL_TARGET_LIVE and FFE_TAP_LIVE before the step and
+after the watch. Those reads take APB cycles, so the step lands a few cycles
+later than without them.
+
+These runs used the release RTL and the testbench as ``make tb-build``
+makes it, pam4_53g on the mid channel at 100 ppm, each a
+``make phase_step BUILD_SIZE=reduced STEP_UI=<step> SEED=<seed>``. Every
+run kept ``pcs_valid`` high before the step with clean data.
+
+=======================  ===========================================================
+Run, 16 symbols          Result
+=======================  ===========================================================
+0.25, seeds 1 to 3       Passes. No slip and no fall. The phase is back within
+                         0.06 UI after 592 to 720 UI (37 to 45 blocks), and 8 to
+                         19 valid blocks carry 12 to 34 bit errors on the way.
+0.45, seeds 1 to 3       The loop does not pull in. The phase hangs at 0.42 to
+                         0.50 UI, and in seeds 2 and 3 wanders across half a UI
+                         (42 and 64 slips counted, none net). All 1,216 valid
+                         blocks between the step and the fall carry bit errors.
+                         ``pcs_valid`` falls 20,416 UI after the step, 0 to 233
+                         blocks carry slipped data (bound 1,994), and the lane
+                         relocks after 348,160 UI. Passes.
+0.55, seeds 1 and 2      As 0.45, with 413 and 258 blocks of slipped data. Passes.
+0.55, seed 3             As 0.45 up to the relock, which takes 372,736 UI. The
+                         data after it carry 4 bit errors in 19,200 bits. Fails.
+0.75, seeds 1 to 3       As 0.45, with 415 to 696 blocks of slipped data, relock
+                         after 348,160 UI. Passes.
+=======================  ===========================================================
+
+A quarter UI late is near the edge of what the locked loop pulls in. We
+probed further steps at seed 1. A step of 0.30 is tracked (settled after
+1,248 UI, 112 bit errors, no slip). Steps of 0.35, 0.40, 0.65, 0.70, -0.25,
+-0.35 and -0.45 all end like 0.45, with ``pcs_valid`` falling 20,416 UI
+after the step. Three of them break a bound or the data check after the
+fall. At 0.70 the first climb after the fall times out in ``DETECT`` and the
+second locks, 811,040 UI after the fall (bound 462,848 UI). At 0.40 and
+-0.45 the lane relocks after 356,352 UI and the data after it carry 3 bit
+errors in 19,200 bits.
+
+In every run that fell, the live targets read just after the fall had
+shrunk by about a tenth (the outer ones from 361 to 373 in magnitude before
+the step to 317 to 340), because ``LOCKED`` keeps every adaptation running and
+the targets followed wrong decisions until the lock monitor gave up. CDR_PPM
+still read within 9 ppm of the offset. The next climb starts from these
+targets, from that frequency and from the phase where the old lock left it. With
+``VERBOSE=1`` at 0.40 the data phase stayed 0.41 to 0.50 UI from the cursor
+through ``FREQ``, ``PHASE`` and the adaptation steps, and left that region
+only in ``DETECT``.
+
+A step of a whole UI (``STEP_UI=1.0``) moves the stream by one symbol with
+no phase error at all, which is the lone slip that the specification says
+may go unflagged. The lane carries on with one symbol lost, ``pcs_valid``
+stays high, and the test fails its slipped-data check with 4,048 blocks
+against the bound of 1,994, as it should.
+
 CI runs
 -------
 
@@ -922,6 +1021,7 @@ Test                      144     16       Reason
 ``commit_*``                      yes      commit, epoch and bank rules
 ``mode_switch``                   yes      restart and relock across a mode change
 ``ui_pause``                      yes      UI counter and relock over a pause of ``adc_valid``
+``phase_step``                    yes      bounds after a quarter-UI phase step, counted in blocks
 ``reach_pam4_26g_short``          yes      ``reach`` in pam4_26g on the short reach at +200 ppm
 other tests                       yes      the rest of ``TB_TESTS_MLSE``, ``TB_TESTS_ADAPT``,
                                            ``TB_TESTS_MON`` and ``TB_TESTS_REVIEW``

@@ -8,7 +8,8 @@ import "DPI-C" function real hrx_tb_block_phase_peak(
 localparam real PhaseTrackingTarget = 0.06;
 localparam int PhaseSettleBlocks = 64;
 
-// CDR_PPM and the live targets, for a look at what the next climb starts from
+// CDR_PPM, the live targets and the live taps, for a look at what the loop
+// and the next climb start from
 task automatic phase_loop_state(input string name);
   logic [31:0] value;
   string text;
@@ -70,7 +71,7 @@ task automatic test_phase_step();
   phase_on = 1'b0;
   centre = hrx_ph_result("center");
   peak_before = hrx_ph_result("peak");
-  if (verbose > 0) phase_loop_state("before the step");
+  phase_loop_state("before the step");
   check(hrx_sb_stat("slips") == 0.0 && hrx_sb_stat("slip_cycle") < 0.0, "phase_step_before_lock",
         $sformatf("%0.0f slipped symbols since lock, mean phase %0.4f UI, peak error %0.4f UI",
                   hrx_sb_stat("slips"), centre, peak_before));
@@ -108,7 +109,7 @@ task automatic test_phase_step();
       longint'(hrx_sb_stat("slip_cycle")) : -1;
   shift = hrx_sb_stat("shift");
   slipped_blocks = hrx_sb_stat("slipped_blocks") - slipped_before;
-  if (verbose > 0) phase_loop_state("after the watch");
+  phase_loop_state("after the watch");
   settle = last_seen - last_outside >= PhaseSettleBlocks ? last_outside + 1 - step_cycle : -1;
 
   note($sformatf(
@@ -132,10 +133,11 @@ task automatic test_phase_step();
             $sformatf("fell %0d cycles after the step", fall_cycle - step_cycle),
         slip_to_fall_bound(), slip_to_fall_bound() * ui));
 
-  // Relock after a fall, within the climb bound
+  // Relock after a fall, within the climb bound. We wait four times as
+  // long, to tell a slow relock from none.
   relock = -1;
   if (fall_cycle >= 0) begin
-    wait_lock(int'(2 * relock_bound()), locked, lock_cycle);
+    wait_lock(int'(4 * relock_bound()), locked, lock_cycle);
     for (int i = 0; i < 8 && !pcs_valid; i++) @(negedge clk);
     if (locked && pcs_valid) relock = pcs_rise_cycle - fall_cycle;
     check(relock >= 0 && relock <= relock_bound(), "phase_step_relock", $sformatf(

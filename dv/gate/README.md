@@ -268,8 +268,8 @@ equal log is still not a comparison of the outputs cycle by cycle.
 
 These runs cover every test and variant of the 16-symbol CI list as it
 stood then, with `detect_short` and `top_sj` from the 144-symbol list.
-`eye_lock_mask`, `hist_after_reset` and `eye_long_dwell` were added to the
-list later and have not run on a netlist. The netlist was synthesized before
+`eye_lock_mask`, `hist_after_reset`, `eye_long_dwell` and `phase_step` were
+added to the list later and have not run on a netlist. The netlist was synthesized before
 the eye scan's leading settle gap, which changed `hrx_seq` only. The long runs of
 `dv/tb/tb.mk` (`detect_ber` and the seed and reach matrices) have not run on
 a netlist.
