@@ -934,15 +934,15 @@ lay more than 0.06 UI (the tracking target) from the old lock point, taken
 to the nearest symbol, and it is given only when at least 64 blocks inside
 follow it. Whether a step below half a UI was tracked without a slip is
 printed but not checked, because the specification has no such rule.
-``VERBOSE=1`` also prints the code and the data phase every 64 blocks after
-the step, and CDR_PPM, LVL_TARGET_LIVE and FFE_TAP_LIVE before the step and
-after the watch. Those reads take APB cycles, so the step lands a few cycles
-later than without them.
+CDR_PPM, LVL_TARGET_LIVE and FFE_TAP_LIVE are printed before the step and
+after the watch, and ``VERBOSE=1`` adds the code and the data phase every 64
+blocks after the step (every 8 with ``VERBOSE=2``).
 
 These runs used the release RTL and the testbench as ``make tb-build``
 makes it, pam4_53g on the mid channel at 100 ppm, each a
-``make phase_step BUILD_SIZE=reduced STEP_UI=<step> SEED=<seed>``. Every
-run kept ``pcs_valid`` high before the step with clean data.
+``make phase_step BUILD_SIZE=<size> STEP_UI=<step> SEED=<seed>``. Every
+run had clean data and no slip before the step. CI runs the default step at
+16 symbols, which takes about 2 s there (21 to 26 s at 144).
 
 =======================  ===========================================================
 Run, 16 symbols          Result
@@ -950,23 +950,45 @@ Run, 16 symbols          Result
 0.25, seeds 1 to 3       Passes. No slip and no fall. The phase is back within
                          0.06 UI after 592 to 720 UI (37 to 45 blocks), and 8 to
                          19 valid blocks carry 12 to 34 bit errors on the way.
-0.45, seeds 1 to 3       The loop does not pull in. The phase hangs at 0.42 to
-                         0.50 UI, and in seeds 2 and 3 wanders across half a UI
-                         (42 and 64 slips counted, none net). All 1,216 valid
+0.45, seeds 1 to 3       The loop does not pull in. The largest error is 0.49 UI
+                         in seed 1, and in seeds 2 and 3 the phase wanders across
+                         half a UI (42 and 64 slips counted, none net). All 1,216 valid
                          blocks between the step and the fall carry bit errors.
                          ``pcs_valid`` falls 20,416 UI after the step, 0 to 233
                          blocks carry slipped data (bound 1,994), and the lane
                          relocks after 348,160 UI. Passes.
 0.55, seeds 1 and 2      As 0.45, with 413 and 258 blocks of slipped data. Passes.
 0.55, seed 3             As 0.45 up to the relock, which takes 372,736 UI. The
-                         data after it carry 4 bit errors in 19,200 bits. Fails.
+                         data after it carry 4 bit errors in 19,200 bits, so
+                         ``phase_step_after_data`` fails.
 0.75, seeds 1 to 3       As 0.45, with 415 to 696 blocks of slipped data, relock
                          after 348,160 UI. Passes.
 =======================  ===========================================================
 
+=======================  ===========================================================
+Run, 144 symbols         Result
+=======================  ===========================================================
+0.25, seed 1             Passes. No slip and no fall. The phase is back within
+                         0.06 UI after 5,328 UI (37 blocks), and 20 valid blocks
+                         carry 123 bit errors on the way.
+0.45, seed 1             The loop does not pull in (largest error 0.49 UI) and no
+                         symbol slips. All 128 valid blocks between the step and
+                         the fall carry bit errors. ``pcs_valid`` falls 27,072 UI
+                         after the step and the lane relocks after 350,208 UI.
+                         Passes.
+0.55 and 0.75, seed 1    As 0.45, except that one symbol slips and all 128 of
+                         those blocks carry slipped data (bound 202). Passes.
+=======================  ===========================================================
+
+At both sizes a step of a quarter UI late is pulled in, and the larger
+steps are not. The lock monitor then drops ``pcs_valid`` well inside the
+slipped-data bound, but the specification gives no rule for the blocks up
+to the fall, and every one of them carries bit errors with ``pcs_valid``
+high (20,416 UI at 16 symbols and 18,432 UI at 144 in these runs).
+
 A quarter UI late is near the edge of what the locked loop pulls in. We
-probed further steps at seed 1. A step of 0.30 is tracked (settled after
-1,248 UI, 112 bit errors, no slip). Steps of 0.35, 0.40, 0.65, 0.70, -0.25,
+probed further steps at 16 symbols and seed 1. A step of 0.30 is tracked
+(settled after 1,248 UI, 112 bit errors, no slip). Steps of 0.35, 0.40, 0.65, 0.70, -0.25,
 -0.35 and -0.45 all end like 0.45, with ``pcs_valid`` falling 20,416 UI
 after the step. Three of them break a bound or the data check after the
 fall. At 0.70 the first climb after the fall times out in ``DETECT`` and the
@@ -976,11 +998,11 @@ errors in 19,200 bits.
 
 In every run that fell, the live targets read just after the fall had
 shrunk by about a tenth (the outer ones from 361 to 373 in magnitude before
-the step to 317 to 340), because ``LOCKED`` keeps every adaptation running and
-the targets followed wrong decisions until the lock monitor gave up. CDR_PPM
+the step to 317 to 340), because ``LOCKED`` keeps every adaptation running
+and the targets followed wrong decisions until the lock monitor gave up. CDR_PPM
 still read within 9 ppm of the offset. The next climb starts from these
-targets, from that frequency and from the phase where the old lock left it. With
-``VERBOSE=1`` at 0.40 the data phase stayed 0.41 to 0.50 UI from the cursor
+targets, from that frequency and from the phase where the old lock left it.
+With ``VERBOSE=1`` at 0.40 the data phase stayed 0.41 to 0.50 UI from the cursor
 through ``FREQ``, ``PHASE`` and the adaptation steps, and left that region
 only in ``DETECT``.
 

@@ -118,9 +118,11 @@ task automatic test_phase_step();
        hrx_sb_stat("errors") - errors_before, hrx_sb_stat("bad_blocks") - bad_before,
        hrx_sb_stat("bits") - bits_before));
   if (step_ui > -0.5 && step_ui < 0.5) begin
-    tracked_text = hrx_sb_stat("slips") == slips_before ? "was tracked without a slip" :
-        "slipped, which the specification has no rule for";
-    note({"the step is below half a UI and ", tracked_text});
+    if (hrx_sb_stat("slips") != slips_before) tracked_text = "slipped";
+    else if (fall_cycle >= 0) tracked_text = "slipped no symbol, but the lane lost lock";
+    else tracked_text = "was tracked without a slip";
+    note({"the step is below half a UI and ", tracked_text,
+          ", for which the specification has no rule"});
   end
 
   // Slipped data with pcs_valid high, against the bound for a lane that
