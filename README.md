@@ -143,9 +143,11 @@ The release waits on three things:
   until the lock monitor drops it, within the bound that the interface
   gives (`pi_wrap_full`). The loop delay of the specification's 10-cycle
   loop alone lets such a step move the phase by a quarter UI, so no loop
-  filter can pass it cleanly (`make model-step`). A transmitter that
-  restarts at another symbol phase gives the same kind of error
-  (`tx-phase-step`).
+  filter can pass it cleanly (`make model-step`). A step of the
+  transmitter's phase by 0.35 UI or more is not pulled in and gives the
+  same kind of error, and the climb after the fall starts from targets
+  adapted on wrong decisions, which can cost a climb or leave a few bit
+  errors after relock (`tx-phase-step`, `make phase_step`).
 
 The known issues also list the missed targets with their best figures
 (detection, and tracking in the 26.5625 GBd modes), the thin tracking
