@@ -144,7 +144,7 @@ The release waits on three things:
   gives (`pi_wrap_full`). The loop delay of the specification's 10-cycle
   loop alone lets such a step move the phase by a quarter UI, so no loop
   filter can pass it cleanly (`make model-step`). A step of the
-  transmitter's phase by 0.35 UI or more is not pulled in and gives the
+  transmitter's phase by 0.35 UI late or 0.25 UI early is not pulled in and gives the
   same kind of error, and the climb after the fall starts from targets
   adapted on wrong decisions, which can cost a climb or leave a few bit
   errors after relock (`tx-phase-step`, `make phase_step`).
