@@ -115,9 +115,10 @@ start-tap preset), which were then put together in one folder, where
 ``make synth UNIT="lf top"`` ran again and ``make synth-lane`` added up the
 lane. The ``lf`` and ``seq`` rows were measured again, with
 ``make synth UNIT="lf seq"``, after their changes to frequency acquisition
-at 26.5625 GBd, to sparse blocks and to the timeout. The lane's sum was not
-added up again, and its figure still holds their earlier cell counts (a
-difference of 74 cells). Cells are standard cells and exclude the instances of other units,
+at 26.5625 GBd, to sparse blocks and to the timeout, and again with
+``make synth UNIT="seq lf"`` after the eye-scan gaps were made to wait for
+the loop filter. The lane's sum was not added up again, and its figure still
+holds their earlier cell counts (a difference of 145 cells). Cells are standard cells and exclude the instances of other units,
 and the area includes the macros.
 
 =============  =======  ======  ==========  ===========  ===================================================================================
@@ -130,8 +131,8 @@ pd             8,986    0       1,076.1     +814 ps      ``u_cfg_copy.cfg_epoch`
 lvl_error      361      0       35.6        +1,863 ps    ``sym``, ``exceeds`` (target select, error, compare)
 lvl_sign_sum   1,635    0       215.6       +1,175 ps    ``term``, ``sum`` (adder tree)
 lvl            23,059   0       3,241.2     +204 ps      ``lvl_sym_s5``, ``lvl_row_step_s6`` (branch decode, sign tree, row sum)
-lf             2,756    0       360.4       +549 ps      ``u_cfg_copy.cfg_local``, ``freq_s6``
-seq            1,803    0       264.6       +1,188 ps    ``watchdog_count_q``, ``watchdog_count_q``
+lf             2,803    0       364.6       +584 ps      ``u_cfg_copy.cfg_local``, ``freq_s6``
+seq            1,827    0       267.4       +1,264 ps    ``err_sum_q``, ``watchdog_count_q``
 csr            8,894    0       1,259.1     +1,776 ps    ``paddr`` input, ``prdata``
 out            5,562    0       1,069.7     +829 ps      ``u_ts.ts_wrap_fwd_s1``, ``u_ts.ts_ui_s2``
 mlse_step      8,741    0       1,057.4     +1,041 ps    ``sample_early`` input, ``bm``
@@ -519,14 +520,16 @@ ASAP7, 2,604 ps, after detailed routing with parasitics from the flow's
 extraction. Cells and area are those of the routed netlist, including the
 clock tree and the hold buffers. Every row was measured with
 ``make pnr UNIT=<unit>`` with one build folder outside the repository,
-on 4 cores (the DFE slicer and prefix cell on 2), one unit at a time,
-while other builds shared the machine.
+one unit at a time while other builds shared the machine, on 4 cores (the
+DFE slicer and prefix cell on 2, the sequencer, the loop filter and the
+register file on 8).
 
 =================  ============  ======  ==========  ========  =======  ========  =======  ======  ===  =================================
 Unit               Size          Cells   Area (um2)  WC setup  WC hold  BC setup  BC hold  Routed  DRC  Command
 =================  ============  ======  ==========  ========  =======  ========  =======  ======  ===  =================================
-``seq``            no parameter  3,903   432.3       +910.3    +29.2    +1,555.3  +5.9     yes     0    ``make pnr UNIT=seq``
-``lf``             16 symbols    4,933   582.4       +393.8    +21.2    +1,332.9  +3.9     yes     0    ``make pnr UNIT=lf``
+``seq``            no parameter  3,882   434.5       +1,119.3  +19.5    +1,648.2  +3.6     yes     0    ``make pnr UNIT=seq``
+``lf``             16 symbols    5,231   607.0       +415.3    +20.5    +1,331.2  +2.5     yes     0    ``make pnr UNIT=lf``
+``csr``            16 symbols    14,262  1,621.2     +856.8    +74.6    +1,240.0  +25.5    yes     0    ``make pnr UNIT=csr``
 ``pd``             16 symbols    1,549   170.4       +1,004.2  +17.2    +1,580.4  +2.8     yes     0    ``make pnr UNIT=pd``
 ``out``            16 symbols    3,406   430.9       +1,144.0  +11.6    +1,376.2  +6.3     yes     0    ``make pnr UNIT=out``
 ``ffe_slice``      full          13,041  1,499.8     +536.2    +24.5    +1,389.0  +3.0     yes     0    ``make pnr UNIT=ffe_slice``
@@ -553,12 +556,18 @@ Unit               fmax (MHz)  Wall time  Peak memory
 ``mlse_dfe_cell``  888.9       6 min      1.0 GB
 =================  ==========  =========  ===========
 
-The four older rows were measured before the check printed these figures.
-The sequencer has no size parameter, so it is the same at every build size.
-The loop filter was laid out before the change that opens its loop in NRZ
-frequency acquisition, and has not been laid out again since. The RTL of
-the other three has not changed since, apart from a package function that
-they do not use.
+The phase detector's and the output path's rows were measured before the
+check printed these figures. For the sequencer, the loop filter and the
+register file the run printed wall time and memory but its fmax was not
+kept: 9 min and 2.9 GB, 19 min and 3.6 GB, and 25 min and 6.5 GB. The
+sequencer has no size parameter, so it is the same at every build size.
+The sequencer's and the loop filter's rows are from the RTL before the
+eye-scan gaps were made to wait for the loop filter, which adds 24 cells to
+``hrx_seq`` and 47 to ``hrx_lf`` before placement (``make synth
+UNIT="seq lf"``: 1,827 cells at +1,264 ps and 2,803 cells at +584 ps), and
+have not been laid out again since. The register file's row is its second
+attempt. The RTL of the phase detector and the output path has not changed
+since their runs, apart from a package function that they do not use.
 
 The prefix cell's row is its second layout, without port buffers. Its first,
 with them, had 80 cells of 7.9 um2, setup slack +1,417.3 ps at WC and
@@ -581,9 +590,6 @@ The other units have no finished layout with this configuration:
 =================  ==========  ==================================================
 Unit               Size        State
 =================  ==========  ==================================================
-``csr``            16 symbols  not finished: in the first pass of detailed
-                               routing when its run was stopped, after 1,048
-                               hold buffers at clock tree synthesis
 ``adapt``          16 symbols  not run, the build machine's time ran out
 ``lvl``            16 symbols  not finished: placed, clock tree and global
                                routing done, the first pass of detailed
@@ -609,6 +615,6 @@ Unit               Size        State
                                level)
 =================  ==========  ==================================================
 
-The register file's and the level unit's rows are from their first runs.
+The level unit's row is from its first run.
 The level unit's run was on the RTL it has now, and so were the layouts of
 the DFE slicer and prefix cell.

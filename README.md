@@ -223,8 +223,8 @@ other units. The critical path of every unit is in `doc/synthesis.rst`.
 | Level error slice | 144 | 361 | 35.6 | +1,863 ps |
 | Level sign tree | 17 | 1,635 | 215.6 | +1,175 ps |
 | Level unit without its slices and trees | 1 | 23,059 | 3,241.2 | +204 ps |
-| Loop filter | 1 | 2,756 | 360.4 | +549 ps |
-| Sequencer | 1 | 1,803 | 264.6 | +1,188 ps |
+| Loop filter | 1 | 2,803 | 364.6 | +584 ps |
+| Sequencer | 1 | 1,827 | 267.4 | +1,264 ps |
 | Register file | 1 | 8,894 | 1,259.1 | +1,776 ps |
 | Output path and timestamps | 1 | 5,562 | 1,069.7 | +829 ps |
 | Early DFE slicer | 144 | 1,004 | 108.0 | +1,773 ps |
@@ -237,7 +237,7 @@ other units. The critical path of every unit is in `doc/synthesis.rst`.
 | FFE adaptation | 1 | 24,589 | 3,357.0 | +306 ps |
 | Monitor, with 4 RAM macros | 1 | 129,908 | 17,860.9 | +404 ps |
 | Top's own level | 1 | 16 | 2.8 | +264 ps |
-| Whole lane, each unit once per instance (`make synth-lane`, added up before the last `lf` and `seq` changes, which add 74 cells) | | 4,591,958 and 4 macros | 575,473.1 | |
+| Whole lane, each unit once per instance (`make synth-lane`, added up before the last `lf` and `seq` changes, which add 145 cells) | | 4,591,958 and 4 macros | 575,473.1 | |
 
 Layout, ASAP7, 2,604 ps, after detailed routing, slack in ps at the slow
 (WC) and fast (BC) corners (`make pnr UNIT=<unit>`, see
