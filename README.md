@@ -246,8 +246,9 @@ unrouted net.
 
 | Unit | Size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| Sequencer | no size parameter | 3,903 | 432.3 | +910.3 | +29.2 | +1,555.3 | +5.9 |
-| Loop filter (before the NRZ change) | 16 symbols | 4,933 | 582.4 | +393.8 | +21.2 | +1,332.9 | +3.9 |
+| Sequencer (before the eye-scan gap wait) | no size parameter | 3,882 | 434.5 | +1,119.3 | +19.5 | +1,648.2 | +3.6 |
+| Loop filter (before the eye-scan gap wait) | 16 symbols | 5,231 | 607.0 | +415.3 | +20.5 | +1,331.2 | +2.5 |
+| Register file | 16 symbols | 14,262 | 1,621.2 | +856.8 | +74.6 | +1,240.0 | +25.5 |
 | Phase detector | 16 symbols | 1,549 | 170.4 | +1,004.2 | +17.2 | +1,580.4 | +2.8 |
 | Output path | 16 symbols | 3,406 | 430.9 | +1,144.0 | +11.6 | +1,376.2 | +6.3 |
 | FFE output slice, as a block inside its power ring | full | 13,041 | 1,499.8 | +536.2 | +24.5 | +1,389.0 | +3.0 |
