@@ -573,7 +573,10 @@ sampler. During a burst with a nonzero EYE_PI_OFFSET the blocks on the PCS
 port are decided at the offset phase, so they can carry bit errors, while
 ``pcs_valid`` stays high and no symbol is lost or duplicated. Blocks decided
 at the normal phase, and every block of a scan with EYE_PI_OFFSET zero, are
-unaffected.
+unaffected. The PI code moves towards the offset by at most the slew per
+block, so a burst of fewer than ``R`` blocks ends before it reaches the
+offset, and EYE_ERR then counts blocks sampled on the way. For example, a
+one-block burst at slew 8 is sampled about 8 codes off whatever the offset.
 
 The histograms count one symbol of the early decisions every second cycle
 (symbols 0, 1, 2 and so on of successive blocks at the odd cycles) while the
