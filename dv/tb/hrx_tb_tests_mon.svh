@@ -394,16 +394,25 @@ endtask
 localparam logic [11:0] EyeAddrLockLimit = 12'h084;
 localparam logic [11:0] EyeAddrSymerr = 12'h518;
 localparam logic [11:0] EyeAddrTrimLive = 12'h400;
-localparam int EyeBurst = 64;
-localparam int EyeDwell = 2048;
+localparam int EyeBurstLongest = 64;
+localparam int EyeBursts = 32;
 localparam int EyePiOffset = 48;
 localparam int EyeLvlOffset = 12;
 localparam int EyeStepCodes = 4;
 localparam int EyeNearCodes = 4;
+// The loop integrates between the CDR_PPM read and each burst, so the
+// held frequency may move by this much, in codes per block
+localparam real EyeTrackMargin = 0.1;
+// The last state read ends this many cycles before the scan does
+localparam int EyeReadSlack = 48;
 // The FFE history and the early DFE's carried decision reach back two
 // blocks at 16 symbols, and we allow two more for error propagation
 localparam int EyeFfeSpan = 4;
 localparam int EyeStateCount = 24 + 16 + 12 + ADC_SLICES;
+
+// Burst and dwell of this build's scans, set by the test
+int eye_burst;
+int eye_dwell;
 
 // Per-cycle record of a scan, index i is cycle eye_record_start + i: the
 // model's data phase of the block on adc_sample, and pcs_valid and the
@@ -494,6 +503,16 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
   int scan_cycles;
   int bursts;
   int ramp_limit;
+  int slew;
+  int track_least;
+  int track_most;
+  real track_codes;
+  real held_ppm;
+  real drift_codes;
+  real toward;
+  longint read_cycles;
+  longint read_start;
+  longint last_read_at;
   longint commit_cycle;
   longint poll_cycle;
   longint eye_first;
@@ -503,6 +522,8 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
   longint snapshot_count[$];
   bit first_read;
   bit last_read;
+  bit last_inside;
+  string last_end;
   int bad_states;
   int lock_low;
   int active_high;
@@ -543,8 +564,7 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
   bit normal;
   real limit;
 
-  eye_schedule(EyeDwell, EyeBurst, scan_cycles, bursts);
-  ramp_limit = (pi_offset < 0 ? -pi_offset : pi_offset) / (int'(HRX_CFG_DEFAULT.cdr.slew) - 1) + 2;
+  eye_schedule(eye_dwell, eye_burst, scan_cycles, bursts);
 
   // Without one_commit the offsets go in with eye_en at 0 ahead of the scan.
   // With it they arrive in the commit that starts the scan, and the loop
@@ -561,6 +581,27 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
     hrx_tb_eye_target(i, $signed(value));
   end
   mon_wait_phase(64, base);
+
+  // During a burst and its hold the tracking code follows the held frequency
+  // alone. Tracking is served first, so the offset gains slew less
+  // track_least to track_most codes a block, and the data phase drifts by
+  // the transmitter's offset less the held one. CDR_PPM is positive for a
+  // slower transmitter, the model's ppm for a faster one.
+  apb_read(AddrCdrPpm, value);
+  held_ppm = -real'($signed(value)) / 16.0;
+  slew = int'(HRX_CFG_DEFAULT.cdr.slew);
+  track_codes = (held_ppm < 0.0 ? -held_ppm : held_ppm) * 1.0e-6 * SYMBOLS * 128.0;
+  drift_codes = (ppm - held_ppm) * 1.0e-6 * SYMBOLS * 128.0;
+  toward = pi_offset < 0 ? -drift_codes : drift_codes;
+  track_most = $rtoi($floor(track_codes + EyeTrackMargin)) + 1;
+  track_least = $rtoi($ceil(track_codes - EyeTrackMargin)) - 1;
+  if (track_least < 0) track_least = 0;
+  ramp_limit = (pi_offset < 0 ? -pi_offset : pi_offset) / (slew - track_most) + 2;
+  note($sformatf({"%s: %0.2f ppm held against %0.1f ppm sent. Tracking takes %0.2f codes a ",
+                  "block, so the offset gains %0d to %0d codes a block and ramps within %0d ",
+                  "blocks, and the held loop drifts %0.3f codes a block"}, name, held_ppm, ppm,
+                 track_codes, slew - track_most, slew - track_least, ramp_limit, drift_codes));
+
   apb_write(AddrIrqStatus, 32'h7F);
   errors_before = hrx_sb_stat("errors");
   alignments_before = hrx_sb_stat("alignments");
@@ -573,6 +614,7 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
   locked_again = -1;
   first_read = 1'b0;
   last_read = 1'b0;
+  last_inside = 1'b0;
   bad_states = 0;
   lock_low = 0;
   active_high = 0;
@@ -585,7 +627,7 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
         apb_write(MonAddrEyePiOffset, 32'(pi_offset) & 32'h7F);
         apb_write(MonAddrEyeLvlOffset, 32'(lvl_offset) & 32'hFF);
       end
-      apb_write(MonAddrEyeCtrl, 32'(EyeDwell) << 16 | 32'(EyeBurst) << 8 | 32'h1);
+      apb_write(MonAddrEyeCtrl, 32'(eye_dwell) << 16 | 32'(eye_burst) << 8 | 32'h1);
       apb_write(AddrCommit, 32'h1);
       commit_cycle = cycle;
 
@@ -593,17 +635,25 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
       // and the adapted state near both ends of the scan go in between.
       while (cycle - commit_cycle < scan_cycles + 400 &&
              (locked_again < 0 || cycle < locked_again + 100)) begin
+        if (eye_first >= 0 && locked_again < 0 && !first_read && cycle >= eye_first + 64) begin
+          read_start = cycle;
+          eye_read_state(state_first);
+          read_cycles = cycle - read_start;
+          first_read = 1'b1;
+          continue;
+        end
+
+        // The last read takes as long as the first and ends inside the scan
+        if (first_read && !last_read && locked_again < 0 &&
+            cycle + read_cycles + EyeReadSlack >= eye_first + scan_cycles) begin
+          last_read_at = cycle - eye_first;
+          eye_read_state(state_last);
+          last_read = 1'b1;
+          last_inside = cycle < eye_first + scan_cycles;
+          continue;
+        end
+
         if (eye_first >= 0 && locked_again < 0 && cycle + 240 < eye_first + scan_cycles) begin
-          if (!first_read && cycle >= eye_first + 64) begin
-            eye_read_state(state_first);
-            first_read = 1'b1;
-            continue;
-          end
-          if (!last_read && cycle >= eye_first + scan_cycles - 320) begin
-            eye_read_state(state_last);
-            last_read = 1'b1;
-            continue;
-          end
           if (cycle + 3 >= snapshot_next) begin
             // Snapshots exactly a window apart
             while (cycle < snapshot_next) @(negedge clk);
@@ -663,23 +713,27 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
   apb_write(AddrIrqStatus, 32'h1 << MonIrqEyeDone);
 
   // Adaptation frozen between the two reads
+  if (last_inside) last_end = "within";
+  else last_end = "after";
   state_changes = 0;
   for (int k = 0; k < EyeStateCount; k++) state_changes += state_first[k] != state_last[k];
-  check(first_read && last_read && state_changes == 0, {name, "_frozen"}, $sformatf(
-        "%0d of %0d taps, targets, thresholds and trims changed between cycles 64 and %0d of the scan",
-        state_changes, EyeStateCount, scan_cycles - 320));
+  check(first_read && last_read && last_inside && state_changes == 0, {name, "_frozen"}, $sformatf(
+        {"%0d of %0d taps, targets, thresholds and trims changed between the reads from cycles ",
+         "64 and %0d of the scan, reads of %0d cycles, the last one ending %0s the scan of %0d ",
+         "cycles"}, state_changes, EyeStateCount, last_read_at, read_cycles, last_end,
+        scan_cycles));
 
-  // Bursts as the model's phase shows them. Tracking moves the code by a
-  // code or so per block, and a burst starts with a step of nearly the slew
-  // towards the offset, in the first counted block. The offset must still
-  // be there in the last counted block and be gone ramp_limit blocks later.
+  // Bursts as the model's phase shows them. Tracking leaves the data phase
+  // where it was, and a burst starts with a step of most of the slew towards
+  // the offset, in the first counted block. The offset must still be there
+  // in the last counted block and be gone ramp_limit blocks later.
   bursts_timed = 0;
   for (int i = 1; i < eye_record_phase.size(); i++) begin
     real step;
     step = eye_offset_codes(i, base) - eye_offset_codes(i - 1, base);
     if (pi_offset < 0) step = -step;
     if (step >= EyeStepCodes && (burst_start.size() == 0 ||
-                                 i >= burst_start[$] + EyeBurst + ramp_limit))
+                                 i >= burst_start[$] + eye_burst + ramp_limit))
       burst_start.push_back(i);
   end
   worst_last = 0.0;
@@ -689,11 +743,13 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
     int back;
     real at_last;
     real at_back;
-    last = burst_start[k] + EyeBurst - 1;
+    last = burst_start[k] + eye_burst - 1;
     back = last + ramp_limit + 1;
     if (back >= eye_record_phase.size()) continue;
-    at_last = eye_offset_codes(last, base) - eye_offset_codes(burst_start[k] - 1, base) - pi_offset;
-    at_back = eye_offset_codes(back, base) - eye_offset_codes(burst_start[k] - 1, base);
+    at_last = eye_offset_codes(last, base) - eye_offset_codes(burst_start[k] - 1, base) -
+        pi_offset - eye_burst * drift_codes;
+    at_back = eye_offset_codes(back, base) - eye_offset_codes(burst_start[k] - 1, base) -
+        (back - burst_start[k] + 1) * drift_codes;
     at_last = at_last < 0.0 ? -at_last : at_last;
     at_back = at_back < 0.0 ? -at_back : at_back;
     if (at_last > worst_last) worst_last = at_last;
@@ -703,13 +759,14 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
   check(burst_start.size() == bursts && bursts_timed == bursts, {name, "_bursts"}, $sformatf(
         {"%0d bursts seen in the sampling phase, %0d scheduled. In the last counted block ",
          "the phase was up to %0.1f codes from %0d, and %0d blocks later up to %0.1f codes ",
-         "from 0, against the block before the burst, limit %0d codes for both"}, burst_start.size(), bursts,
-        worst_last, pi_offset, ramp_limit + 1, worst_back, EyeNearCodes));
+         "from 0, against the block before the burst and with the held drift, limit %0d ",
+         "codes for both"}, burst_start.size(), bursts, worst_last, pi_offset, ramp_limit + 1,
+        worst_back, EyeNearCodes));
 
   // The first burst block by block. It starts at the first step of
   // EyeStepCodes either way after the commit. Each of its counted blocks must
-  // lie on the ramp towards this scan's offset, which gains slew - 1 to slew
-  // codes a block, within EyeNearCodes.
+  // lie on the ramp towards this scan's offset, which gains what tracking
+  // leaves of the slew, plus the held drift, within EyeNearCodes.
   first_start = -1;
   for (int i = 1; i < eye_record_phase.size() && first_start < 0; i++) begin
     real step;
@@ -722,19 +779,19 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
   first_worst_block = -1;
   first_ramp = "";
   if (first_start >= 0) begin
-    for (int k = 0; k < EyeBurst && first_start + k < eye_record_phase.size(); k++) begin
+    for (int k = 0; k < eye_burst && first_start + k < eye_record_phase.size(); k++) begin
       int magnitude;
-      int slew;
       real moved;
       real low;
       real high;
       real miss;
       magnitude = pi_offset < 0 ? -pi_offset : pi_offset;
-      slew = int'(HRX_CFG_DEFAULT.cdr.slew);
       moved = eye_offset_codes(first_start + k, base) - eye_offset_codes(first_start - 1, base);
       if (pi_offset < 0) moved = -moved;
-      low = real'((k + 1) * (slew - 1) < magnitude ? (k + 1) * (slew - 1) : magnitude) - EyeNearCodes;
-      high = real'((k + 1) * slew < magnitude ? (k + 1) * slew : magnitude) + EyeNearCodes;
+      low = real'((k + 1) * (slew - track_most) < magnitude ? (k + 1) * (slew - track_most) :
+                  magnitude) + (k + 1) * toward - EyeNearCodes;
+      high = real'((k + 1) * (slew - track_least) < magnitude ? (k + 1) * (slew - track_least) :
+                   magnitude) + (k + 1) * toward + EyeNearCodes;
       miss = moved < low ? low - moved : (moved > high ? moved - high : 0.0);
       if (miss > 0.0) first_bad++;
       if (miss > first_worst) begin
@@ -751,13 +808,13 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
   end
   note($sformatf("%s: the first burst's first %0d blocks sat at %s codes from the block before it",
                  name, ramp_limit + 1, first_ramp));
-  check(first_start >= 0 && first_start + EyeBurst <= eye_record_phase.size() && first_bad == 0,
+  check(first_start >= 0 && first_start + eye_burst <= eye_record_phase.size() && first_bad == 0,
         {name, "_first_burst"}, first_worst_block < 0 ? $sformatf(
         "first burst %0d cycles after the commit, every one of %0d blocks on the ramp to %0d codes",
-        eye_record_start + first_start - commit_cycle, EyeBurst, pi_offset) : $sformatf(
+        eye_record_start + first_start - commit_cycle, eye_burst, pi_offset) : $sformatf(
         {"first burst %0d cycles after the commit, %0d of %0d blocks off the ramp to %0d codes. ",
          "Block %0d moved %0.1f codes towards the offset, allowed %0.1f to %0.1f"},
-        eye_record_start + first_start - commit_cycle, first_bad, EyeBurst, pi_offset,
+        eye_record_start + first_start - commit_cycle, first_bad, eye_burst, pi_offset,
         first_worst_block, first_worst_moved, first_low, first_high));
 
   // Large errors per window, by the model and by SYMERR_COUNT
@@ -769,7 +826,7 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
   window_max = 0.0;
   if (burst_start.size() > 0) begin
     window_sum = 0.0;
-    scan_end = burst_start[$] + EyeBurst + ramp_limit;
+    scan_end = burst_start[$] + eye_burst + ramp_limit;
     if (scan_end > eye_record_phase.size()) scan_end = eye_record_phase.size();
     for (int i = burst_start[0]; i < scan_end; i++) begin
       window_sum += model_large[i];
@@ -804,12 +861,12 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
   // EYE_COUNT exact, EYE_ERR against the model's counted blocks
   apb_read(MonAddrEyeErr, eye_errors);
   apb_read(MonAddrEyeCount, eye_symbols);
-  check(eye_symbols == EyeDwell * SYMBOLS, {name, "_count"}, $sformatf(
-        "EYE_COUNT %0d, dwell %0d blocks of %0d", eye_symbols, EyeDwell, SYMBOLS));
+  check(eye_symbols == eye_dwell * SYMBOLS, {name, "_count"}, $sformatf(
+        "EYE_COUNT %0d, dwell %0d blocks of %0d", eye_symbols, eye_dwell, SYMBOLS));
   expected_eye = 0.0;
   counted = 0;
   foreach (burst_start[k]) begin
-    for (int i = burst_start[k]; i < burst_start[k] + EyeBurst && i < eye_record_phase.size(); i++) begin
+    for (int i = burst_start[k]; i < burst_start[k] + eye_burst && i < eye_record_phase.size(); i++) begin
       expected_eye += SYMBOLS * hrx_tb_eye_chain_fraction(lvl_offset,
                                                            eye_quantized(eye_record_phase[i]));
       counted++;
@@ -840,13 +897,13 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
     if (input_block - EyeFfeSpan < 0) continue;
     normal = 1'b1;
     foreach (burst_start[k]) begin
-      if (input_block - EyeFfeSpan < burst_start[k] + EyeBurst + ramp_limit &&
+      if (input_block - EyeFfeSpan < burst_start[k] + eye_burst + ramp_limit &&
           input_block >= burst_start[k])
         normal = 1'b0;
     end
     // A first burst that set off the wrong way began before the step seen
     // towards the offset
-    if (first_start >= 0 && input_block - EyeFfeSpan < first_start + EyeBurst + ramp_limit &&
+    if (first_start >= 0 && input_block - EyeFfeSpan < first_start + eye_burst + ramp_limit &&
         input_block >= first_start)
       normal = 1'b0;
     if (normal) begin
@@ -899,6 +956,12 @@ task automatic test_eye_lock_mask();
   note($sformatf({"a window of %0d blocks (%0d symbols) fails with %0d large errors or more, ",
                   "and %0d failing windows in a row lose lock"}, 1 << window,
                  (1 << window) * SYMBOLS, lock_limit + 1, HRX_CFG_DEFAULT.seq.lock_fail));
+
+  // Every gap is as long as its burst, so a burst of at most half a window
+  // puts a whole burst in every window wherever the window falls
+  eye_burst = EyeBurstLongest < (1 << window) / 2 ? EyeBurstLongest : (1 << window) / 2;
+  eye_dwell = EyeBursts * eye_burst;
+  note($sformatf("bursts of %0d blocks, dwell %0d blocks", eye_burst, eye_dwell));
 
   apb_write(AddrIrqEnable, 32'h1 << MonIrqEyeDone);
   eye_lock_scan("eye_lock_late", EyePiOffset, 0, window, lock_limit, err_mag, 1'b0);

@@ -96,6 +96,7 @@ task automatic test_hist_after_reset();
   logic [31:0] value;
   longint lock_symbols;
   longint lock_cycle;
+  longint lock_seen;
   longint start;
   longint when;
   longint first_when;
@@ -115,6 +116,7 @@ task automatic test_hist_after_reset();
   string data_text;
   string ctrl_text;
   string zero_text;
+  string irq_text;
 
   acquire(tx_mode, main_position, "hist_after_reset", locked, lock_symbols);
   if (!locked) return;
@@ -148,6 +150,7 @@ task automatic test_hist_after_reset();
   rst_n = 1'b1;
   origin_cycle = cycle + 3;
   hrx_sb_unalign();
+  irq_rise_cycle = -1;
 
   // Reads of HIST_DATA in every eighth sweep cycle and the last, with
   // HIST_ADDR on the fullest bin and HIST_CTRL reads in between. The first
@@ -213,6 +216,15 @@ task automatic test_hist_after_reset();
         "fullest bin in cycle %0d after the sweep began: %0d, PSLVERR %0d, %0d wait states",
         when, value, error, apb_waits));
 
+  // The sweep ran while the lane climbed. Signal detect now goes low until
+  // every bin has been read, because at 144 symbols a clean climb ends
+  // before the reads do and later bins would hold samples from the new lock.
+  apb_read(AddrStatus, value);
+  check(!value[0] && value[11:8] == 4'(HRX_SEQ_FREQ), "hist_after_reset_sweep_climb", $sformatf(
+        "STATUS 0x%08h %0d cycles after the release, with signal detect high", value,
+        cycle - origin_cycle));
+  sigdet_async = 1'b0;
+
   // Nothing is qualified until the lane locks again, so every bin is empty
   nonzero = 0;
   zero_text = "";
@@ -229,17 +241,24 @@ task automatic test_hist_after_reset();
   check(nonzero == 0, "hist_after_reset_cleared", $sformatf(
         "%0d of %0d bins read not empty after the sweep%s", nonzero, old_bins.size(), zero_text));
   apb_read(AddrStatus, value);
-  check(!value[0] && value[11:8] != 4'(HRX_SEQ_LOCKED), "hist_after_reset_climbing", $sformatf(
-        "STATUS 0x%08h after reading the bins", value));
+  check(!value[0] && value[11:8] == 4'(HRX_SEQ_WAIT_SD), "hist_after_reset_climbing", $sformatf(
+        "STATUS 0x%08h after reading the bins %0d cycles after the release, with signal detect low",
+        value, cycle - origin_cycle));
   apb_read(AddrIrqStatus, value);
-  check(!value[IrqLock], "hist_after_reset_no_lock_yet", $sformatf(
-        "IRQ_STATUS 0x%08h after reading the bins", value));
+  if (irq_rise_cycle < 0) irq_text = "low since the reset";
+  else irq_text = $sformatf("rose %0d cycles after the release", irq_rise_cycle - origin_cycle);
+  check(!value[IrqLock] && irq_rise_cycle < 0, "hist_after_reset_no_lock_yet", $sformatf(
+        "IRQ_STATUS 0x%08h after reading the bins, irq %0s", value, irq_text));
 
-  // Relock, collect, then the same bins hold only samples taken since lock
-  wait_lock(int'(watchdog_cycles), locked, lock_cycle);
-  check(locked, "hist_after_reset_relock", $sformatf(
-        "relocked %0d cycles after the release", lock_cycle - origin_cycle));
-  if (!locked) return;
+  // Signal detect returns. The lock cycle is the one in which irq rose, not
+  // the one in which wait_lock next looked.
+  sigdet_async = 1'b1;
+  sigdet_cycle = cycle;
+  wait_lock(int'(watchdog_cycles), locked, lock_seen);
+  lock_cycle = irq_rise_cycle;
+  check(locked && lock_cycle >= 0, "hist_after_reset_relock", $sformatf(
+        "relocked %0d cycles after signal detect returned", lock_cycle - sigdet_cycle));
+  if (!locked || lock_cycle < 0) return;
   run_data(200, "hist_after_reset_after");
   mon_wait_phase(ReviewRefillCycles, phase);
   start = cycle;
