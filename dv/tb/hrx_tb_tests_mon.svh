@@ -398,7 +398,10 @@ localparam int EyeBurstLongest = 64;
 localparam int EyeBursts = 32;
 localparam int EyePiOffset = 48;
 localparam int EyeLvlOffset = 12;
-localparam int EyeStepCodes = 4;
+// A burst against the tracking direction opens with slew - 2 |t| + f codes,
+// which the last proportional step before the hold can bring below 4 codes
+// at 144 symbols, so we look for steps of 3 codes or more
+localparam int EyeStepCodes = 3;
 localparam int EyeNearCodes = 4;
 // The loop integrates between the CDR_PPM read and each burst, so the
 // held frequency may move by this much, in codes per block
@@ -419,6 +422,7 @@ int eye_dwell;
 // scoreboard's bit errors of the block on the PCS port
 real eye_record_phase[$];
 bit eye_record_valid[$];
+int eye_record_code[$];
 int eye_record_errors[$];
 longint eye_record_start;
 bit eye_recording;
@@ -428,6 +432,7 @@ task automatic eye_record();
   real errors_now;
   eye_record_phase.delete();
   eye_record_valid.delete();
+  eye_record_code.delete();
   eye_record_errors.delete();
   errors_last = hrx_sb_stat("errors");
   @(negedge clk);
@@ -438,6 +443,7 @@ task automatic eye_record();
     errors_now = hrx_sb_stat("errors");
     eye_record_phase.push_back(hrx_tb_block_phase(cycle));
     eye_record_valid.push_back(pcs_valid);
+    eye_record_code.push_back(int'(pi_code));
     eye_record_errors.push_back(int'(errors_now - errors_last));
     errors_last = errors_now;
     @(negedge clk);
@@ -524,6 +530,8 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
   bit last_read;
   bit last_inside;
   string last_end;
+  string missed_text;
+  real quiet_step;
   int bad_states;
   int lock_low;
   int active_high;
@@ -728,6 +736,7 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
   // the offset, in the first counted block. The offset must still be there
   // in the last counted block and be gone ramp_limit blocks later.
   bursts_timed = 0;
+  missed_text = "";
   for (int i = 1; i < eye_record_phase.size(); i++) begin
     real step;
     step = eye_offset_codes(i, base) - eye_offset_codes(i - 1, base);
@@ -755,13 +764,40 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
     if (at_last > worst_last) worst_last = at_last;
     if (at_back > worst_back) worst_back = at_back;
     if (at_last <= EyeNearCodes && at_back <= EyeNearCodes) bursts_timed++;
+    else if (missed_text == "" && burst_start[k] >= 4) begin
+      missed_text = $sformatf("%s: burst %0d of the scan, %0d cycles after the commit, sat at",
+                              name, k + 1, eye_record_start + burst_start[k] - commit_cycle);
+      for (int i = burst_start[k] - 2; i <= back; i++)
+        missed_text = {missed_text, $sformatf(" %0.1f", eye_offset_codes(i, base) -
+                                              eye_offset_codes(burst_start[k] - 1, base))};
+      missed_text = {missed_text, " codes from the block before it, and pi_code two cycles",
+                     " earlier moved"};
+      for (int i = burst_start[k] - 2; i <= back; i++) begin
+        int moved;
+        moved = (eye_record_code[i-2] - eye_record_code[burst_start[k]-3] + 192) % 128 - 64;
+        missed_text = {missed_text, $sformatf(" %0d", moved)};
+      end
+      note(missed_text);
+    end
+  end
+  quiet_step = 0.0;
+  for (int i = 1; i < eye_record_phase.size(); i++) begin
+    real step;
+    bit in_burst;
+    in_burst = 1'b0;
+    foreach (burst_start[k])
+      if (i >= burst_start[k] - 1 && i <= burst_start[k] + eye_burst + ramp_limit) in_burst = 1'b1;
+    step = eye_offset_codes(i, base) - eye_offset_codes(i - 1, base);
+    if (step < 0.0) step = -step;
+    if (!in_burst && step > quiet_step) quiet_step = step;
   end
   check(burst_start.size() == bursts && bursts_timed == bursts, {name, "_bursts"}, $sformatf(
         {"%0d bursts seen in the sampling phase, %0d scheduled. In the last counted block ",
          "the phase was up to %0.1f codes from %0d, and %0d blocks later up to %0.1f codes ",
          "from 0, against the block before the burst and with the held drift, limit %0d ",
-         "codes for both"}, burst_start.size(), bursts, worst_last, pi_offset, ramp_limit + 1,
-        worst_back, EyeNearCodes));
+         "codes for both. Outside the bursts no block moved more than %0.1f codes"},
+        burst_start.size(), bursts, worst_last, pi_offset, ramp_limit + 1, worst_back,
+        EyeNearCodes, quiet_step));
 
   // The first burst block by block. It starts at the first step of
   // EyeStepCodes either way after the commit. Each of its counted blocks must
