@@ -674,30 +674,32 @@ Test               What it checks
                    at PI offset zero, and no new alignment, no offset change and no fall of
                    ``pcs_valid`` from before the first scan to after the last. Bursts at a
                    PI offset may carry bit errors.
-``eye_lock_mask``  Three eye scans on the locked lane (burst 64, dwell 2,048 blocks). The first
-                   two run at PI offsets of +48 and -48 codes with level offsets of 0 and
-                   12 LSB, and commit the offsets with eye_en at 0 before the commit that
-                   starts the scan. The third runs at +48 codes and -12 LSB and commits both
-                   offsets with eye_en in one commit. Every lock-monitor window of a scan
+``eye_lock_mask``  Three eye scans on the locked lane, each of 32 bursts. A burst is 64 blocks
+                   or half a lock-monitor window if that is shorter, which gives bursts of 64
+                   and a dwell of 2,048 blocks at 16 symbols, and 32 and 1,024 at 144. The
+                   first two scans run at PI offsets of +48 and -48 codes with level offsets
+                   of 0 and 12 LSB, and commit the offsets with eye_en at 0 before the commit
+                   that starts the scan. The third runs at +48 codes and -12 LSB and commits
+                   both offsets with eye_en in one commit. Every lock-monitor window of a scan
                    holds far more large errors than LOCK_LIMIT allows. The test prints the
                    count that fails a window (LOCK_LIMIT + 1) beside the counts per window
                    from the model and SYMERR_COUNT. STATUS must show EYE and then LOCKED with
-                   lock high, for the length of the schedule in ``doc/units/seq.rst`` (4,096
-                   cycles) within the 3-cycle poll, and IRQ_STATUS must end with eye_done set
-                   no later than 11 cycles after LOCKED and no lock, lol, los or timeout
-                   event. The model's phase must show as many bursts as the schedule, every
-                   block of the first burst on the ramp towards the scan's own offset, and
-                   the last counted block of every burst at the offset. ``pcs_valid`` must
-                   stay high, every block decided at the normal phase must be clean, and the
-                   scoreboard must see no new alignment and no slip. The bursts must bring
-                   bit errors to the blocks decided at the offset. FFE_TAP_LIVE,
-                   LVL_TARGET_LIVE, LVL_THR_LIVE and TRIM_LIVE must read the same near both
-                   ends of the scan. EYE_COUNT must be the dwell times SYMBOLS, and EYE_ERR
-                   must be 0 at level offset 0, because the table is frozen and the second
-                   slicer then repeats the early decisions, and must match the model at 12
-                   and -12 LSB. After the scans the lane must keep lock and clean data for
-                   four windows. The third scan fails on the present RTL
-                   (``eye_lock_mask_reduced`` in ``dv/known_issues.txt``).
+                   lock high, for the length of the schedule in ``doc/units/seq.rst`` (4,160
+                   cycles at 16 symbols and 2,080 at 144) within the 3-cycle poll, and
+                   IRQ_STATUS must end with eye_done set no later than 11 cycles after LOCKED
+                   and no lock, lol, los or timeout event. The model's phase must show as
+                   many bursts as the schedule, every block of the first burst on the ramp
+                   towards the scan's own offset, and the last counted block of every burst
+                   at the offset. ``pcs_valid`` must stay high, every block decided at the
+                   normal phase must be clean, and the scoreboard must see no new alignment
+                   and no slip. The bursts must bring bit errors to the blocks decided at the
+                   offset. FFE_TAP_LIVE, LVL_TARGET_LIVE, LVL_THR_LIVE and TRIM_LIVE must read
+                   the same from scan cycle 64 as in a second read that is timed to end 48
+                   cycles before the scan and must end inside it. EYE_COUNT must be the dwell
+                   times SYMBOLS, and EYE_ERR must be 0 at level offset 0, because the table
+                   is frozen and the second slicer then repeats the early decisions, and must
+                   match the model at 12 and -12 LSB. After the scans the lane must keep lock
+                   and clean data for four windows.
 =================  ===========================================================================
 
 The counts of ``mon_prbs_los`` are exact because the checker is locked
@@ -756,22 +758,67 @@ DFE's chain. Each symbol is sliced under the previous decision and compared
 with the target of its own and the previous decision, as ``hrx_lvl`` counts
 large errors and ``hrx_mon`` counts eye errors. At a large offset many
 decisions are wrong, so the true previous level would give other figures.
+Every settle gap is as long as a burst, so a burst of at most half a window
+puts one whole burst in every lock-monitor window, wherever the window
+falls. At 144 symbols the window is only 64 blocks, and with bursts of 64
+blocks a window could lie almost wholly in a gap and hold far fewer large
+errors than fail it.
+
+The expected ramp follows the code generator of ``doc/units/cdr.rst``.
+During a burst and the hold after it the loop is held, so the tracking code
+moves by the held frequency alone. The test reads that frequency from
+CDR_PPM just before the scan. We write ``f`` for its size in codes per block
+(``|ppm| * SYMBOLS * 128e-6``) and ``d`` for the transmitter's offset less
+the held one in the same unit, which is how far the data phase drifts in a
+held block. Tracking is served first and takes ``floor(f)`` or
+``floor(f) + 1`` codes a block, and the offset gains what is left of the
+slew. The loop integrates between the read and each burst, so we allow 0.1
+code per block either way and take ``t_max = floor(f + 0.1) + 1`` and
+``t_min = max(0, ceil(f - 0.1) - 1)``. The offset then gains between
+``slew - t_max`` and ``slew - t_min`` codes a block and reaches ``|P|``
+within ``R = floor(|P| / (slew - t_max)) + 2`` blocks. At 100 ppm ``f`` is
+about 0.2 at 16 symbols, which gives 7 to 8 codes a block and ``R = 8`` as
+the earlier fixed bound did, and about 1.84 at 144 symbols, which gives 6 to
+7 codes a block and ``R = 10``.
+
 The bursts are found in the model's sampling phase. A burst begins with a
-step of nearly the slew towards the offset, several times what tracking
-moves the code in a block once locked, and its first 64 blocks are the
-counted ones. Against the block before the burst, the phase of the last of
-them must be within 4 codes of the offset, and 9 blocks later within 4 codes
-of zero. The first burst of a scan is also checked block by block from the
-first step of 4 codes or more, either way, after the commit. Block ``k``
-(from 0) must have moved towards the offset ``P`` by at least
-``min(|P|, (k + 1) (slew - 1)) - 4`` and at most ``min(|P|, (k + 1) slew) + 4``
-codes against the block before it, because the offset takes what tracking
-leaves of the slew. A PCS block counts as decided at the normal phase when
-neither its input block nor the four before it lies in a burst or in the 8
-blocks after it. EYE_ERR at 12 LSB is held to the eye-fraction tolerance above, in
+step of 3 codes or more towards the offset, and its first ``B`` blocks are
+the counted ones. Against the block before the burst, with ``d`` times the
+blocks since then taken off, the phase of the last of them must be within 4
+codes of the offset, and ``R + 1`` blocks later within 4 codes of zero. The
+first burst of a scan is also checked block by block from the first step of
+3 codes or more, either way, after the commit. Block ``k`` (from 0) must
+have moved towards the offset ``P`` by at least ``min(|P|, (k + 1) (slew -
+t_max)) - 4`` and at most ``min(|P|, (k + 1) (slew - t_min)) + 4`` codes
+against the block before it, both with ``(k + 1) d`` added in the direction
+of ``P``. A PCS block counts as decided at the normal phase when neither its
+input block nor the four before it lies in a burst or in the ``R`` blocks
+after it. EYE_ERR at 12 LSB is held to the eye-fraction tolerance above, in
 symbols. The model's emptiest window must hold at least 1.5 times the
 failing count, so that a monitor left running would fail every window of the
 scan.
+
+The step that opens a burst is usually most of the slew. When the offset
+runs against the tracking, though, the data phase moves by the offset step
+less the surplus of the tracking step ``t`` over ``f``, which is ``slew -
+2|t| + f`` codes. In the first cycle of a burst ``|t|`` can be a code larger
+than in the rest of it, because the code generator still follows the
+proportional step of the last update before the hold. With the earlier
+threshold of 4 codes, the 24th burst of the third scan of ``make
+eye_lock_mask BUILD_SIZE=full`` opened with ``pi_code`` 2 codes up and the
+phase 3.8 codes later, which by the rules of the code generator is a
+tracking step of -3 and an offset step of 5. The burst was found a block
+late and failed the check of its last counted block by 10.8 codes, so the
+threshold is now 3. A step of 3 codes or more towards the offset outside a
+burst would be found as an extra burst and fail the count. The test prints
+the largest step outside the bursts, which was 1.2 codes in every scan at
+144 symbols and at most 2.2 codes at 16, over seeds 1 to 3.
+
+The state is read twice, 100 registers at 144 symbols and 68 at 16. The
+second read is started so that it would end 48 cycles before the scan does,
+from the length of the first read, and it must end inside the scan. A start
+at a fixed cycle of the scan does not work at both sizes, because the 100
+reads at 144 symbols take longer than the 68 at 16.
 
 The first two scans commit the offsets with eye_en at 0 and start the scan
 with a second commit. The third commits the offsets and eye_en together, as
@@ -797,21 +844,30 @@ Run                                         Result
                                             over 420 cycles before and after the loss of signal,
                                             PRBS_ERR and the scoreboard both 0, relock after
                                             21,779 cycles
-``make eye_lock_mask BUILD_SIZE=reduced``   57 checks passed and 2 failed, both of the third
-                                            scan (``eye_lock_one_commit_first_burst``, 11 of
-                                            64 blocks off the ramp, and
-                                            ``eye_lock_one_commit_bursts``, 24.0 codes from 0
-                                            nine blocks after the first burst as detected).
-                                            Per window of 512 blocks the model gives 1,741 to
-                                            1,758 large errors at +48 codes, 1,690 to 1,728 at
-                                            -48 and 1,707 to 1,746 in the third scan,
-                                            SYMERR_COUNT 1,676 to 1,780, against 961 to fail.
-                                            EYE_ERR 0 at +48 codes and 0 LSB, 5,529 of 32,768
-                                            at -48 codes and 12 LSB (model 5,498) and 5,587 at
-                                            +48 codes and -12 LSB (model 5,619). No bit error
-                                            in 1,714, 1,714 and 1,719 blocks at the normal
-                                            phase. With SEED=2 and SEED=3 the same two checks
-                                            fail and the other 57 pass
+``make eye_lock_mask BUILD_SIZE=reduced``   61 checks passed. Per window of 512 blocks the
+                                            model gives 1,738 to 1,758 large errors at +48
+                                            codes, 1,691 to 1,737 at -48 and 1,743 to 1,762 in
+                                            the third scan, SYMERR_COUNT 1,669 to 1,806,
+                                            against 961 to fail. EYE_ERR 0 at +48 codes and
+                                            0 LSB, 5,513 of 32,768 at -48 codes and 12 LSB
+                                            (model 5,508) and 5,677 at +48 codes and -12 LSB
+                                            (model 5,645). No bit error in 1,778, 1,778 and
+                                            1,786 blocks at the normal phase. SEED=2 and
+                                            SEED=3 also pass all 61
+``make eye_lock_mask BUILD_SIZE=full``      61 checks passed. Bursts of 32 blocks and a dwell
+                                            of 1,024. Per window of 64 blocks the model gives
+                                            1,907 to 1,967 large errors at +48 codes, 1,971 to
+                                            2,060 at -48 and 1,870 to 1,985 in the third scan,
+                                            SYMERR_COUNT 1,845 to 2,113, against 961 to fail.
+                                            Held frequency 99.81 to 100.31 ppm against 100,
+                                            ramps of 6 to 7 codes a block. EYE_ERR 0 at +48
+                                            codes and 0 LSB, 23,859 of 147,456 at -48 codes
+                                            and 12 LSB (model 24,064) and 23,248 at +48 codes
+                                            and -12 LSB (model 23,120). The 100-register state
+                                            reads took 400 cycles, the last ending inside the
+                                            2,080-cycle scan. No bit error in 658, 658 and 666
+                                            blocks at the normal phase. SEED=2 and SEED=3 also
+                                            pass all 61
 ==========================================  ==================================================
 
 The ``mon_prbs_los`` figure predates the post-burst hold of ``hrx_lf``.
@@ -823,7 +879,8 @@ Two cases of ``doc/design_review.rst`` need a lane reset in traffic or a scan
 far longer than the unit tests run, so they are tested at the top level in
 ``dv/tb/hrx_tb_tests_review.svh``. The file ends with their
 ``HRX_TB_TEST`` lines, and their names are in ``TB_TESTS_REVIEW``. Both run
-in CI at 16 symbols in a few seconds each.
+in CI at 16 symbols in a few seconds each, and both have been run by hand at
+144 symbols (results below).
 
 ====================  ==========================================================================
 Test                  What it checks
@@ -837,12 +894,15 @@ Test                  What it checks
                       and every read must end with PSLVERR, zero data and one wait state.
                       HIST_CTRL must read 1 between them and 0 in cycle 258, and a HIST_DATA
                       read in cycle 262 must return 0 without PSLVERR after three or four
-                      wait states. Every bin read before the reset must then read 0 while
-                      the lane is still climbing. After relock, 200 cycles of checked data
-                      and 6,000 cycles of collection, the bins are read again and compared
-                      with the model, and their sum must lie between 98 % of one sample per
-                      two cycles from the lock interrupt to the end of the collection and
-                      one per two cycles up to the last read plus 8.
+                      wait states. STATUS must then show FREQ without lock, and signal detect
+                      is taken low. Every bin read before the reset must read 0, after which
+                      STATUS must show WAIT_SD without lock and ``irq`` must not have risen
+                      since the reset. After signal detect returns, the lane relocks, and
+                      after 200 cycles of checked data and 6,000 cycles of collection the
+                      bins are read again and compared with the model. Their sum must lie
+                      between 98 % of one sample per two cycles from the rise of ``irq`` to
+                      the end of the collection and one per two cycles up to the last read
+                      plus 8.
 ``eye_long_dwell``    Row 13. After lock the test reads the frequency the loop holds
                       (CDR_PPM) and commits a scan at EYE_PI_OFFSET +20 and EYE_LVL_OFFSET 24
                       with bursts of 128 blocks. From the commit on, the transmitter ramps at
@@ -862,13 +922,20 @@ Test                  What it checks
 
 The level comparison of ``hist_after_reset`` uses the share, mean and
 spread tolerances of the monitor tests, so it runs in the PAM4 modes only.
+Signal detect is low while the bins are read, because at 144 symbols a clean
+climb locks 2,451 cycles after signal detect, while the sweep and the reads
+of the 261 bins end 2,885 cycles after the release. The bins read after the
+new lock would then hold its samples. The lock cycle is the one in which the
+testbench saw ``irq`` rise, not the one in which ``wait_lock`` next looked.
+
 The printed drift of ``eye_long_dwell`` is worked out from the ramp the test
 drives and the CDR_PPM reading, so it shows that the stimulus is strong
 enough and is not a check of the design. Each burst sees about 0.04 UI of
 it (``300e-6`` UI per block over 128 blocks), which the gaps pull back.
 
 We ran each test once against a copy of the RTL outside the repository
-with a fault planted for it. With the sweep flag of ``hrx_mon_hist`` reset
+with a fault planted for it, before ``hist_after_reset`` took signal detect
+low for its reads. With the sweep flag of ``hrx_mon_hist`` reset
 to 0, so that no sweep follows a lane reset, ``hist_after_reset`` failed 5
 checks (the PSLVERR reads, HIST_CTRL, the first read after the sweep, the
 empty bins and the sum after relock). With ``cdr_hold`` of ``hrx_seq`` high
@@ -879,17 +946,29 @@ scoreboard, while ``pcs_valid`` stayed high and the lane stayed locked.
 ==================================================  =========================================================
 Run                                                 Result
 ==================================================  =========================================================
-``make hist_after_reset BUILD_SIZE=reduced``        32 checks passed in 4.1 s. 33 HIST_DATA reads in sweep
-                                                    cycles 0 to 255 all PSLVERR, 274 bins empty after the
-                                                    sweep, 3,771 samples in 289 bins after relock against
-                                                    a bound of 4,629 (12,627 before the reset)
-``make eye_long_dwell BUILD_SIZE=reduced``          11 checks passed in 2.4 s. Dwell of 7,263 blocks, one UI
-                                                    of held drift after 5,811 blocks, -1.444 UI over the
-                                                    dwell and -3.682 UI over the scan, no slip
+``make hist_after_reset BUILD_SIZE=reduced``        35 checks passed. 33 HIST_DATA reads in sweep cycles 0
+                                                    to 255 all PSLVERR, the 274 bins read before the reset
+                                                    empty until the last read 3,015 cycles after the
+                                                    release, 3,779 samples in 295 bins after relock against
+                                                    a bound of 4,659 (12,627 before the reset)
+``make eye_long_dwell BUILD_SIZE=reduced``          13 checks passed. Dwell of 7,263 blocks, one UI of held
+                                                    drift after 5,811 blocks, -1.444 UI over the dwell and
+                                                    -3.721 UI over the scan, no slip
+``make hist_after_reset BUILD_SIZE=full``           35 checks passed. 33 HIST_DATA reads in sweep cycles 0
+                                                    to 255 all PSLVERR, the 261 bins read before the reset
+                                                    empty until the last read 2,885 cycles after the
+                                                    release, relock 2,451 cycles after signal detect
+                                                    returned, 3,775 samples in 287 bins after relock
+                                                    against a bound of 4,619 (12,604 before the reset)
+``make eye_long_dwell BUILD_SIZE=full``             13 checks passed. Dwell of 7,000 blocks, one UI of held
+                                                    drift after 3,267 blocks, 2.154 UI over the dwell and
+                                                    4.373 UI over the scan, no slip
 ==================================================  =========================================================
 
-Both tests also pass with ``SEED=2`` and ``SEED=3``, where ``eye_long_dwell``
-ramps the other way in seed 2 and chooses dwells of 7,000 and 7,216 blocks.
+Both tests also pass with ``SEED=2`` and ``SEED=3`` at both sizes. At 16
+symbols ``eye_long_dwell`` ramps the other way in seed 2 and chooses dwells
+of 7,000 and 7,216 blocks. At 144 symbols it ramps the other way in seeds 2
+and 3 and keeps the dwell of 7,000 blocks.
 
 CI runs
 -------
