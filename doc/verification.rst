@@ -991,6 +991,7 @@ transmitter keeps its mode and a static offset (``PPM``, 100 ppm by default)
 and sends PRBS31 unless ``PRBS`` is given. Each operation is printed with its
 cycles, so a failure can be replayed from its seed and cut down.
 
+==============  ===================================================================================
 Operation       What it does
 ==============  ===================================================================================
 status          Reads every status, live and counter register (see the checks below).
@@ -1142,7 +1143,7 @@ Run                                                                            R
 
 No run has shown a fault of the design. The test has not been run at 144
 symbols.
-=======
+
 Phase-step test
 ~~~~~~~~~~~~~~~
 
