@@ -597,9 +597,13 @@ Unit               Size        State
                                stopped in its optimization passes
 ``mon``            16 symbols  not run, the build machine's time ran out
 ``tiadc``          16 symbols  not run, the build machine's time ran out
-``mlse_engine``    full        not finished: with the 10 um halo it was in
-                               global placement when these results were
-                               written, and no figure has been taken from it
+``mlse_engine``    full        two attempts, neither routed: the first
+                               failed detailed placement with the 2 um halo,
+                               and the second, with the 10 um halo and the
+                               core at 35 %, passed detailed placement and
+                               was in clock tree synthesis when the build
+                               machine was shut down. Its best figure is a
+                               legal placement, with no slack taken
 ``ffe``            full        not laid out: its first run stopped at
                                elaboration, before the macro's RTL was left
                                out of its sources, and two later runs were
