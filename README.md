@@ -249,26 +249,33 @@ unrouted net.
 | Sequencer (before the eye-scan gap wait) | no size parameter | 3,882 | 434.5 | +1,119.3 | +19.5 | +1,648.2 | +3.6 |
 | Loop filter (before the eye-scan gap wait) | 16 symbols | 5,231 | 607.0 | +415.3 | +20.5 | +1,331.2 | +2.5 |
 | Register file | 16 symbols | 14,262 | 1,621.2 | +856.8 | +74.6 | +1,240.0 | +25.5 |
+| TI-ADC correction and calibration | 16 symbols | 54,808 | 6,665.9 | +527.3 | +72.2 | +1,421.1 | +32.7 |
 | Phase detector | 16 symbols | 1,549 | 170.4 | +1,004.2 | +17.2 | +1,580.4 | +2.8 |
 | Output path | 16 symbols | 3,406 | 430.9 | +1,144.0 | +11.6 | +1,376.2 | +6.3 |
 | FFE output slice, as a block inside its power ring | full | 13,041 | 1,499.8 | +536.2 | +24.5 | +1,389.0 | +3.0 |
 | Trellis step, as a block inside its power ring | full | 11,901 | 1,352.1 | +420.4 | +38.0 | +1,319.7 | +8.4 |
+| Early DFE slicer, as a block inside its power ring | full | 1,759 | 175.5 | +548.0 | +77.8 | +1,100.0 | +38.0 |
+| Early DFE prefix cell, as a block without port buffers | full | 32 | 4.4 | +1,479.0 | +26.2 | +1,523.7 | +12.6 |
 
-The FFE slice and the trellis step are laid out as blocks (wires on M2 to
-M5 under a power ring), so that the FFE and the Viterbi engine take their
-abstracts as macros. The other units have no layout with this flow yet. The
-engine with its 48 step macros failed detailed placement with a 2 um macro
-halo, and its run with a 10 um halo and a 35 % core has no figure yet.
-The FFE with its 144 slice macros has not been run with the
-settings that fixed its elaboration. The register file stopped in detailed
-routing in its first attempt, and the level unit in the optimization passes
-of detailed routing after a first pass that left 8,703 violations. The
-TI-ADC, adaptation and monitor units at 16 symbols, the window, the early
-DFE (with its slicer and prefix cell as macros) and the detector's own level
-have not been run. The loop filter's row is from before its NRZ change and
-this release's acquisition changes, and the sequencer's from before the
-timeout clear. The 16-symbol top (about 944,000 cells) does not fit the
-build machine.
+The FFE slice, the trellis step and the early DFE's slicer and prefix cell
+are laid out as blocks (wires on M2 to M5 under a power ring), so that the
+FFE, the Viterbi engine and the early DFE take their abstracts as macros.
+The slicer and the prefix cell have no clock and are timed against a
+virtual clock. The TI-ADC correction (54,808 cells) took 1 h 56 min and
+14.8 GB, near the machine's limit.
+
+These units have no layout yet (`pnr-partial`). The adaptation engine and
+the monitor at 16 symbols, the window, the early DFE and the FFE's own level
+have not been run to the end. The level unit's first attempt left 8,703
+violations after the first pass of detailed routing and was stopped. The
+engine with its 48 step macros has had two attempts: the first failed
+detailed placement with a 2 um macro halo, and the second, with a 10 um halo
+and a 35 % core, was placed and in clock tree synthesis when the machine
+was shut down. The detector's own level needs the abstracts of the engine,
+the window and the early DFE, and routes over them on M8 and M9. The
+sequencer's and the loop filter's rows are from the RTL before the eye-scan
+gaps were made to wait for the loop filter. The 16-symbol top (about
+944,000 cells) does not fit the build machine.
 
 `make gate` synthesizes the whole top for ASAP7, runs the reset check from
 X in Icarus with the platform's cell models and the project's own model of
