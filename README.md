@@ -158,9 +158,10 @@ margin in pam4_53g, and two acquisition cases that lock on a later climb
 
 Each figure names the command that measured it, on the RTL of this
 revision unless a row says otherwise. Rows without an eye scan may come from
-the RTL just before the eye scan's leading settle gap, which changed
-`hrx_seq` only inside `EYE`, so a run without a scan is the same cycle for
-cycle. Where the last column gives a target, it is the specification's. Its
+the RTL before the eye scan's leading settle gap and its gaps that wait for
+the loop filter. Both act only inside `EYE`, so a run without a scan is the
+same cycle for cycle (the CI runs of `top_acquire` and `pi_wrap` print the
+same results before and after). Where the last column gives a target, it is the specification's. Its
 other entries are limits of the interface specification or of a unit
 document, or a test's tolerance, and each names its source.
 `dv/known_issues.txt` lists every open item.
