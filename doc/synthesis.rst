@@ -522,7 +522,7 @@ clock tree and the hold buffers. Every row was measured with
 ``make pnr UNIT=<unit>`` with one build folder outside the repository,
 one unit at a time while other builds shared the machine, on 4 cores (the
 DFE slicer and prefix cell on 2, the sequencer, the loop filter, the
-register file and the TI-ADC correction on 8).
+register file, the TI-ADC correction and the adaptation engine on 8).
 
 =================  ============  ======  ==========  ========  =======  ========  =======  ======  ===  =================================
 Unit               Size          Cells   Area (um2)  WC setup  WC hold  BC setup  BC hold  Routed  DRC  Command
@@ -531,6 +531,7 @@ Unit               Size          Cells   Area (um2)  WC setup  WC hold  BC setup
 ``lf``             16 symbols    5,231   607.0       +415.3    +20.5    +1,331.2  +2.5     yes     0    ``make pnr UNIT=lf``
 ``csr``            16 symbols    14,262  1,621.2     +856.8    +74.6    +1,240.0  +25.5    yes     0    ``make pnr UNIT=csr``
 ``tiadc``          16 symbols    54,808  6,665.9     +527.3    +72.2    +1,421.1  +32.7    yes     0    ``make pnr UNIT=tiadc``
+``adapt``          16 symbols    16,134  1,854.8     +369.2    +66.7    +1,303.3  +21.1    yes     0    ``make pnr UNIT=adapt``
 ``pd``             16 symbols    1,549   170.4       +1,004.2  +17.2    +1,580.4  +2.8     yes     0    ``make pnr UNIT=pd``
 ``out``            16 symbols    3,406   430.9       +1,144.0  +11.6    +1,376.2  +6.3     yes     0    ``make pnr UNIT=out``
 ``ffe_slice``      full          13,041  1,499.8     +536.2    +24.5    +1,389.0  +3.0     yes     0    ``make pnr UNIT=ffe_slice``
@@ -546,7 +547,8 @@ slicer and the prefix cell have no clock, so their slack and fmax are those
 of the paths from port to port against the virtual clock, with 20 % of the
 period at each end. Clock tree synthesis found no clock net in them and went
 on. ``syn/pnr.sh`` printed the fmax of the final report, the wall time and
-the peak memory for these five:
+the peak memory for these six (for ``adapt`` the figures were read from the
+flow's reports while the abstract was still being written):
 
 =================  ==========  =========  ===========
 Unit               fmax (MHz)  Wall time  Peak memory
@@ -556,6 +558,7 @@ Unit               fmax (MHz)  Wall time  Peak memory
 ``mlse_slicer``    486.4       8 min      1.1 GB
 ``mlse_dfe_cell``  888.9       6 min      1.0 GB
 ``tiadc``          481.5       116 min    14.8 GB
+``adapt``          447.5       49 min     not read
 =================  ==========  =========  ===========
 
 The phase detector's and the output path's rows were measured before the
@@ -592,7 +595,6 @@ The other units have no finished layout with this configuration:
 =================  ==========  ==================================================
 Unit               Size        State
 =================  ==========  ==================================================
-``adapt``          16 symbols  not run, the build machine's time ran out
 ``lvl``            16 symbols  not finished: placed, clock tree and global
                                routing done, the first pass of detailed
                                routing left 8,703 violations, and the run was

@@ -251,6 +251,7 @@ unrouted net.
 | Loop filter (before the eye-scan gap wait) | 16 symbols | 5,231 | 607.0 | +415.3 | +20.5 | +1,331.2 | +2.5 |
 | Register file | 16 symbols | 14,262 | 1,621.2 | +856.8 | +74.6 | +1,240.0 | +25.5 |
 | TI-ADC correction and calibration | 16 symbols | 54,808 | 6,665.9 | +527.3 | +72.2 | +1,421.1 | +32.7 |
+| FFE adaptation | 16 symbols | 16,134 | 1,854.8 | +369.2 | +66.7 | +1,303.3 | +21.1 |
 | Phase detector | 16 symbols | 1,549 | 170.4 | +1,004.2 | +17.2 | +1,580.4 | +2.8 |
 | Output path | 16 symbols | 3,406 | 430.9 | +1,144.0 | +11.6 | +1,376.2 | +6.3 |
 | FFE output slice, as a block inside its power ring | full | 13,041 | 1,499.8 | +536.2 | +24.5 | +1,389.0 | +3.0 |
@@ -265,8 +266,7 @@ The slicer and the prefix cell have no clock and are timed against a
 virtual clock. The TI-ADC correction (54,808 cells) took 1 h 56 min and
 14.8 GB, near the machine's limit.
 
-These units have no layout yet (`pnr-partial`). The adaptation engine and
-the monitor at 16 symbols, the window, the early DFE and the FFE's own level
+These units have no layout yet (`pnr-partial`). The monitor at 16 symbols, the window, the early DFE and the FFE's own level
 have not been run to the end. The level unit's first attempt left 8,703
 violations after the first pass of detailed routing and was stopped. The
 engine with its 48 step macros has had two attempts: the first failed
