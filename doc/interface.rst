@@ -115,18 +115,22 @@ conditions:
 * sinusoidal jitter of 0.2 UIpp at 2 MHz on top of a 200 ppm offset,
 * a frequency that changes by at most 12 ppm per microsecond and stays
   within +/-200 ppm. A triangle between +100 and -100 ppm at 30 kHz is such
-  a ramp.
+  a ramp,
+* a step of the frequency by at most 40 ppm, after which it stays within
+  +/-200 ppm and changes only as the ramp above allows.
 
 They hold with the reset values of CDR_KP, CDR_KI and CDR_CTRL in the full
 build, and with the two shifts lowered by 3 in the reduced build as
 described under Parameters and builds.
 
-A frequency step is outside these conditions. In the tracking gear the
-proportional path holds about 54 ppm at 144 symbols, and the integral path
-follows only a gradual change. A larger step therefore moves the sampling
-phase through half a UI, and the lane slips a symbol. It then keeps slipping
-until the lock monitor declares loss of lock (Start-up sequencer, Lock
-monitor).
+A larger frequency step is outside these conditions. In the tracking gear
+the proportional path holds about 54 ppm at 144 symbols, and the integral
+path follows only a gradual change, so the 40 ppm of the conditions leave a
+margin. A larger step can move the sampling phase through
+half a UI before the loop answers, because a step of 200 ppm moves it by a
+quarter UI within the 10 cycles of the loop alone, and the lane slips a
+symbol. It then keeps slipping until the lock monitor declares loss of lock
+(Start-up sequencer, Lock monitor).
 
 We bound what the PCS receives in that case. The lock monitor does not see a
 slip as such, only the large errors around it, so the bound holds when every
