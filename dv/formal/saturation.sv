@@ -210,6 +210,7 @@ module saturation_lvl
       .csr_lane_cfg(csr_lane_cfg),
       .seq_lane_ctrl(seq_lane_ctrl),
       .lf_lvl_sparse(lf_lvl_sparse),
+      .seq_lane_reload(1'b0),
       .lvl_mlse_tbl(lvl_mlse_tbl),
       .lvl_csr_tbl(lvl_csr_tbl),
       .lvl_adapt_err_s5(lvl_adapt_err_s5),
@@ -243,7 +244,8 @@ module saturation_lvl
     end
   end
 
-  // A reload may set any target, so commits here keep the adapted values.
+  // A reload may set any target, so commits here keep the adapted values
+  // and the sequencer's reload is tied off.
   // The step sizes still change freely, which lets a few blocks reach a rail.
   always_comb begin
     if (rst_n && bank_load) begin
@@ -495,6 +497,7 @@ module saturation_adapt
       .csr_lane_cfg(csr_lane_cfg),
       .seq_lane_ctrl(seq_lane_ctrl),
       .lf_lvl_sparse(lf_lvl_sparse),
+      .seq_lane_reload(1'b0),
       .adapt_ffe_bank(adapt_ffe_bank),
       .adapt_ffe_swap(adapt_ffe_swap)
   );
@@ -508,9 +511,10 @@ module saturation_adapt
     if (!started) assume (!rst_n);
   end
 
-  // No reload and no leakage, which would pull a tap towards zero against
-  // its gradient. Step size, decimation, gear and sign-sign stay free. The
-  // post-cursor preset follows the main tap value, so that is held too.
+  // No reload, the sequencer's tied off as well, and no leakage, which would
+  // pull a tap towards zero against its gradient. Step size, decimation, gear
+  // and sign-sign stay free. The post-cursor preset follows the main tap
+  // value, so that is held too.
   always_comb begin
     assume (csr_lane_cfg.lane.mode == HRX_CFG_DEFAULT.lane.mode);
     assume (csr_lane_cfg.ffe.main_pos == HRX_CFG_DEFAULT.ffe.main_pos);

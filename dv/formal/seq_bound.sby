@@ -1,4 +1,5 @@
-# Acquisition bound of hrx_seq: lock or timeout within the watchdog time
+# Acquisition bound of hrx_seq: lock or timeout within the watchdog time,
+# and the reload after a fall in exactly the FREQ cycles of the next climb
 [options]
 mode prove
 
@@ -50,6 +51,7 @@ module seq_bound_top
   hrx_cfg_t cfg;
   hrx_side_t side;
   hrx_seq_ctrl_t ctrl;
+  logic reload;
   hrx_seq_status_t status;
 
   always_ff @(posedge clk) begin
@@ -88,6 +90,7 @@ module seq_bound_top
       .lvl_seq_valid_s5(errors_valid),
       .lf_seq_eye_hold_s7(eye_hold),
       .seq_lane_ctrl(ctrl),
+      .seq_lane_reload(reload),
       .seq_csr_status(status)
   );
 
@@ -175,8 +178,21 @@ module seq_bound_top
     end
   end
 
+  // Falls seen from the events, up to the next PHASE
+  logic fall_seen = 1'b0;
+  logic fall_mark;
+
+  assign fall_mark = fall_seen || status.lol_event || status.los_event || status.timeout_event;
+
+  always_ff @(posedge clk) begin
+    fall_seen <= rst_n && fall_mark && state != HRX_SEQ_PHASE;
+  end
+
   always_comb begin
     if (rst_n && !first_cycle) begin
+      // Reload in exactly the FREQ cycles of a climb after a fall
+      assert (reload == (state == HRX_SEQ_FREQ && fall_mark));
+      assert (!reload || !(ctrl.lvl_adapt || ctrl.ffe_adapt || ctrl.tgt_adapt || ctrl.lock));
       // Lock or timeout within the watchdog time of the first FREQ cycle
       assert (!(observe_run && observe_count >= COUNT_W'(WATCHDOG)) ||
               state == HRX_SEQ_LOCKED || state == HRX_SEQ_TIMEOUT);

@@ -3,7 +3,8 @@
 // cycles later, the errors of a decimated set of its symbols at s5. One
 // narrow product per lane and one adder tree then walk the 24 tap positions,
 // one per cycle, into saturating integrators, and a round that saw no hold
-// or commit ends with a swap request for the staged bank of the FFE.
+// or commit ends with a swap request for the staged bank of the FFE. The
+// integrators reload their start taps on the same edges as the FFE's bank.
 module hrx_adapt
   import hrx_pkg::*;
 #(
@@ -21,6 +22,7 @@ module hrx_adapt
     input hrx_cfg_t csr_lane_cfg,
     input hrx_seq_ctrl_t seq_lane_ctrl,
     input logic lf_lvl_sparse,
+    input logic seq_lane_reload,
     output hrx_tap_t [HRX_FFE_TAPS-1:0] adapt_ffe_bank,
     output logic adapt_ffe_swap
 );
@@ -106,6 +108,7 @@ module hrx_adapt
   /* verilator lint_on UNUSEDSIGNAL */
   logic cfg_load;
   logic cfg_reload;
+  adapt_taps_t start_taps;
 
   assign cfg_incoming = '{
           mode: csr_lane_cfg.lane.mode,
@@ -133,9 +136,10 @@ module hrx_adapt
 
   // The FFE reloads its bank with the start taps on exactly these cycles, so
   // we do the same to keep the integrators and the bank in step.
-  assign cfg_reload = cfg_load && (cfg_q.mode != cfg_incoming.mode ||
+  assign cfg_reload = seq_lane_reload || (cfg_load && (cfg_q.mode != cfg_incoming.mode ||
       cfg_q.main_pos != cfg_incoming.main_pos || !cfg_incoming.ffe_en ||
-      cfg_q.tap != cfg_incoming.tap);
+      cfg_q.tap != cfg_incoming.tap));
+  assign start_taps = cfg_load ? cfg_incoming.tap : cfg_q.tap;
 
   // Round phase and number
   logic [PHASE_W-1:0] phase_q;
@@ -204,7 +208,7 @@ module hrx_adapt
   logic live_next;
 
   assign hold = !seq_lane_ctrl.ffe_adapt || seq_lane_ctrl.eye_active || lf_lvl_sparse ||
-      !cfg_q.ffe_en;
+      !cfg_q.ffe_en || seq_lane_reload;
 
   always_comb begin
     level_seen = '0;
@@ -374,7 +378,7 @@ module hrx_adapt
       if (!rst_n) begin
         integrator_q[j] <= int_from_tap(CFG_RESET.tap[j]);
       end else if (integrator_en) begin
-        integrator_q[j] <= cfg_reload ? int_from_tap(cfg_incoming.tap[j]) : integrator_new;
+        integrator_q[j] <= cfg_reload ? int_from_tap(start_taps[j]) : integrator_new;
       end
     end
 

@@ -20,7 +20,9 @@ module hrx_adapt_checker
     input logic hold,
     input hrx_tap_t [HRX_FFE_TAPS-1:0] adapt_ffe_bank,
     input logic adapt_ffe_swap,
-    input logic tap_commit
+    input logic tap_commit,
+    input logic seq_lane_reload,
+    input hrx_tap_t [HRX_FFE_TAPS-1:0] start_taps
 );
 
   localparam int ROUND = 1 << PHASE_W;
@@ -120,6 +122,28 @@ module hrx_adapt_checker
       adapt_ffe_bank
   ));
 
+  // A reload of either kind leaves every integrator on the start taps of
+  // the block at s1, the bank the FFE loads on the same edge
+  hrx_tap_t [HRX_FFE_TAPS-1:0] start_taps_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_taps_q <= '0;
+    end else begin
+      start_taps_q <= start_taps;
+    end
+  end
+
+  a_reload_start_taps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_reload |=> adapt_ffe_bank == start_taps_q);
+
+  a_sequencer_reload_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_lane_reload |-> cfg_reload && hold);
+
+  a_no_swap_after_reload :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_lane_reload |=> !adapt_ffe_swap);
+
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {adapt_ffe_bank, adapt_ffe_swap}
@@ -150,5 +174,7 @@ bind hrx_adapt hrx_adapt_checker #(
     .hold(hold),
     .adapt_ffe_bank(adapt_ffe_bank),
     .adapt_ffe_swap(adapt_ffe_swap),
-    .tap_commit(cfg_load && cfg_q.tap != cfg_incoming.tap)
+    .tap_commit(cfg_load && cfg_q.tap != cfg_incoming.tap),
+    .seq_lane_reload(seq_lane_reload),
+    .start_taps(start_taps)
 );

@@ -3,7 +3,9 @@
 // block at s1 and a 23-sample history of earlier blocks, so output symbol n is
 // the equalized value of sample n - m without an extra cycle. The main tap and
 // first precursor come from our epoch-tracked configuration copy and the other
-// taps from a two-copy coefficient bank that swaps only between blocks.
+// taps from a two-copy coefficient bank that swaps only between blocks. The
+// bank reloads its start taps on a commit that asks for it and in every cycle
+// of the sequencer's reload, on the same edges as hrx_adapt.
 module hrx_ffe
   import hrx_pkg::*;
 #(
@@ -16,6 +18,7 @@ module hrx_ffe
     input hrx_cfg_t csr_lane_cfg,
     input hrx_tap_t [HRX_FFE_TAPS-1:0] adapt_ffe_bank,
     input logic adapt_ffe_swap,
+    input logic seq_lane_reload,
     output hrx_y_t [SYMBOLS-1:0] ffe_mlse_y_s3,
     output hrx_side_t ffe_mlse_side_s3,
     output hrx_tap_t [HRX_FFE_TAPS-1:0] ffe_csr_taps
@@ -112,6 +115,9 @@ module hrx_ffe
   /* verilator lint_on UNUSEDSIGNAL */
   logic bank_cfg_load;
   logic bank_reload;
+  logic bank_reload_any;
+  taps_t bank_start;
+  bank_cfg_t bank_cfg_next;
 
   assign bank_cfg_incoming = '{
           mode: csr_lane_cfg.lane.mode,
@@ -136,10 +142,16 @@ module hrx_ffe
       bank_cfg_local.main_pos != bank_cfg_incoming.main_pos ||
       !csr_lane_cfg.adapt.ffe_en || bank_cfg_local.tap != bank_cfg_incoming.tap);
 
-  assign bank_active_en = bank_reload | bank_pending;
-  assign bank_staged_en = bank_reload | adapt_ffe_swap;
-  assign bank_active_next = bank_reload ? bank_cfg_incoming.tap : bank_staged;
-  assign bank_staged_next = bank_reload ? bank_cfg_incoming.tap : adapt_ffe_bank;
+  // The sequencer's reload takes the start taps of the block at s1, which
+  // are the incoming ones when that block opens an epoch.
+  assign bank_cfg_next = bank_cfg_load ? bank_cfg_incoming : bank_cfg_local;
+  assign bank_reload_any = bank_reload | seq_lane_reload;
+  assign bank_start = bank_cfg_next.tap;
+
+  assign bank_active_en = bank_reload_any | bank_pending;
+  assign bank_staged_en = bank_reload_any | adapt_ffe_swap;
+  assign bank_active_next = bank_reload_any ? bank_start : bank_staged;
+  assign bank_staged_next = bank_reload_any ? bank_start : adapt_ffe_bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,7 +173,7 @@ module hrx_ffe
     if (!rst_n) begin
       bank_pending <= 1'b0;
     end else begin
-      bank_pending <= adapt_ffe_swap & ~bank_reload;
+      bank_pending <= adapt_ffe_swap & ~bank_reload_any;
     end
   end
 
@@ -173,7 +185,6 @@ module hrx_ffe
   // HRX_LANE_LAT cycles after a commit, so that is the block's own bank.
   ffe_ctl_t ctl_local_next;
   taps_t bank_active_hold;
-  bank_cfg_t bank_cfg_next;
   logic bank_reload_next;
   taps_t taps_open_next;
   taps_t taps_same_next;
@@ -183,7 +194,6 @@ module hrx_ffe
 
   assign ctl_local_next = ctl_load ? csr_ctl : ctl_local;
   assign bank_active_hold = bank_active_en ? bank_active_next : bank_active;
-  assign bank_cfg_next = bank_cfg_load ? bank_cfg_incoming : bank_cfg_local;
   assign bank_reload_next = bank_cfg_next.mode != bank_cfg_incoming.mode ||
       bank_cfg_next.main_pos != bank_cfg_incoming.main_pos ||
       !csr_lane_cfg.adapt.ffe_en || bank_cfg_next.tap != bank_cfg_incoming.tap;

@@ -18,7 +18,10 @@ module hrx_ffe_checker
     input hrx_tap_t main_tap_s1,
     input hrx_tap_t pre1_tap_s1,
     input logic ctl_load,
-    input logic bank_pending
+    input logic bank_pending,
+    input logic seq_lane_reload,
+    input hrx_tap_t [HRX_FFE_TAPS-1:0] bank_staged,
+    input hrx_tap_t [HRX_FFE_TAPS-1:0] bank_start
 );
 
   localparam int History = HRX_FFE_TAPS - 1;
@@ -126,12 +129,29 @@ module hrx_ffe_checker
   assert property (@(posedge clk) disable iff (!rst_n) settled != 0 && bank_active != $past(
       bank_active
   ) |-> $past(
-      ctl_load || bank_pending
+      ctl_load || bank_pending || seq_lane_reload
   ));
 
   swap_lands_next_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      adapt_ffe_swap && !ctl_load |=> bank_pending);
+      adapt_ffe_swap && !ctl_load && !seq_lane_reload |=> bank_pending);
+
+  // The sequencer's reload loads both copies with the start taps of the
+  // block at s1 and drops any swap, so the next block runs on them
+  hrx_tap_t [HRX_FFE_TAPS-1:0] bank_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_start_q <= '0;
+    end else begin
+      bank_start_q <= bank_start;
+    end
+  end
+
+  sequencer_reload_loads_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_lane_reload |=>
+      bank_active == bank_start_q && bank_staged == bank_start_q && !bank_pending);
 
   // Sideband moves with the block
   side_passes :
@@ -180,5 +200,8 @@ bind hrx_ffe hrx_ffe_checker #(
     .main_tap_s1(ctl_load ? csr_ctl.main_tap : ctl_local.main_tap),
     .pre1_tap_s1(ctl_load ? csr_ctl.pre1_tap : ctl_local.pre1_tap),
     .ctl_load(ctl_load),
-    .bank_pending(bank_pending)
+    .bank_pending(bank_pending),
+    .seq_lane_reload(seq_lane_reload),
+    .bank_staged(bank_staged),
+    .bank_start(bank_start)
 );

@@ -8,7 +8,8 @@
 // levels or at the outer midpoint), so every block at s3 picks its own form.
 // The error of one symbol and the sign sum of one branch are modules of their
 // own, so synthesis maps each once and links the slices and the 17 trees as
-// blocks.
+// blocks. A commit that asks for it and the sequencer's reload put the
+// integrators back on the targets of the registers.
 module hrx_lvl
   import hrx_pkg::*;
 #(
@@ -22,6 +23,7 @@ module hrx_lvl
     input  hrx_cfg_t                                    csr_lane_cfg,
     input  hrx_seq_ctrl_t                               seq_lane_ctrl,
     input  logic                                        lf_lvl_sparse,
+    input  logic                                        seq_lane_reload,
     output hrx_lvl_forms_t                              lvl_mlse_tbl,
     output hrx_lvl_tbl_t                                lvl_csr_tbl,
     output logic           [        7:0]                lvl_seq_errors_s5,
@@ -346,7 +348,7 @@ module hrx_lvl
   end
 
   assign lvl_update = lvl_update_s6;
-  assign lvl_reload = lvl_reload_s5;
+  assign lvl_reload = lvl_reload_s5 || seq_lane_reload;
 
   // The reload takes the targets of the first block of the new epoch, which
   // is at s5 and therefore in the copy. It replaces the update of the last

@@ -23,7 +23,8 @@ module hrx_lvl_checker
     input logic           [ HYPOTHESES-1:0][    SUM_W-1:0] lvl_row_step_s6,
     input logic           [HRX_TARGETS-1:0][    SUM_W-1:0] lvl_branch_step_s6,
     input logic                                            lvl_update,
-    input logic                                            lvl_reload
+    input logic                                            lvl_reload,
+    input logic                                            seq_lane_reload
 );
 
   localparam int LEVEL_THRESHOLDS = HRX_THRESHOLDS / HYPOTHESES;
@@ -162,6 +163,12 @@ module hrx_lvl_checker
   lvl_reload_value :
   assert property (@(posedge clk) disable iff (!rst_n) lvl_reload |=> lvl_integrator == reload_q);
 
+  // The sequencer's reload puts every target back on the registers of the
+  // block at s5, whatever update was due on the same edge
+  lvl_sequencer_reload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_lane_reload |=> lvl_integrator == reload_q);
+
   lvl_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       lvl_mlse_tbl
@@ -201,5 +208,6 @@ bind hrx_lvl hrx_lvl_checker #(
     .lvl_row_step_s6(lvl_row_step_s6),
     .lvl_branch_step_s6(lvl_branch_step_s6),
     .lvl_update(lvl_update),
-    .lvl_reload(lvl_reload)
+    .lvl_reload(lvl_reload),
+    .seq_lane_reload(seq_lane_reload)
 );

@@ -2,7 +2,9 @@
 // We debounce signal detect, walk the clock recovery and the adaptation
 // through a fixed climb to lock, and then watch the error rate in windows.
 // One acquisition watchdog bounds every climb however often signal detect
-// comes and goes, and the locked state hosts the eye scan.
+// comes and goes, and the locked state hosts the eye scan. A climb after a
+// loss of lock, a loss of signal or a timeout asks the adaptation units to
+// reload their state from the registers for as long as it stays in FREQ.
 module hrx_seq
   import hrx_pkg::*;
 (
@@ -19,6 +21,7 @@ module hrx_seq
     input logic lvl_seq_valid_s5,
     input logic lf_seq_eye_hold_s7,
     output hrx_seq_ctrl_t seq_lane_ctrl,
+    output logic seq_lane_reload,
     output hrx_seq_status_t seq_csr_status
 );
 
@@ -266,6 +269,10 @@ module hrx_seq
   logic timeout_entry;
   logic eye_done_entry;
 
+  // Reload after a fall
+  logic fall_reload_q;
+  logic fall_reload_next;
+
   assign climbing = state_q inside {HRX_SEQ_FREQ, HRX_SEQ_PHASE, HRX_SEQ_ADAPT_LVL,
                                     HRX_SEQ_ADAPT_FFE, HRX_SEQ_ADAPT_TGT, HRX_SEQ_DETECT};
   assign locked = state_q inside {HRX_SEQ_LOCKED, HRX_SEQ_EYE};
@@ -508,6 +515,16 @@ module hrx_seq
     end
   end
 
+  // A fall marks the next climb, which reloads until it leaves FREQ
+  always_comb begin
+    fall_reload_next = fall_reload_q;
+    if (lol_entry || los_entry || timeout_entry) begin
+      fall_reload_next = 1'b1;
+    end else if (state_change && state_next == HRX_SEQ_PHASE) begin
+      fall_reload_next = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= HRX_SEQ_RESET;
@@ -523,6 +540,7 @@ module hrx_seq
       eye_burst_q <= 1'b0;
       eye_count_q <= '0;
       eye_dwell_q <= '0;
+      fall_reload_q <= 1'b0;
     end else begin
       state_q <= state_next;
       state_count_q <= state_count_next;
@@ -537,6 +555,7 @@ module hrx_seq
       eye_burst_q <= eye_burst_next;
       eye_count_q <= eye_count_next;
       eye_dwell_q <= eye_dwell_next;
+      fall_reload_q <= fall_reload_next;
     end
   end
 
@@ -552,9 +571,11 @@ module hrx_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_lane_ctrl  <= ctrl_decode(HRX_SEQ_RESET, 1'b0);
+      seq_lane_reload <= 1'b0;
       seq_csr_status <= '0;
     end else begin
       seq_lane_ctrl <= ctrl_next;
+      seq_lane_reload <= fall_reload_next && state_next == HRX_SEQ_FREQ;
       seq_csr_status.lock <= ctrl_next.lock;
       seq_csr_status.sigdet <= sigdet_present;
       seq_csr_status.timeout <= timeout_entry || (seq_csr_status.timeout && !lock_entry);

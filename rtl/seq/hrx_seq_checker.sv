@@ -10,6 +10,7 @@ module hrx_seq_checker
     input logic rst_n,
     input hrx_seq_state_e state_q,
     input hrx_seq_ctrl_t seq_lane_ctrl,
+    input logic seq_lane_reload,
     input hrx_seq_status_t seq_csr_status,
     input hrx_cfg_seq_t cfg_seq,
     input logic [DWELL_W-1:0] cfg_dwell,
@@ -366,6 +367,37 @@ module hrx_seq_checker
     seq_lane_ctrl.ffe_coarse |->
       seq_lane_ctrl.ffe_adapt && state_q inside {HRX_SEQ_ADAPT_FFE, HRX_SEQ_ADAPT_TGT});
 
+  // Reload: in every FREQ cycle of a climb that follows a loss of lock, a
+  // loss of signal or a timeout, seen from the events, and never elsewhere
+  logic fall_seen_q;
+  logic fall_mark;
+
+  assign fall_mark = fall_seen_q || seq_csr_status.lol_event || seq_csr_status.los_event ||
+      seq_csr_status.timeout_event;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fall_seen_q <= 1'b0;
+    end else begin
+      fall_seen_q <= fall_mark && state_q != HRX_SEQ_PHASE;
+    end
+  end
+
+  a_reload_after_fall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_lane_reload == (state_q == HRX_SEQ_FREQ && fall_mark));
+
+  a_reload_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_lane_reload |-> !seq_lane_ctrl.tiadc_adapt && !seq_lane_ctrl.lvl_adapt &&
+    !seq_lane_ctrl.ffe_adapt && !seq_lane_ctrl.tgt_adapt && !seq_lane_ctrl.lock);
+
+  // A climb after a fall leaves FREQ with the reload done on the edge before
+  a_reload_before_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == HRX_SEQ_PHASE && state_seen_q == HRX_SEQ_FREQ && fall_seen_q |->
+    $past(seq_lane_reload));
+
   // Loss of lock seen since the last lock
   logic lol_seen_q;
 
@@ -400,6 +432,7 @@ bind hrx_seq hrx_seq_checker u_checker (
     .rst_n(rst_n),
     .state_q(state_q),
     .seq_lane_ctrl(seq_lane_ctrl),
+    .seq_lane_reload(seq_lane_reload),
     .seq_csr_status(seq_csr_status),
     .cfg_seq(cfg_q.seq),
     .cfg_dwell(cfg_q.dwell),

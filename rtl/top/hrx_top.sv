@@ -87,6 +87,7 @@ module hrx_top
   hrx_lvl_tbl_t lvl_csr_tbl;
   hrx_trim_t [ADC_SLICES-1:0] tiadc_csr_trim;
   hrx_seq_ctrl_t seq_lane_ctrl;
+  logic seq_lane_reload;
 
   // Datapath
   hrx_side_t top_tiadc_side_s0;
@@ -172,6 +173,7 @@ module hrx_top
       .lvl_seq_valid_s5(lvl_seq_valid_s5),
       .lf_seq_eye_hold_s7(lf_seq_eye_hold_s7),
       .seq_lane_ctrl(seq_lane_ctrl),
+      .seq_lane_reload(seq_lane_reload),
       .seq_csr_status(seq_csr_status)
   );
 
@@ -203,6 +205,7 @@ module hrx_top
       .csr_lane_cfg(csr_lane_cfg),
       .adapt_ffe_bank(adapt_ffe_bank),
       .adapt_ffe_swap(adapt_ffe_swap),
+      .seq_lane_reload(seq_lane_reload),
       .ffe_mlse_y_s3(ffe_mlse_y_s3),
       .ffe_mlse_side_s3(ffe_mlse_side_s3),
       .ffe_csr_taps(ffe_csr_taps)
@@ -239,6 +242,7 @@ module hrx_top
       .csr_lane_cfg(csr_lane_cfg),
       .seq_lane_ctrl(seq_lane_ctrl),
       .lf_lvl_sparse(lf_lvl_sparse),
+      .seq_lane_reload(seq_lane_reload),
       .lvl_mlse_tbl(lvl_mlse_tbl),
       .lvl_csr_tbl(lvl_csr_tbl),
       .lvl_seq_errors_s5(lvl_seq_errors_s5),
@@ -283,6 +287,7 @@ module hrx_top
       .csr_lane_cfg(csr_lane_cfg),
       .seq_lane_ctrl(seq_lane_ctrl),
       .lf_lvl_sparse(lf_lvl_sparse),
+      .seq_lane_reload(seq_lane_reload),
       .adapt_ffe_bank(adapt_ffe_bank),
       .adapt_ffe_swap(adapt_ffe_swap)
   );

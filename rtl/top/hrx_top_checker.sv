@@ -10,7 +10,11 @@ module hrx_top_checker
     input hrx_seq_ctrl_t seq_lane_ctrl,
     input hrx_seq_state_e seq_state,
     input logic seq_cfg_epoch,
-    input logic lf_cfg_epoch
+    input logic lf_cfg_epoch,
+    input logic ffe_bank_reload,
+    input logic adapt_bank_reload,
+    input hrx_tap_t [HRX_FFE_TAPS-1:0] ffe_bank_active,
+    input hrx_tap_t [HRX_FFE_TAPS-1:0] adapt_ffe_bank
 );
 
   // The first burst of a scan runs on the bank the sequencer holds, in the
@@ -31,6 +35,17 @@ module hrx_top_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_lane_ctrl.eye_active && !scan_burst_seen_q |-> lf_cfg_epoch == seq_cfg_epoch)
   else $error("top: first eye-scan burst before hrx_lf holds the bank");
+
+  // One bank: the FFE and hrx_adapt reload on the same edges, commits and
+  // the sequencer's reload alike, and agree on every tap afterwards
+  a_reload_together :
+  assert property (@(posedge clk) disable iff (!rst_n) ffe_bank_reload == adapt_bank_reload)
+  else $error("top: the FFE bank and the adaptation integrators reload apart");
+
+  a_reload_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ffe_bank_reload |=> ffe_bank_active == adapt_ffe_bank)
+  else $error("top: the FFE bank and the adaptation integrators differ after a reload");
 
   // Locked data out of a settled bank, whose mode and detector are the active ones
   logic settled;
@@ -89,5 +104,9 @@ bind hrx_top hrx_top_checker u_checker (
     .seq_lane_ctrl(seq_lane_ctrl),
     .seq_state(seq_csr_status.seq_state),
     .seq_cfg_epoch(u_seq.cfg_epoch),
-    .lf_cfg_epoch(u_lf.cfg_epoch_s5)
+    .lf_cfg_epoch(u_lf.cfg_epoch_s5),
+    .ffe_bank_reload(u_ffe.bank_reload_any),
+    .adapt_bank_reload(u_adapt.cfg_reload),
+    .ffe_bank_active(u_ffe.bank_active),
+    .adapt_ffe_bank(adapt_ffe_bank)
 );

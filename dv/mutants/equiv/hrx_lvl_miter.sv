@@ -11,7 +11,8 @@ module hrx_lvl_miter
     input hrx_y_t [SYMBOLS-1:0] mlse_lvl_y_s4,
     input hrx_cfg_t csr_lane_cfg,
     input hrx_seq_ctrl_t seq_lane_ctrl,
-    input logic lf_lvl_sparse
+    input logic lf_lvl_sparse,
+    input logic seq_lane_reload
 );
 
   hrx_lvl_forms_t original_tbl;
@@ -36,6 +37,7 @@ module hrx_lvl_miter
       .csr_lane_cfg(csr_lane_cfg),
       .seq_lane_ctrl(seq_lane_ctrl),
       .lf_lvl_sparse(lf_lvl_sparse),
+      .seq_lane_reload(seq_lane_reload),
       .lvl_mlse_tbl(original_tbl),
       .lvl_csr_tbl(original_csr_tbl),
       .lvl_seq_errors_s5(original_errors),
@@ -54,6 +56,7 @@ module hrx_lvl_miter
       .csr_lane_cfg(csr_lane_cfg),
       .seq_lane_ctrl(seq_lane_ctrl),
       .lf_lvl_sparse(lf_lvl_sparse),
+      .seq_lane_reload(seq_lane_reload),
       .lvl_mlse_tbl(mutant_tbl),
       .lvl_csr_tbl(mutant_csr_tbl),
       .lvl_seq_errors_s5(mutant_errors),

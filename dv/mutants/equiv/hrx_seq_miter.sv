@@ -15,6 +15,8 @@ module hrx_seq_miter
 
   hrx_seq_ctrl_t   original_ctrl;
   hrx_seq_ctrl_t   mutant_ctrl;
+  logic            original_reload;
+  logic            mutant_reload;
   hrx_seq_status_t original_status;
   hrx_seq_status_t mutant_status;
 
@@ -29,6 +31,7 @@ module hrx_seq_miter
       .lvl_seq_valid_s5(lvl_seq_valid_s5),
       .lf_seq_eye_hold_s7(lf_seq_eye_hold_s7),
       .seq_lane_ctrl(original_ctrl),
+      .seq_lane_reload(original_reload),
       .seq_csr_status(original_status)
   );
 
@@ -43,6 +46,7 @@ module hrx_seq_miter
       .lvl_seq_valid_s5(lvl_seq_valid_s5),
       .lf_seq_eye_hold_s7(lf_seq_eye_hold_s7),
       .seq_lane_ctrl(mutant_ctrl),
+      .seq_lane_reload(mutant_reload),
       .seq_csr_status(mutant_status)
   );
 
@@ -63,6 +67,7 @@ module hrx_seq_miter
   always_comb begin
     if (!first_cycle) begin
       assert (original_ctrl == mutant_ctrl);
+      assert (original_reload == mutant_reload);
       assert (original_status == mutant_status);
     end
   end
@@ -84,6 +89,7 @@ module hrx_seq_miter
       u_original.watchdog_run_q == u_mutant.watchdog_run_q &&
       u_original.watchdog_count_q == u_mutant.watchdog_count_q &&
       u_original.eye_pending_q == u_mutant.eye_pending_q &&
+      u_original.fall_reload_q == u_mutant.fall_reload_q &&
       u_original.copy_age_q == u_mutant.copy_age_q;
 
   assign monitor_equal = u_original.window_count_q == u_mutant.window_count_q &&

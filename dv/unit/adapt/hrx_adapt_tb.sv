@@ -23,6 +23,7 @@ module hrx_adapt_tb
     COL_LANE_CFG,
     COL_SEQ_CTRL,
     COL_SPARSE,
+    COL_RELOAD,
     COL_BANK,
     COL_SWAP,
     COL_COUNT
@@ -38,6 +39,7 @@ module hrx_adapt_tb
       "csr_lane_cfg",
       "seq_lane_ctrl",
       "lf_lvl_sparse",
+      "seq_lane_reload",
       "adapt_ffe_bank",
       "adapt_ffe_swap"
   };
@@ -51,6 +53,7 @@ module hrx_adapt_tb
   hrx_cfg_t csr_lane_cfg;
   hrx_seq_ctrl_t seq_lane_ctrl;
   logic lf_lvl_sparse;
+  logic seq_lane_reload;
   hrx_tap_t [HRX_FFE_TAPS-1:0] adapt_ffe_bank;
   logic adapt_ffe_swap;
 
@@ -66,6 +69,7 @@ module hrx_adapt_tb
       .csr_lane_cfg(csr_lane_cfg),
       .seq_lane_ctrl(seq_lane_ctrl),
       .lf_lvl_sparse(lf_lvl_sparse),
+      .seq_lane_reload(seq_lane_reload),
       .adapt_ffe_bank(adapt_ffe_bank),
       .adapt_ffe_swap(adapt_ffe_swap)
   );
@@ -87,6 +91,7 @@ module hrx_adapt_tb
       COL_LANE_CFG: csr_lane_cfg = value[$bits(hrx_cfg_t)-1:0];
       COL_SEQ_CTRL: seq_lane_ctrl = value[$bits(hrx_seq_ctrl_t)-1:0];
       COL_SPARSE: lf_lvl_sparse = value[0];
+      COL_RELOAD: seq_lane_reload = value[0];
       default: ;
     endcase
   endtask
@@ -99,6 +104,7 @@ module hrx_adapt_tb
     csr_lane_cfg = HRX_CFG_DEFAULT;
     seq_lane_ctrl = '0;
     lf_lvl_sparse = 1'b0;
+    seq_lane_reload = 1'b0;
   endtask
 
   function automatic int column_of(input string name);
@@ -153,6 +159,7 @@ module hrx_adapt_tb
         $bits(lvl_adapt_err_s5),
         $bits(hrx_cfg_t),
         $bits(hrx_seq_ctrl_t),
+        1,
         1,
         $bits(adapt_ffe_bank),
         1

@@ -21,6 +21,7 @@ module hrx_adapt_engine_tb
   hrx_cfg_t csr_lane_cfg;
   hrx_seq_ctrl_t seq_lane_ctrl;
   logic lf_lvl_sparse;
+  logic seq_lane_reload;
   hrx_tap_t [TAPS-1:0] adapt_ffe_bank;
   logic adapt_ffe_swap;
 
@@ -36,6 +37,7 @@ module hrx_adapt_engine_tb
       .csr_lane_cfg(csr_lane_cfg),
       .seq_lane_ctrl(seq_lane_ctrl),
       .lf_lvl_sparse(lf_lvl_sparse),
+      .seq_lane_reload(seq_lane_reload),
       .adapt_ffe_bank(adapt_ffe_bank),
       .adapt_ffe_swap(adapt_ffe_swap)
   );
@@ -62,6 +64,8 @@ module hrx_adapt_engine_tb
   int rail_hits = 0;
   int swaps_before;
   int tap_reload_swaps = 0;
+  int sequencer_reloads = 0;
+  int sequencer_reload_loads = 0;
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -153,10 +157,13 @@ module hrx_adapt_engine_tb
     for (int k = 0; k < SYMBOLS; k++) stream[HISTORY+k] = int'(tiadc_ffe_sample_s1[k]);
 
     load = tiadc_ffe_side_s1.epoch != copy_epoch;
-    reload = load && (hrx_cfg_restarts(copy, csr_lane_cfg) || !csr_lane_cfg.adapt.ffe_en ||
-                      start_differs(copy, csr_lane_cfg));
+    reload = seq_lane_reload ||
+        (load && (hrx_cfg_restarts(copy, csr_lane_cfg) || !csr_lane_cfg.adapt.ffe_en ||
+                  start_differs(copy, csr_lane_cfg)));
     hold = !seq_lane_ctrl.ffe_adapt || seq_lane_ctrl.eye_active || lf_lvl_sparse ||
-        !copy.adapt.ffe_en;
+        !copy.adapt.ffe_en || seq_lane_reload;
+    if (seq_lane_reload) sequencer_reloads++;
+    if (seq_lane_reload && load) sequencer_reload_loads++;
 
     if (swap && reload && copy.ffe.tap != csr_lane_cfg.ffe.tap) tap_reload_swaps++;
 
@@ -184,10 +191,13 @@ module hrx_adapt_engine_tb
         updates++;
       end
     end
+    // The reload takes the start taps of the block's own bank
     if (reload) begin
+      hrx_cfg_t start_cfg;
+      start_cfg = load ? csr_lane_cfg : copy;
       for (int j = 0; j < TAPS; j++) begin
-        integ[j] = start_tap(csr_lane_cfg, j) <<< 16;
-        if (start_tap(csr_lane_cfg, j) != longint'(csr_lane_cfg.ffe.tap[j])) preset_reloads++;
+        integ[j] = start_tap(start_cfg, j) <<< 16;
+        if (start_tap(start_cfg, j) != longint'(start_cfg.ffe.tap[j])) preset_reloads++;
       end
       reloads++;
     end
@@ -226,6 +236,7 @@ module hrx_adapt_engine_tb
   int error_span;
   int levels_used;
   bit tap_at_round_end = 1'b0;
+  int reload_percent = 0;
 
   task automatic drive();
     for (int k = 0; k < SYMBOLS; k++) begin
@@ -240,6 +251,7 @@ module hrx_adapt_engine_tb
     seq_lane_ctrl.eye_active = $urandom_range(199) < hold_percent;
     seq_lane_ctrl.ffe_coarse = $urandom_range(1);
     lf_lvl_sparse = $urandom_range(999) < 5 * hold_percent;
+    seq_lane_reload = $urandom_range(999) < reload_percent;
     if ($urandom_range(999) < commit_percent) begin
       case ($urandom_range(
           9
@@ -285,6 +297,7 @@ module hrx_adapt_engine_tb
     lvl_adapt_err_s5 = '0;
     seq_lane_ctrl = '0;
     lf_lvl_sparse = 1'b0;
+    seq_lane_reload = 1'b0;
   endtask
 
   initial begin
@@ -343,6 +356,15 @@ module hrx_adapt_engine_tb
     hold_percent = 3;
     commit_percent = 20;
     run_section("holds_commits", 20000);
+
+    // Sequencer reloads in any phase, among them reloads in load cycles
+    // whose commit brings other start taps
+    reload_percent = 20;
+    commit_percent = 100;
+    run_section("sequencer_reloads", 8000);
+    reload_percent = 0;
+    check(sequencer_reloads > 50 && sequencer_reload_loads > 3, $sformatf(
+          "%0d sequencer reloads, %0d in load cycles", sequencer_reloads, sequencer_reload_loads));
 
     $display("swaps %0d, tap updates %0d, reloads %0d (%0d preset taps), rail hits %0d", swaps,
              updates, reloads, preset_reloads, rail_hits);

@@ -16,6 +16,7 @@ module hrx_ffe_tb;
   hrx_cfg_t csr_lane_cfg;
   hrx_tap_t [HRX_FFE_TAPS-1:0] adapt_ffe_bank;
   logic adapt_ffe_swap;
+  logic seq_lane_reload;
   hrx_y_t [SYMBOLS-1:0] ffe_mlse_y_s3;
   hrx_side_t ffe_mlse_side_s3;
   hrx_tap_t [HRX_FFE_TAPS-1:0] ffe_csr_taps;
@@ -30,6 +31,7 @@ module hrx_ffe_tb;
       .csr_lane_cfg(csr_lane_cfg),
       .adapt_ffe_bank(adapt_ffe_bank),
       .adapt_ffe_swap(adapt_ffe_swap),
+      .seq_lane_reload(seq_lane_reload),
       .ffe_mlse_y_s3(ffe_mlse_y_s3),
       .ffe_mlse_side_s3(ffe_mlse_side_s3),
       .ffe_csr_taps(ffe_csr_taps)
@@ -54,6 +56,7 @@ module hrx_ffe_tb;
     csr_lane_cfg = HRX_CFG_DEFAULT;
     adapt_ffe_bank = '0;
     adapt_ffe_swap = 1'b0;
+    seq_lane_reload = 1'b0;
   endtask
 
   // Ports by column name
@@ -65,6 +68,7 @@ module hrx_ffe_tb;
         "csr_lane_cfg": return $bits(csr_lane_cfg);
         "adapt_ffe_bank": return $bits(adapt_ffe_bank);
         "adapt_ffe_swap": return $bits(adapt_ffe_swap);
+        "seq_lane_reload": return $bits(seq_lane_reload);
         "ffe_mlse_y_s3": return $bits(ffe_mlse_y_s3);
         "ffe_mlse_side_s3": return $bits(ffe_mlse_side_s3);
         "ffe_csr_taps": return $bits(ffe_csr_taps);
@@ -83,6 +87,7 @@ module hrx_ffe_tb;
         "csr_lane_cfg": csr_lane_cfg = value[$bits(csr_lane_cfg)-1:0];
         "adapt_ffe_bank": adapt_ffe_bank = value[$bits(adapt_ffe_bank)-1:0];
         "adapt_ffe_swap": adapt_ffe_swap = value[0];
+        "seq_lane_reload": seq_lane_reload = value[0];
         default: ;
       endcase
     endtask

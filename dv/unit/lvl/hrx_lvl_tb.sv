@@ -22,6 +22,7 @@ module hrx_lvl_tb
     COL_LANE_CFG,
     COL_SEQ_CTRL,
     COL_SPARSE,
+    COL_RELOAD,
     COL_TBL,
     COL_CSR_TBL,
     COL_ERRORS_S5,
@@ -39,6 +40,7 @@ module hrx_lvl_tb
       "csr_lane_cfg",
       "seq_lane_ctrl",
       "lf_lvl_sparse",
+      "seq_lane_reload",
       "lvl_mlse_tbl",
       "lvl_csr_tbl",
       "lvl_seq_errors_s5",
@@ -54,6 +56,7 @@ module hrx_lvl_tb
   hrx_cfg_t csr_lane_cfg;
   hrx_seq_ctrl_t seq_lane_ctrl;
   logic lf_lvl_sparse;
+  logic seq_lane_reload;
   hrx_lvl_forms_t lvl_mlse_tbl;
   hrx_lvl_tbl_t lvl_csr_tbl;
   logic [7:0] lvl_seq_errors_s5;
@@ -71,6 +74,7 @@ module hrx_lvl_tb
       .csr_lane_cfg(csr_lane_cfg),
       .seq_lane_ctrl(seq_lane_ctrl),
       .lf_lvl_sparse(lf_lvl_sparse),
+      .seq_lane_reload(seq_lane_reload),
       .lvl_mlse_tbl(lvl_mlse_tbl),
       .lvl_csr_tbl(lvl_csr_tbl),
       .lvl_seq_errors_s5(lvl_seq_errors_s5),
@@ -97,6 +101,7 @@ module hrx_lvl_tb
       COL_LANE_CFG: csr_lane_cfg = value[$bits(hrx_cfg_t)-1:0];
       COL_SEQ_CTRL: seq_lane_ctrl = value[$bits(hrx_seq_ctrl_t)-1:0];
       COL_SPARSE: lf_lvl_sparse = value[0];
+      COL_RELOAD: seq_lane_reload = value[0];
       default: ;
     endcase
   endtask
@@ -108,6 +113,7 @@ module hrx_lvl_tb
     csr_lane_cfg = HRX_CFG_DEFAULT;
     seq_lane_ctrl = '0;
     lf_lvl_sparse = 1'b0;
+    seq_lane_reload = 1'b0;
   endtask
 
   function automatic int column_of(input string name);
@@ -164,6 +170,7 @@ module hrx_lvl_tb
         $bits(mlse_lvl_y_s4),
         $bits(hrx_cfg_t),
         $bits(hrx_seq_ctrl_t),
+        1,
         1,
         $bits(hrx_lvl_forms_t),
         $bits(hrx_lvl_tbl_t),

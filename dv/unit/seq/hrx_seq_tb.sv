@@ -17,6 +17,7 @@ module hrx_seq_tb;
   logic lvl_seq_valid_s5;
   logic lf_seq_eye_hold_s7;
   hrx_seq_ctrl_t seq_lane_ctrl;
+  logic seq_lane_reload;
   hrx_seq_status_t seq_csr_status;
 
   hrx_seq dut (
@@ -30,10 +31,15 @@ module hrx_seq_tb;
       .lvl_seq_valid_s5(lvl_seq_valid_s5),
       .lf_seq_eye_hold_s7(lf_seq_eye_hold_s7),
       .seq_lane_ctrl(seq_lane_ctrl),
+      .seq_lane_reload(seq_lane_reload),
       .seq_csr_status(seq_csr_status)
   );
 
   int cycle;
+
+  // A loss of lock, a loss of signal or a timeout seen by expect_cycle marks
+  // the climb that follows, which must reload in FREQ until PHASE
+  bit fall_climb;
 
   task automatic check(input logic ok, input string what);
     if (ok) begin
@@ -62,6 +68,7 @@ module hrx_seq_tb;
     lvl_seq_valid_s5 = 1'b0;
     lf_seq_eye_hold_s7 = 1'b0;
     cycle = 0;
+    fall_climb = 1'b0;
   endtask
 
   // Model vectors, ports by column name
@@ -76,13 +83,14 @@ module hrx_seq_tb;
         "lvl_seq_valid_s5": return 1;
         "lf_seq_eye_hold_s7": return 1;
         "seq_lane_ctrl": return $bits(hrx_seq_ctrl_t);
+        "seq_lane_reload": return 1;
         "seq_csr_status": return $bits(hrx_seq_status_t);
         default: return -1;
       endcase
     endfunction
 
     virtual function bit port_is_output(input string name);
-      return name == "seq_lane_ctrl" || name == "seq_csr_status";
+      return name == "seq_lane_ctrl" || name == "seq_lane_reload" || name == "seq_csr_status";
     endfunction
 
     virtual task drive_port(input string name, input hrx_replay_word_t value);
@@ -101,6 +109,7 @@ module hrx_seq_tb;
     virtual function hrx_replay_word_t sample_port(input string name);
       case (name)
         "seq_lane_ctrl": return hrx_replay_word_t'(seq_lane_ctrl);
+        "seq_lane_reload": return hrx_replay_word_t'(seq_lane_reload);
         "seq_csr_status": return hrx_replay_word_t'(seq_csr_status);
         default: return '0;
       endcase
@@ -177,6 +186,11 @@ module hrx_seq_tb;
     check(seq_csr_status.lock == row.lock && seq_csr_status.eye_active == row.eye_active,
           "status lock or eye_active");
     check(seen_events == events, $sformatf("events %b expected %b", seen_events, events));
+    if ((events & (EV_LOL | EV_LOS | EV_TIMEOUT)) != EV_NONE) fall_climb = 1'b1;
+    if (state == HRX_SEQ_PHASE) fall_climb = 1'b0;
+    check(seq_lane_reload == (state == HRX_SEQ_FREQ && fall_climb), $sformatf(
+          "reload %b in %s after %s", seq_lane_reload, state.name(), fall_climb ? "a fall" :
+          "no fall"));
   endtask
 
   // Check n cycles of one state, with events only in the first
@@ -513,6 +527,7 @@ module hrx_seq_tb;
     int locks;
     int timeouts;
     int scans;
+    int reloads;
     int hold_left;
     test_name = "random";
     reset_dut();
@@ -522,6 +537,7 @@ module hrx_seq_tb;
     locks = 0;
     timeouts = 0;
     scans = 0;
+    reloads = 0;
     hold_left = 0;
     for (int i = 0; i < RANDOM_CYCLES; i++) begin
       // The hold follows each burst for up to 30 cycles, as hrx_lf's would
@@ -556,12 +572,14 @@ module hrx_seq_tb;
       if (seq_csr_status.lock_event) locks++;
       if (seq_csr_status.timeout_event) timeouts++;
       if (seq_csr_status.eye_done_event) scans++;
+      if (seq_lane_reload) reloads++;
       check(!$isunknown(seq_lane_ctrl) && !$isunknown(seq_csr_status), "outputs known");
       next_cycle();
     end
-    $display("random: %0d commits, %0d locks, %0d timeouts, %0d scans", commits, locks, timeouts,
-             scans);
-    check(locks > 10 && timeouts > 10 && scans > 2, "random run reaches lock, timeout and scans");
+    $display("random: %0d commits, %0d locks, %0d timeouts, %0d scans, %0d reload cycles", commits,
+             locks, timeouts, scans, reloads);
+    check(locks > 10 && timeouts > 10 && scans > 2 && reloads > 10,
+          "random run reaches lock, timeout, scans and reloads");
   endtask
 
   initial begin
