@@ -138,13 +138,14 @@ class Adapt:
         block = [pkg.signed(v, pkg.ADC_W) for v in inp["tiadc_ffe_sample_s1"]]
         phase = self.phase
 
-        start = pkg.ffe_start_taps(live_cfg)
         load = side["epoch"] != self.cfg_epoch
-        reload = load and (pkg.cfg_restarts(cfg, live_cfg)
-                           or not live_cfg["adapt"]["ffe_en"]
-                           or start != pkg.ffe_start_taps(cfg))
+        start = pkg.ffe_start_taps(live_cfg if load else cfg)
+        sequencer = inp.get("seq_lane_reload", 0)
+        reload = sequencer or (load and (pkg.cfg_restarts(cfg, live_cfg)
+                                         or not live_cfg["adapt"]["ffe_en"]
+                                         or start != pkg.ffe_start_taps(cfg)))
         hold = (not ctrl["ffe_adapt"] or ctrl["eye_active"] or inp["lf_lvl_sparse"]
-                or not cfg["adapt"]["ffe_en"])
+                or not cfg["adapt"]["ffe_en"] or sequencer)
 
         # Round inputs at phases 0, 3 and 4
         if phase == 0:

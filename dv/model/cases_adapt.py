@@ -22,7 +22,7 @@ def ports(symbols):
               ("mlse_pd_dec_s4", pkg.Array(pkg.DEC, symbols)),
               ("lvl_adapt_err_s5", pkg.Array(pkg.ERR_W, symbols)),
               ("csr_lane_cfg", pkg.CFG), ("seq_lane_ctrl", pkg.SEQ_CTRL),
-              ("lf_lvl_sparse", 1)]
+              ("lf_lvl_sparse", 1), ("seq_lane_reload", 1)]
     outputs = [("adapt_ffe_bank", pkg.Array(pkg.TAP_W, pkg.FFE_TAPS)),
                ("adapt_ffe_swap", 1)]
     return inputs, outputs
@@ -46,11 +46,12 @@ class Loop:
         self.lvl = Lvl(symbols)
         self.adapt = Adapt(symbols)
 
-    def step(self, samples, side, cfg, ctrl, sparse):
+    def step(self, samples, side, cfg, ctrl, sparse, reload=0):
         engine = self.adapt.outputs()
         f = self.ffe.step(dict(tiadc_ffe_sample_s1=samples, tiadc_ffe_side_s1=side,
                                csr_lane_cfg=cfg, adapt_ffe_bank=engine["adapt_ffe_bank"],
-                               adapt_ffe_swap=engine["adapt_ffe_swap"]))
+                               adapt_ffe_swap=engine["adapt_ffe_swap"],
+                               seq_lane_reload=reload))
         d = self.det.step(dict(test_mode=0, ffe_mlse_y_s3=f["ffe_mlse_y_s3"],
                                ffe_mlse_side_s3=f["ffe_mlse_side_s3"], csr_lane_cfg=cfg,
                                lvl_mlse_tbl=self.lvl.table, seq_lane_ctrl=ctrl))
@@ -58,16 +59,18 @@ class Loop:
         decisions = d["mlse_pd_dec_s4"] or zero_dec
         v = self.lvl.step(dict(mlse_pd_side_s4=d["mlse_pd_side_s4"], mlse_pd_dec_s4=decisions,
                                mlse_lvl_y_s4=d["mlse_lvl_y_s4"] or [0] * self.symbols,
-                               csr_lane_cfg=cfg, seq_lane_ctrl=ctrl, lf_lvl_sparse=sparse))
+                               csr_lane_cfg=cfg, seq_lane_ctrl=ctrl, lf_lvl_sparse=sparse,
+                               seq_lane_reload=reload))
         inp = dict(tiadc_ffe_sample_s1=samples, tiadc_ffe_side_s1=side,
                    mlse_pd_dec_s4=decisions, lvl_adapt_err_s5=v["lvl_adapt_err_s5"],
-                   csr_lane_cfg=cfg, seq_lane_ctrl=ctrl, lf_lvl_sparse=sparse)
+                   csr_lane_cfg=cfg, seq_lane_ctrl=ctrl, lf_lvl_sparse=sparse,
+                   seq_lane_reload=reload)
         self.adapt.step(inp)
         return inp
 
 
 def build(symbols, cycles, seed, samples, commits, ctrl, sparse=lambda t: 0, invalid=(),
-          base=None):
+          base=None, reload=lambda t: 0):
     schedule = stim.Schedule(commits, 1, base=base)
     sides = stim.sidebands(cycles, seed, invalid=invalid)
     loop = Loop(symbols)
@@ -76,7 +79,8 @@ def build(symbols, cycles, seed, samples, commits, ctrl, sparse=lambda t: 0, inv
         cfg, _, epoch = schedule.at(t)
         detect = schedule.at(t - 1)[0]["lane"]["detect"]
         side = dict(sides[t], epoch=epoch, detect=detect)
-        out.append(loop.step([int(v) for v in samples[t]], side, cfg, ctrl(t), sparse(t)))
+        out.append(loop.step([int(v) for v in samples[t]], side, cfg, ctrl(t), sparse(t),
+                             reload(t)))
     return out
 
 
@@ -152,6 +156,24 @@ def cases(symbols):
          478: dict(adapt=dict(ffe_en=1, mu_ffe=1), ffe=dict(main_pos=23, main_tap=60))},
         lambda t: pkg.seq_ctrl(lvl_adapt=1, ffe_adapt=1, ffe_coarse=int(t % 200 < 90)),
         base=hot)
+
+    # The sequencer's reload, as after a fall: a run of reload cycles with the
+    # adaptation held, then reloads into live rounds (phases 0, 12 and 31),
+    # in the load cycle of a commit that brings new taps and of one that
+    # keeps them, and the preset reloaded on the long channel
+    cycles = 620
+    _, samples, _ = stim.traffic("long", cycles, symbols, 27.0, 75)
+    fall = lambda t: pkg.seq_ctrl(lvl_adapt=int(not 200 <= t < 240), tgt_adapt=int(t >= 40),
+                                  ffe_adapt=int(t >= 40 and not 200 <= t < 250),
+                                  ffe_coarse=int(t < 150))
+    marks = set(range(205, 230)) | {288, 332, 383, 416, 481, 545}
+    result["seq_reload"] = build(
+        symbols, cycles, 75, samples,
+        {3: dict(adapt=dict(mu_ffe=6)),
+         415: dict(ffe=dict(tap=[0] * 5 + [-60, 14, -12] + [0] * 16)),
+         480: dict(lane=dict(lowconf_margin=6)),
+         544: dict(ffe=dict(tap=[0] * pkg.FFE_TAPS, main_tap=190))},
+        fall, base=base, reload=lambda t: int(t in marks))
     return result
 
 

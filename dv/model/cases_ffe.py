@@ -13,7 +13,7 @@ def ports(symbols):
     taps = pkg.Array(pkg.TAP_W, pkg.FFE_TAPS)
     inputs = [("tiadc_ffe_sample_s1", pkg.Array(pkg.ADC_W, symbols)),
               ("tiadc_ffe_side_s1", pkg.SIDE), ("csr_lane_cfg", pkg.CFG),
-              ("adapt_ffe_bank", taps), ("adapt_ffe_swap", 1)]
+              ("adapt_ffe_bank", taps), ("adapt_ffe_swap", 1), ("seq_lane_reload", 1)]
     outputs = [("ffe_mlse_y_s3", pkg.Array(pkg.Y_W, symbols)),
                ("ffe_mlse_side_s3", pkg.SIDE), ("ffe_csr_taps", taps)]
     return inputs, outputs
@@ -27,7 +27,7 @@ def channel_taps(ch, main):
 
 
 def build(symbols, cycles, seed, channel_name, commits, lag=2, swaps=(),
-          samples=None, invalid=(), detect_changes=None):
+          samples=None, invalid=(), detect_changes=None, reloads=()):
     rng = np.random.default_rng(seed)
     if samples is None:
         ch, samples, _ = stim.traffic(channel_name, cycles, symbols, 25.0, seed)
@@ -43,7 +43,8 @@ def build(symbols, cycles, seed, channel_name, commits, lag=2, swaps=(),
         bank = [int(v) for v in rng.integers(-40, 40, pkg.FFE_TAPS)] if swap else [0] * pkg.FFE_TAPS
         out.append(dict(tiadc_ffe_sample_s1=[int(v) for v in samples[t]],
                         tiadc_ffe_side_s1=side, csr_lane_cfg=cfg,
-                        adapt_ffe_bank=bank, adapt_ffe_swap=swap))
+                        adapt_ffe_bank=bank, adapt_ffe_swap=swap,
+                        seq_lane_reload=int(t in reloads)))
     return out
 
 
@@ -122,6 +123,25 @@ def cases(symbols):
          126: dict(ffe=dict(main_pos=23, main_tap=255)),
          138: dict(ffe=dict(main_pos=0, main_tap=255))},
         lag=2, swaps={8, 9, 20, 34, 35, 47, 60, 72, 73, 86, 100, 114, 115, 128, 140, 141})
+
+    # The sequencer's reload: single cycles and a run of them, swaps in and
+    # next to reload cycles, reloads in load cycles of commits that keep the
+    # bank (pre1, same taps) and of commits that reload it (new taps, a mode
+    # change), and the preset reloaded after swaps moved the bank
+    long_taps = channel_taps(long, 4)
+    moved = list(long_taps["tap"])
+    moved[11] -= 5
+    result["seq_reload"] = build(
+        symbols, 150, 27, "long",
+        {2: dict(ffe=long_taps),
+         30: dict(ffe=dict(pre1_tap=-7)),
+         50: dict(ffe=dict(tap=moved)),
+         70: dict(lane=dict(mode=pkg.MODE_PAM4_26G)),
+         90: dict(ffe=dict(tap=[0] * pkg.FFE_TAPS, main_tap=180)),
+         120: dict(ffe=dict(tap=list(moved)), lane=dict(lowconf_margin=5))},
+        lag=2,
+        swaps={10, 11, 12, 21, 22, 40, 51, 52, 60, 72, 95, 96, 101, 105, 106, 130, 140},
+        reloads={12, 15, 16, 17, 18, 22, 32, 52, 72, 100, 101, 102, 106, 122, 141})
     return result
 
 

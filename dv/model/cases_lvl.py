@@ -15,14 +15,14 @@ def ports(symbols):
               ("mlse_pd_dec_s4", pkg.Array(pkg.DEC, symbols)),
               ("mlse_lvl_y_s4", pkg.Array(pkg.Y_W, symbols)),
               ("csr_lane_cfg", pkg.CFG), ("seq_lane_ctrl", pkg.SEQ_CTRL),
-              ("lf_lvl_sparse", 1)]
+              ("lf_lvl_sparse", 1), ("seq_lane_reload", 1)]
     outputs = [("lvl_mlse_tbl", pkg.Array(pkg.LVL_TBL, 4)), ("lvl_csr_tbl", pkg.LVL_TBL),
                ("lvl_seq_errors_s5", 8), ("lvl_seq_valid_s5", 1),
                ("lvl_adapt_err_s5", pkg.Array(pkg.ERR_W, symbols))]
     return inputs, outputs
 
 
-def build(symbols, cycles, seed, y, commits, ctrl, sparse, invalid=()):
+def build(symbols, cycles, seed, y, commits, ctrl, sparse, invalid=(), reload=lambda t: 0):
     """Closed loop of the early DFE and hrx_lvl; returns hrx_lvl's stimulus."""
     schedule = stim.Schedule(commits, 1)
     sides = stim.sidebands(cycles, seed, invalid=invalid)
@@ -40,7 +40,8 @@ def build(symbols, cycles, seed, y, commits, ctrl, sparse, invalid=()):
         inp = dict(mlse_pd_side_s4=s4["mlse_pd_side_s4"],
                    mlse_pd_dec_s4=s4["mlse_pd_dec_s4"] or zero_dec,
                    mlse_lvl_y_s4=s4["mlse_lvl_y_s4"] or [0] * symbols,
-                   csr_lane_cfg=cfg, seq_lane_ctrl=ctrl(t), lf_lvl_sparse=sparse(t))
+                   csr_lane_cfg=cfg, seq_lane_ctrl=ctrl(t), lf_lvl_sparse=sparse(t),
+                   seq_lane_reload=reload(t))
         lvl.step(inp)
         out.append(inp)
     return out
@@ -100,6 +101,23 @@ def cases(symbols):
          170: dict(lane=dict(detect=pkg.DETECT_MLSE), adapt=dict(lvl_en=0))},
         lambda t: pkg.seq_ctrl(lvl_adapt=1, tgt_adapt=int(t >= 8)),
         lambda t: int(t in (110, 111)), invalid=[(64, 66)])
+
+    # The sequencer's reload while the targets adapt and while they hold,
+    # single cycles and a run, and reloads in the cycles where a commit that
+    # changes LVL_TARGET without reloading is at s4 and at s5
+    rng = np.random.default_rng(65)
+    y = cases_mlse.synthetic_y(rng, 180, symbols, main=32, post=8, noise=3.5)
+    moved = [pkg.TGT_LVL[i // 4] + 6 * (i % 4) - 9 for i in range(16)]
+    again = [pkg.TGT_LVL[i // 4] - 4 * (i % 4) + 5 for i in range(16)]
+    marks = {30, 31, 32, 33, 34, 35, 60, 61, 62, 90, 110, 111, 112, 140, 141, 170}
+    result["seq_reload"] = build(
+        symbols, 180, 65, y,
+        {2: dict(adapt=dict(mu_lvl=4, mu_tgt=5)),
+         58: dict(adapt=dict(target=moved)),
+         108: dict(adapt=dict(target=again), lane=dict(detect=pkg.DETECT_SLICER)),
+         138: dict(lane=dict(detect=pkg.DETECT_DFE1))},
+        lambda t: pkg.seq_ctrl(lvl_adapt=int(not 100 <= t < 130), tgt_adapt=int(t >= 8)),
+        lambda t: int(t == 75), invalid=[(150, 152)], reload=lambda t: int(t in marks))
     return result
 
 

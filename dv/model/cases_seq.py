@@ -16,7 +16,8 @@ def ports():
     inputs = [("sigdet_async", 1), ("adc_valid", 1), ("csr_lane_cfg", pkg.CFG),
               ("tiadc_seq_side_s1", pkg.SIDE), ("lvl_seq_errors_s5", 8),
               ("lvl_seq_valid_s5", 1), ("lf_seq_eye_hold_s7", 1)]
-    outputs = [("seq_lane_ctrl", pkg.SEQ_CTRL), ("seq_csr_status", pkg.SEQ_STATUS)]
+    outputs = [("seq_lane_ctrl", pkg.SEQ_CTRL), ("seq_lane_reload", 1),
+               ("seq_csr_status", pkg.SEQ_STATUS)]
     return inputs, outputs
 
 
@@ -149,6 +150,17 @@ def cases():
          114: dict(mon=dict(dwell=3)), 150: off, 152: scan(1, 1)},
         lambda t: 1, lambda t: 1, lambda t, rng: 0,
         hold=lambda t: int(t in hold_marks or 155 <= t < 160))
+
+    # Reloads after a loss of lock (with a restart in its FREQ), after a loss
+    # of signal in a climb and one while locked (with a restart in WAIT_SD),
+    # and none after reset or after a restart from LOCKED
+    result["fall_reload"] = build(
+        300, 89,
+        {0: SMALL, 61: dict(lane=dict(mode=pkg.MODE_PAM4_26G)),
+         170: dict(ffe=dict(main_pos=9)), 222: dict(lane=dict(mode=pkg.MODE_NRZ_26G))},
+        lambda t: 0 if 215 <= t < 220 else 1,
+        lambda t: 0 if t in (100, 101) else 1,
+        lambda t, rng: int(rng.integers(30, 80)) if 50 <= t < 70 else 0)
     return result
 
 

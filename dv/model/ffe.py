@@ -80,10 +80,17 @@ class Ffe:
         else:
             block_cfg = self.cfg
 
+        # The sequencer's reload loads the start taps of this block's bank on
+        # the edge that ends the cycle, and the block still runs on the old bank
         if reload:
             bank = list(start)
             self.active = list(start)
             self.staged = list(start)
+            self.pending = 0
+        elif inp.get("seq_lane_reload", 0):
+            bank = self.active
+            self.active = list(self.bank_cfg["tap"])
+            self.staged = list(self.bank_cfg["tap"])
             self.pending = 0
         else:
             bank = self.active

@@ -74,8 +74,9 @@ class Lvl:
         next_table = make_table(self.integ)
         next_view = form_of(copy_cfg["lane"]["detect"], copy_cfg["lane"]["mode"])
 
-        # Integrators: a reload marked on the s5 block, else the s6 update
-        if self.s5 is not None and self.s5["reload"]:
+        # Integrators: a reload marked on the s5 block or the sequencer's
+        # reload, both from the bank of the s5 block, else the s6 update
+        if (self.s5 is not None and self.s5["reload"]) or inp.get("seq_lane_reload", 0):
             next_integ = [pkg.signed(v, pkg.TGT_W) << INT_FRAC
                           for v in copy_cfg["adapt"]["target"]]
         elif self.s6 is not None:

@@ -65,6 +65,7 @@ class Seq:
         self.request = 0
         self.copy_age = COPY_LAG - 1
         self.timeout_flag = 0
+        self.fall = 0
         self.events = dict(lock_event=0, lol_event=0, los_event=0, timeout_event=0,
                            eye_done_event=0)
 
@@ -72,7 +73,9 @@ class Seq:
         ctrl = ctrl_of(self.state, self.burst)
         status = dict(lock=ctrl["lock"], sigdet=self.present_prev, timeout=self.timeout_flag,
                       eye_active=ctrl["eye_active"], seq_state=self.state, **self.events)
-        return dict(seq_lane_ctrl=ctrl, seq_csr_status=status)
+        # A climb after a fall reloads the adapted state in every FREQ cycle
+        reload = int(self.state == S["FREQ"] and self.fall)
+        return dict(seq_lane_ctrl=ctrl, seq_lane_reload=reload, seq_csr_status=status)
 
     def step(self, inp):
         outputs = self.outputs()
@@ -206,6 +209,10 @@ class Seq:
             lock_event=int(cause == "lock"), lol_event=int(cause == "lol"),
             los_event=int(cause == "los"), timeout_event=int(cause == "timeout"),
             eye_done_event=int(cause == "eye_done"))
+        if cause in ("lol", "los", "timeout"):
+            self.fall = 1
+        elif transition and nxt == S["PHASE"]:
+            self.fall = 0
         if cause == "timeout":
             self.timeout_flag = 1
         elif cause == "lock":
