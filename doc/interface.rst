@@ -364,6 +364,13 @@ Shadow write that completes on the edge of a load       Not part of that load. I
 Shadow write while a commit is in flight or held        Captured by the held commit if one is held, else by the next.
 COMMIT during lane reset                                Held, and merged into the implicit commit at lane release.
 COMMIT during APB reset                                 Not accepted (``pready`` low), pending requests dropped.
+COMMIT that loads while a climb after a loss of lock,   The reload runs in every FREQ cycle and each unit takes the
+a loss of signal or a timeout is in FREQ                registers of the block it holds, so the climb starts from
+                                                        a commit that loads at least six cycles before it leaves
+                                                        FREQ. The FFE taps also follow one that loads two to five
+                                                        cycles before, the targets do not. A later commit keeps
+                                                        the reloaded values unless it reloads them by its own
+                                                        rule. A commit and the reload on one block give one reload.
 IRQ_STATUS write-one-to-clear on the cycle an event     The event wins and the bit stays set.
 sets the same bit
 TS_CAPTURE while a capture is armed                     Re-arms. One capture results.

@@ -163,7 +163,11 @@ the same.
        and next to the reload cycles), ``preset`` (no free tap programmed:
        new main values that reload the post-cursor preset, ignored entries
        at ``m`` and ``m - 1``, the 26.5625 GBd preset, ``ffe_en`` off and on,
-       one programmed tap and back to none, main positions 22, 23 and 0)
+       one programmed tap and back to none, main positions 22, 23 and 0),
+       ``seq_reload`` (the sequencer's reload in single cycles and a run,
+       swaps in and next to reload cycles, reloads in the load cycles of
+       commits that keep the bank and of commits that reload it, and the
+       preset reloaded after swaps moved the bank)
    * - ``hrx_mlse``
      - ``default`` (reset table), ``dfe_post`` (post-cursor table that drifts
        every 10 cycles, margin commits 0, 255 and 20), ``slicer_nrz``
@@ -190,7 +194,10 @@ the same.
        ``commits`` (slicer form, reload with adaptation off, NRZ restart,
        main-position restart, eye freeze), ``saturate`` (step size 0 at full
        scale), ``tables`` (DETECT and MODE commits under traffic, and commits
-       with only ``lvl_en`` or only ``tgt_en`` off, which do not reload). The
+       with only ``lvl_en`` or only ``tgt_en`` off, which do not reload),
+       ``seq_reload`` (the sequencer's reload while the targets adapt and
+       while they hold, in the cycles where a commit of new LVL_TARGET values
+       is at s4 and at s5). The
        decisions come from the early-DFE model closed around the ``hrx_lvl``
        model, which picks the form of each block from its detect field and
        mode. All four forms, the register view and ``lvl_adapt_err_s5`` are
@@ -204,7 +211,11 @@ the same.
        one level that fails the occupancy test), ``saturate`` (step shift 0
        against full-scale samples until both rails hold, then commits that
        reload or keep the taps, among them a reload in phase 31 and main
-       positions 0, 9 and 23). The inputs come from the FFE, early-DFE and
+       positions 0, 9 and 23), ``seq_reload`` (a run of reload cycles with the
+       adaptation held, as after a fall, then reloads into live rounds in
+       phases 0, 12 and 31 and in the load cycles of commits that bring new
+       taps, keep them, or bring the preset back). The inputs come from the
+       FFE, early-DFE and
        ``hrx_lvl`` models closed around the ``hrx_adapt`` model, so the FFE
        applies every swap the engine requests.
    * - ``hrx_pd``
@@ -235,7 +246,10 @@ the same.
        with dwell and burst of 0, one-block bursts and gaps, burst and dwell
        commits during a scan, a scan ended in its leading gap), ``eye_hold``
        (a loop hold longer than the gaps, a hold in the leading gap, loads
-       in the leading gap). ``eye_short`` (one-commit scans with bursts of 1
+       in the leading gap), ``fall_reload`` (the reload after a loss of lock
+       with a restart in its ``FREQ``, after a loss of signal from ``LOCKED``
+       with a restart in ``WAIT_SD``, and none after a restart from
+       ``LOCKED``). ``eye_short`` (one-commit scans with bursts of 1
        and 2 blocks) and ``eye_long_return`` (bursts of 16 at offsets of
        -64, 56, 8 and 63) run the sequencer model together with the
        ``hrx_lf`` model, which gives ``lf_seq_eye_hold_s7`` and sees each

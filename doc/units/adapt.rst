@@ -28,6 +28,7 @@ Port                      Dir  Type                                    Use
 ``csr_lane_cfg``          in   ``hrx_cfg_t``                           active configuration
 ``seq_lane_ctrl``         in   ``hrx_seq_ctrl_t``                      ``ffe_adapt``, ``eye_active``, ``ffe_coarse``
 ``lf_lvl_sparse``         in   logic                                   sparse-block flag of the loop filter
+``seq_lane_reload``       in   logic                                   reload of the start taps (``hrx_seq``)
 ``adapt_ffe_bank``        out  ``hrx_tap_t [HRX_FFE_TAPS-1:0]``        taps of the integrators, from flops
 ``adapt_ffe_swap``        out  logic                                   swap request, from a flop
 ========================  ===  ======================================  ===========================================
@@ -145,9 +146,11 @@ Freeze and swap
 
 The unit holds in every cycle in which any of these is true:
 ``seq_lane_ctrl.ffe_adapt`` is 0, ``seq_lane_ctrl.eye_active`` is 1,
-``lf_lvl_sparse`` is 1, or ``cfg.adapt.ffe_en`` is 0. The sequencer's
-``ffe_adapt`` is 0 during frequency and phase acquisition, in the eye scan
-and after loss of signal or lock, so those all freeze the taps.
+``lf_lvl_sparse`` is 1, ``cfg.adapt.ffe_en`` is 0, or ``seq_lane_reload`` is
+1. The sequencer's ``ffe_adapt`` is 0 during frequency and phase
+acquisition, in the eye scan and after loss of signal or lock, so those all
+freeze the taps. A cycle of the sequencer's reload ends the round in any
+phase, so no swap follows it.
 
 A live flag decides whether the round counts. It is a register, 0 after
 reset, and on the edge at the end of a cycle of phase ``p`` it takes
@@ -195,7 +198,10 @@ In DETECT and LOCKED the fine gear applies.
 Commits
 -------
 
-A load cycle is a reload cycle when any of these holds:
+A cycle with ``seq_lane_reload`` high is a reload cycle. The sequencer
+raises it in ``FREQ`` after a loss of lock, a loss of signal or a timeout
+(``doc/units/seq.rst``, Reload after a fall). A load cycle is a reload cycle
+as well when any of these holds:
 
 * ``hrx_cfg_restarts`` of ``cfg`` and ``csr_lane_cfg`` (MODE or the FFE main
   position changed),
@@ -204,10 +210,14 @@ A load cycle is a reload cycle when any of these holds:
   entry.
 
 On the edge at the end of a reload cycle, ``I[j] = S[j] * 2^16`` for every
-``j``, with ``S`` the start taps of ``csr_lane_cfg``. The FFE applies the
-same rule on the same edge (see ``doc/units/ffe.rst``), so its bank and our
-integrators agree again. Other commits keep the adapted taps. With ``ffe_en`` at 0 the taps follow FFE_TAP
-at every commit, and the unit holds.
+``j``, with ``S`` the start taps of the block at s1, those of
+``csr_lane_cfg`` in a load cycle and those of ``cfg`` otherwise. The FFE
+applies the same rule on the same edge (see ``doc/units/ffe.rst``), so its
+bank and our integrators agree again. When the sequencer's reload meets a
+load cycle, the reload takes the incoming start taps and there is one
+reload, whatever the commit's own test says. Other commits keep the adapted
+taps. With ``ffe_en`` at 0 the taps follow FFE_TAP at every commit, and the
+unit holds.
 
 Note that FFE_TAP counts as written only when the start taps change.
 Writing the same values again and committing keeps the adapted taps, so
@@ -268,6 +278,9 @@ asserts:
 * swaps are single-cycle pulses at least 32 cycles apart, and only a reload
   changes the bank on the edge that ends a swap cycle, so the FFE stages the
   bank the round built,
+* after every reload the bank equals the start taps of the block at s1
+  (``a_reload_start_taps``), and a cycle with ``seq_lane_reload`` high is a
+  reload cycle and a hold with no swap after it,
 * the outputs are never unknown after reset.
 
 Tests
@@ -278,5 +291,8 @@ decisions, errors, holds and commits of every kind into one ``hrx_adapt``
 and compares the bank and the swap request in every cycle with a cycle model
 written from this document. Its sections cover LMS at the reset values, both
 rails with ``mu_ffe = 0``, sign-sign with leakage and ``decim = 4``, blocks
-with two levels only (no swap may follow) and 20,000 cycles of random holds
-and commits. It runs at both sizes with ``make unit_adapt_engine``.
+with two levels only (no swap may follow), 20,000 cycles of random holds
+and commits, and 8,000 cycles with the sequencer's reload on 2 % of the
+cycles and commits on 10 %, which must give more than 50 reload cycles and
+more than 3 of them in load cycles. It runs at both sizes with
+``make unit_adapt_engine``.

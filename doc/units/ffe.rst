@@ -24,6 +24,7 @@ Port                     Dir    Type                                Use
 ``csr_lane_cfg``         in     ``hrx_cfg_t``                       active configuration, ``ffe``, ``lane.mode`` and ``adapt.ffe_en`` used
 ``adapt_ffe_bank``       in     ``hrx_tap_t [HRX_FFE_TAPS-1:0]``    new free taps, valid with ``adapt_ffe_swap``
 ``adapt_ffe_swap``       in     logic                               load ``adapt_ffe_bank`` and swap it in
+``seq_lane_reload``      in     logic                               reload the bank with the start taps (``hrx_seq``)
 ``ffe_mlse_y_s3``        out    ``hrx_y_t [SYMBOLS-1:0]``           equalized block, registered
 ``ffe_mlse_side_s3``     out    ``hrx_side_t``                      sideband of the output block, registered
 ``ffe_csr_taps``         out    ``hrx_tap_t [HRX_FFE_TAPS-1:0]``    taps as applied, for FFE_TAP_LIVE, registered
@@ -128,6 +129,13 @@ programmed taps (or back) reloads too. We keep ``lane.mode``,
   the end of that cycle the active and the staged copies load them, and a
   swap that is pending or requested in that cycle is dropped, so the
   registers win over the engine.
+* Otherwise, in a cycle with ``seq_lane_reload`` high, the block at s1 still
+  uses the active copy, and at the end of the cycle both copies load the
+  start taps of that block's configuration (the incoming ones when it opens
+  an epoch, else those of the previous epoch's copy). A swap that is pending
+  or requested in that cycle is dropped. The sequencer raises the reload in
+  ``FREQ`` after a fall, so the next block runs on the start taps, as after a
+  MODE commit.
 * Otherwise, ``adapt_ffe_swap`` high in cycle ``t`` loads ``adapt_ffe_bank``
   into the staged copy at the end of cycle ``t``. The active copy takes the
   staged copy at the end of cycle ``t + 1``, so the block at s1 in cycle

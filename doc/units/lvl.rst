@@ -30,6 +30,7 @@ Port                    Dir    Type                          Use
 ``csr_lane_cfg``        in     ``hrx_cfg_t``                 active configuration
 ``seq_lane_ctrl``       in     ``hrx_seq_ctrl_t``            ``lvl_adapt``, ``tgt_adapt`` and ``eye_active`` used
 ``lf_lvl_sparse``       in     logic                         too few transitions, freezes adaptation
+``seq_lane_reload``     in     logic                         reload of the targets (``hrx_seq``)
 ``lvl_mlse_tbl``        out    ``hrx_lvl_forms_t``           the four table forms, registered
 ``lvl_csr_tbl``         out    ``hrx_lvl_tbl_t``             register view of the table (see Table)
 ``lvl_seq_errors_s5``   out    8 bits                        large errors of the block at s5, registered
@@ -166,6 +167,16 @@ That update is dropped. The marked block itself updates the reloaded values
 one cycle later, in the normal way. With adaptation off in the configuration
 the targets therefore follow LVL_TARGET at every commit.
 
+The sequencer reloads the targets too, in every ``FREQ`` cycle of a climb
+that follows a loss of lock, a loss of signal or a timeout. On the edge at
+the end of a cycle with ``seq_lane_reload`` high the integrators take
+``adapt.target[4a + p] * 2^12`` of the copy, which holds the configuration
+of the block at s5, and the update of the block at s6 is dropped. A commit
+whose first block is at s5 in that cycle is taken, and one whose first
+block is still at s4 is not. The reload runs in every ``FREQ`` cycle, so
+only a commit whose first block reaches s5 after the last one misses it, and
+that commit keeps the reloaded targets unless it reloads by the rule above.
+
 Table
 -----
 
@@ -287,6 +298,8 @@ asserts:
   at s5,
 * an integrator never moves against the sign of its applied step, so it
   saturates instead of wrapping, and holds when nothing is enabled,
+* after a cycle with ``seq_lane_reload`` high every integrator holds the
+  target of the copy (``lvl_sequencer_reload``),
 * the outputs are never unknown after reset.
 
 Tests

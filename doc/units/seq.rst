@@ -6,8 +6,9 @@ afterwards. It debounces signal detect, walks the clock recovery and the
 adaptation through a fixed climb (frequency acquisition, phase acquisition,
 levels, FFE taps, targets, detector), declares lock when the lock monitor sees
 enough clean windows, and falls back on loss of signal, loss of lock, a
-timeout or a restarting commit. Once locked it also runs the eye scan. It is
-pure control. Every cycle is one block, so all times below are in blocks and
+timeout or a restarting commit. A climb after one of the first three falls
+has the adaptation units reload their state from the registers before it
+leaves ``FREQ``. Once locked it also runs the eye scan. It is pure control. Every cycle is one block, so all times below are in blocks and
 in clock cycles alike.
 
 Every output comes straight from a flop. An input seen in cycle ``c`` acts on
@@ -30,6 +31,7 @@ Port                     Dir  Type                  Use
 ``lvl_seq_valid_s5``     in   logic                 the block at s5 was valid
 ``lf_seq_eye_hold_s7``   in   logic                 ``hrx_lf`` still has an eye-scan offset applied or holds the loop after one
 ``seq_lane_ctrl``        out  ``hrx_seq_ctrl_t``    gears, holds, adaptation enables, lock, eye scan
+``seq_lane_reload``      out  logic                 reload of the adapted state, to ``hrx_ffe``, ``hrx_adapt`` and ``hrx_lvl``
 ``seq_csr_status``       out  ``hrx_seq_status_t``  status and one-cycle events for the register file
 =======================  ===  ====================  ==========================================================
 
@@ -111,6 +113,35 @@ left the integrator at a rail or at a value with no meaning, and with
 can measure, so the next climb would fail the same way. A climb after loss of
 signal, loss of lock or a restart keeps ``freq``, because the value was
 acquired in lock or in the present climb and is the best start.
+
+Reload after a fall
+-------------------
+
+A climb that follows a loss of lock, a loss of signal or a timeout starts
+from the registers, because the targets and taps adapted before the fall may
+have been adapted on wrong decisions. A one-bit register ``fall`` is set at
+the end of every cycle that declares loss of lock, loss of signal or a
+timeout, and cleared at the end of the cycle that moves from ``FREQ`` to
+``PHASE``. ``seq_lane_reload`` is
+registered like the controls and is high in exactly the ``FREQ`` cycles in
+which ``fall`` is set. In each of them ``hrx_ffe`` and ``hrx_adapt`` load the
+start taps of the block at s1 and ``hrx_lvl`` loads LVL_TARGET of the block at
+s5, on the edge that ends the cycle (see their documents). The last of these
+edges ends the last ``FREQ`` cycle, so the climb leaves ``FREQ`` with the
+state of the registers as they stood then, and no adaptation runs in
+``FREQ``.
+
+For example, a loss of lock declared in cycle ``c`` gives ``FREQ`` and
+``lol_event`` in cycle ``c + 1``, and ``seq_lane_reload`` is high in cycles
+``c + 1`` to ``c + TF``. After a loss of signal ``fall`` waits through
+``WAIT_SD``, and the reload runs in the ``FREQ`` cycles after signal detect
+returns. A restart inside such a ``FREQ`` keeps ``fall``, so the restarted
+``FREQ`` reloads as well. The first climb after reset, a climb started by a
+restarting commit from any other state and a climb that has passed ``FREQ``
+do not reload. The restarting commit reloads by its own rule.
+
+The reload leaves the TI-ADC trims alone, and ``freq`` follows the rule
+above, kept after loss of lock and loss of signal and cleared after a timeout.
 
 The climb adapts the levels first, then the FFE taps, then the branch
 targets, each step adding to the ones before. The FFE taps adapt in the
@@ -367,7 +398,7 @@ Reset
 All state is control state and is reset: the state register to ``RESET``,
 the controls to the ``RESET`` row of the table, the status to 0 (state
 ``RESET`` encodes as 0), the synchronizer, debounce, timers, monitor, eye
-registers and the request to 0, ``copy_age`` to 3 and the configuration copy
+registers, the request, ``fall`` and ``seq_lane_reload`` to 0, ``copy_age`` to 3 and the configuration copy
 to ``HRX_CFG_DEFAULT``.
 
 Timing example
@@ -391,8 +422,12 @@ above, ``16 * 2^LW`` for ``DETECT``, the scan length above for ``EYE``,
 ``W`` for ``WAIT_SD`` while the watchdog runs, one cycle for ``RESET`` and
 ``TIMEOUT``), every climbing state runs under the watchdog, the watchdog
 bound above holds, and the events and the sticky timeout flag follow the
-table. A bound restarts at a load cycle, because a commit may change the
-timers. The scan's bound adds every gap cycle that waited on
+table. It also asserts that ``seq_lane_reload`` is high exactly in the
+``FREQ`` cycles after a ``lol_event``, ``los_event`` or ``timeout_event`` up
+to the next ``PHASE`` (``a_reload_after_fall``), never with an adaptation
+enable or lock (``a_reload_frozen``), and in the last ``FREQ`` cycle of every
+such climb (``a_reload_before_phase``). A bound restarts at a load cycle,
+because a commit may change the timers. The scan's bound adds every gap cycle that waited on
 ``lf_seq_eye_hold_s7`` or, in the leading gap, on a recent load. For the
 scan it also asserts the following.
 
@@ -414,7 +449,11 @@ with the ``hrx_lf`` model, so that ``lf_seq_eye_hold_s7`` is the one the loop
 filter would give: one-commit scans with bursts of 1 and 2 blocks
 (``eye_short``) and bursts of 16 at offsets of -64, 56, 8 and 63
 (``eye_long_return``). The same runs give the ``hrx_lf`` vectors of those
-names. The directed sequences are the timing example extended by an eye
+names. The case ``fall_reload`` has a loss of lock with a restart inside
+its ``FREQ``, a loss of signal from ``LOCKED``, a restart from ``LOCKED``
+and a restart during ``WAIT_SD``. The directed sequences check
+``seq_lane_reload`` in every cycle they check against the rule under Reload
+after a fall. They are the timing example extended by an eye
 scan, a scan with a second load in its leading gap and a hold after its
 first burst (the cycles of the example under Eye scan), a loss of lock, a
 ``DETECT`` timeout, a loss of signal, restarts in the climb and in
@@ -423,7 +462,7 @@ cycles (timeouts exactly ``W + 1`` cycles after signal detect), restarting
 commits every 8 cycles (the same timeout), the reset debounce with a pin
 drop, one-block windows at and just over ``lock_limit``, a window whose sum
 only the saturation keeps over the limit, and 40,000 cycles of random inputs
-and commits under the checker. In the random run ``lf_seq_eye_hold_s7`` is
+and commits under the checker, which must reach more than 10 reload cycles. In the random run ``lf_seq_eye_hold_s7`` is
 high in every burst and for up to 30 cycles after it, and on 1 % of the
 other cycles.
 
