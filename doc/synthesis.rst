@@ -117,22 +117,28 @@ lane. The ``lf`` and ``seq`` rows were measured again, with
 ``make synth UNIT="lf seq"``, after their changes to frequency acquisition
 at 26.5625 GBd, to sparse blocks and to the timeout, and again with
 ``make synth UNIT="seq lf"`` after the eye-scan gaps were made to wait for
-the loop filter. The lane's sum was not added up again, and its figure still
-holds their earlier cell counts (a difference of 145 cells). Cells are standard cells and exclude the instances of other units,
+the loop filter. After the reload after a fall was added, the ``seq``,
+``lvl``, ``adapt`` and ``ffe`` rows were measured again in one build folder,
+one run at a time, with ``make synth UNIT=seq``, ``make synth
+UNIT="lvl_error lvl_sign_sum lvl"``, ``make synth UNIT=adapt`` and ``make
+synth UNIT="ffe_slice ffe"``. The slice, error slice and sign tree rows came
+out as before. The lane's sum was not added up again, and its figure still
+holds the earlier cell counts of all four (a difference of 145 cells for
+``lf`` and ``seq`` before the reload). Cells are standard cells and exclude the instances of other units,
 and the area includes the macros.
 
 =============  =======  ======  ==========  ===========  ===================================================================================
 Unit           Cells    Macros  Area (um2)  Worst slack  Worst path (start, end)
 =============  =======  ======  ==========  ===========  ===================================================================================
 ffe_slice      9,011    0       1,066.9     +952 ps      ``ffe_slice_tap_s1`` input, ``sum_s2``
-ffe            8,869    0       1,261.1     +339 ps      ``u_cfg_copy.cfg_epoch``, slice tap input ``ffe_slice_tap_s1``
+ffe            8,438    0       1,221.3     +434 ps      ``u_cfg_copy.cfg_epoch``, slice tap input ``ffe_slice_tap_s1``
 tiadc          209,801  0       27,262.6    +451 ps      ``update_mu_s4``, ``gain_res``
 pd             8,986    0       1,076.1     +814 ps      ``u_cfg_copy.cfg_epoch``, ``pd_lf_cs_s5``
 lvl_error      361      0       35.6        +1,863 ps    ``sym``, ``exceeds`` (target select, error, compare)
 lvl_sign_sum   1,635    0       215.6       +1,175 ps    ``term``, ``sum`` (adder tree)
-lvl            23,059   0       3,241.2     +204 ps      ``lvl_sym_s5``, ``lvl_row_step_s6`` (branch decode, sign tree, row sum)
+lvl            22,985   0       3,239.4     +211 ps      ``lvl_sym_s5``, ``lvl_row_step_s6`` (branch decode, sign tree, row sum)
 lf             2,803    0       364.6       +584 ps      ``u_cfg_copy.cfg_local``, ``freq_s6``
-seq            1,827    0       267.4       +1,264 ps    ``err_sum_q``, ``watchdog_count_q``
+seq            1,818    0       267.5       +1,259 ps    ``watchdog_count_q``, ``watchdog_count_q``
 csr            8,894    0       1,259.1     +1,776 ps    ``paddr`` input, ``prdata``
 out            5,562    0       1,069.7     +829 ps      ``u_ts.ts_wrap_fwd_s1``, ``u_ts.ts_ui_s2``
 mlse_step      8,741    0       1,057.4     +1,041 ps    ``sample_early`` input, ``bm``
@@ -142,7 +148,7 @@ mlse_slicer    1,004    0       108.0       +1,773 ps    ``y``, ``esign_map`` (t
 mlse_dfe_cell  32       0       4.2         +2,502 ps    ``later_map``, ``composed_map``
 mlse_dfe       9,918    0       1,529.5     +304 ps      mode copy, decision of symbol 128 (form select, slicer, 7 prefix cells, resolution)
 mlse           32,372   0       11,318.1    +374 ps      ``ffe_mlse_side_s3.epoch``, early DFE model (setup 2,218 ps)
-adapt          24,589   0       3,357.0     +306 ps      ``phase_q``, ``integrator_q`` (integrator select and update)
+adapt          25,013   0       3,462.1     +173 ps      ``phase_q``, ``integrator_q`` (integrator select and update)
 mon            129,908  4       17,860.9    +404 ps      ``u_snr.symbols_q``, ``u_snr.ratio_q``
 top            16       0       2.8         +264 ps      ``u_tiadc`` side output, ``u_ffe`` side input
 =============  =======  ======  ==========  ===========  ===================================================================================
@@ -197,8 +203,8 @@ Whole lane, 144 symbols            4,591,958   575,473.1   4
 
 The 144 FFE slices are 1,297,584 of these cells and the 288 trellis steps
 2,517,408. Every unit meets 2,604 ps before placement, the thinnest being
-the level unit (+204 ps), the top's own level (+264 ps), the early DFE
-(+304 ps) and the adaptation engine (+306 ps).
+the adaptation engine (+173 ps), the level unit (+211 ps), the top's own
+level (+264 ps) and the early DFE (+304 ps).
 
 Fit on the build machine
 ------------------------
@@ -220,7 +226,7 @@ more than 25 hours of routing.
 
 The full-width FFE fits only unit by unit. Flat it is 1,304,518 cells. The
 slice (9,011 cells) has been laid out on its own (``make pnr UNIT=ffe_slice``).
-The FFE's own level is 8,869 cells plus 144 slice blocks, which is small
+The FFE's own level is 8,438 cells plus 144 slice blocks, which is small
 enough. ``syn/pnr.sh`` writes the abstract of every unit it lays out, and
 the FFE takes the slice's as its macro (see Layout below).
 

@@ -257,8 +257,9 @@ the reduced build, and lane ``i`` serves the used symbol among ``8i`` to
 ``8i + 7``. No stage holds more than one narrow product or one adder tree.
 
 Mapped on its own at full size with ``make synth UNIT=adapt`` (ASAP7 RVT,
-slow corner, 2,604 ps, before placement), the unit has 24,589 cells and
-3,357 um2 and meets setup with +306 ps. The worst path runs from the round
+slow corner, 2,604 ps, before placement), the unit has 25,013 cells and
+3,462 um2 and meets setup with +173 ps (24,589 cells and +306 ps before the
+sequencer's reload, whose start-tap select sits beside this path). The worst path runs from the round
 phase through the selection of the integrator being updated, the step with
 rounding, the three-input add and the saturation, and fans out to all 24
 integrators. The start taps of the preset are formed from the configuration

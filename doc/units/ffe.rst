@@ -210,7 +210,7 @@ s1 from the rules in Taps and Configuration.
 
 Timed with ``make synth`` (``doc/synthesis.rst``), this path is the worst of
 the unit: from the epoch register through the buffered select and a two-level
-buffer tree into the slices it leaves +339 ps at 2,604 ps before placement,
+buffer tree into the slices it leaves +434 ps at 2,604 ps before placement,
 and a slice on its own leaves +952 ps from its tap inputs to the s2
 registers.
 

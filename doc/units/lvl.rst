@@ -267,7 +267,7 @@ library, placed and buffered in OpenROAD without timing repair, missed by
 966 ps on that path. With the split, the same flow with timing repair meets
 the cycle at 16 symbols, and its worst path is now the s5 stage.
 
-At 144 symbols the unit meets the cycle before placement with 204 ps of
+At 144 symbols the unit meets the cycle before placement with 211 ps of
 slack (``make synth UNIT=lvl``, with the error slice and the sign tree linked
 through their own timing models, see Synthesis and timing). The worst path
 runs from ``lvl_sym_s5`` through the branch decode, one sign tree

@@ -218,14 +218,14 @@ other units. The critical path of every unit is in `doc/synthesis.rst`.
 | Unit | Instances in the lane | Cells | Area (um2) | Worst setup slack |
 | --- | --- | --- | --- | --- |
 | FFE output slice | 144 | 9,011 | 1,066.9 | +952 ps |
-| FFE without its slices | 1 | 8,869 | 1,261.1 | +339 ps |
+| FFE without its slices | 1 | 8,438 | 1,221.3 | +434 ps |
 | TI-ADC correction and calibration | 1 | 209,801 | 27,262.6 | +451 ps |
 | Phase detector | 1 | 8,986 | 1,076.1 | +814 ps |
 | Level error slice | 144 | 361 | 35.6 | +1,863 ps |
 | Level sign tree | 17 | 1,635 | 215.6 | +1,175 ps |
-| Level unit without its slices and trees | 1 | 23,059 | 3,241.2 | +204 ps |
+| Level unit without its slices and trees | 1 | 22,985 | 3,239.4 | +211 ps |
 | Loop filter | 1 | 2,803 | 364.6 | +584 ps |
-| Sequencer | 1 | 1,827 | 267.4 | +1,264 ps |
+| Sequencer | 1 | 1,818 | 267.5 | +1,259 ps |
 | Register file | 1 | 8,894 | 1,259.1 | +1,776 ps |
 | Output path and timestamps | 1 | 5,562 | 1,069.7 | +829 ps |
 | Early DFE slicer | 144 | 1,004 | 108.0 | +1,773 ps |
@@ -235,10 +235,10 @@ other units. The critical path of every unit is in `doc/synthesis.rst`.
 | Viterbi engine without its steps | 6 | 1,142 | 149.6 | +958 ps |
 | Detector window | 1 | 50,596 | 18,441.9 | +2,485 ps |
 | Detector without engines, window and early DFE | 1 | 32,372 | 11,318.1 | +374 ps |
-| FFE adaptation | 1 | 24,589 | 3,357.0 | +306 ps |
+| FFE adaptation | 1 | 25,013 | 3,462.1 | +173 ps |
 | Monitor, with 4 RAM macros | 1 | 129,908 | 17,860.9 | +404 ps |
 | Top's own level | 1 | 16 | 2.8 | +264 ps |
-| Whole lane, each unit once per instance (`make synth-lane`, added up before the last `lf` and `seq` changes, which add 145 cells) | | 4,591,958 and 4 macros | 575,473.1 | |
+| Whole lane, each unit once per instance (`make synth-lane`, added up before the last `lf` and `seq` changes, which add 145 cells, and before the reload after a fall) | | 4,591,958 and 4 macros | 575,473.1 | |
 
 Layout, ASAP7, 2,604 ps, after detailed routing, slack in ps at the slow
 (WC) and fast (BC) corners (`make pnr UNIT=<unit>`, see
@@ -247,11 +247,11 @@ unrouted net.
 
 | Unit | Size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| Sequencer (before the eye-scan gap wait) | no size parameter | 3,882 | 434.5 | +1,119.3 | +19.5 | +1,648.2 | +3.6 |
+| Sequencer (before the eye-scan gap wait and the reload after a fall) | no size parameter | 3,882 | 434.5 | +1,119.3 | +19.5 | +1,648.2 | +3.6 |
 | Loop filter (before the eye-scan gap wait) | 16 symbols | 5,231 | 607.0 | +415.3 | +20.5 | +1,331.2 | +2.5 |
 | Register file | 16 symbols | 14,262 | 1,621.2 | +856.8 | +74.6 | +1,240.0 | +25.5 |
 | TI-ADC correction and calibration | 16 symbols | 54,808 | 6,665.9 | +527.3 | +72.2 | +1,421.1 | +32.7 |
-| FFE adaptation | 16 symbols | 16,134 | 1,854.8 | +369.2 | +66.7 | +1,303.3 | +21.1 |
+| FFE adaptation (before the reload after a fall) | 16 symbols | 16,134 | 1,854.8 | +369.2 | +66.7 | +1,303.3 | +21.1 |
 | Phase detector | 16 symbols | 1,549 | 170.4 | +1,004.2 | +17.2 | +1,580.4 | +2.8 |
 | Output path | 16 symbols | 3,406 | 430.9 | +1,144.0 | +11.6 | +1,376.2 | +6.3 |
 | FFE output slice, as a block inside its power ring | full | 13,041 | 1,499.8 | +536.2 | +24.5 | +1,389.0 | +3.0 |
