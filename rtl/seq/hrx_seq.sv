@@ -3,8 +3,8 @@
 // through a fixed climb to lock, and then watch the error rate in windows.
 // One acquisition watchdog bounds every climb however often signal detect
 // comes and goes, and the locked state hosts the eye scan. A climb after a
-// loss of lock, a loss of signal or a timeout asks the adaptation units to
-// reload their state from the registers for as long as it stays in FREQ.
+// loss of lock or a loss of signal asks the adaptation units to reload their
+// state from the registers for as long as it stays in FREQ.
 module hrx_seq
   import hrx_pkg::*;
 (
@@ -515,10 +515,13 @@ module hrx_seq
     end
   end
 
-  // A fall marks the next climb, which reloads until it leaves FREQ
+  // A fall marks the next climb, which reloads until it leaves FREQ. A
+  // timeout does not mark it: the climb after a timeout keeps the state of
+  // the one before, which is what lets nrz_26g lock on the short reach at
+  // +200 ppm, where a climb from the registers times out again.
   always_comb begin
     fall_reload_next = fall_reload_q;
-    if (lol_entry || los_entry || timeout_entry) begin
+    if (lol_entry || los_entry) begin
       fall_reload_next = 1'b1;
     end else if (state_change && state_next == HRX_SEQ_PHASE) begin
       fall_reload_next = 1'b0;
