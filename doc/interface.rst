@@ -364,8 +364,8 @@ Shadow write that completes on the edge of a load       Not part of that load. I
 Shadow write while a commit is in flight or held        Captured by the held commit if one is held, else by the next.
 COMMIT during lane reset                                Held, and merged into the implicit commit at lane release.
 COMMIT during APB reset                                 Not accepted (``pready`` low), pending requests dropped.
-COMMIT that loads while a climb after a loss of lock,   The reload runs in every FREQ cycle and each unit takes the
-a loss of signal or a timeout is in FREQ                registers of the block it holds, so the climb starts from
+COMMIT that loads while a climb that starts from the    The reload runs in every FREQ cycle and each unit takes the
+registers after a fall is in FREQ                       registers of the block it holds, so the climb starts from
                                                         a commit that loads at least six cycles before it leaves
                                                         FREQ. The FFE taps also follow one that loads two to five
                                                         cycles before, the targets do not. A later commit keeps

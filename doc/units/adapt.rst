@@ -199,7 +199,7 @@ Commits
 -------
 
 A cycle with ``seq_lane_reload`` high is a reload cycle. The sequencer
-raises it in ``FREQ`` after a loss of lock, a loss of signal or a timeout
+raises it in ``FREQ`` after a loss of lock or a loss of signal
 (``doc/units/seq.rst``, Reload after a fall). A load cycle is a reload cycle
 as well when any of these holds:
 

@@ -168,7 +168,7 @@ one cycle later, in the normal way. With adaptation off in the configuration
 the targets therefore follow LVL_TARGET at every commit.
 
 The sequencer reloads the targets too, in every ``FREQ`` cycle of a climb
-that follows a loss of lock, a loss of signal or a timeout. On the edge at
+that follows a loss of lock or a loss of signal. On the edge at
 the end of a cycle with ``seq_lane_reload`` high the integrators take
 ``adapt.target[4a + p] * 2^12`` of the copy, which holds the configuration
 of the block at s5, and the update of the block at s6 is dropped. A commit

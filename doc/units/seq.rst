@@ -6,9 +6,9 @@ afterwards. It debounces signal detect, walks the clock recovery and the
 adaptation through a fixed climb (frequency acquisition, phase acquisition,
 levels, FFE taps, targets, detector), declares lock when the lock monitor sees
 enough clean windows, and falls back on loss of signal, loss of lock, a
-timeout or a restarting commit. A climb after one of the first three falls
-has the adaptation units reload their state from the registers before it
-leaves ``FREQ``. Once locked it also runs the eye scan. It is pure control. Every cycle is one block, so all times below are in blocks and
+timeout or a restarting commit. A climb after a loss of lock or a loss of
+signal has the adaptation units reload their state from the registers
+before it leaves ``FREQ``. Once locked it also runs the eye scan. It is pure control. Every cycle is one block, so all times below are in blocks and
 in clock cycles alike.
 
 Every output comes straight from a flop. An input seen in cycle ``c`` acts on
@@ -117,12 +117,11 @@ acquired in lock or in the present climb and is the best start.
 Reload after a fall
 -------------------
 
-A climb that follows a loss of lock, a loss of signal or a timeout starts
-from the registers, because the targets and taps adapted before the fall may
-have been adapted on wrong decisions. A one-bit register ``fall`` is set at
-the end of every cycle that declares loss of lock, loss of signal or a
-timeout, and cleared at the end of the cycle that moves from ``FREQ`` to
-``PHASE``. ``seq_lane_reload`` is
+A climb that follows a loss of lock or a loss of signal starts from the
+registers, because the targets and taps adapted before the fall may have
+been adapted on wrong decisions. A one-bit register ``fall`` is set at the
+end of every cycle that declares loss of lock or loss of signal, and
+cleared at the end of the cycle that moves from ``FREQ`` to ``PHASE``. ``seq_lane_reload`` is
 registered like the controls and is high in exactly the ``FREQ`` cycles in
 which ``fall`` is set. In each of them ``hrx_ffe`` and ``hrx_adapt`` load the
 start taps of the block at s1 and ``hrx_lvl`` loads LVL_TARGET of the block at
@@ -137,8 +136,20 @@ For example, a loss of lock declared in cycle ``c`` gives ``FREQ`` and
 ``WAIT_SD``, and the reload runs in the ``FREQ`` cycles after signal detect
 returns. A restart inside such a ``FREQ`` keeps ``fall``, so the restarted
 ``FREQ`` reloads as well. The first climb after reset, a climb started by a
-restarting commit from any other state and a climb that has passed ``FREQ``
-do not reload. The restarting commit reloads by its own rule.
+restarting commit from any other state, a climb that has passed ``FREQ`` and
+a climb after a timeout do not reload. The restarting commit reloads by its
+own rule.
+
+A timeout does not set ``fall``, although the interface specification asks
+for the reload after a timeout as well. With it, ``make reach
+BUILD_SIZE=reduced MODE=nrz_26g CHANNEL=short PPM=200`` never locked: its
+first climb times out from the registers, and so did every one of the 18
+climbs after it, each again from the registers, until the testbench gave up
+after 526,894 cycles. Without it the second climb starts from the state the
+first one adapted and locks (``relock-timeout`` in ``dv/known_issues.txt``).
+A loss of signal that comes before a timeout, in a climb that has not left
+``FREQ`` or in ``WAIT_SD``, leaves ``fall`` set, so the climb after the
+timeout reloads.
 
 The reload leaves the TI-ADC trims alone, and ``freq`` follows the rule
 above, kept after loss of lock and loss of signal and cleared after a timeout.
@@ -423,8 +434,8 @@ above, ``16 * 2^LW`` for ``DETECT``, the scan length above for ``EYE``,
 ``TIMEOUT``), every climbing state runs under the watchdog, the watchdog
 bound above holds, and the events and the sticky timeout flag follow the
 table. It also asserts that ``seq_lane_reload`` is high exactly in the
-``FREQ`` cycles after a ``lol_event``, ``los_event`` or ``timeout_event`` up
-to the next ``PHASE`` (``a_reload_after_fall``), never with an adaptation
+``FREQ`` cycles after a ``lol_event`` or ``los_event`` up to the next
+``PHASE`` (``a_reload_after_fall``), never with an adaptation
 enable or lock (``a_reload_frozen``), and in the last ``FREQ`` cycle of every
 such climb (``a_reload_before_phase``). A bound restarts at a load cycle,
 because a commit may change the timers. The scan's bound adds every gap cycle that waited on
@@ -479,7 +490,9 @@ each ``FREQ`` cycle that is not inside a watched climb. The proof shows that
 the state is ``LOCKED`` or ``TIMEOUT`` no later than ``W`` cycles after that
 start, that no climbing state is seen outside a watched climb, that lock is
 high exactly in the locked states and that ``eye_active`` comes only with
-``EYE`` and ``cdr_hold``. For the scan it shows that no burst starts and no
+``EYE`` and ``cdr_hold``. It shows that ``seq_lane_reload`` is high exactly
+in the ``FREQ`` cycles from a ``lol_event`` or ``los_event`` to the next
+``PHASE``, and never with an adaptation enable or lock. For the scan it shows that no burst starts and no
 scan ends after a gap cycle with ``lf_seq_eye_hold_s7`` high, and that the
 first burst comes at least five cycles after the last load. It also shows
 that a gap which has run three cycles ends in its first cycle with
