@@ -350,9 +350,9 @@ module hrx_lvl
   assign lvl_update = lvl_update_s6;
   assign lvl_reload = lvl_reload_s5 || seq_lane_reload;
 
-  // The reload takes the targets of the first block of the new epoch, which
-  // is at s5 and therefore in the copy. It replaces the update of the last
-  // block of the old epoch, which is at s6.
+  // A commit's reload takes the targets of the first block of the new epoch,
+  // which is at s5 and therefore in the copy, and the sequencer's takes the
+  // copy as it stands. Either replaces the update of the block at s6.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lvl_integrator <= INT_RESET;
