@@ -138,7 +138,7 @@ lvl_error      361      0       35.6        +1,863 ps    ``sym``, ``exceeds`` (t
 lvl_sign_sum   1,635    0       215.6       +1,175 ps    ``term``, ``sum`` (adder tree)
 lvl            22,985   0       3,239.4     +211 ps      ``lvl_sym_s5``, ``lvl_row_step_s6`` (branch decode, sign tree, row sum)
 lf             2,803    0       364.6       +584 ps      ``u_cfg_copy.cfg_local``, ``freq_s6``
-seq            1,818    0       267.5       +1,259 ps    ``watchdog_count_q``, ``watchdog_count_q``
+seq            1,828    0       267.8       +1,244 ps    ``watchdog_count_q``, ``watchdog_count_q``
 csr            8,894    0       1,259.1     +1,776 ps    ``paddr`` input, ``prdata``
 out            5,562    0       1,069.7     +829 ps      ``u_ts.ts_wrap_fwd_s1``, ``u_ts.ts_ui_s2``
 mlse_step      8,741    0       1,057.4     +1,041 ps    ``sample_early`` input, ``bm``

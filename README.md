@@ -225,7 +225,7 @@ other units. The critical path of every unit is in `doc/synthesis.rst`.
 | Level sign tree | 17 | 1,635 | 215.6 | +1,175 ps |
 | Level unit without its slices and trees | 1 | 22,985 | 3,239.4 | +211 ps |
 | Loop filter | 1 | 2,803 | 364.6 | +584 ps |
-| Sequencer | 1 | 1,818 | 267.5 | +1,259 ps |
+| Sequencer | 1 | 1,828 | 267.8 | +1,244 ps |
 | Register file | 1 | 8,894 | 1,259.1 | +1,776 ps |
 | Output path and timestamps | 1 | 5,562 | 1,069.7 | +829 ps |
 | Early DFE slicer | 144 | 1,004 | 108.0 | +1,773 ps |
