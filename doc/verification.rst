@@ -1246,11 +1246,37 @@ In every run that fell, the live targets read just after the fall had
 shrunk by about a tenth (the outer ones from 361 to 373 in magnitude before
 the step to 317 to 340), because ``LOCKED`` keeps every adaptation running
 and the targets followed wrong decisions until the lock monitor gave up. CDR_PPM
-still read within 9 ppm of the offset. The next climb starts from these
-targets, from that frequency and from the phase where the old lock left it.
-With ``VERBOSE=1`` at 0.40 the data phase stayed 0.41 to 0.50 UI from the cursor
-through ``FREQ``, ``PHASE`` and the adaptation steps, and left that region
-only in ``DETECT``.
+still read within 9 ppm of the offset. On the release RTL the next climb
+started from these targets, from that frequency and from the phase where
+the old lock left it. With ``VERBOSE=1`` at 0.40 the data phase stayed 0.41
+to 0.50 UI from the cursor through ``FREQ``, ``PHASE`` and the adaptation
+steps, and left that region only in ``DETECT``.
+
+The climb after a loss of lock or a loss of signal now starts from the
+registers (``doc/units/seq.rst``, Reload after a fall). We ran the steps
+that failed above and the CI case again on that RTL at 16 symbols, each a
+``make phase_step BUILD_SIZE=reduced STEP_UI=<step> SEED=<seed>`` with the
+testbench as ``make tb-build`` makes it. Up to the fall every run is the same
+as before, and after it every run read LVL_TARGET_LIVE at the reset targets
+(-384, -128, 128 and 384) and relocked on its first climb.
+
+==========================  ===========================================================
+Run, 16 symbols, reload     Result
+==========================  ===========================================================
+0.25, seed 1                Passes. No slip and no fall, settled after 688 UI, 14
+                            valid blocks carry 25 bit errors on the way.
+0.40, seed 1                ``pcs_valid`` falls 20,416 UI after the step, 7 blocks of
+                            slipped data, relock after 348,160 UI, then no bit error
+                            in 19,200 bits. Passes.
+0.55, seed 3                As 0.40, with 225 blocks of slipped data. Passes.
+-0.45, seed 1               As 0.40, with 980 blocks of slipped data. Passes.
+0.70, seed 1                As 0.40, with 1,216 blocks of slipped data. The first
+                            climb locks, where the release RTL timed out in
+                            ``DETECT`` and needed 811,040 UI. Passes.
+==========================  ===========================================================
+
+The relocks are the clean climb of the interface specification (21,760
+blocks), against 356,352 to 811,040 UI before.
 
 A step of a whole UI (``STEP_UI=1.0``) moves the stream by one symbol with
 no phase error at all, which is the lone slip that the specification says

@@ -145,14 +145,16 @@ The release waits on three things:
   loop alone lets such a step move the phase by a quarter UI, so no loop
   filter can pass it cleanly (`make model-step`). A step of the
   transmitter's phase by 0.35 UI late or 0.25 UI early is not pulled in and gives the
-  same kind of error, and the climb after the fall starts from targets
-  adapted on wrong decisions, which can cost a climb or leave a few bit
-  errors after relock (`tx-phase-step`, `make phase_step`).
+  same kind of error up to the fall. The climb after the fall now starts
+  from the registers and relocks cleanly in the runs of `make phase_step`
+  (`tx-phase-step`).
 
 The known issues also list the missed targets with their best figures
 (detection, and tracking in the 26.5625 GBd modes), the thin tracking
-margin in pam4_53g, and two acquisition cases that lock on a later climb
-(`reach`, `pam4-26g-144`).
+margin in pam4_53g, two acquisition cases that lock on a later climb
+(`reach`, `pam4-26g-144`), and the climb after a timeout, which does not
+start from the registers as the interface specification asks, because with
+that reload the `reach` case never locks (`relock-timeout`).
 
 ## Measured results
 
