@@ -119,40 +119,41 @@ Reload after a fall
 
 A climb that follows a loss of lock or a loss of signal starts from the
 registers, because the targets and taps adapted before the fall may have
-been adapted on wrong decisions. A one-bit register ``fall`` is set at the
-end of every cycle that declares loss of lock or loss of signal, and
-cleared at the end of the cycle that moves from ``FREQ`` to ``PHASE``. ``seq_lane_reload`` is
-registered like the controls and is high in exactly the ``FREQ`` cycles in
-which ``fall`` is set. In each of them ``hrx_ffe`` and ``hrx_adapt`` load the
-start taps of the block at s1 and ``hrx_lvl`` loads LVL_TARGET of the block at
-s5, on the edge that ends the cycle (see their documents). The last of these
-edges ends the last ``FREQ`` cycle, so the climb leaves ``FREQ`` with the
-state of the registers as they stood then, and no adaptation runs in
-``FREQ``.
+been adapted on wrong decisions. A one-bit register ``fall_reload_q`` is set
+at the end of every cycle that declares loss of lock or loss of signal, and
+cleared at the end of the cycle that moves from ``FREQ`` to ``PHASE``.
+``seq_lane_reload`` is registered like the controls and is high in exactly
+the ``FREQ`` cycles in which ``fall_reload_q`` is set. In each of them
+``hrx_ffe`` and ``hrx_adapt`` load the start taps of the block at s1 and
+``hrx_lvl`` loads LVL_TARGET of the block at s5, on the edge that ends the
+cycle (see their documents). The last of these edges ends the last ``FREQ``
+cycle, so the climb leaves ``FREQ`` with the state of the registers as they
+stood then, and no adaptation runs in ``FREQ``.
 
 For example, a loss of lock declared in cycle ``c`` gives ``FREQ`` and
 ``lol_event`` in cycle ``c + 1``, and ``seq_lane_reload`` is high in cycles
-``c + 1`` to ``c + TF``. After a loss of signal ``fall`` waits through
-``WAIT_SD``, and the reload runs in the ``FREQ`` cycles after signal detect
-returns. A restart inside such a ``FREQ`` keeps ``fall``, so the restarted
-``FREQ`` reloads as well. The first climb after reset, a climb started by a
-restarting commit from any other state, a climb that has passed ``FREQ`` and
-a climb after a timeout do not reload. The restarting commit reloads by its
-own rule.
+``c + 1`` to ``c + TF``. After a loss of signal ``fall_reload_q`` waits
+through ``WAIT_SD``, and the reload runs in the ``FREQ`` cycles after signal
+detect returns. A restart inside such a ``FREQ`` keeps ``fall_reload_q``, so
+the restarted ``FREQ`` reloads as well. The first climb after reset, a climb
+started by a restarting commit from any other state, a climb that has passed
+``FREQ`` and a climb after a timeout do not reload. The restarting commit
+reloads by its own rule.
 
-A timeout does not set ``fall``, although the interface specification asks
-for the reload after a timeout as well. With it, ``make reach
-BUILD_SIZE=reduced MODE=nrz_26g CHANNEL=short PPM=200`` never locked: its
-first climb times out from the registers, and so did every one of the 18
+A timeout does not set ``fall_reload_q``, although the interface
+specification asks for the reload after a timeout as well. With it, ``make
+reach BUILD_SIZE=reduced MODE=nrz_26g CHANNEL=short PPM=200`` never locked:
+its first climb times out from the registers, and so did every one of the 18
 climbs after it, each again from the registers, until the testbench gave up
 after 526,894 cycles. Without it the second climb starts from the state the
 first one adapted and locks (``relock-timeout`` in ``dv/known_issues.txt``).
 A loss of signal that comes before a timeout, in a climb that has not left
-``FREQ`` or in ``WAIT_SD``, leaves ``fall`` set, so the climb after the
-timeout reloads.
+``FREQ`` or in ``WAIT_SD``, leaves ``fall_reload_q`` set, so the climb after
+the timeout reloads.
 
 The reload leaves the TI-ADC trims alone, and ``freq`` follows the rule
-above, kept after loss of lock and loss of signal and cleared after a timeout.
+above, kept after loss of lock and loss of signal and cleared after a
+timeout.
 
 The climb adapts the levels first, then the FFE taps, then the branch
 targets, each step adding to the ones before. The FFE taps adapt in the
@@ -409,7 +410,7 @@ Reset
 All state is control state and is reset: the state register to ``RESET``,
 the controls to the ``RESET`` row of the table, the status to 0 (state
 ``RESET`` encodes as 0), the synchronizer, debounce, timers, monitor, eye
-registers, the request, ``fall`` and ``seq_lane_reload`` to 0, ``copy_age`` to 3 and the configuration copy
+registers, the request, ``fall_reload_q`` and ``seq_lane_reload`` to 0, ``copy_age`` to 3 and the configuration copy
 to ``HRX_CFG_DEFAULT``.
 
 Timing example
