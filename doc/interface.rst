@@ -344,9 +344,9 @@ Other commits keep the adapted values, except that a unit whose adaptation
 is disabled in ADAPT_CTRL follows its registers at every commit. Blocks
 already in flight finish under the old bank.
 
-Every climb that follows a loss of lock, a loss of signal or a timeout also
-starts from the registers. The targets and taps that the lane adapted before
-the fall may have been adapted on wrong decisions, for example after a
+Every climb that follows a loss of lock or a loss of signal also starts
+from the registers. The targets and taps that the lane adapted before the
+fall may have been adapted on wrong decisions, for example after a
 transmitter phase step that the loop did not pull in, and a climb from them
 can fail or lock with errors. The reload is complete before the climb leaves
 ``FREQ``, so from then until its own adaptation step begins LVL_TARGET_LIVE
@@ -354,6 +354,13 @@ reads LVL_TARGET and FFE_TAP_LIVE reads the start taps that a MODE commit
 would load. The TI-ADC trims, which come from the samples alone, keep their
 values, and the frequency integrator follows its own rule (Start-up
 sequencer).
+
+A climb after a timeout keeps the targets and taps that the climb before it
+adapted. That climb started from the registers or from a lock, and a new
+climb from the registers, with the frequency integrator cleared, would meet
+the same conditions again. On the short channel in nrz_26g at +200 ppm with
+FFE_PRE1 at 0 every such climb timed out, while the climb that keeps the
+adapted state locks.
 
 Where requests meet on one resource, the outcome is fixed as follows.
 

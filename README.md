@@ -152,9 +152,9 @@ The release waits on three things:
 The known issues also list the missed targets with their best figures
 (detection, and tracking in the 26.5625 GBd modes), the thin tracking
 margin in pam4_53g, two acquisition cases that lock on a later climb
-(`reach`, `pam4-26g-144`), and the climb after a timeout, which does not
-start from the registers as the interface specification asks, because with
-that reload the `reach` case never locks (`relock-timeout`).
+(`reach`, `pam4-26g-144`), and the climb after a timeout, which keeps the
+state that the timed-out climb adapted, because with a reload there the
+`reach` case never locks (`relock-timeout`).
 
 ## Measured results
 
