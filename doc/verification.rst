@@ -251,6 +251,14 @@ Test                  What it checks
                       Every valid block is checked (see below).
 ``ui_pause``          ``adc_valid`` low for 1,000 cycles while locked, relock, and a
                       timestamp still within 2 PI steps.
+``relock_reload``     The climbs after a loss of lock, a loss of signal and a timeout start
+                      from the registers. Each time the live taps and targets are first
+                      shown to differ from the start values, and then read in ``PHASE`` of
+                      the next climb. There every FFE_TAP_LIVE must equal the start tap that
+                      the test works out from its own writes (see Relock reload test) and
+                      every LVL_TARGET_LIVE the LVL_TARGET it wrote or the reset value. The
+                      loss of lock must relock within the relock bound of the interface
+                      specification, and the data after each relock must be error-free.
 ====================  ==========================================================================
 
 ``ts_relock``, ``mode_switch`` and ``commit_ffe_main`` compare every block
@@ -1258,6 +1266,55 @@ may go unflagged. The lane carries on with one symbol lost, ``pcs_valid``
 stays high, and the test fails its slipped-data check with 4,048 blocks
 against the bound of 1,994, as it should.
 
+Relock reload test
+~~~~~~~~~~~~~~~~~~
+
+``relock_reload`` (``dv/tb/hrx_tb_tests_relock.svh``, named in
+``TB_TESTS_RELOCK``) runs three falls on one lane in pam4_53g on the mid
+channel. Every climb that follows a loss of lock, a loss of signal or a
+timeout must start from the registers, and from the end of ``FREQ`` to the
+start of ``ADAPT_LVL`` the live registers show exactly the start values
+(``doc/interface.rst``, Configuration, shadows and commit). The test polls
+STATUS until ``seq_state`` reads ``PHASE``, reads the 24 taps and 16 targets
+and reads STATUS again, which must still show ``PHASE``.
+
+The expected values come from what the test wrote. A free tap starts at its
+FFE_TAP value, unless FFE adaptation is on and every free entry is zero,
+in which case it starts from the preset of the register map (for a main tap
+of 168 at position 4, -84, 21 and -21 at taps 5 to 7). The main tap and the
+first precursor are FFE_MAIN and FFE_PRE1. A target starts at LVL_TARGET,
+which is -384, -128, 128 and 384 for levels 0 to 3 until the test writes it.
+
+=================  ===============================================================
+Fall               Stimulus and expected start values
+=================  ===============================================================
+Loss of lock       A transmitter phase step of 0.55 UI, which the locked loop does
+                   not pull in (see Phase-step test). Taps of the channel's taps
+                   file, reset targets. IRQ_STATUS must show lol alone, and
+                   ``pcs_valid`` must be back within ``TF + TP + 3 TA + 16 * 2^LW``
+                   blocks of its fall (28,928 at 16 symbols).
+Loss of signal     New targets committed while locked (-372, -124, 124 and 372
+                   for the four levels, plus -3, -1, 1 and 3 for ``p`` = 0 to 3),
+                   then signal detect and the signal drop for 100 cycles.
+                   IRQ_STATUS must show los alone.
+Timeout            Without signal, every free FFE_TAP entry is written to zero
+                   and SEQ_WATCHDOG to the climb's timers plus one and a half lock
+                   windows, so the climb times out in ``DETECT`` before its second
+                   good window. The climb after the timeout must start from the
+                   preset and the new targets. The reset watchdog is then
+                   committed in its ``PHASE``, so that this climb can lock.
+=================  ===============================================================
+
+Before each fall the test checks that at least one live tap and one live
+target differ from the start values, read in lock or, for the timeout, in
+``DETECT`` of the climb that times out, so that a climb that kept the
+adapted state would fail. After each relock, ``DATA_CYCLES`` of checked
+data and every valid block since the fall must have no bit error.
+
+The RTL of this revision does not yet reload at these climbs, so the test
+fails its six comparisons (``relock_reload`` in ``dv/known_issues.txt``).
+It runs in CI at 16 symbols and takes about 150,000 cycles.
+
 CI runs
 -------
 
@@ -1290,6 +1347,7 @@ Test                      144     16       Reason
 ``mode_switch``                   yes      restart and relock across a mode change
 ``ui_pause``                      yes      UI counter and relock over a pause of ``adc_valid``
 ``phase_step``                    yes      bounds after a quarter-UI phase step, counted in blocks
+``relock_reload``                 yes      start values of the climbs after a fall, counted in blocks
 ``reach_pam4_26g_short``          yes      ``reach`` in pam4_26g on the short reach at +200 ppm
 ``soak``                          yes      register and data behaviour under firmware activity
 other tests                       yes      the rest of ``TB_TESTS_MLSE``, ``TB_TESTS_ADAPT``,

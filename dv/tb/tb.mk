@@ -22,6 +22,8 @@ TB_TESTS_REVIEW := hist_after_reset eye_long_dwell
 TB_TESTS += $(TB_TESTS_REVIEW) soak
 TB_TESTS_PHASE := phase_step
 TB_TESTS += $(TB_TESTS_PHASE)
+TB_TESTS_RELOCK := relock_reload
+TB_TESTS += $(TB_TESTS_RELOCK)
 
 # Sizes in CI. Tests that measure a target run at 144 symbols, where the
 # targets are defined. Every other test checks behaviour that does not depend
