@@ -259,7 +259,7 @@ task automatic test_relock_reload();
   string lol_text;
   string los_text;
   string timeout_text;
-  // Verilator pads a choice between two literals to the longer one
+  // A choice between two string literals comes out padded to the longer one
   string lock_word = "lock";
   string no_lock_word = "no lock";
 
