@@ -1301,7 +1301,7 @@ Timeout            Without signal, every free FFE_TAP entry is written to zero
                    and SEQ_WATCHDOG to the climb's timers plus one and a half lock
                    windows, so the climb times out in ``DETECT`` before its second
                    good window. The climb after the timeout must start from the
-                   preset and the new targets. The reset watchdog is then
+                   preset and the new targets. The bring-up's watchdog is then
                    committed in its ``PHASE``, so that this climb can lock.
 =================  ===============================================================
 
@@ -1313,7 +1313,11 @@ data and every valid block since the fall must have no bit error.
 
 The RTL of this revision does not yet reload at these climbs, so the test
 fails its six comparisons (``relock_reload`` in ``dv/known_issues.txt``).
-It runs in CI at 16 symbols and takes about 150,000 cycles.
+With ``make relock_reload BUILD_SIZE=reduced SEED=<n>`` for seeds 1 to 3,
+every other check passed, except that in seed 3 the data after the relock
+that follows the loss of lock carried 4 bit errors in 19,200 bits, as
+``tx-phase-step`` describes. A run at 16 symbols takes about 115,000 cycles
+and 8 to 10 s.
 
 CI runs
 -------
