@@ -1317,7 +1317,7 @@ With ``make relock_reload BUILD_SIZE=reduced SEED=<n>`` for seeds 1 to 3,
 every other check passed, except that in seed 3 the data after the relock
 that follows the loss of lock carried 4 bit errors in 19,200 bits, as
 ``tx-phase-step`` describes. A run at 16 symbols takes about 115,000 cycles
-and 8 to 10 s.
+and 7 to 10 s of wall time.
 
 CI runs
 -------
