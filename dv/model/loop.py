@@ -235,6 +235,26 @@ def full_s_curve(ch, snr_db, step=1 / 64, blocks=30, nrz=False, symbols=144):
                 counts=np.array(counts), step=step)
 
 
+def detector_block(curve, error_ui, rng):
+    """Detector total and kept-term count of one block sampled error_ui late.
+
+    The mean, spread and count are interpolated from a full_s_curve table at
+    the error wrapped into one UI, and the total takes one normal draw.
+    """
+    size = curve["means"].size
+    position = ((error_ui + 0.5) % 1.0 - 0.5 - curve["phases"][0]) / curve["step"]
+    index = int(np.floor(position)) % size
+    weight = position - np.floor(position)
+    upper = (index + 1) % size
+
+    def at(name):
+        table = curve[name]
+        return table[index] + weight * (table[upper] - table[index])
+
+    total = int(round(at("means") + rng.normal(0, at("stds"))))
+    return total, int(round(at("counts")))
+
+
 class FreqDetector:
     """The rotational frequency detector of hrx_lf, taken from the bit-exact model."""
 
@@ -262,8 +282,6 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
     last 500 blocks, in UI.
     """
     rng = np.random.default_rng(seed)
-    first = curve["phases"][0]
-    size = curve["means"].size
     per_block = 128 * symbols * 1e-6 * (1 << FRAC_W)
     drift = ppm * 1e-6 * symbols
     theta = start_ui
@@ -284,17 +302,7 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
         # with the interpolated mean, spread and count of its phase error
         error_ui = codes[-3] / 128.0 - theta
         errors[c] = error_ui
-        position = ((error_ui + 0.5) % 1.0 - 0.5 - first) / curve["step"]
-        index = int(np.floor(position)) % size
-        weight = position - np.floor(position)
-        upper = (index + 1) % size
-
-        def at(name):
-            table = curve[name]
-            return table[index] + weight * (table[upper] - table[index])
-
-        total = int(round(at("means") + rng.normal(0, at("stds"))))
-        pending.append((total, int(round(at("counts")))))
+        pending.append(detector_block(curve, error_ui, rng))
         e, n = pending.pop(0)
         theta += drift
 

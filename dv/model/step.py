@@ -5,7 +5,7 @@ import numpy as np
 import adc
 import channel
 from cdr import FRAC_W
-from loop import full_s_curve
+from loop import detector_block, full_s_curve
 
 
 def block_scale(symbols):
@@ -89,8 +89,6 @@ def run_track(curve, ppm_before, ppm_after, symbols=144, step_block=300, blocks=
     """
     rng = np.random.default_rng(seed)
     kp, ki = tracking_gains(symbols)
-    first = curve["phases"][0]
-    size = curve["means"].size
     per_block = 128 * symbols * 1e-6 * (1 << FRAC_W)
     ui = np.arange((blocks + 1) * symbols, dtype=np.float64)
     rate = np.where(ui < step_block * symbols, ppm_before, ppm_after) * 1e-6
@@ -115,17 +113,7 @@ def run_track(curve, ppm_before, ppm_after, symbols=144, step_block=300, blocks=
         if c >= step_block:
             spread = codes[-3] / 128.0 - theta_samples[c] - error_ui
             peak = max(peak, float(np.max(np.abs(spread + wrapped))))
-        position = (wrapped - first) / curve["step"]
-        index = int(np.floor(position)) % size
-        weight = position - np.floor(position)
-        upper = (index + 1) % size
-
-        def at(name):
-            table = curve[name]
-            return table[index] + weight * (table[upper] - table[index])
-
-        total = int(round(at("means") + rng.normal(0, at("stds"))))
-        pending.append((total, int(round(at("counts")))))
+        pending.append(detector_block(curve, error_ui, rng))
         e, n = pending.pop(0)
 
         # Code generator, then the filter stage
