@@ -21,10 +21,11 @@ top_full=$(make -s tb-tests-full)
 top_reduced=$(make -s tb-tests-reduced)
 
 # Runs of a listed test with other knobs, as name=test:plusarg:..., for cover
-# points that no default run reaches
+# points that no default run reaches and for the downward frequency step
 variants="commit_tables_pam4_26g=commit_tables:+MODE=pam4_26g
-reach_pam4_26g_short=reach:+MODE=pam4_26g:+CHANNEL=short:+PPM=200"
-top_reduced="$top_reduced commit_tables_pam4_26g reach_pam4_26g_short"
+reach_pam4_26g_short=reach:+MODE=pam4_26g:+CHANNEL=short:+PPM=200
+freq_step_down=freq_step:+STEP_PPM=-40"
+top_reduced="$top_reduced commit_tables_pam4_26g reach_pam4_26g_short freq_step_down"
 
 known() {
   grep -q "^$1[[:space:]]" dv/known_issues.txt 2>/dev/null

@@ -407,6 +407,7 @@ module hrx_tb
   `include "hrx_tb_tests_review.svh"
   `include "hrx_tb_tests_soak.svh"
   `include "hrx_tb_tests_phase.svh"
+  `include "hrx_tb_tests_freq.svh"
 
   // Plusargs and test selection
   function automatic int mode_code(input string name);

@@ -22,6 +22,8 @@ TB_TESTS_REVIEW := hist_after_reset eye_long_dwell
 TB_TESTS += $(TB_TESTS_REVIEW) soak
 TB_TESTS_PHASE := phase_step
 TB_TESTS += $(TB_TESTS_PHASE)
+TB_TESTS_FREQ := freq_step
+TB_TESTS += $(TB_TESTS_FREQ)
 
 # Sizes in CI. Tests that measure a target run at 144 symbols, where the
 # targets are defined. Every other test checks behaviour that does not depend
@@ -38,12 +40,13 @@ TB_TESTS_REDUCED := top_acquire ts_relock pi_wrap pi_wrap_ramp $(TB_TESTS_LONG) 
 # Test knobs passed through as plusargs when set on the command line
 TB_KNOBS := MODE PPM SEED SJ_UIPP SJ_MHZ RJ_UI SNR FROM TO RELOCKS CHANNEL DETECT \
 	MAIN MAIN2 PRECODE GRAY PRBS DATA_CYCLES WATCHDOG CDR_KP CDR_KI FAST_TIMERS \
-	TS_MODES SEQ_WATCHDOG PI_SIGN VERBOSE ADAPT_CTRL MISMATCH SKEW_UI RAMP_US SOAK_OPS STEP_UI
+	TS_MODES SEQ_WATCHDOG PI_SIGN VERBOSE ADAPT_CTRL MISMATCH SKEW_UI RAMP_US SOAK_OPS STEP_UI \
+	STEP_PPM
 TB_PLUSARGS := $(foreach knob,$(TB_KNOBS),$(if $($(knob)),+$(knob)=$($(knob))))
 TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 
 .PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds tb-sj-seeds tb-nrz-acquire \
-	tb-long-seeds tb-reach-matrix reach $(TB_TESTS)
+	tb-long-seeds tb-reach-matrix reach tb-freq-step $(TB_TESTS)
 
 tb-build: $(TB_BIN)
 
@@ -206,3 +209,34 @@ tb-detect-ber: $(TB_BIN)
 		$(if $(BER_START_DFE1),+BER_START_DFE1=$(BER_START_DFE1)) \
 		$(if $(BER_START_MLSE),+BER_START_MLSE=$(BER_START_MLSE)) > $$log 2>&1; \
 	status=$$?; grep -E '^(RESULT|PASS|FAIL)' $$log; tail -1 $$log; exit $$status
+
+# Frequency steps on a locked lane in pam4_53g on the mid channel, one line
+# per step. Each starts at -STEP_PPM / 2 unless PPM is given. Steps of at
+# most 40 ppm must be clean, larger ones must stay within the bounds for a
+# slipping lane. Runs go TB_JOBS at a time.
+FREQ_STEPS ?= 20 30 40 -40 50 60 100 200
+tb-freq-step: $(TB_BIN)
+	@mkdir -p $(TB_DIR)/logs
+	@for step in $(FREQ_STEPS); do echo $$step; done | \
+	xargs -P $(TB_JOBS) -L 1 sh -c '$(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1) \
+		+TEST=freq_step +MODE=pam4_53g +CHANNEL=mid +STEP_PPM=$$0 \
+		$(filter-out +TEST=% +MODE=% +CHANNEL=% +STEP_PPM=%,$(TB_PLUSARGS)) \
+		> $(TB_DIR)/logs/freq_step_$$0.log 2>&1; true'
+	@status=0; \
+	for step in $(FREQ_STEPS); do \
+		log=$(TB_DIR)/logs/freq_step_$$step.log; \
+		last=`tail -1 $$log`; \
+		case "$$last" in *" passed, 0 failed") ;; *) status=1 ;; esac; \
+		grep -q '^RESULT freq_step ' $$log || status=1; \
+		failed=`sed -n 's/^FAIL \([a-z_]*\):.*/\1/p' $$log | tr '\n' ' ' | sed 's/ $$//'`; \
+		result=`sed -n 's/^RESULT freq_step //p' $$log`; \
+		echo "$$result" | awk -v step=$$step -v last="$$last" -v failed="$$failed" ' \
+			{ for (i = 1; i <= NF; i++) { split($$i, pair, "="); field[pair[1]] = pair[2] } } \
+			END { if (field["outcome"] == "") { printf "step %s ppm: no result, %s\n", step, last; exit } \
+				printf "step %+d ppm (%s to %s ppm, %s): %s, %s slipped symbols, %s slipped blocks, %s errors in %s bits, peak %s UI, settled %s UI, fall %s UI after the slip, relock %s UI, after %s, %s%s\n", \
+				step, field["from_ppm"], field["to_ppm"], field["inside"] == 1 ? "inside" : "outside", \
+				field["outcome"], field["slips"], field["slipped_blocks"], field["errors"], field["bits"], \
+				field["peak_ui"], field["settle_ui"], field["slip_to_fall_ui"], field["relock_ui"], \
+				field["after_errors"], last, failed == "" ? "" : " (" failed ")" }'; \
+	done; \
+	exit $$status
