@@ -142,7 +142,7 @@ task automatic test_freq_step();
   alignments_before = hrx_sb_stat("alignments");
   falls_before = pcs_falls;
   step_cycle = cycle;
-  last_outside = step_cycle;
+  last_outside = step_cycle - 1;
   worst = 0.0;
   hrx_tb_set("ppm_live", to_ppm);
   ppm = to_ppm;

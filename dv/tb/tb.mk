@@ -233,8 +233,8 @@ tb-freq-step: $(TB_BIN)
 		echo "$$result" | awk -v step=$$step -v last="$$last" -v failed="$$failed" ' \
 			{ for (i = 1; i <= NF; i++) { split($$i, pair, "="); field[pair[1]] = pair[2] } } \
 			END { if (field["outcome"] == "") { printf "step %s ppm: no result, %s\n", step, last; exit } \
-				printf "step %+d ppm (%s to %s ppm, %s): %s, %s slipped symbols, %s slipped blocks, %s errors in %s bits, peak %s UI, settled %s UI, fall %s UI after the slip, relock %s UI, after %s, %s%s\n", \
-				step, field["from_ppm"], field["to_ppm"], field["inside"] == 1 ? "inside" : "outside", \
+				printf "step %+d ppm, %+.1f to %+.1f ppm, %s: %s, %s slipped symbols, %s blocks of slipped data, %s bit errors in %s, peak %s UI, settled after %s UI, fall %s UI after the slip, relock %s UI, after it %s bit errors, %s%s\n", \
+				step, field["from_ppm"], field["to_ppm"], field["in_conditions"] == 1 ? "within" : "outside", \
 				field["outcome"], field["slips"], field["slipped_blocks"], field["errors"], field["bits"], \
 				field["peak_ui"], field["settle_ui"], field["slip_to_fall_ui"], field["relock_ui"], \
 				field["after_errors"], last, failed == "" ? "" : " (" failed ")" }'; \
