@@ -191,6 +191,9 @@ Knob               Meaning
                    settles on the wrong side of the eye; tests never use it
 ``STEP_UI``        phase step of ``phase_step`` in symbol periods, positive for later
                    sampling (0.25 by default)
+``STEP_PPM``       frequency step of ``freq_step``, positive for a faster transmitter
+                   (40 by default). ``PPM`` is then the offset before the step,
+                   ``-STEP_PPM / 2`` if not given
 =================  ==================================================================
 
 ====================  ==========================================================================
@@ -217,6 +220,11 @@ Test                  What it checks
                       drop of ``pcs_valid``, wraps of ``pi_code`` in both directions, and
                       the model's offset reached both ends. The peak sampling-phase error
                       over the ramp is reported.
+``freq_step``         The transmitter offset steps by ``STEP_PPM`` at a seeded cycle after
+                      lock. A step within the operating conditions must pass with no slip,
+                      no bit error and no fall of ``pcs_valid``, and a larger one within
+                      the bounds for a slipping lane. See Frequency-step test
+                      (``make freq_step STEP_PPM=40``).
 ``single_level``      See Adaptation tests.
 ``los_relock``        Signal detect and the signal drop while locked, then ``adc_valid``
                       drops. ``pcs_valid`` falls within 8 cycles and the lane relocks.
@@ -1258,6 +1266,117 @@ may go unflagged. The lane carries on with one symbol lost, ``pcs_valid``
 stays high, and the test fails its slipped-data check with 4,048 blocks
 against the bound of 1,994, as it should.
 
+Frequency-step test
+~~~~~~~~~~~~~~~~~~~
+
+The operating conditions of ``doc/interface.rst`` allow the transmitter
+frequency to step by up to 40 ppm as long as it stays within +/-200 ppm,
+and the locked lane must then lose and repeat no symbol and keep
+``pcs_valid`` high. A larger step is outside them, and for a lane that keeps
+slipping the specification bounds the slipped data, the fall of
+``pcs_valid`` and the relock. ``freq_step`` (``dv/tb/hrx_tb_tests_freq.svh``,
+named in ``TB_TESTS_FREQ``) checks both sides in pam4_53g on the mid channel.
+One run is ``make freq_step BUILD_SIZE=<size> STEP_PPM=<step> [PPM=<start>]
+[SEED=<seed>]``.
+
+The lane locks at ``PPM``, by default ``-STEP_PPM / 2`` so that the step is
+centred on zero as in ``make model-step``, and runs ``DATA_CYCLES`` of
+checked data. Their mean sampling phase is taken as the lock point. The test
+then waits a number of cycles drawn from the seed over one lock-monitor
+window (0 to 63 at 144 symbols, 0 to 511 at 16), because where the step
+lands in the window moves the fall of ``pcs_valid``, and steps the offset by
+``STEP_PPM`` with the symbol phase kept continuous.
+
+It then watches the lane for ``5 * 2^(ki - kp) + (LF + 1) * 2^LW + 6``
+blocks, which is 1,542 blocks at 144 symbols and 3,334 at 16 with the
+register defaults. The first term is the settling time of the loop. In
+``TRACK`` the proportional path answers within a few tens of blocks
+(``Kp`` is about 0.1 per update) and holds the phase error that the step
+needs. The integral path then takes over the new frequency and the error
+decays. With ``Kp`` much larger than ``Ki``, the slow pole of the loop of
+``doc/units/cdr.rst`` (Small-signal model) has a time constant just under
+``Kp / Ki = 2^(ki - kp)`` updates, 256 blocks at either size because the
+reduced build lowers both shifts by the same 3. Five time constants leave
+less than 1 % of the phase error that the proportional path held. The second
+term is the longest the lock monitor may take to drop ``pcs_valid`` after
+errors in the last of those blocks. After a slip the watch runs on to twice
+the fall bound, so that a late fall is measured as well.
+
+===========================  =======================================================================
+Check                        Rule
+===========================  =======================================================================
+``freq_step_lock_clean``     no symbol slipped from lock to the step
+``freq_step_slip``           no symbol lost or repeated, no valid block with slipped data and no new
+                             alignment over the watch
+``freq_step_data``           no bit error over the watch
+``freq_step_valid``          ``pcs_valid`` high over the whole watch
+``freq_step_settle``         the phase within 0.06 UI of the lock point over at least the last 64
+                             blocks of the watch, which shows that the loop settled within it
+``freq_step_slipped_data``   at most ``(LF + 1) * 2^LW - 54`` valid blocks with slipped data (202 at
+                             144 symbols, 1,994 at 16)
+``freq_step_fall``           after a slip, ``pcs_valid`` low from cycle ``b + 6 + (LF + 1) * 2^LW``
+                             at the latest, with ``b`` the first input block with slipped data
+                             (``b + 262`` at 144 symbols, ``b + 2,054`` at 16)
+``freq_step_relock``         after a fall, ``pcs_valid`` back within ``TF + TP + 3 TA + 16 * 2^LW``
+                             blocks (3,328 at 144 symbols, 28,928 at 16), when the offset after the
+                             step is within +/-200 ppm
+``freq_step_after_*``        ``DATA_CYCLES`` of data at the new offset after the watch or relock,
+                             with no bit error, no slip and no fall of ``pcs_valid``
+===========================  =======================================================================
+
+A step within the conditions (at most 40 ppm, both offsets within
++/-200 ppm) is held to the first five checks and the data after it. A larger
+step may pass clean as well, and otherwise it is held to the slipped-data,
+fall and relock bounds, which are also checked after a slip within the
+conditions. Bit errors before a fall are only reported outside the
+conditions, since the specification has no rule for them, but the data
+after the relock must be clean. The RESULT line gives the offsets, the
+outcome (``clean``, ``errors_only``, ``slip_then_fall``,
+``slip_without_fall`` or ``fall_without_slip``), the seeded wait, the
+largest phase error after the step, the slipped symbols, the valid blocks
+with slipped data, the bit errors, the fall and the relock in UI, and the
+bit errors after the watch or relock.
+
+``make tb-freq-step`` runs the test for every step of ``FREQ_STEPS`` (20, 30,
+40, -40, 50, 60, 100 and 200 ppm by default) at the build's size, two runs at
+a time (``TB_JOBS``), and prints one line per step. CI runs ``freq_step`` at
+its default of +40 ppm and ``freq_step_down`` (``STEP_PPM=-40``) at 16
+symbols.
+
+These runs used the testbench as ``make tb-build`` makes it at 16 symbols,
+pam4_53g on the mid channel at 30 dB with seed 1 unless a seed is given.
+Every run had clean data and no slip before the step.
+
+======================================================  ===========================================================
+Run, 16 symbols                                         Result
+======================================================  ===========================================================
+``make tb-freq-step BUILD_SIZE=reduced``                Every step from 20 to 200 ppm is clean: no slip, no
+                                                        bit error in the 106,688 bits of the watch and none in
+                                                        the 19,200 after it, no fall of ``pcs_valid``. The
+                                                        largest phase error is 0.036 to 0.045 UI up to 100 ppm
+                                                        and 0.068 UI at 200 ppm, where it is back within
+                                                        0.06 UI after 384 UI.
+``make tb-freq-step BUILD_SIZE=reduced                  Clean in all 8 runs, largest phase error 0.036 to
+FREQ_STEPS="40 -40" SEED=<n>``, seeds 2 to 5            0.044 UI.
+``make tb-freq-step BUILD_SIZE=reduced                  Clean, largest phase error 0.040 to 0.046 UI. These
+FREQ_STEPS=40 PPM=<start>`` from 160 and -200 ppm,      steps end at or start from the edge of the conditions.
+and ``FREQ_STEPS=-40`` from -160 and 200 ppm
+======================================================  ===========================================================
+
+At 16 symbols the loop updates nine times as often per UI with about the
+same gain per update, so the proportional path alone holds several hundred
+ppm and no step of the sweep comes near a slip. We also ran a step of
+800 ppm from -400 ppm, far outside the conditions
+(``make freq_step BUILD_SIZE=reduced STEP_PPM=800 PPM=-400``). The lane
+slipped 7 symbols in 505 blocks with 2,642 bit errors and then tracked again
+at +400 ppm, with the lock monitor's windows good. ``pcs_valid`` never fell,
+and 3,989 valid blocks carried slipped data against the bound of 1,994, so
+``freq_step_slipped_data`` and ``freq_step_fall`` fail. This is the case the
+specification leaves open, a slip after which the loop tracks again.
+
+The sweep has not been run at 144 symbols, and ``freq_step`` is not in the
+144-symbol CI list because its run time there has not been measured.
+
 CI runs
 -------
 
@@ -1290,6 +1409,8 @@ Test                      144     16       Reason
 ``mode_switch``                   yes      restart and relock across a mode change
 ``ui_pause``                      yes      UI counter and relock over a pause of ``adc_valid``
 ``phase_step``                    yes      bounds after a quarter-UI phase step, counted in blocks
+``freq_step``                     yes      steps of +40 and -40 ppm (``freq_step_down``) within the
+                                           operating conditions
 ``reach_pam4_26g_short``          yes      ``reach`` in pam4_26g on the short reach at +200 ppm
 ``soak``                          yes      register and data behaviour under firmware activity
 other tests                       yes      the rest of ``TB_TESTS_MLSE``, ``TB_TESTS_ADAPT``,
