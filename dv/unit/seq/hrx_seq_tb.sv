@@ -375,6 +375,72 @@ module hrx_seq_tb;
     expect_run(HRX_SEQ_LOCKED, 4, EV_EYE_DONE);
   endtask
 
+  // A request made during the climb waits for lock and then starts the scan
+  // long after its load, so only the leading gap's own three cycles hold the
+  // first burst back. The commit in cycle 5 leaves the climb as it was, and
+  // the scan runs from cycle 16 as the one of test_climb does from cycle 28.
+  task automatic test_eye_at_lock();
+    hrx_cfg_t cfg;
+    logic scan_bursts[10] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0};
+    test_name = "eye_at_lock";
+    reset_dut();
+    cfg = small_cfg();
+    commit(cfg);
+    sigdet_async = 1'b1;
+    adc_valid = 1'b1;
+    lvl_seq_valid_s5 = 1'b1;
+    expect_run(HRX_SEQ_RESET, 1, EV_NONE);
+    expect_run(HRX_SEQ_WAIT_SD, 3, EV_NONE);
+    expect_run(HRX_SEQ_FREQ, 1, EV_NONE);
+    cfg.mon.eye_en = 1'b1;
+    commit(cfg);
+    expect_run(HRX_SEQ_FREQ, 1, EV_NONE);
+    expect_run(HRX_SEQ_PHASE, 2, EV_NONE);
+    expect_run(HRX_SEQ_ADAPT_LVL, 1, EV_NONE);
+    expect_run(HRX_SEQ_ADAPT_FFE, 1, EV_NONE);
+    expect_run(HRX_SEQ_ADAPT_TGT, 1, EV_NONE);
+    expect_run(HRX_SEQ_DETECT, 4, EV_NONE);
+    check(cycle == 15, "lock in cycle 15");
+    expect_run(HRX_SEQ_LOCKED, 1, EV_LOCK);
+    foreach (scan_bursts[i]) begin
+      expect_cycle(HRX_SEQ_EYE, scan_bursts[i], EV_NONE);
+      next_cycle();
+    end
+    check(cycle == 26, "scan over in cycle 26");
+    expect_run(HRX_SEQ_LOCKED, 4, EV_EYE_DONE);
+  endtask
+
+  // The same scan with a load in cycle 18, the last cycle of the leading gap,
+  // more than four cycles after the load in cycle 5. The gap must not end in
+  // a load cycle, and the first burst waits for cycle 23.
+  task automatic test_eye_lead_load();
+    hrx_cfg_t cfg;
+    logic scan_bursts[14] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0,
+                              1'b1, 1'b0, 1'b0};
+    test_name = "eye_lead_load";
+    reset_dut();
+    cfg = small_cfg();
+    commit(cfg);
+    sigdet_async = 1'b1;
+    adc_valid = 1'b1;
+    lvl_seq_valid_s5 = 1'b1;
+    wait_until(5);
+    cfg.mon.eye_en = 1'b1;
+    commit(cfg);
+    wait_until(15);
+    expect_run(HRX_SEQ_LOCKED, 1, EV_LOCK);
+    foreach (scan_bursts[i]) begin
+      if (cycle == 18) begin
+        cfg.seq.lock_limit = 16'd5;
+        commit(cfg);
+      end
+      expect_cycle(HRX_SEQ_EYE, scan_bursts[i], EV_NONE);
+      next_cycle();
+    end
+    check(cycle == 30, "scan over in cycle 30");
+    expect_run(HRX_SEQ_LOCKED, 4, EV_EYE_DONE);
+  endtask
+
   // Signal detect that drops every 12 cycles: the climb never completes
   // and the watchdog, started at the end of cycle 3, times out in cycle 64.
   task automatic test_flapping();
@@ -590,6 +656,8 @@ module hrx_seq_tb;
     replay_all(cases_dir);
     test_climb();
     test_eye_hold();
+    test_eye_at_lock();
+    test_eye_lead_load();
     test_flapping();
     test_restart_flood();
     test_default_debounce();
