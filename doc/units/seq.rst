@@ -467,7 +467,10 @@ and a restart during ``WAIT_SD``. The directed sequences check
 ``seq_lane_reload`` in every cycle they check against the rule under Reload
 after a fall. They are the timing example extended by an eye
 scan, a scan with a second load in its leading gap and a hold after its
-first burst (the cycles of the example under Eye scan), a loss of lock, a
+first burst (the cycles of the example under Eye scan), a scan requested
+during the climb, which starts at lock long after its load and still opens
+with three gap cycles, the same scan with a load in the last cycle of that
+gap, which holds the first burst until five cycles after it, a loss of lock, a
 ``DETECT`` timeout, a loss of signal, restarts in the climb and in
 ``LOCKED`` and a scan ended by a commit, then an ``adc_valid`` drop every 12
 cycles (timeouts exactly ``W + 1`` cycles after signal detect), restarting
@@ -498,8 +501,9 @@ scan ends after a gap cycle with ``lf_seq_eye_hold_s7`` high, and that the
 first burst comes at least five cycles after the last load. It also shows
 that a gap which has run three cycles ends in its first cycle with
 ``lf_seq_eye_hold_s7`` low and no load in that cycle or the three before
-it, that no burst runs longer than ``B`` cycles and that a scan holds at
-most ``D`` burst cycles. These hold whatever the hold input does. With the
+it. The first burst follows at least three gap cycles, however old the
+last load. No burst runs longer than ``B`` cycles and a scan holds at most
+``D`` burst cycles. These hold whatever the hold input does. With the
 assumed hold they bound the scan: every gap ends within 77 cycles of its
 start or of the last load, and there are at most ``D`` bursts, so ``EYE``
 lasts at most ``(D + 1) * 77 + D = 311`` cycles from its entry or from the

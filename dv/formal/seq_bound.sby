@@ -213,6 +213,8 @@ module seq_bound_top
       assert (!held_gap_q || eye_gap || state == HRX_SEQ_WAIT_SD || state == HRX_SEQ_FREQ ||
               (state == HRX_SEQ_LOCKED && !status.eye_done_event));
       assert (!ctrl.eye_active || scan_burst_cycles != '0 || load_age >= 3'd4);
+      // The leading gap lasts three cycles even when the load is long past
+      assert (!ctrl.eye_active || scan_burst_cycles != '0 || gap_run == 2'd3);
     end
   end
 
