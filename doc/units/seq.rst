@@ -501,9 +501,11 @@ scan ends after a gap cycle with ``lf_seq_eye_hold_s7`` high, and that the
 first burst comes at least five cycles after the last load. It also shows
 that a gap which has run three cycles ends in its first cycle with
 ``lf_seq_eye_hold_s7`` low and no load in that cycle or the three before
-it. The first burst follows at least three gap cycles, however old the
-last load. No burst runs longer than ``B`` cycles and a scan holds at most
-``D`` burst cycles. These hold whatever the hold input does. With the
+it, and that a gap after a burst ends in its ``B``-th cycle or the first
+one after it with ``lf_seq_eye_hold_s7`` low, whatever the loads. The first
+burst follows at least three gap cycles, however old the last load. No
+burst runs longer than ``B`` cycles and a scan holds at most ``D`` burst
+cycles. These hold whatever the hold input does. With the
 assumed hold they bound the scan: every gap ends within 77 cycles of its
 start or of the last load, and there are at most ``D`` bursts, so ``EYE``
 lasts at most ``(D + 1) * 77 + D = 311`` cycles from its entry or from the

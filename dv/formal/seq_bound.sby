@@ -145,13 +145,17 @@ module seq_bound_top
   end
 
   // A gap that has run three cycles ends in its first cycle with the hold
-  // low and no load in the last four cycles
+  // low and no load in the last four cycles. A gap after a burst needs only
+  // B cycles and the hold low, whatever the loads.
   logic gap_may_end_q = 1'b0;
+  logic later_gap_may_end_q = 1'b0;
   logic held_gap_q = 1'b0;
 
   always_ff @(posedge clk) begin
     gap_may_end_q <= rst_n && eye_gap && gap_run >= 2'd2 && !eye_hold &&
         block_epoch == epoch_seen && load_age >= 3'd3;
+    later_gap_may_end_q <= rst_n && eye_gap && scan_burst_cycles != '0 &&
+        gap_run >= 2'(BURST - 1) && !eye_hold;
     held_gap_q <= rst_n && eye_gap && eye_hold;
   end
 
@@ -206,6 +210,7 @@ module seq_bound_top
       // Every gap ends once it may, no burst outlasts B and no scan holds
       // more than D burst cycles
       assert (!gap_may_end_q || !eye_gap);
+      assert (!later_gap_may_end_q || !eye_gap);
       assert (burst_run <= 2'(BURST));
       assert (scan_burst_cycles <= 3'(DWELL));
       // No burst starts and no scan ends after a held gap cycle, and the
