@@ -598,9 +598,12 @@ At 144 symbols the test writes neither the timers nor lowered gains, so the
 climb runs on the reset values. The bound is then 2,451 blocks (352,944 UI)
 in the PAM4 modes and 3,347 blocks (481,968 UI) in nrz_26g, the testbench's
 watchdog is 60,000 cycles, and the two data runs give the mean 1,200 blocks.
-The target runs there as written (``make tb-reach-matrix BUILD_SIZE=full``).
-Its logs go to ``tb_full/logs`` without the seed in their names, so a run
-with another ``REACH_SEED`` overwrites them.
+Less the data runs, the watchdog leaves a little under 56,800 cycles to lock
+in, room for three climbs that the acquisition watchdog ends and a clean fourth.
+Nothing else in the target or the test depends on the size, so
+``make tb-reach-matrix BUILD_SIZE=full`` needs no change, but it has not
+run. Its logs go to ``tb_full/logs`` without the seed in their names, so a
+run with another ``REACH_SEED`` overwrites them.
 
 ``make tb-reach-matrix BUILD_SIZE=reduced TB_JOBS=3`` gave the table below.
 Lock times are in UI of the mode, and 348,464 UI (21,779 cycles) is the clean
