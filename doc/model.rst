@@ -576,6 +576,16 @@ SNR, and the loop has no gain setting with margin left. In the
 26.5625 GBd modes ``kp`` = 7 is better (0.12 UI against 0.15 UI at 8), which
 firmware can set per mode.
 
+The acquisition model of the same file (``make model-acquire``) runs the
+gears over a whole-UI S-curve with the frequency detector of the bit-exact
+``hrx_lf`` model. Its detector decides and takes its error signs against the
+reset targets (+/-96 and +/-32 LSB), because the levels adapt only from
+``ADAPT_LVL``, after ``FREQ`` and the first part of ``PHASE``. Against the
+transmitted levels, which earlier runs took, the outer targets sat 4 % lower
+and the S-curves of the 26.5625 GBd modes had stronger late lobes than the
+lane sees, so those runs passed cases that the closed loop failed. The
+figures are in the clock-recovery unit document (Acquisition).
+
 ``dv/model/step.py`` (``make model-step``) runs the loop of the acquisition
 model locked in ``TRACK``, over a whole-UI S-curve so that the phase can
 slip, and steps the input frequency. It also holds the step assists that were tried and an

@@ -199,9 +199,11 @@ In every cycle, with the block at s5 and its bank ``cfg``:
 7. ``freq`` becomes 0 when the gear is ``FREQ``, ``cdr_hold`` is high and
    ``cdr_freq_hold`` is low (the sequencer's ``TIMEOUT``). Otherwise it keeps
    its value when the loop is held or ``cdr_freq_hold`` is high. In the
-   remaining cycles it becomes ``freq + f_step`` for a sparse block and
-   ``freq + i_step + f_step`` for any other, saturated to -2^23 and
-   2^23 - 1.
+   remaining cycles it becomes ``freq + f_step`` for a sparse block and for a
+   lobe hold, and ``freq + i_step + f_step`` for any other block, saturated
+   to -2^23 and 2^23 - 1. A lobe hold is a cycle in gear ``PHASE`` with
+   ``cfg.mode`` at ``nrz_26g`` whose class (step 3 of the frequency
+   detector) is EARLY or LATE.
 
 The clear in step 7 means that a climb after a timeout starts with ``freq``
 at 0, while a climb after loss of signal, loss of lock or a restart starts
@@ -223,6 +225,21 @@ MODE=nrz_26g CHANNEL=mid PPM=200``). In ``FREQ`` at
 26.5625 GBd only the frequency detector moves ``freq``, and in ``nrz_26g``
 the whole loop is open (see below).
 
+The lobe hold keeps NRZ phase acquisition from gathering a frequency error
+while a lobe pulls the phase in. Until ``ADAPT_LVL`` the error signs are
+taken against the reset targets, and the NRZ outer target of 96 LSB lies
+4 % above the compressed outer level. On the short channel with FFE_PRE1 at
+0 the early lobe then reaches about +2 per kept term and the late lobe only
+about -0.2 (the loop model at 30 dB, 16 symbols). ``PHASE`` starts wherever
+the open loop of ``FREQ`` left the phase, often deep in the wide early lobe.
+Pulling the phase across it at ``kp_eff`` 5 and ``ki_eff`` 12 gathers up to
+about 0.7 codes per block in ``freq``, while the late lobe holds about 0.06.
+The phase then slips on, the integrator follows the mean of the unequal
+lobes and ``freq`` runs to its rail, as in ``make reach BUILD_SIZE=reduced
+MODE=nrz_26g CHANNEL=short PPM=200`` before the hold. Near the lock point the
+class is NONE, so the hold leaves the integral path to remove the residue of
+``FREQ`` (up to 31 ppm) there, and ``TRACK`` keeps every block.
+
 =========  ===========================  ===========================
 Gear       ``kp_eff``                   ``ki_eff``
 =========  ===========================  ===========================
@@ -242,7 +259,9 @@ and one add into the phase. The sum ``phase + freq`` is formed beside the
 detector addition, and the shift amounts and the sparse test are computed
 for both the incoming and the local bank and selected last, so the epoch
 compare stays off the path into the shifter. ``f_step`` and ``k_step`` come
-from registers, so they add no logic behind the detector sum.
+from registers, so they add no logic behind the detector sum. The lobe
+hold picks between ``freq + f_step`` and the full sum last, beside the sparse
+test, so the class compare runs beside the shift and the add.
 
 Frequency detector
 ~~~~~~~~~~~~~~~~~~
@@ -305,13 +324,17 @@ The integral path would add the S-curve's mean over a UI, which the unequal
 NRZ lobes make non-zero. With the loop open the phase slips through one UI
 in exactly ``2^27 / |x|`` blocks for a frequency error of ``x`` LSBs.
 
-NRZ classes its blocks against a quarter of the PAM4 threshold, because its
+NRZ classes its blocks against an eighth of the PAM4 threshold, because its
 S-curve has no dead zone to reject and one lobe can be weak. With FFE_PRE1 at
-0 on the short channel the model's late lobe reaches only about 1.1 per kept
-term at 30 dB against an early lobe of 2.9. Against the full threshold of 1
-per term the closed loop saw no LATE side in the whole of ``FREQ`` (``make
-reach BUILD_SIZE=reduced MODE=nrz_26g CHANNEL=short PPM=200``), took no step,
-and ``PHASE`` ran ``freq`` to its rail.
+0 on the short channel, and error signs taken against the reset targets, the
+model's late lobe reaches only about 0.24 per kept term at 30 dB against an
+early lobe of 2.0. Against the full threshold of 1 per term the closed loop
+saw no LATE side in the whole of ``FREQ`` (``make reach BUILD_SIZE=reduced
+MODE=nrz_26g CHANNEL=short PPM=200``) and took no step. At a quarter the
+side turned often enough in the closed loop, but in the loop model it missed
+a late lobe now and then. A missed lobe doubles the measured UI, so the
+detector took the next step for a good one, kept its direction and ended
+``FREQ`` 475 ppm or more from the offset (2 of 12 runs at +/-200 ppm).
 
 Every UI the phase slips brings exactly one turn of the lobe from LATE to
 EARLY, whichever way it slips. NRZ takes the lobe from votes rather than from
@@ -388,6 +411,7 @@ Register              Width                   Reset  Content
 ``fd_lobe``           2 bits                  NONE   last lobe seen (NONE 0, EARLY 1, LATE 2)
 ``fd_span``           4 bits                  0      blocks from entering ``fd_lobe`` to its last block
 ``fd_gap``            4 bits                  15     blocks without a lobe since then
+``fd_last_gap``       4 bits                  0      ``fd_gap`` at the last change
 ``fd_quiet``          6 bits                  0      blocks without a lobe in ``FREQ``
 ``fd_step``           24 bits, signed         0      frequency step for the next cycle, ``freq`` LSBs
 ``fd_kick``           1 bit                   0      phase kick for the next cycle
@@ -407,18 +431,21 @@ In every cycle, with ``e`` from the filter stage:
    0 otherwise.
 2. ``pair = e + fd_error`` (14 bits signed) and ``pair_n = n + fd_count``
    (10 bits).
-3. The threshold ``limit`` is ``pair_n``, or ``floor(pair_n / 4)`` when
+3. The threshold ``limit`` is ``pair_n``, or ``floor(pair_n / 8)`` when
    ``cfg.mode`` (the bank of the block at s5) is ``nrz_26g``. The class is
    EARLY when ``pair > limit``, LATE when ``pair < -limit`` and NONE
    otherwise.
 4. A change is seen when the class is not NONE, ``fd_lobe`` is not NONE and
    the class differs from ``fd_lobe``. A slip is a change with
-   ``fd_gap < fd_span``.
+   ``fd_gap < fd_span``, or in ``pam4_26g`` a change with
+   ``fd_gap < fd_span`` or ``fd_gap < fd_last_gap``.
 5. At the end of the cycle, for a class other than NONE, ``fd_span`` becomes
    ``min(fd_span + fd_gap + 1, 15)`` if the class equals ``fd_lobe`` and 1
    otherwise, ``fd_lobe`` becomes the class and ``fd_gap`` becomes 0. For
    class NONE, ``fd_gap`` becomes ``min(fd_gap + 1, 15)`` and ``fd_lobe`` and
-   ``fd_span`` keep their values.
+   ``fd_span`` keep their values. ``fd_last_gap`` becomes 0 in an entry
+   cycle (step 6), takes ``fd_gap`` in any other cycle with a change and
+   otherwise keeps its value.
 6. ``fd_vote`` becomes ``min(fd_vote + 1, 2^B)`` for class EARLY,
    ``max(fd_vote - 1, -2^B)`` for class LATE and keeps its value for NONE.
    ``fd_side`` becomes EARLY when the new ``fd_vote`` is ``2^B``, LATE when it
@@ -455,15 +482,30 @@ In every cycle, with ``e`` from the filter stage:
 10. ``fd_error`` takes ``e`` and ``fd_count`` takes ``n``.
 
 The registers other than ``fd_step``, ``fd_kick`` and ``fd_quiet`` run in
-every gear and mode, but only ``FREQ`` acts on them, so ``PHASE`` and
-``TRACK`` keep exactly the loop of the small-signal model below. NRZ has no
-kick because in lock it would only move the phase, with no dead zone to leave.
-Summing two blocks and
-scaling the threshold with the number of kept terms (about 108 per block in
-PAM4 at 144 symbols) keeps a dead-zone block from passing for a lobe at
-21 dB. A slip is recognised by comparing the gap with the span of the lobe
-before it rather than with a fixed count, because both scale with the slip
-rate.
+every gear and mode. Only ``FREQ`` acts on them, apart from the class that
+the lobe hold of NRZ ``PHASE`` reads, so ``TRACK`` keeps exactly the loop of
+the small-signal model below. NRZ has no kick because in lock it would only
+move the phase, with no dead zone to leave. Summing two blocks and scaling
+the threshold with the number of kept terms (about 108 per block in PAM4 at
+144 symbols) keeps a dead-zone block from passing for a lobe at 21 dB. A
+slip is recognised by comparing the gap with the span of the lobe before it
+rather than with a fixed count, because both scale with the slip rate.
+
+At 26.5625 GBd that comparison fails on the short channel. Until the levels
+adapt, the error signs are taken against the reset targets, and the model's
+S-curve at 144 symbols and 30 dB then leaves a LATE class only from about
++0.08 to +0.19 UI and an EARLY class from -0.33 to -0.13 UI. The NONE gap at
+the lock crossing (0.2 UI) is wider than the late lobe, so a phase that
+slips earlier shows ``fd_gap >= fd_span`` at every lock crossing, and
+``FREQ`` took one step in 1,024 blocks in ``make top_acquire
+BUILD_SIZE=full MODE=pam4_26g CHANNEL=short PPM=-200`` before this rule.
+Every slipped UI, however, passes the lock crossing and the dead zone in
+turn, and the dead zone (about 0.48 UI there) is always the longer gap. In
+``pam4_26g`` a change therefore also counts as a slip when its gap is
+shorter than the gap before the last change. The first change of an
+acquisition finds ``fd_last_gap`` at 0 and needs the span test. At 16
+symbols both gaps reach 15 blocks at 200 ppm, so the added test rarely
+fires there, and ``pam4_53g`` keeps the span test alone.
 
 For example, take a block sequence whose ``pair`` values against ``pair_n``
 give the classes LATE, LATE, LATE, NONE, EARLY in the ``FREQ`` gear, starting
@@ -1013,21 +1055,28 @@ Assertion                Rule
 ``a_pi_slew``            ``pi_code`` moves by at most last cycle's slew, measured modulo 128
 ``a_freq_hold``          a held cycle leaves ``freq`` unchanged, unless it clears it
 ``a_freq_clear``         ``cdr_hold`` high and ``cdr_freq_hold`` low in ``FREQ`` leave ``freq`` at 0
-``a_freq_rise``          a non-negative step (``f_step``, plus ``i_step`` unless sparse) never
-                         lowers ``freq`` (no wrap)
-``a_freq_fall``          a non-positive step (``f_step``, plus ``i_step`` unless sparse) never
-                         raises ``freq`` (no wrap)
+``a_freq_rise``          a non-negative step (``f_step``, plus ``i_step`` unless sparse or a lobe
+                         hold) never lowers ``freq`` (no wrap)
+``a_freq_fall``          a non-positive step (``f_step``, plus ``i_step`` unless sparse or a lobe
+                         hold) never raises ``freq`` (no wrap)
 ``a_step_gear``          ``f_step`` is zero outside ``FREQ``
+``a_fast_slip``          in ``pam4_53g`` a frequency step follows a change with ``fd_gap < fd_span``
+``a_slow_slip``          in ``pam4_26g`` a frequency step follows a change with ``fd_gap < fd_span``
+                         or ``fd_gap < fd_last_gap``
 ``a_kick_gear``          ``k_step`` is zero outside ``FREQ`` and while the loop is held
 ``a_kick_size``          ``k_step`` is 0, or 2^25 in ``pam4_53g`` and 2^24 at 26.5625 GBd
 ``a_nrz_open_phase``     in ``FREQ`` in ``nrz_26g`` the phase advances by ``freq`` and the kick
                          only, with no proportional step
 ``a_nrz_open_freq``      ``i_step`` is zero in ``FREQ`` in ``nrz_26g``
 ``a_slow_open_freq``     ``i_step`` is zero in ``FREQ`` at 26.5625 GBd
+``a_nrz_phase_lobe``     in ``PHASE`` in ``nrz_26g`` a block whose class is EARLY or LATE leaves
+                         ``freq`` unchanged
+``a_lobe_hold_scope``    the lobe hold acts only in ``PHASE`` in ``nrz_26g``
 ``a_freq_max``           an overflowing sum leaves ``freq`` at 2^23 - 1
 ``a_freq_min``           an underflowing sum leaves ``freq`` at -2^23
 ``a_freq_saturates``     a cycle without hold leaves ``freq`` at the saturated sum of ``freq``,
-                         ``f_step`` and, unless sparse, ``i_step``, never a wrapped one
+                         ``f_step`` and, unless sparse or a lobe hold, ``i_step``, never a
+                         wrapped one
 ``a_hold_phase``         while the loop is held the phase advances by ``freq`` alone
 ``a_code_sum``           ``pi_code`` equals ``(pi_track + pi_applied) mod 128``
 ``a_offset_range``       the next ``pi_applied``, formed in 8 bits, lies in -64 to 63

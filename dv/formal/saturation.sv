@@ -100,6 +100,13 @@ module saturation_lf
   wide_t step_integral;
   wide_t step_detector;
   wide_t freq_now;
+  logic [HRX_PD_CNT_W-1:0] kept;
+  logic signed [HRX_PD_W-1:0] error_q;
+  logic [HRX_PD_CNT_W-1:0] kept_q;
+  logic signed [HRX_PD_W:0] pair;
+  logic [HRX_PD_CNT_W:0] pair_count;
+  logic [HRX_PD_CNT_W:0] pair_limit;
+  logic lobe_hold;
 
   assign total = HRX_PD_W'(pd_lf_cs_s5.term_sum + pd_lf_cs_s5.term_carry);
   assign count = HRX_PD_CNT_W'(pd_lf_cs_s5.count_sum + pd_lf_cs_s5.count_carry);
@@ -111,6 +118,25 @@ module saturation_lf
   assign error = (sparse || seq_lane_ctrl.cdr_hold) ? '0 : total;
   assign freq_now = WIDE_W'(lf_csr_status.freq);
 
+  // NRZ phase acquisition drops the integral step while this block and the
+  // one before sum beyond an eighth of their kept terms
+  assign kept = (sparse || seq_lane_ctrl.cdr_hold) ? '0 : count;
+  assign pair = (HRX_PD_W + 1)'(error) + (HRX_PD_W + 1)'(error_q);
+  assign pair_count = (HRX_PD_CNT_W + 1)'(kept) + (HRX_PD_CNT_W + 1)'(kept_q);
+  assign pair_limit = pair_count >> 3;
+  assign lobe_hold = seq_lane_ctrl.cdr_gear == HRX_GEAR_PHASE && bank_nrz &&
+      (pair > $signed({1'b0, pair_limit}) || pair < -$signed({1'b0, pair_limit}));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_q <= '0;
+      kept_q  <= '0;
+    end else begin
+      error_q <= error;
+      kept_q  <= kept;
+    end
+  end
+
   always_comb begin
     case (seq_lane_ctrl.cdr_gear)
       HRX_GEAR_FREQ: ki_raised = int'(bank_cdr.ki) - int'(bank_cdr.acq_gear);
@@ -120,6 +146,7 @@ module saturation_lf
     ki_eff = (ki_raised < 0) ? 0 : (ki_raised > 20) ? 20 : ki_raised;
     // Frequency acquisition at 26.5625 GBd opens the integral path
     if (seq_lane_ctrl.cdr_gear == HRX_GEAR_FREQ && bank_slow) step_integral = '0;
+    else if (lobe_hold) step_integral = '0;
     else step_integral = WIDE_W'(error) <<< (20 - ki_eff);
     if (seq_lane_ctrl.cdr_gear != HRX_GEAR_FREQ) step_detector = '0;
     else if (bank_nrz || bank_nrz_last_q) step_detector = FD_STEP_NRZ;
@@ -128,7 +155,9 @@ module saturation_lf
 
   // The post-burst hold of the code generator follows its applied eye-scan
   // offset, which the ports do not show, so after the first burst freq may
-  // also stay exactly where it was.
+  // also stay exactly where it was. The same hold zeroes the error that the
+  // NRZ lobe test of the next cycle pairs with, so after a burst an NRZ block
+  // in PHASE may also take its integral step whatever the lobe test here says.
   logic burst_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -143,6 +172,8 @@ module saturation_lf
   wide_t freq_q;
   wide_t freq_low_q;
   wide_t freq_high_q;
+  wide_t freq_paired_q;
+  logic  paired_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,6 +183,8 @@ module saturation_lf
       freq_q <= '0;
       freq_low_q <= '0;
       freq_high_q <= '0;
+      freq_paired_q <= '0;
+      paired_q <= 1'b0;
     end else begin
       check_q <= 1'b1;
       settle_q <= burst_seen_q;
@@ -161,6 +194,8 @@ module saturation_lf
           clamp_freq(freq_now + step_integral - step_detector);
       freq_high_q <= clear ? '0 : held ? freq_now :
           clamp_freq(freq_now + step_integral + step_detector);
+      paired_q <= burst_seen_q && lobe_hold && !held;
+      freq_paired_q <= clamp_freq(freq_now + (WIDE_W'(error) <<< (20 - ki_eff)));
     end
   end
 
@@ -170,7 +205,8 @@ module saturation_lf
   always_comb begin
     if (rst_n && check_q) begin
       if (held_q) assert (freq_now == freq_q);
-      assert ((freq_now >= freq_low_q && freq_now <= freq_high_q) || (settle_q && freq_now == freq_q));
+      assert ((freq_now >= freq_low_q && freq_now <= freq_high_q) || (settle_q && freq_now == freq_q) ||
+              (paired_q && freq_now == freq_paired_q));
     end
   end
 

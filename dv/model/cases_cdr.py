@@ -264,6 +264,11 @@ def acquire(symbols):
     add("o" * 3, hold=1)
     add("EEE" + "o" * 65)
 
+    # A change whose gap outlasts the lobe before it still slips when the gap
+    # before the last change was longer, both ways
+    slow_slips = "EEEE" + "o" * 8 + "LL" + "oooo" + "E" + "ooo" + "LLLL" + "o" * 8 + "EE" + "oooo" + "L"
+    add(slow_slips)
+
     # Kicks due on the last block of one rate land on the first of the other
     commit(pkg.MODE_PAM4_53G)
     add("o" * 10 + "E" + "o" * 65)
@@ -271,6 +276,9 @@ def acquire(symbols):
     add("o" * 10 + "LLLoE" + "o" * 4)
     commit(pkg.MODE_PAM4_53G)
     add("o" * 4)
+
+    # pam4_53g keeps the span test alone
+    add(slow_slips)
 
     cycles = len(script)
     return lf_build(
@@ -290,7 +298,7 @@ def acquire_nrz(symbols):
 
     def add(pattern, gear=pkg.GEAR_FREQ, hold=0, count=c):
         for mark in pattern:
-            total = dict(E=big, L=-big, e=c + 2, l=-c - 2, p=c, m=-c, o=0)[mark]
+            total = dict(E=big, L=-big, e=c + 2, l=-c - 2, p=c, m=-c, o=0, s=2, n=-2)[mark]
             script.append((total, count, gear, hold))
 
     # The block added last is at s5 in the commit cycle, so it still runs on the old bank
@@ -311,6 +319,10 @@ def acquire_nrz(symbols):
     add("pppeoo" + "mmmlooo" + "eLeLlElE")
     add("o" * 140)
     add("LLLoE", gear=pkg.GEAR_PHASE)
+
+    # PHASE integrates only blocks near a crossing, and TRACK every block
+    add("sonos" + "EEEE" + "soon" + "LLL" + "nsnon" + "pppp" + "ssss", gear=pkg.GEAR_PHASE)
+    add("sonos" + "EE" + "nn", gear=pkg.GEAR_TRACK)
     add("o" * 70, hold=1)
     add("o" * 70)
 

@@ -129,7 +129,7 @@ class Lf:
         self.ppm = 0
         self.fd = dict(error=0, count=0, lobe=LOBE_NONE, span=0, gap=15, quiet=0, step=0,
                        kick=0, period=0, last_period=0, down=0, active=0, armed=0,
-                       vote=0, side=LOBE_NONE, done=0)
+                       vote=0, side=LOBE_NONE, done=0, last_gap=0)
 
     def step(self, inp):
         sparse_out = int(self.hang != 0)
@@ -175,10 +175,14 @@ class Lf:
         freq_gear = gear == pkg.GEAR_FREQ
         nrz = block_cfg["lane"]["mode"] == pkg.MODE_NRZ_26G
         slow = block_cfg["lane"]["mode"] != pkg.MODE_PAM4_53G
+        count_used = count if not (sparse or hold) else 0
         # NRZ frequency acquisition opens the proportional path, and both
         # 26.5625 GBd modes open the integral path
         p_step = 0 if freq_gear and nrz else error * (1 << (FRAC_W - kp_eff))
         i_step = 0 if freq_gear and slow else error * (1 << (FRAC_W - ki_eff))
+        # NRZ phase acquisition integrates only blocks near a crossing
+        if nrz and gear == pkg.GEAR_PHASE and self.lobe_class(error, count_used, nrz) != LOBE_NONE:
+            i_step = 0
         f_step = self.fd["step"] if freq_gear else 0
         kick = kick_step(slow)
         k_step = kick if self.fd["kick"] and freq_gear and not hold else 0
@@ -190,8 +194,7 @@ class Lf:
         else:
             next_freq = max(-(1 << 23), min((1 << 23) - 1, self.freq + i_step + f_step))
 
-        count_used = count if not (sparse or hold) else 0
-        self.fd = self.detect(error, count_used, freq_gear, nrz, hold)
+        self.fd = self.detect(error, count_used, freq_gear, nrz, hold, slow)
 
         ppm = (self.freq * self.ppm_mult + (1 << 23)) >> 24
         self.ppm = max(-32768, min(32767, ppm))
@@ -204,22 +207,28 @@ class Lf:
         self.settle = next_settle
         return outputs
 
-    def detect(self, error, count, freq_gear, nrz, hold):
-        """Rotational frequency detector, one update per cycle."""
+    def lobe_class(self, error, count, nrz):
+        """Lobe class of this block and the one before."""
         fd = self.fd
         pair = error + fd["error"]
         pair_count = count + fd["count"]
-        # NRZ has no dead zone to reject, so its lobes need only a quarter
+        # NRZ has no dead zone to reject, so its lobes need only an eighth
         if nrz:
-            pair_count >>= 2
+            pair_count >>= 3
         if pair > pair_count:
-            lobe = LOBE_EARLY
-        elif pair < -pair_count:
-            lobe = LOBE_LATE
-        else:
-            lobe = LOBE_NONE
+            return LOBE_EARLY
+        if pair < -pair_count:
+            return LOBE_LATE
+        return LOBE_NONE
+
+    def detect(self, error, count, freq_gear, nrz, hold, slow=False):
+        """Rotational frequency detector, one update per cycle."""
+        fd = self.fd
+        lobe = self.lobe_class(error, count, nrz)
         change = lobe != LOBE_NONE and fd["lobe"] != LOBE_NONE and lobe != fd["lobe"]
-        slip = change and fd["gap"] < fd["span"]
+        # At 26.5625 GBd the lock crossing can outlast the late lobe, but it is
+        # always shorter than the dead zone crossed before or after it
+        slip = change and (fd["gap"] < fd["span"] or (slow and fd["gap"] < fd["last_gap"]))
 
         # NRZ lobe side: it turns after vote_max more votes for the new lobe
         vote = fd["vote"] + (1 if lobe == LOBE_EARLY else -1 if lobe == LOBE_LATE else 0)
@@ -243,9 +252,12 @@ class Lf:
         else:
             result["gap"] = min(fd["gap"] + 1, 15)
 
-        # Slip period and NRZ direction, cleared when an acquisition starts.
-        # The first rise after that only starts the period count.
+        # Slip period, NRZ direction and the last gap, cleared when an
+        # acquisition starts. The first rise after that only starts the count.
+        if change and not entry:
+            result["last_gap"] = fd["gap"]
         if entry:
+            result["last_gap"] = 0
             result["down"] = 0
             result["last_period"] = 0
             result["period"] = 0

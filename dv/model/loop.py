@@ -4,22 +4,31 @@ import numpy as np
 
 import adc
 import channel
+import cdr
 import pkg
+import reach
 from cdr import FRAC_W, PHASE_W, Lf, kick_step
 
 MASK_DEFAULT = 0x7BDE
 
 
 def pd_totals(ch, phase_ui, snr_db, blocks=60, symbols=144, seed=3, main=4,
-              mask=MASK_DEFAULT, nrz=False, with_count=False):
-    """Per-block detector totals at a fixed sampling offset (slicer decisions)."""
+              mask=MASK_DEFAULT, nrz=False, with_count=False, taps=None, levels=None):
+    """Per-block detector totals at a fixed sampling offset (slicer decisions).
+
+    The slicer and the error signs take the transmitted levels unless levels
+    gives the targets (in quarter LSBs), such as the reset targets that hold
+    until the level adaptation starts.
+    """
     samples, syms = adc.adc_blocks(ch, blocks, symbols, snr_db, seed, phase=phase_ui * 128,
                                    mismatch=False, warmup=192, nrz=nrz)
-    taps, _ = ch.taps(main)
+    if taps is None:
+        taps, _ = ch.taps(main)
+    taps = np.asarray(taps)
     x = samples.ravel()
     y = np.clip((np.convolve(x, taps)[:x.size] + 32) >> 6, -128, 127)[main:]
     big = 4 * y
-    levels = 128 * ch.levels
+    levels = 128 * ch.levels if levels is None else np.asarray(levels, dtype=float)
     thresholds = (levels[:-1] + levels[1:]) / 2
     if nrz:
         thresholds[:] = (levels[0] + levels[3]) / 2
@@ -220,14 +229,21 @@ GEAR_FREQ, GEAR_PHASE, GEAR_TRACK = 0, 1, 2
 FD_STEP = 1 << (FRAC_W - 1)
 
 
-def full_s_curve(ch, snr_db, step=1 / 64, blocks=30, nrz=False, symbols=144):
+def reset_targets():
+    """Level targets the lane decides and signs against until ADAPT_LVL, quarter LSBs."""
+    target = pkg.cfg_default()["adapt"]["target"]
+    return [target[4 * level] for level in range(4)]
+
+
+def full_s_curve(ch, snr_db, step=1 / 64, blocks=30, nrz=False, symbols=144, taps=None,
+                 levels=None):
     """Detector mean, spread and kept-term count over one UI, -0.5 to 0.5 UI."""
     phases = np.arange(-0.5, 0.5, step)
     means, stds, counts = [], [], []
     blocks = max(blocks, blocks * 144 // symbols // 3)
     for phase in phases:
         totals, kept = pd_totals(ch, phase, snr_db, blocks=blocks, symbols=symbols, nrz=nrz,
-                                 with_count=True)
+                                 with_count=True, taps=taps, levels=levels)
         means.append(totals.mean())
         stds.append(totals.std())
         counts.append(kept.mean())
@@ -244,15 +260,15 @@ class FreqDetector:
         self.step = 0
         self.kick = 0
 
-    def update(self, e, n, gear, hold):
-        self.lf.fd = self.lf.detect(e, n, gear == GEAR_FREQ, self.nrz, hold)
+    def update(self, e, n, gear, hold, slow=False):
+        self.lf.fd = self.lf.detect(e, n, gear == GEAR_FREQ, self.nrz, hold, slow)
         self.step = self.lf.fd["step"]
         self.kick = self.lf.fd["kick"]
 
 
 def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=512,
             t_track=1500, start_ui=0.0, start_ppm=0.0, symbols=144, seed=1, detector=True,
-            steps=True, nrz=False, slow=False):
+            steps=True, nrz=False, slow=False, trace=False):
     """Gear-sequenced acquisition with the hrx_lf filter, slew limit and 9-cycle delay.
 
     The input phase starts at start_ui (0 is the eye centre) and moves at ppm;
@@ -314,15 +330,18 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
         freq_gear = gear == GEAR_FREQ and detector
         f_step = fd.step if freq_gear and steps else 0
         k_step = kick_step(slow or nrz) if freq_gear and fd.kick else 0
-        # NRZ frequency acquisition opens the proportional path, and both
-        # 26.5625 GBd modes open the integral path
+        # NRZ frequency acquisition opens the proportional path, both
+        # 26.5625 GBd modes open the integral path, and NRZ phase acquisition
+        # integrates only blocks near a crossing
         open_gear = detector and gear == GEAR_FREQ
         p_e = 0 if nrz and open_gear else e
         i_e = 0 if (slow or nrz) and open_gear else e
+        if nrz and gear == GEAR_PHASE and fd.lf.lobe_class(e, n, nrz) != cdr.LOBE_NONE:
+            i_e = 0
         phase = (phase + freq + p_e * (1 << (FRAC_W - kp_eff)) + k_step) % (1 << PHASE_W)
         freq = max(-(1 << 23), min((1 << 23) - 1,
                                    freq + i_e * (1 << (FRAC_W - ki_eff)) + f_step))
-        fd.update(e, n, gear, False)
+        fd.update(e, n, gear, False, slow)
         freqs[c] = freq
 
     handover = errors[t_freq - 16:t_freq]
@@ -330,15 +349,18 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
     tail = errors[-500:]
     tail = tail - np.round(tail)
     readout = freqs / per_block
-    return dict(freq_end=float(readout[t_freq - 1]), final=float(readout[-1]),
-                handover=float(np.max(np.abs(handover))),
-                offset=float(tail.mean()), peak=float(np.max(np.abs(tail - tail.mean()))))
+    result = dict(freq_end=float(readout[t_freq - 1]), final=float(readout[-1]),
+                  handover=float(np.max(np.abs(handover))),
+                  offset=float(tail.mean()), peak=float(np.max(np.abs(tail - tail.mean()))))
+    if trace:
+        result.update(readout=readout, errors=errors)
+    return result
 
 
 def acquisition_report(channels=("short", "mid", "long"), snrs=(21.0, 30.0),
                        offsets=(-300, -250, -200, 200, 250, 300), seeds=(1, 2, 3),
                        t_freq=1024, detector=True, start_ppm=None, nrz=False, slow=False,
-                       symbols=144):
+                       symbols=144, levels="reset", bring_up=False):
     """Pass counts of gear-sequenced acquisition, one line per channel and SNR.
 
     A smaller block runs the same times in UI, with the timers scaled up and
@@ -346,26 +368,39 @@ def acquisition_report(channels=("short", "mid", "long"), snrs=(21.0, 30.0),
     passes when it ends within 20 ppm and 0.1 UI of the eye centre. It also
     counts as settled in FREQ when freq is within 40 ppm of the offset at the
     end of FREQ. slow runs pam4_26g, nrz runs nrz_26g.
+
+    The detector decides and signs against the reset targets, which hold
+    until ADAPT_LVL. With bring_up the FFE starts from the bring-up writes
+    (FFE_PRE1 at 0, the free taps written on the short reach and the preset
+    elsewhere) and PHASE lasts through the three adaptation steps, as in the
+    reach test. The eye centre is then the lock point phi_L of those taps,
+    which lies late of the cursor on the mid and long reaches.
     """
     lines = []
     slow = slow or nrz
     baud = channel.BAUD / 2 if slow else channel.BAUD
     mode = "nrz_26g " if nrz else "pam4_26g " if slow else ""
+    mode_code = (pkg.MODE_NRZ_26G if nrz else pkg.MODE_PAM4_26G if slow else pkg.MODE_PAM4_53G)
+    t_phase = (512 + 3 * 256) if bring_up else 512
     scale = 144 // symbols
     shift = scale.bit_length() - 1
     for name in channels:
         for snr in snrs:
-            curve = full_s_curve(channel.get(name, baud), snr, nrz=nrz, symbols=symbols)
+            taps = reach.bring_up_taps(name, mode_code) if bring_up else None
+            curve = full_s_curve(channel.get(name, baud), snr, nrz=nrz, symbols=symbols,
+                                 levels=reset_targets() if levels == "reset" else levels,
+                                 taps=taps)
+            centre = reach.rule_lock_point(name, mode_code)[0] if bring_up else 0.0
             passed, settled, runs, misses = 0, 0, 0, []
             for ppm in offsets:
                 for seed in seeds:
                     start = 0.0 if start_ppm is None else start_ppm * ppm
                     result = acquire(curve, ppm, kp=8 - shift, ki=16 - shift,
-                                     t_freq=t_freq * scale, t_phase=512 * scale,
+                                     t_freq=t_freq * scale, t_phase=t_phase * scale,
                                      t_track=1500 * scale, symbols=symbols, seed=seed,
                                      detector=detector, start_ui=(0.23 * seed + 0.05) % 1.0,
                                      start_ppm=start, nrz=nrz, slow=slow)
-                    good = abs(result["final"] - ppm) < 20 and abs(result["offset"]) < 0.1
+                    good = abs(result["final"] - ppm) < 20 and abs(result["offset"] - centre) < 0.1
                     passed += good
                     settled += abs(result["freq_end"] - ppm) < 40
                     runs += 1
@@ -373,29 +408,44 @@ def acquisition_report(channels=("short", "mid", "long"), snrs=(21.0, 30.0),
                         misses.append(f"{ppm:+d} ppm seed {seed}: {result['final']:.0f} ppm, "
                                       f"{result['offset']:+.2f} UI")
             lines.append(f"acquire {mode}{name} {snr:g} dB t_freq {t_freq}"
+                         f"{' from the bring-up writes' if bring_up else ''}"
                          f"{'' if symbols == 144 else f' at {symbols} symbols'}: "
                          f"{passed} of {runs}, {settled} settled in FREQ"
                          + (" (" + "; ".join(misses[:3]) + ")" if misses else ""))
     return lines
 
 
-if __name__ == "__main__":
-    # pam4_26g and NRZ acquisition at both block sizes, as quoted in the
-    # clock-recovery spec
-    import sys
-
+def acquisition_groups():
+    """The report groups that make model-acquire prints, in order."""
+    groups = []
     for size in (144, 16):
         for options in (dict(), dict(start_ppm=-1.0), dict(offsets=(-100, 0, 100))):
-            label = ", ".join(f"{key} {value}" for key, value in options.items())
-            for text in acquisition_report(slow=True, symbols=size, **options):
-                print(text + (f" [{label}]" if label else ""), flush=True)
-
+            groups.append((dict(slow=True, symbols=size, **options), options))
     cases = (dict(), dict(t_freq=512), dict(start_ppm=-1.0),
              dict(offsets=(-100, 0, 100), channels=("short", "mid")))
     for size in (144, 16):
         for options in cases:
-            label = ", ".join(f"{key} {value}" for key, value in options.items()
-                              if key != "channels")
-            for text in acquisition_report(nrz=True, symbols=size, **options):
-                print(text + (f" [{label}]" if label else ""), flush=True)
-    sys.exit(0)
+            groups.append((dict(nrz=True, symbols=size, **options), options))
+
+    # The reach test's bring-up at its SNR
+    bring_up = dict(offsets=(-200, 200), snrs=(30.0,), seeds=(1, 2, 3, 4, 5, 6), bring_up=True)
+    for kind in (dict(slow=True), dict(nrz=True)):
+        groups.append((dict(symbols=16, **kind, **bring_up), dict(seeds="1 to 6")))
+    return groups
+
+
+def acquisition_group(group):
+    arguments, options = group
+    label = ", ".join(f"{key} {value}" for key, value in options.items() if key != "channels")
+    return [text + (f" [{label}]" if label else "") for text in acquisition_report(**arguments)]
+
+
+if __name__ == "__main__":
+    # pam4_26g and NRZ acquisition at both block sizes, as quoted in the
+    # clock-recovery spec, two groups at a time
+    import multiprocessing
+
+    with multiprocessing.Pool(2) as pool:
+        for lines in pool.imap(acquisition_group, acquisition_groups()):
+            for text in lines:
+                print(text, flush=True)

@@ -169,6 +169,22 @@ task automatic reach_wait_lock(input longint limit, output bit locked, output lo
   climbs = 1;
   while (!locked && cycle - start < limit) begin
     @(negedge clk);
+    if (verbose > 0 && (cycle - start) % (verbose > 1 ? 50 : 500) == 0) begin
+      apb_read(AddrStatus, value);
+      apb_read(AddrCdrPpm, events);
+      note($sformatf(
+           "cycle %0d seq_state %0d pi_code %0d data phase %0.3f UI CDR_PPM %0.1f",
+           cycle - sigdet_cycle,
+           value[11:8],
+           pi_code,
+           hrx_tb_block_phase(
+               cycle - 1
+           ),
+           $signed(
+               events
+           ) / 16.0
+           ));
+    end
     if (irq !== 1'b1) continue;
     lock_cycle = cycle;
     apb_read(AddrIrqStatus, events);

@@ -5,10 +5,11 @@
 // detector's lobes and steps the integrator on each slip, by their order in
 // PAM4 (with a kick out of the dead zone) and in NRZ by the slip rate, with a
 // step sized from the length of the slipped UI and the loop itself open. At
-// 26.5625 GBd only the detector moves the integrator in FREQ. The
-// code stage keeps a tracking code that follows the accumulator's integer part
-// the short way round and a linear eye-scan offset beside it, and pi_code is
-// their sum modulo 128, moved by at most the programmed slew per cycle.
+// 26.5625 GBd only the detector moves the integrator in FREQ, and in NRZ the
+// PHASE gear integrates only blocks near a crossing. The code stage keeps a
+// tracking code that follows the accumulator's integer part the short way
+// round and a linear eye-scan offset beside it, and pi_code is their sum
+// modulo 128, moved by at most the programmed slew per cycle.
 module hrx_lf
   import hrx_pkg::*;
 #(
@@ -50,6 +51,7 @@ module hrx_lf
   localparam int FD_RUN_W = 4;
   localparam logic [FD_RUN_W-1:0] FD_RUN_MAX = {FD_RUN_W{1'b1}};
   localparam int FD_QUIET_W = 6;
+  localparam int FD_NRZ_CLASS_SHIFT = 3;
   localparam logic [FD_QUIET_W-1:0] FD_QUIET_LAST = {FD_QUIET_W{1'b1}};
   // A step is about 27 ppm at any block size: half a code per block at 144
   // symbols, a sixteenth at 16
@@ -243,11 +245,13 @@ module hrx_lf
   assign fd_pair_s5 = PAIR_W'(fd_error_s5) + PAIR_W'(fd_error_s6);
   logic [PAIR_COUNT_W-1:0] fd_count_sum_s5;
 
-  // NRZ has no dead zone to reject, so a quarter of the PAM4 threshold
-  // finds its weaker lobe, which with FFE_PRE1 at 0 on the short channel
-  // stays near one per kept term
+  // NRZ has no dead zone to reject, so an eighth of the PAM4 threshold
+  // finds its weaker lobe. Until the levels adapt the outer targets sit 4 %
+  // above the compressed outer levels, and with FFE_PRE1 at 0 on the short
+  // channel the late lobe then stays near a quarter per kept term.
   assign fd_count_sum_s5 = PAIR_COUNT_W'(fd_count_s5) + PAIR_COUNT_W'(fd_count_s6);
-  assign fd_pair_count_s5 = fd_nrz_s5 ? (PAIR_W + 1)'({2'b00, fd_count_sum_s5[PAIR_COUNT_W-1:2]}) :
+  assign fd_pair_count_s5 = fd_nrz_s5 ?
+      (PAIR_W + 1)'({3'b000, fd_count_sum_s5[PAIR_COUNT_W-1:FD_NRZ_CLASS_SHIFT]}) :
       (PAIR_W + 1)'(fd_count_sum_s5);
 
   always_comb begin
@@ -260,10 +264,16 @@ module hrx_lf
     end
   end
 
-  // Slip test: a change of lobe within the span of the lobe before it
+  // Slip test: a change of lobe within the span of the lobe before it. At
+  // 26.5625 GBd the lock crossing can outlast the late lobe, so a change whose
+  // gap is shorter than the one before the last change counts as well,
+  // because every slipped UI alternates the lock crossing with the wider
+  // dead zone.
   fd_lobe_e fd_lobe_s6;
   logic [FD_RUN_W-1:0] fd_span_s6;
   logic [FD_RUN_W-1:0] fd_gap_s6;
+  logic [FD_RUN_W-1:0] fd_last_gap_s6;
+  logic [FD_RUN_W-1:0] fd_last_gap_next_s5;
   logic [FD_RUN_W-1:0] fd_span_next_s5;
   logic [FD_RUN_W-1:0] fd_gap_next_s5;
   logic [FD_RUN_W:0] fd_span_sum_s5;
@@ -273,7 +283,8 @@ module hrx_lf
 
   assign fd_lobe_seen_s5 = fd_class_s5 != FD_NONE;
   assign fd_change_s5 = fd_lobe_seen_s5 && fd_lobe_s6 != FD_NONE && fd_class_s5 != fd_lobe_s6;
-  assign fd_slip_s5 = fd_change_s5 && fd_gap_s6 < fd_span_s6;
+  assign fd_slip_s5 = fd_change_s5 &&
+      (fd_gap_s6 < fd_span_s6 || (slow_mode_s5 && fd_gap_s6 < fd_last_gap_s6));
   assign fd_span_sum_s5 = (FD_RUN_W + 1)'(fd_span_s6) + (FD_RUN_W + 1)'(fd_gap_s6) + 1'b1;
 
   always_comb begin
@@ -352,6 +363,7 @@ module hrx_lf
   assign fd_entry_s5 = fd_active_s5 && !fd_active_s6;
   assign fd_measured_s5 = fd_rise_s5 && fd_armed_s6 && !fd_entry_s5;
   assign fd_armed_next_s5 = !fd_entry_s5 && (fd_armed_s6 || fd_rise_s5);
+  assign fd_last_gap_next_s5 = fd_entry_s5 ? '0 : fd_change_s5 ? fd_gap_s6 : fd_last_gap_s6;
 
   // A full period without a rise means the error is below the smallest step,
   // so the NRZ steps end for the rest of the acquisition
@@ -407,6 +419,7 @@ module hrx_lf
       fd_lobe_s6 <= FD_NONE;
       fd_span_s6 <= '0;
       fd_gap_s6 <= FD_RUN_MAX;
+      fd_last_gap_s6 <= '0;
       fd_quiet_s6 <= '0;
       fd_step_s6 <= '0;
       fd_kick_s6 <= 1'b0;
@@ -426,6 +439,7 @@ module hrx_lf
       end
       fd_span_s6 <= fd_span_next_s5;
       fd_gap_s6 <= fd_gap_next_s5;
+      fd_last_gap_s6 <= fd_last_gap_next_s5;
       fd_quiet_s6 <= fd_quiet_next_s5;
       fd_step_s6 <= fd_step_next_s5;
       fd_kick_s6 <= fd_kick_next_s5;
@@ -462,10 +476,21 @@ module hrx_lf
   assign freq_sum_s5   = FREQ_SUM_W'(freq_s6) + FREQ_SUM_W'(f_step_s5) + FREQ_SUM_W'(i_step_s5);
   assign freq_detector_sum_s5 = FREQ_SUM_W'(freq_s6) + FREQ_SUM_W'(f_step_s5);
 
+  // NRZ phase acquisition integrates only blocks near a crossing. While a
+  // lobe pulls the phase in, the strong early lobe would gather more than the
+  // weak late lobe can hold, and the phase would slip on with freq running
+  // to its rail.
+  logic integral_lobe_hold_s5;
+
+  assign integral_lobe_hold_s5 = seq_lane_ctrl.cdr_gear == HRX_GEAR_PHASE && fd_nrz_s5 &&
+      fd_lobe_seen_s5;
+
   // A sparse block drops the integral step but never the detector's step,
   // because an NRZ block at 16 symbols is sparse about 40 % of the time and
-  // dropped steps upset the slip-rate rule. The sparse test selects last.
-  assign freq_chosen_s5 = block_sparse_s5 ? freq_detector_sum_s5 : freq_sum_s5;
+  // dropped steps upset the slip-rate rule. The sparse test and the lobe hold
+  // select last.
+  assign freq_chosen_s5 = (block_sparse_s5 || integral_lobe_hold_s5) ? freq_detector_sum_s5 :
+      freq_sum_s5;
 
   logic freq_clear_s5;
 

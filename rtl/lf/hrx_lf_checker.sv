@@ -29,7 +29,16 @@ module hrx_lf_checker
     input logic [PHASE_W-1:0] p_step_s5,
     input logic freq_hold_s5,
     input logic block_sparse_s5,
-    input logic lf_lvl_sparse
+    input logic lf_lvl_sparse,
+    input logic gear_phase,
+    input logic nrz_mode,
+    input logic lobe_seen,
+    input logic integral_lobe_hold,
+    input logic signed [HRX_FREQ_W-1:0] fd_step_next,
+    input logic fd_change,
+    input logic [3:0] fd_gap,
+    input logic [3:0] fd_span,
+    input logic [3:0] fd_last_gap
 );
 
   localparam int WIDE_W = STEP_W + 3;
@@ -50,7 +59,8 @@ module hrx_lf_checker
 
   assign freq_held = !freq_clear && (loop_hold || cdr_freq_hold);
   assign freq_wide = WIDE_W'(freq_s6);
-  assign freq_step = (block_sparse_s5 ? '0 : WIDE_W'(i_step_s5)) + WIDE_W'(f_step_s5);
+  assign freq_step = (block_sparse_s5 || integral_lobe_hold ? '0 : WIDE_W'(i_step_s5)) +
+      WIDE_W'(f_step_s5);
   assign freq_wide_next = freq_wide + freq_step;
   assign freq_step_up = !freq_hold_s5 && freq_step >= 0;
   assign freq_step_down = !freq_hold_s5 && freq_step <= 0;
@@ -173,6 +183,31 @@ module hrx_lf_checker
   assert property (@(posedge clk) disable iff (!rst_n) gear_freq && slow_mode |-> i_step_s5 == '0)
   else $error("lf: integral step in FREQ at 26.5625 GBd");
 
+  // PAM4 steps follow a slip. At 53.125 GBd the gap must be shorter than the
+  // lobe before it, and at 26.5625 GBd it may instead be shorter than the gap
+  // before the last change.
+  a_fast_slip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gear_freq && !slow_mode && fd_step_next != '0 |-> fd_change && fd_gap < fd_span)
+  else $error("lf: pam4_53g frequency step without a slip");
+
+  a_slow_slip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gear_freq && slow_mode && !nrz_mode && fd_step_next != '0 |->
+      fd_change && (fd_gap < fd_span || fd_gap < fd_last_gap))
+  else $error("lf: pam4_26g frequency step without a slip");
+
+  // NRZ phase acquisition leaves freq alone while the block pair is in a
+  // lobe, and the hold never reaches another gear or mode
+  a_nrz_phase_lobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gear_phase && nrz_mode && lobe_seen |=> $stable(freq_s6))
+  else $error("lf: integral step from a lobe in NRZ phase acquisition");
+
+  a_lobe_hold_scope :
+  assert property (@(posedge clk) disable iff (!rst_n) integral_lobe_hold |-> gear_phase && nrz_mode)
+  else $error("lf: integral lobe hold outside NRZ phase acquisition");
+
   a_kick_size :
   assert property (@(posedge clk) disable iff (!rst_n)
       k_step_s5 == '0 || k_step_s5 == PHASE_W'(1) << (slow_mode ? PHASE_W - 3 : PHASE_W - 2))
@@ -281,5 +316,14 @@ bind hrx_lf hrx_lf_checker #(
     .p_step_s5(p_step_s5),
     .freq_hold_s5(freq_hold_s5),
     .block_sparse_s5(block_sparse_s5),
-    .lf_lvl_sparse(lf_lvl_sparse)
+    .lf_lvl_sparse(lf_lvl_sparse),
+    .gear_phase(seq_lane_ctrl.cdr_gear == HRX_GEAR_PHASE),
+    .nrz_mode(fd_nrz_s5),
+    .lobe_seen(fd_lobe_seen_s5),
+    .integral_lobe_hold(integral_lobe_hold_s5),
+    .fd_step_next(fd_step_next_s5),
+    .fd_change(fd_change_s5),
+    .fd_gap(fd_gap_s6),
+    .fd_span(fd_span_s6),
+    .fd_last_gap(fd_last_gap_s6)
 );
