@@ -324,17 +324,23 @@ The integral path would add the S-curve's mean over a UI, which the unequal
 NRZ lobes make non-zero. With the loop open the phase slips through one UI
 in exactly ``2^27 / |x|`` blocks for a frequency error of ``x`` LSBs.
 
-NRZ classes its blocks against an eighth of the PAM4 threshold, because its
-S-curve has no dead zone to reject and one lobe can be weak. With FFE_PRE1 at
-0 on the short channel, and error signs taken against the reset targets, the
-model's late lobe reaches only about 0.24 per kept term at 30 dB against an
-early lobe of 2.0. Against the full threshold of 1 per term the closed loop
-saw no LATE side in the whole of ``FREQ`` (``make reach BUILD_SIZE=reduced
-MODE=nrz_26g CHANNEL=short PPM=200``) and took no step. At a quarter the
-side turned often enough in the closed loop, but in the loop model it missed
-a late lobe now and then. A missed lobe doubles the measured UI, so the
-detector took the next step for a good one, kept its direction and ended
-``FREQ`` 475 ppm or more from the offset (2 of 12 runs at +/-200 ppm).
+NRZ classes its blocks against a quarter of the PAM4 threshold at 144
+symbols and an eighth at 16, because its S-curve has no dead zone to reject
+and one lobe can be weak. With FFE_PRE1 at 0 on the short channel, and error
+signs taken against the reset targets, the model's late lobe reaches only
+about 0.24 per kept term at 30 dB against an early lobe of 2.0. Against the
+full threshold of 1 per term the closed loop saw no LATE side in the whole of
+``FREQ`` (``make reach BUILD_SIZE=reduced MODE=nrz_26g CHANNEL=short
+PPM=200``) and took no step. At a quarter the side turned in the closed
+loop, but in the loop model at 16 symbols it missed a late lobe now and
+then. A missed lobe doubles the measured UI, so the detector took the next
+step for a good one, kept its direction and ended ``FREQ`` 475 ppm or more
+from the offset (2 of 12 runs at +/-200 ppm). The eighth brings flicker
+between the classes near a crossing, which the votes of the side ride out
+at 16 symbols. At 144 symbols a single vote turns the side, and there the
+eighth ended ``FREQ`` up to 24 ppm short of +100 ppm on the short channel,
+which the weak early lobe of that channel's taps cannot hold, so the
+quarter stays.
 
 Every UI the phase slips brings exactly one turn of the lobe from LATE to
 EARLY, whichever way it slips. NRZ takes the lobe from votes rather than from
@@ -431,8 +437,9 @@ In every cycle, with ``e`` from the filter stage:
    0 otherwise.
 2. ``pair = e + fd_error`` (14 bits signed) and ``pair_n = n + fd_count``
    (10 bits).
-3. The threshold ``limit`` is ``pair_n``, or ``floor(pair_n / 8)`` when
-   ``cfg.mode`` (the bank of the block at s5) is ``nrz_26g``. The class is
+3. The threshold ``limit`` is ``pair_n``, or when ``cfg.mode`` (the bank of
+   the block at s5) is ``nrz_26g``, ``floor(pair_n / 4)`` at ``B`` = 0 and
+   ``floor(pair_n / 8)`` at larger ``B``. The class is
    EARLY when ``pair > limit``, LATE when ``pair < -limit`` and NONE
    otherwise.
 4. A change is seen when the class is not NONE, ``fd_lobe`` is not NONE and
@@ -777,21 +784,27 @@ phases spread over the UI, the dead zone included. A run passes when
 ``freq`` ends within 20 ppm of the offset and the mean phase error over the
 last 500 blocks is within 0.1 UI of the eye centre. The default gains
 (``kp`` 8, ``ki`` 16, ``acq_gear`` 2, slew 8) and ``seq.t_phase`` = 512 were
-used.
+used. Until ``ADAPT_LVL`` the lane decides and signs its errors against the
+reset targets, so the model's detector does the same.
 
 ======================================  ==========  ========================
 Case                                    Runs        Passed
 ======================================  ==========  ========================
 without the detector, ``t_freq`` 1024   108         3
 with the detector, ``t_freq`` 1024      108         108
-with the detector, ``t_freq`` 512       108         98
-``freq`` starting at minus the offset   108         107
+with the detector, ``t_freq`` 512       108         79
+``freq`` starting at minus the offset   108         86
 ======================================  ==========  ========================
 
 The last case starts ``freq`` at the opposite offset (400 to 600 ppm away),
-as after a restart that keeps a wrong value. Its one miss, short channel at
-21 dB and -300 ppm, ends at -184 ppm. With ``seq.t_freq`` = 512 the
-misses are at 250 ppm and above, so the default of 1024 blocks stays.
+as after a restart that keeps a wrong value. Its 22 misses are all at
+21 dB, and every run at 30 dB passes. With ``seq.t_freq`` = 512 the misses
+are at 250 ppm and above, so the default of 1024 blocks stays. Against the
+transmitted levels, which the model took before, the last two cases passed
+98 and 107 runs. These ``pam4_53g`` figures come from
+``acquisition_report()`` with ``detector=False``, ``t_freq=512`` and
+``start_ppm=-1.0`` in ``dv/model/loop.py``, which ``make model-acquire``
+does not print.
 
 In ``nrz_26g`` the same report (``acquisition_report(nrz=True)``) runs the
 channels at half the baud rate with NRZ data. Without the detector the
@@ -808,18 +821,29 @@ the first climb needs. ``make model-acquire`` prints these figures.
 ==========================================  ====  ===========  =======  ===========  =======
 Case (``nrz_26g``, with the detector)       Runs  144 symbols  settled  16 symbols   settled
 ==========================================  ====  ===========  =======  ===========  =======
-``t_freq`` 1024                             108   108          107      108          108
-``t_freq`` 512                              108   108          78       108          108
-``freq`` starting at minus the offset       108   108          108      108          108
+``t_freq`` 1024                             108   101          102      108          108
+``t_freq`` 512                              108   91           78       108          107
+``freq`` starting at minus the offset       108   99           103      105          104
 -100, 0 and +100 ppm, short and mid         36    36           36       36           36
 ==========================================  ====  ===========  =======  ===========  =======
 
-These figures are with the NRZ class threshold at a quarter. The loop model
-has no sparse blocks, so it did not show the lost steps described under the
-filter stage. With the full threshold the 144-symbol runs passed 106 of 108
-with ``t_freq`` 512 (85 settled), the misses on the long channel at -300 ppm,
-and at 16 symbols 102 of 108 starting at minus the offset (98 settled), the
-misses on the short channel at -300 ppm.
+At 144 symbols the misses are on the short channel, except one run at
+-300 ppm with ``t_freq`` 512 on each of the mid and long channels. The short
+channel's programmed taps leave an early lobe of only about 0.2 per kept
+term against the reset targets, so the proportional path holds about 4 ppm
+there, and the integral path pulls in what ``FREQ`` leaves only slowly. At
+30 dB with ``t_freq`` 1024 all three runs at -200 ppm end with ``freq``
+within 7 ppm but the phase still slipping, and the other four misses are at
+-250 and -300 ppm. At 16 symbols the three misses start at minus 300 ppm on
+the short channel. The closed loop has not run ``nrz_26g`` at 144 symbols,
+and ``dv/known_issues.txt`` lists these model results.
+Before the lobe hold of ``PHASE`` and the eighth at 16 symbols, the same
+model passed 101, 92, 96 and 35 runs at 144 symbols and 108, 108 and 107 at
+16 symbols (the last case not run), and on the bring-up taps of the reach
+test (below) 7 of 12 runs on the short channel at 16 symbols.
+
+The loop model has no sparse blocks, so it did not show the lost steps
+described under the filter stage.
 
 The earlier NRZ rule kept the loop closed in ``FREQ``. It passed the 144-symbol
 report (108 of 108 with ``t_freq`` 1024) because ``PHASE`` pulled in what
@@ -881,19 +905,23 @@ proportional path holds the offset on a lobe until ``PHASE`` pulls it in.
 =====================================  ====  ============  ============  ===========  ===========
 Case (``pam4_26g``)                    Runs  144, 21 dB    144, 30 dB    16, 21 dB    16, 30 dB
 =====================================  ====  ============  ============  ===========  ===========
-``t_freq`` 1024                        54    17            54            54           54
-``freq`` starting at minus the offset  54    12            44            52           54
+``t_freq`` 1024                        54    25            54            54           54
+``freq`` starting at minus the offset  54    2             51            51           54
 -100, 0 and +100 ppm                   27    19            27            27           27
 =====================================  ====  ============  ============  ===========  ===========
 
 The columns give the block size and the SNR, and the runs are per column.
-At 16 symbols, the size of the closed-loop runs, the two misses start at
-minus 300 ppm on the mid and long channels at 21 dB and run ``freq`` to its
-rail. At 144 symbols the misses at 30 dB are starts at minus the offset, and
-at 21 dB most runs with offsets of 200 ppm or more miss. The 26.5625 GBd
-lobes then hardly clear the class threshold, and the lobe-order rule steps
-either way. We have not improved this, and ``dv/known_issues.txt`` lists it
-with the closed-loop runs at 144 symbols below.
+Before the gap test of the lobe-order rule the same model passed 7, 37, 52
+and 54 runs in the first row, 2, 21, 50 and 54 in the second and 18, 27, 26
+and 27 in the third, and the short channel at 144 symbols and 30 dB only 6
+of 18 in the first. At 16 symbols, the size of the closed-loop runs, the
+three misses (offsets of +200, +250 and +300 ppm with ``freq`` starting at
+minus the offset) are on the mid and long channels at 21 dB and run
+``freq`` to its rail. At 144 symbols the
+misses at 30 dB start at minus the offset, and at 21 dB most runs with
+offsets of 200 ppm or more miss. The 26.5625 GBd lobes then hardly clear
+the class threshold, and the lobe-order rule steps either way.
+``dv/known_issues.txt`` lists the misses at 21 dB.
 
 ``make top_acquire BUILD_SIZE=reduced MODE=pam4_26g`` on every channel at
 ``PPM`` = +200 and -200 with seeds 1 to 3 locked all 18 runs on the first

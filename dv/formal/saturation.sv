@@ -119,11 +119,12 @@ module saturation_lf
   assign freq_now = WIDE_W'(lf_csr_status.freq);
 
   // NRZ phase acquisition drops the integral step while this block and the
-  // one before sum beyond an eighth of their kept terms
+  // one before sum beyond an eighth of their kept terms (a quarter at 144
+  // symbols)
   assign kept = (sparse || seq_lane_ctrl.cdr_hold) ? '0 : count;
   assign pair = (HRX_PD_W + 1)'(error) + (HRX_PD_W + 1)'(error_q);
   assign pair_count = (HRX_PD_CNT_W + 1)'(kept) + (HRX_PD_CNT_W + 1)'(kept_q);
-  assign pair_limit = pair_count >> 3;
+  assign pair_limit = pair_count >> (BLOCK_SHIFT > 0 ? 3 : 2);
   assign lobe_hold = seq_lane_ctrl.cdr_gear == HRX_GEAR_PHASE && bank_nrz &&
       (pair > $signed({1'b0, pair_limit}) || pair < -$signed({1'b0, pair_limit}));
 

@@ -298,7 +298,8 @@ def acquire_nrz(symbols):
 
     def add(pattern, gear=pkg.GEAR_FREQ, hold=0, count=c):
         for mark in pattern:
-            total = dict(E=big, L=-big, e=c + 2, l=-c - 2, p=c, m=-c, o=0, s=2, n=-2)[mark]
+            total = dict(E=big, L=-big, e=c + 2, l=-c - 2, p=c, m=-c, o=0, s=2, n=-2,
+                         w=2 * (c // 8), v=-2 * (c // 8))[mark]
             script.append((total, count, gear, hold))
 
     # The block added last is at s5 in the commit cycle, so it still runs on the old bank
@@ -320,8 +321,10 @@ def acquire_nrz(symbols):
     add("o" * 140)
     add("LLLoE", gear=pkg.GEAR_PHASE)
 
-    # PHASE integrates only blocks near a crossing, and TRACK every block
+    # PHASE integrates only blocks near a crossing, and TRACK every block.
+    # A pair at a quarter of its kept terms is a lobe at 16 symbols only.
     add("sonos" + "EEEE" + "soon" + "LLL" + "nsnon" + "pppp" + "ssss", gear=pkg.GEAR_PHASE)
+    add("wwwwoo" + "vvvvoo", gear=pkg.GEAR_PHASE)
     add("sonos" + "EE" + "nn", gear=pkg.GEAR_TRACK)
     add("o" * 70, hold=1)
     add("o" * 70)

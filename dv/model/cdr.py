@@ -112,6 +112,9 @@ class Lf:
         self.period_max = (1 << (8 + block_shift)) - 1
         self.period_min = 8 << block_shift
         self.vote_max = 1 << block_shift
+        # NRZ classes against a quarter of the PAM4 threshold, and against an
+        # eighth where the side takes more than one vote
+        self.nrz_shift = 3 if block_shift > 0 else 2
         self.reset()
 
     def reset(self):
@@ -212,9 +215,9 @@ class Lf:
         fd = self.fd
         pair = error + fd["error"]
         pair_count = count + fd["count"]
-        # NRZ has no dead zone to reject, so its lobes need only an eighth
+        # NRZ has no dead zone to reject, so its lobes need only a fraction
         if nrz:
-            pair_count >>= 3
+            pair_count >>= self.nrz_shift
         if pair > pair_count:
             return LOBE_EARLY
         if pair < -pair_count:

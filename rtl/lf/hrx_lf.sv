@@ -51,7 +51,6 @@ module hrx_lf
   localparam int FD_RUN_W = 4;
   localparam logic [FD_RUN_W-1:0] FD_RUN_MAX = {FD_RUN_W{1'b1}};
   localparam int FD_QUIET_W = 6;
-  localparam int FD_NRZ_CLASS_SHIFT = 3;
   localparam logic [FD_QUIET_W-1:0] FD_QUIET_LAST = {FD_QUIET_W{1'b1}};
   // A step is about 27 ppm at any block size: half a code per block at 144
   // symbols, a sixteenth at 16
@@ -77,6 +76,10 @@ module hrx_lf
   // the old one, so a class flickering at a crossing cannot fake a slip
   localparam int FD_VOTE_W = FD_BLOCK_SHIFT + 2;
   localparam logic signed [FD_VOTE_W-1:0] FD_VOTE_MAX = FD_VOTE_W'(1 << FD_BLOCK_SHIFT);
+  // NRZ classes against a quarter of the PAM4 threshold, and against an
+  // eighth where the side takes more than one vote, which rides out the
+  // flicker that the lower threshold brings at a crossing
+  localparam int FD_NRZ_CLASS_SHIFT = (FD_BLOCK_SHIFT > 0) ? 3 : 2;
 
   typedef enum logic [1:0] {
     FD_NONE  = 2'd0,
@@ -245,13 +248,12 @@ module hrx_lf
   assign fd_pair_s5 = PAIR_W'(fd_error_s5) + PAIR_W'(fd_error_s6);
   logic [PAIR_COUNT_W-1:0] fd_count_sum_s5;
 
-  // NRZ has no dead zone to reject, so an eighth of the PAM4 threshold
+  // NRZ has no dead zone to reject, so a fraction of the PAM4 threshold
   // finds its weaker lobe. Until the levels adapt the outer targets sit 4 %
   // above the compressed outer levels, and with FFE_PRE1 at 0 on the short
   // channel the late lobe then stays near a quarter per kept term.
   assign fd_count_sum_s5 = PAIR_COUNT_W'(fd_count_s5) + PAIR_COUNT_W'(fd_count_s6);
-  assign fd_pair_count_s5 = fd_nrz_s5 ?
-      (PAIR_W + 1)'({3'b000, fd_count_sum_s5[PAIR_COUNT_W-1:FD_NRZ_CLASS_SHIFT]}) :
+  assign fd_pair_count_s5 = fd_nrz_s5 ? (PAIR_W + 1)'(fd_count_sum_s5 >> FD_NRZ_CLASS_SHIFT) :
       (PAIR_W + 1)'(fd_count_sum_s5);
 
   always_comb begin
