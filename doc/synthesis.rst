@@ -117,8 +117,11 @@ lane. The ``lf`` and ``seq`` rows were measured again, with
 ``make synth UNIT="lf seq"``, after their changes to frequency acquisition
 at 26.5625 GBd, to sparse blocks and to the timeout, and again with
 ``make synth UNIT="seq lf"`` after the eye-scan gaps were made to wait for
-the loop filter. The lane's sum was not added up again, and its figure still
-holds their earlier cell counts (a difference of 145 cells). Cells are standard cells and exclude the instances of other units,
+the loop filter. The ``lf`` row was measured once more, with ``make synth
+UNIT=lf``, after the lobe hold of NRZ phase acquisition and the gap test of
+``pam4_26g``, and ``pd`` again beside it with the same result. The lane's
+sum was not added up again, and its figure still holds their earlier cell
+counts (a difference of 168 cells). Cells are standard cells and exclude the instances of other units,
 and the area includes the macros.
 
 =============  =======  ======  ==========  ===========  ===================================================================================
@@ -131,7 +134,7 @@ pd             8,986    0       1,076.1     +814 ps      ``u_cfg_copy.cfg_epoch`
 lvl_error      361      0       35.6        +1,863 ps    ``sym``, ``exceeds`` (target select, error, compare)
 lvl_sign_sum   1,635    0       215.6       +1,175 ps    ``term``, ``sum`` (adder tree)
 lvl            23,059   0       3,241.2     +204 ps      ``lvl_sym_s5``, ``lvl_row_step_s6`` (branch decode, sign tree, row sum)
-lf             2,803    0       364.6       +584 ps      ``u_cfg_copy.cfg_local``, ``freq_s6``
+lf             2,826    0       366.7       +484 ps      ``u_cfg_copy.cfg_local``, ``freq_s6``
 seq            1,827    0       267.4       +1,264 ps    ``err_sum_q``, ``watchdog_count_q``
 csr            8,894    0       1,259.1     +1,776 ps    ``paddr`` input, ``prdata``
 out            5,562    0       1,069.7     +829 ps      ``u_ts.ts_wrap_fwd_s1``, ``u_ts.ts_ui_s2``
@@ -570,7 +573,8 @@ The sequencer's and the loop filter's rows are from the RTL before the
 eye-scan gaps were made to wait for the loop filter, which adds 24 cells to
 ``hrx_seq`` and 47 to ``hrx_lf`` before placement (``make synth
 UNIT="seq lf"``: 1,827 cells at +1,264 ps and 2,803 cells at +584 ps), and
-have not been laid out again since. The register file's row is its second
+have not been laid out again since. Nor has the loop filter after the lobe
+hold and the gap test (2,826 cells at +484 ps before placement). The register file's row is its second
 attempt. The RTL of the phase detector and the output path has not changed
 since their runs, apart from a package function that they do not use.
 

@@ -871,19 +871,20 @@ a clean climb. The 144-symbol build has not run it.
 
 The test writes every FFE tap, FFE_PRE1 included. With the bring-up writes
 alone (``make tb-reach-matrix BUILD_SIZE=reduced``, seed 1, FFE_PRE1 at 0)
-the lane locks in 348,464 UI on the first climb on the mid and long
-channels at both signs and on the short channel at -200 ppm. On the short
-channel at +200 ppm the first climb times out in ``DETECT`` and the second
-locks, after 811,344 UI, and seeds 2 and 3 (``make reach
-BUILD_SIZE=reduced MODE=nrz_26g CHANNEL=short PPM=200 SEED=2``) do the same.
-That run misses the bound, and ``dv/known_issues.txt`` lists it. In seed 1
-``FREQ`` ends with ``freq`` at -183 ppm, within 17 ppm of the offset, but
-``PHASE`` then runs ``freq`` to its rail in about 6,000 blocks. The short
-channel's late lobe with FFE_PRE1 at 0 holds only about 0.28 codes per block
-through the proportional path, less than the integral path gathers while
-the early lobe pulls the phase in, so the phase slips on and the integrator
-follows the mean of the unequal lobes. The timeout then clears ``freq`` and
-the second climb locks.
+the lane locks in 348,464 UI on the first climb on every channel at both
+signs, and so do seeds 2 and 3 on the short channel at +200 ppm (``make
+reach BUILD_SIZE=reduced MODE=nrz_26g CHANNEL=short PPM=200 SEED=2``).
+There ``FREQ`` ends with ``freq`` at -183 ppm, within 17 ppm of the offset,
+in all three seeds. Before the lobe hold of ``PHASE`` the first climb then
+timed out in ``DETECT`` and the second locked, after 811,344 UI. ``PHASE``
+ran ``freq`` from -183 ppm past +2,000 ppm within about 3,200 blocks,
+because the integral path gathered more while the early lobe pulled the
+phase in than the weak late lobe could hold (see the filter stage). The
+loop model with the reset targets and the bring-up taps shows the same
+runaway in 5 of 12 runs on that channel at 16 symbols, and none with the
+hold. ``make model-acquire`` prints these runs as the lines from the
+bring-up writes, each of the 2 modes at 26.5625 GBd on 3 channels with 12
+runs (seeds 1 to 6 at +/-200 ppm, 30 dB), and all 72 pass.
 
 ``PHASE`` has no kick, because in lock a kick would move the phase every 64
 blocks while the adaptation starts in that gear. We checked the handover
@@ -930,7 +931,9 @@ lock lay between -0.038 and +0.022 UI of the cursor, against lock points
 within 0.005 UI of it. ``pam4_53g`` and ``nrz_26g`` on the short channel at
 +200 ppm (seed 1) locked at the same 348,464 UI, at -0.008 and -0.013 UI,
 and their logs with ``VERBOSE=1`` match those of the RTL before these rules
-line for line.
+line for line. With the gap test and the lobe hold the same 18 ``pam4_26g``
+runs locked on the first climb at 348,464 UI with no bit error, at -0.038
+to +0.014 UI.
 
 At 144 symbols ``make top_acquire BUILD_SIZE=full MODE=pam4_26g`` with seed
 1 locked on the first climb (352,944 UI) on the mid and long channels at

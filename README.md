@@ -170,7 +170,7 @@ document, or a test's tolerance, and each names its source.
 | --- | --- | --- | --- |
 | Signal detect to lock, pam4_53g, mid channel, +/-200 ppm, 20 seeds, 144 symbols | `make tb-acquire-seeds SEEDS=20 BUILD_SIZE=full` | 352,944 UI in all 40 runs, every run passing its data checks | 400,000 UI |
 | Lock on the long channel from the bring-up writes alone, +/-200 ppm, seeds 1 to 3 | `make tb-long-seeds` at both sizes, and with `PPM=-200` | first climb in all 12 runs, 352,944 UI at 144 symbols and 348,464 UI at 16, no bit error | first climb (`long_bringup`, `doc/verification.rst`) |
-| Reach matrix: pam4_53g, pam4_26g and nrz_26g on the short, mid and long channels, +/-200 ppm, bring-up writes alone (FFE_TAP too on the short channel), seed 1, 16 symbols | `make tb-reach-matrix BUILD_SIZE=reduced` | 17 of 18 lock on the first climb in 348,464 UI with no bit error and settle within 0.016 UI of the lock point; nrz_26g short at +200 ppm locks on its second climb, in 811,344 UI (`reach`) | first climb within the mode's bound, mean phase within 0.05 UI of the lock point `phi_A` (`doc/units/cdr.rst`, Lock point) |
+| Reach matrix: pam4_53g, pam4_26g and nrz_26g on the short, mid and long channels, +/-200 ppm, bring-up writes alone (FFE_TAP too on the short channel), seed 1, 16 symbols | `make tb-reach-matrix BUILD_SIZE=reduced` | 18 of 18 lock on the first climb in 348,464 UI with no bit error and settle within 0.016 UI of the lock point | first climb within the mode's bound, mean phase within 0.05 UI of the lock point `phi_A` (`doc/units/cdr.rst`, Lock point) |
 | Settled phase against the cursor in the 26.5625 GBd modes, bring-up writes alone | same | +0.10 UI on the short, +0.28 UI on the mid and +0.38 UI on the long channel, where `phi_A` lies with FFE_PRE1 at 0 (`reach`); with the taps files written, within 0.04 UI (`make top_acquire BUILD_SIZE=reduced MODE=pam4_26g CHANNEL=<channel>`) | reported |
 | NRZ acquisition, short and mid channel, +/-100 and +/-200 ppm, seeds 1 to 3, 16 symbols | `make tb-nrz-acquire BUILD_SIZE=reduced` | 24 of 24 on the first climb, each at 348,464 UI | first climb, within 463,152 UI (the bound of `doc/units/cdr.rst`) |
 | Frequency step from +100 to -100 ppm while locked, outside the operating conditions, 144 symbols | `make pi_wrap BUILD_SIZE=full` | the lane slips 3 symbols and `pcs_valid` falls 11,952 UI after the first slipped block reaches the port, then the lane relocks on its first climb 350,208 UI later (`pi_wrap_full`); at 16 symbols (`BUILD_SIZE=reduced`) the same step causes no slip | at most 29,088 UI of slipped data and 479,232 UI to relock (`doc/interface.rst`, Operating conditions) |
@@ -205,8 +205,7 @@ positive late. The clean first climb is 348,464 UI.
 | pam4_26g | short | +200 / -200 | 348,464 | 1 | +0.104 / +0.104 | +0.104 |
 | pam4_26g | mid | +200 / -200 | 348,464 | 1 | +0.283 / +0.283 | +0.283 |
 | pam4_26g | long | +200 / -200 | 348,464 | 1 | +0.383 / +0.384 | +0.385 |
-| nrz_26g | short | +200 | 811,344 | 2 | +0.104 | +0.104 |
-| nrz_26g | short | -200 | 348,464 | 1 | +0.104 | +0.104 |
+| nrz_26g | short | +200 / -200 | 348,464 | 1 | +0.104 / +0.104 | +0.104 |
 | nrz_26g | mid | +200 / -200 | 348,464 | 1 | +0.283 / +0.283 | +0.283 |
 | nrz_26g | long | +200 / -200 | 348,464 | 1 | +0.384 / +0.384 | +0.384 |
 
@@ -224,7 +223,7 @@ other units. The critical path of every unit is in `doc/synthesis.rst`.
 | Level error slice | 144 | 361 | 35.6 | +1,863 ps |
 | Level sign tree | 17 | 1,635 | 215.6 | +1,175 ps |
 | Level unit without its slices and trees | 1 | 23,059 | 3,241.2 | +204 ps |
-| Loop filter | 1 | 2,803 | 364.6 | +584 ps |
+| Loop filter | 1 | 2,826 | 366.7 | +484 ps |
 | Sequencer | 1 | 1,827 | 267.4 | +1,264 ps |
 | Register file | 1 | 8,894 | 1,259.1 | +1,776 ps |
 | Output path and timestamps | 1 | 5,562 | 1,069.7 | +829 ps |
@@ -238,7 +237,7 @@ other units. The critical path of every unit is in `doc/synthesis.rst`.
 | FFE adaptation | 1 | 24,589 | 3,357.0 | +306 ps |
 | Monitor, with 4 RAM macros | 1 | 129,908 | 17,860.9 | +404 ps |
 | Top's own level | 1 | 16 | 2.8 | +264 ps |
-| Whole lane, each unit once per instance (`make synth-lane`, added up before the last `lf` and `seq` changes, which add 145 cells) | | 4,591,958 and 4 macros | 575,473.1 | |
+| Whole lane, each unit once per instance (`make synth-lane`, added up before the last `lf` and `seq` changes, which add 168 cells) | | 4,591,958 and 4 macros | 575,473.1 | |
 
 Layout, ASAP7, 2,604 ps, after detailed routing, slack in ps at the slow
 (WC) and fast (BC) corners (`make pnr UNIT=<unit>`, see
@@ -248,7 +247,7 @@ unrouted net.
 | Unit | Size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | Sequencer (before the eye-scan gap wait) | no size parameter | 3,882 | 434.5 | +1,119.3 | +19.5 | +1,648.2 | +3.6 |
-| Loop filter (before the eye-scan gap wait) | 16 symbols | 5,231 | 607.0 | +415.3 | +20.5 | +1,331.2 | +2.5 |
+| Loop filter (before the eye-scan gap wait and the NRZ lobe hold) | 16 symbols | 5,231 | 607.0 | +415.3 | +20.5 | +1,331.2 | +2.5 |
 | Register file | 16 symbols | 14,262 | 1,621.2 | +856.8 | +74.6 | +1,240.0 | +25.5 |
 | TI-ADC correction and calibration | 16 symbols | 54,808 | 6,665.9 | +527.3 | +72.2 | +1,421.1 | +32.7 |
 | FFE adaptation | 16 symbols | 16,134 | 1,854.8 | +369.2 | +66.7 | +1,303.3 | +21.1 |
