@@ -215,9 +215,12 @@ the same.
        ``min_trans`` 0 and 255), ``saturate`` (frequency integrator at both
        limits, slew 0), ``eye`` (offsets -40, 63 and -64 through the clamp),
        ``acquire`` (frequency-detector slips, kicks and holds in the FREQ gear,
-       and the ``pam4_26g`` integral path and kick across rate commits),
+       the ``pam4_26g`` integral path and kick across rate commits, and slips
+       found by the gap test in ``pam4_26g`` only),
        ``acquire_nrz`` (NRZ slip-rate steps with shorter, equal and longer
-       periods, the 255 hold, rises outside FREQ, across mode commits),
+       periods, the 255 hold, rises outside FREQ, across mode commits, and
+       the lobe hold of PHASE with pairs on either side of the class
+       threshold),
        ``eye_short`` and ``eye_long_return`` (the scans of the ``hrx_seq``
        cases of those names, with the controls from the sequencer model)
    * - ``hrx_out``
