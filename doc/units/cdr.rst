@@ -935,22 +935,22 @@ line for line. With the gap test and the lobe hold the same 18 ``pam4_26g``
 runs locked on the first climb at 348,464 UI with no bit error, at -0.038
 to +0.014 UI.
 
-At 144 symbols ``make top_acquire BUILD_SIZE=full MODE=pam4_26g`` with seed
-1 locked on the first climb (352,944 UI) on the mid and long channels at
-both signs and on the short channel at +200 ppm (data phase +0.043 UI). On
-the short channel at ``PPM`` = -200 it locked on the fifth climb (2,271,024
-UI) at -0.085 UI. There ``FREQ`` stepped ``freq`` once in 1,024 blocks. The
-phase slips earlier through the lock point, and at 144 symbols the short
-channel's late lobe (about 0.13 UI wide in the model's S-curve) passes in
-no more blocks than the NONE gap at the lock crossing (about 0.12 UI), so the
-slip test ``fd_gap < fd_span`` misses those slips. The RTL before these
-rules locked on the second climb on the short channel at both signs
-(832,464 UI), helped at -200 ppm by the integral path, whose bias on that
-channel happens to have the needed sign. With 0.2 UIpp of jitter at 2 MHz
-on the mid channel at +200 ppm (``make top_sj BUILD_SIZE=full
-MODE=pam4_26g``) the lane now locks on the second climb, where that RTL
-locked on the first. The lobe-order rule is not changed for this, and
-``dv/known_issues.txt`` lists it.
+At 144 symbols, before the gap test, ``make top_acquire BUILD_SIZE=full
+MODE=pam4_26g`` with seed 1 locked on the first climb (352,944 UI) on the mid
+and long channels at both signs and on the short channel at +200 ppm (data
+phase +0.043 UI). On the short channel at ``PPM`` = -200 it locked on the
+fifth climb (2,271,024 UI) at -0.085 UI. There ``FREQ`` stepped ``freq`` once
+in 1,024 blocks, because the phase slips earlier through the lock point and
+the NONE gap at the lock crossing outlasts the late lobe (see the frequency
+detector). The loop model with the reset targets shows the same, at most three
+steps up in ``FREQ`` and a miss in each of seeds 1 to 6 of that case, and
+with the gap test seeds 1 to 8 all end ``FREQ`` at 163 ppm and lock. With 0.2 UIpp of
+jitter at 2 MHz on the mid channel at +200 ppm (``make top_sj
+BUILD_SIZE=full MODE=pam4_26g``) that RTL locked on the second climb.
+The 144-symbol testbench has not been built with the gap test, so these
+closed-loop cases have not run again, and ``dv/known_issues.txt`` keeps
+them (``pam4-26g-144``). At 16 symbols the gap test rarely fires, and the 18
+runs above and the reach matrix lock as before.
 
 The testbench prints only the phase of the block before lock. For the mean
 that the tolerance names, a copy of the testbench that also printed the

@@ -151,8 +151,8 @@ The release waits on three things:
 
 The known issues also list the missed targets with their best figures
 (detection, and tracking in the 26.5625 GBd modes), the thin tracking
-margin in pam4_53g, and two acquisition cases that lock on a later climb
-(`reach`, `pam4-26g-144`).
+margin in pam4_53g, and an acquisition case at 144 symbols whose fix has
+not yet run in the closed loop (`pam4-26g-144`).
 
 ## Measured results
 
