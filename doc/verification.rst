@@ -1686,6 +1686,9 @@ adaptation on (ADAPT_CTRL at its reset value), in pam4_53g on the mid channel
 at 30 dB with 0.2 UIpp of jitter at 2 MHz and +200 ppm. The model's loop
 analysis predicts 0.064 UI peak at 25 dB. The first table is the release
 RTL, with the start-tap preset, and the second the RTL before the preset.
+The ``pam4_26g`` and ``nrz_26g`` rows are from the RTL before the gap test of
+``pam4_26g`` and the lobe hold of NRZ phase acquisition, which leave
+``pam4_53g`` unchanged.
 
 ==============================================  ======  =============  ===========
 Run, release RTL                                Seed    Peak error     RMS error
