@@ -594,7 +594,7 @@ with seed 1 (``REACH_SEED``), ``TB_JOBS`` runs at a time, prints a line per
 run and fails when a run fails. CI runs pam4_26g on the short reach at
 +200 ppm as ``reach_pam4_26g_short``.
 
-``make tb-reach-matrix BUILD_SIZE=reduced TB_JOBS=3`` gave the table below.
+``make tb-reach-matrix BUILD_SIZE=reduced`` gave the table below.
 Lock times are in UI of the mode, and 348,464 UI (21,779 cycles) is the clean
 climb. Phases are in UI of the mode, positive late. Mean is the checked mean
 sampling phase from lock and Late the mean over the second data run.
@@ -614,25 +614,24 @@ pam4_26g   mid      +200   348,464    1       348,464   +0.283   +0.283   +0.000
 pam4_26g   mid      -200   348,464    1       348,464   +0.283   +0.283   +0.000    +0.283   +0.149
 pam4_26g   long     +200   348,464    1       348,464   +0.383   +0.385   -0.002    +0.383   +0.268
 pam4_26g   long     -200   348,464    1       348,464   +0.384   +0.385   -0.001    +0.384   +0.268
-nrz_26g    short    +200   811,344    2       463,152   +0.104   +0.104   +0.000    +0.104   +0.086
+nrz_26g    short    +200   348,464    1       463,152   +0.104   +0.104   +0.001    +0.104   +0.086
 nrz_26g    short    -200   348,464    1       463,152   +0.104   +0.104   +0.000    +0.104   +0.086
-nrz_26g    mid      +200   348,464    1       463,152   +0.283   +0.283   -0.001    +0.283   +0.149
+nrz_26g    mid      +200   348,464    1       463,152   +0.283   +0.283   +0.000    +0.283   +0.149
 nrz_26g    mid      -200   348,464    1       463,152   +0.283   +0.283   +0.000    +0.283   +0.149
-nrz_26g    long     +200   348,464    1       463,152   +0.384   +0.384   +0.001    +0.384   +0.268
-nrz_26g    long     -200   348,464    1       463,152   +0.384   +0.384   +0.000    +0.384   +0.268
+nrz_26g    long     +200   348,464    1       463,152   +0.384   +0.384   +0.000    +0.384   +0.268
+nrz_26g    long     -200   348,464    1       463,152   +0.384   +0.384   +0.001    +0.384   +0.268
 =========  =======  =====  =========  ======  ========  =======  =======  ========  =======  =======
 
-Seventeen runs pass. Every locked run settles within 0.016 UI of ``phi_A``
+All 18 runs pass. Every run settles within 0.016 UI of ``phi_A``
 (pam4_53g mid, the largest), and its mean from lock differs from the second
 run's by 0.005 UI at most, so the lane is already at ``phi_A`` when it locks.
 On the mid reach and at 26.5625 GBd on the long reach, ``phi_L`` lies 0.115
 to 0.135 UI from where the lane settles (``doc/model.rst``, Lock point on
-each reach). nrz_26g short at +200 ppm fails ``reach_first_climb`` and
-``reach_bound``. Its first climb ended with the timeout event 28,947 cycles
-after signal detect, with the data phase at -0.309 UI, and the second climb
-locked after 811,344 UI against the NRZ acquisition bound of 463,152 UI.
-Once locked it settles 0.0001 UI from ``phi_A``. This failure is in the
-known issues (``reach``). Every locked run carried every bit after lock, no
+each reach). Before the lobe hold of NRZ phase acquisition, nrz_26g short
+at +200 ppm failed ``reach_first_climb`` and ``reach_bound``. Its first climb
+ended with the timeout event 28,947 cycles after signal detect, with the
+data phase at -0.309 UI, and the second climb locked after 811,344 UI
+against the NRZ acquisition bound of 463,152 UI. Every run carried every bit after lock, no
 block with ``pcs_valid`` low carried a set bit, and every run read the
 sparse flag in PI_CODE set in 0 of 64 reads after lock. The matrix has not
 run at 144 symbols.
