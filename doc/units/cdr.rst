@@ -798,8 +798,9 @@ with the detector, ``t_freq`` 512       108         79
 
 The last case starts ``freq`` at the opposite offset (400 to 600 ppm away),
 as after a restart that keeps a wrong value. Its 22 misses are all at
-21 dB, and every run at 30 dB passes. With ``seq.t_freq`` = 512 the misses
-are at 250 ppm and above, so the default of 1024 blocks stays. Against the
+21 dB, and every run at 30 dB passes. With ``seq.t_freq`` = 512 every miss
+but those at +200 ppm on the mid channel at 21 dB is at 250 ppm or more, so
+the default of 1024 blocks stays. Against the
 transmitted levels, which the model took before, the last two cases passed
 98 and 107 runs. These ``pam4_53g`` figures come from
 ``acquisition_report()`` with ``detector=False``, ``t_freq=512`` and
