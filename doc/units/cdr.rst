@@ -835,8 +835,8 @@ term against the reset targets, so the proportional path holds about 4 ppm
 there, and the integral path pulls in what ``FREQ`` leaves only slowly. At
 30 dB with ``t_freq`` 1024 all three runs at -200 ppm end with ``freq``
 within 7 ppm but the phase still slipping, and the other four misses are at
--250 and -300 ppm. At 16 symbols the three misses start at minus 300 ppm on
-the short channel. The closed loop has not run ``nrz_26g`` at 144 symbols,
+-250 and -300 ppm. At 16 symbols the three misses are runs at -300 ppm on
+the short channel with ``freq`` starting at minus the offset. The closed loop has not run ``nrz_26g`` at 144 symbols,
 and ``dv/known_issues.txt`` lists these model results.
 Before the lobe hold of ``PHASE`` and the eighth at 16 symbols, the same
 model passed 101, 92, 96 and 35 runs at 144 symbols and 108, 108 and 107 at
