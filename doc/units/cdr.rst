@@ -812,8 +812,8 @@ channels at half the baud rate with NRZ data. Without the detector the
 integrator follows the S-curve's mean over a UI, which the unequal lobes
 make -48 on the mid channel and +9 on the short one at 25 dB, so one sign of
 offset drifts to the wrong end on mid and long and short misses both (45 of
-108 pass, measured before the loop was opened in ``FREQ``, which needs the
-detector). The report also runs at 16 symbols, with the timers scaled by 9
+108 pass, measured against the transmitted levels before the loop was opened
+in ``FREQ``, which needs the detector). The report also runs at 16 symbols, with the timers scaled by 9
 and both shifts lowered by 3 as the testbench does, because the closed-loop
 runs are made at that size. A run also counts as settled when ``freq`` is
 within 40 ppm of the offset at the end of ``FREQ``, which is what a lock on
@@ -834,12 +834,12 @@ channel's programmed taps leave an early lobe of only about 0.2 per kept
 term against the reset targets, so the proportional path holds about 4 ppm
 there, and the integral path pulls in what ``FREQ`` leaves only slowly. At
 30 dB with ``t_freq`` 1024 all three runs at -200 ppm end with ``freq``
-within 7 ppm but the phase still slipping, and the other four misses are at
--250 and -300 ppm. At 16 symbols the three misses are runs at -300 ppm on
-the short channel with ``freq`` starting at minus the offset. The closed loop has not run ``nrz_26g`` at 144 symbols,
-and ``dv/known_issues.txt`` lists these model results.
-Before the lobe hold of ``PHASE`` and the eighth at 16 symbols, the same
-model passed 101, 92, 96 and 35 runs at 144 symbols and 108, 108 and 107 at
+within 7 ppm but with the mean phase 0.26 to 0.42 UI from the eye centre,
+and the other four misses are at -250 and -300 ppm. At 16 symbols the three
+misses are runs at -300 ppm on the short channel with ``freq`` starting at
+minus the offset. The closed loop has not run ``nrz_26g`` at 144 symbols,
+and ``dv/known_issues.txt`` lists these model results. Before the lobe hold
+of ``PHASE`` and the eighth at 16 symbols, the same model passed 101, 92, 96 and 35 runs at 144 symbols and 108, 108 and 107 at
 16 symbols (the last case not run), and on the bring-up taps of the reach
 test (below) 7 of 12 runs on the short channel at 16 symbols.
 
@@ -847,7 +847,7 @@ The loop model has no sparse blocks, so it did not show the lost steps
 described under the filter stage.
 
 The earlier NRZ rule kept the loop closed in ``FREQ``. It passed the 144-symbol
-report (108 of 108 with ``t_freq`` 1024) because ``PHASE`` pulled in what
+report against the transmitted levels (108 of 108 with ``t_freq`` 1024) because ``PHASE`` pulled in what
 ``FREQ`` left, but at 16 symbols the proportional path held most of the
 offset, and in the closed loop 7 of 24 runs on the short channel timed out
 their first climb.
