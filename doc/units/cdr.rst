@@ -771,10 +771,10 @@ Acquisition
 The loop model (``dv/model/loop.py``) measures the detector over a whole UI
 and runs the gears in sequence (``FREQ`` for ``seq.t_freq`` blocks, then
 ``PHASE`` for ``seq.t_phase`` and then ``TRACK``) with the filter above, the
-slew limit and the 9-cycle delay. Its S-curves peak at about +170 to +220 on
-the early side and -200 to -260 on the late side, with the dead zone
-between about 0.35 and 0.65 UI where the mean stays within +/-40 and the
-noise is about 30 per block. With ``kp`` = 8 the proportional path holds
+slew limit and the 9-cycle delay. Against the reset targets its
+``pam4_53g`` S-curves peak at about +150 to +200 on the early side and -195
+to -260 on the late side, with the dead zone between about 0.35 and 0.65 UI
+where the mean stays within +/-40 and the noise is about 30 per block. With ``kp`` = 8 the proportional path holds
 about 1 code per block (54 ppm), so every larger offset needs the frequency
 detector.
 
