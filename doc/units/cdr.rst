@@ -503,7 +503,7 @@ adapt, the error signs are taken against the reset targets, and the model's
 S-curve at 144 symbols and 30 dB then leaves a LATE class only from about
 +0.08 to +0.19 UI and an EARLY class from -0.33 to -0.13 UI. The NONE gap at
 the lock crossing (0.2 UI) is wider than the late lobe, so a phase that
-slips earlier shows ``fd_gap >= fd_span`` at every lock crossing, and
+slips earlier shows ``fd_gap >= fd_span`` at most lock crossings, and
 ``FREQ`` took one step in 1,024 blocks in ``make top_acquire
 BUILD_SIZE=full MODE=pam4_26g CHANNEL=short PPM=-200`` before this rule.
 Every slipped UI, however, passes the lock crossing and the dead zone in
