@@ -226,9 +226,12 @@ the same.
        ``min_trans`` 0 and 255), ``saturate`` (frequency integrator at both
        limits, slew 0), ``eye`` (offsets -40, 63 and -64 through the clamp),
        ``acquire`` (frequency-detector slips, kicks and holds in the FREQ gear,
-       and the ``pam4_26g`` integral path and kick across rate commits),
+       the ``pam4_26g`` integral path and kick across rate commits, and slips
+       found by the gap test in ``pam4_26g`` only),
        ``acquire_nrz`` (NRZ slip-rate steps with shorter, equal and longer
-       periods, the 255 hold, rises outside FREQ, across mode commits),
+       periods, the 255 hold, rises outside FREQ, across mode commits, and
+       the lobe hold of PHASE with pairs on either side of the class
+       threshold),
        ``eye_short`` and ``eye_long_return`` (the scans of the ``hrx_seq``
        cases of those names, with the controls from the sequencer model)
    * - ``hrx_out``
@@ -589,6 +592,16 @@ The 0.06 UI target is therefore missed by a few thousandths of a UI at
 SNR, and the loop has no gain setting with margin left. In the
 26.5625 GBd modes ``kp`` = 7 is better (0.12 UI against 0.15 UI at 8), which
 firmware can set per mode.
+
+The acquisition model of the same file (``make model-acquire``) runs the
+gears over a whole-UI S-curve with the frequency detector of the bit-exact
+``hrx_lf`` model. Its detector decides and takes its error signs against the
+reset targets (+/-96 and +/-32 LSB), because the levels adapt only from
+``ADAPT_LVL``, after ``FREQ`` and the first part of ``PHASE``. Against the
+transmitted levels, which earlier runs took, the outer targets sat 4 % lower
+and the S-curves of the 26.5625 GBd modes had stronger late lobes than the
+lane sees, so those runs passed cases that the closed loop failed. The
+figures are in the clock-recovery unit document (Acquisition).
 
 ``dv/model/step.py`` (``make model-step``) runs the loop of the acquisition
 model locked in ``TRACK``, over a whole-UI S-curve so that the phase can

@@ -122,9 +122,11 @@ the loop filter. After the reload after a fall was added, the ``seq``,
 one run at a time, with ``make synth UNIT=seq``, ``make synth
 UNIT="lvl_error lvl_sign_sum lvl"``, ``make synth UNIT=adapt`` and ``make
 synth UNIT="ffe_slice ffe"``. The slice, error slice and sign tree rows came
-out as before. The lane's sum was not added up again, and its figure still
-holds the earlier cell counts of all four (a difference of 145 cells for
-``lf`` and ``seq`` before the reload). Cells are standard cells and exclude the instances of other units,
+out as before. The ``lf`` row was measured once more, with ``make synth
+UNIT=lf``, after the lobe hold of NRZ phase acquisition and the gap test of
+``pam4_26g``, and ``pd`` again beside it with the same result. The lane's
+sum was not added up again, and its figure still holds the earlier cell
+counts of these units. Cells are standard cells and exclude the instances of other units,
 and the area includes the macros.
 
 =============  =======  ======  ==========  ===========  ===================================================================================
@@ -137,7 +139,7 @@ pd             8,986    0       1,076.1     +814 ps      ``u_cfg_copy.cfg_epoch`
 lvl_error      361      0       35.6        +1,863 ps    ``sym``, ``exceeds`` (target select, error, compare)
 lvl_sign_sum   1,635    0       215.6       +1,175 ps    ``term``, ``sum`` (adder tree)
 lvl            22,985   0       3,239.4     +211 ps      ``lvl_sym_s5``, ``lvl_row_step_s6`` (branch decode, sign tree, row sum)
-lf             2,803    0       364.6       +584 ps      ``u_cfg_copy.cfg_local``, ``freq_s6``
+lf             2,826    0       366.7       +484 ps      ``u_cfg_copy.cfg_local``, ``freq_s6``
 seq            1,828    0       267.8       +1,244 ps    ``watchdog_count_q``, ``watchdog_count_q``
 csr            8,894    0       1,259.1     +1,776 ps    ``paddr`` input, ``prdata``
 out            5,562    0       1,069.7     +829 ps      ``u_ts.ts_wrap_fwd_s1``, ``u_ts.ts_ui_s2``
@@ -576,7 +578,8 @@ The sequencer's and the loop filter's rows are from the RTL before the
 eye-scan gaps were made to wait for the loop filter, which adds 24 cells to
 ``hrx_seq`` and 47 to ``hrx_lf`` before placement (``make synth
 UNIT="seq lf"``: 1,827 cells at +1,264 ps and 2,803 cells at +584 ps), and
-have not been laid out again since. The register file's row is its second
+have not been laid out again since. Nor has the loop filter after the lobe
+hold and the gap test (2,826 cells at +484 ps before placement). The register file's row is its second
 attempt. The RTL of the phase detector and the output path has not changed
 since their runs, apart from a package function that they do not use.
 

@@ -186,6 +186,8 @@ Knob               Meaning
 ``SEQ_WATCHDOG``   acquisition watchdog of ``sigdet_flap`` (3,000 blocks, times 9 at 16 symbols)
 ``WATCHDOG``       testbench cycle limit
 ``VERBOSE``        1 or 2 prints STATUS, the code and the data phase while waiting
+                   for lock (``reach``: the sequencer state, the code, the data
+                   phase and CDR_PPM), every 500 or 50 cycles
 ``RAMP_US``        length of one leg of the ``pi_wrap_ramp`` triangle in us
                    (``2 * PPM / 12``, 16.7 at the default 100 ppm)
 ``PI_SIGN``        -1 turns the interpolator around, to diagnose a loop that
@@ -625,7 +627,7 @@ Nothing else in the target or the test depends on the size, so
 run. Its logs go to ``tb_full/logs`` without the seed in their names, so a
 run with another ``REACH_SEED`` overwrites them.
 
-``make tb-reach-matrix BUILD_SIZE=reduced TB_JOBS=3`` gave the table below.
+``make tb-reach-matrix BUILD_SIZE=reduced`` gave the table below.
 Lock times are in UI of the mode, and 348,464 UI (21,779 cycles) is the clean
 climb. Phases are in UI of the mode, positive late. Mean is the checked mean
 sampling phase from lock and Late the mean over the second data run.
@@ -645,25 +647,24 @@ pam4_26g   mid      +200   348,464    1       348,464   +0.283   +0.283   +0.000
 pam4_26g   mid      -200   348,464    1       348,464   +0.283   +0.283   +0.000    +0.283   +0.149
 pam4_26g   long     +200   348,464    1       348,464   +0.383   +0.385   -0.002    +0.383   +0.268
 pam4_26g   long     -200   348,464    1       348,464   +0.384   +0.385   -0.001    +0.384   +0.268
-nrz_26g    short    +200   811,344    2       463,152   +0.104   +0.104   +0.000    +0.104   +0.086
+nrz_26g    short    +200   348,464    1       463,152   +0.104   +0.104   +0.001    +0.104   +0.086
 nrz_26g    short    -200   348,464    1       463,152   +0.104   +0.104   +0.000    +0.104   +0.086
-nrz_26g    mid      +200   348,464    1       463,152   +0.283   +0.283   -0.001    +0.283   +0.149
+nrz_26g    mid      +200   348,464    1       463,152   +0.283   +0.283   +0.000    +0.283   +0.149
 nrz_26g    mid      -200   348,464    1       463,152   +0.283   +0.283   +0.000    +0.283   +0.149
-nrz_26g    long     +200   348,464    1       463,152   +0.384   +0.384   +0.001    +0.384   +0.268
-nrz_26g    long     -200   348,464    1       463,152   +0.384   +0.384   +0.000    +0.384   +0.268
+nrz_26g    long     +200   348,464    1       463,152   +0.384   +0.384   +0.000    +0.384   +0.268
+nrz_26g    long     -200   348,464    1       463,152   +0.384   +0.384   +0.001    +0.384   +0.268
 =========  =======  =====  =========  ======  ========  =======  =======  ========  =======  =======
 
-Seventeen runs pass. Every locked run settles within 0.016 UI of ``phi_A``
+All 18 runs pass. Every run settles within 0.016 UI of ``phi_A``
 (pam4_53g mid, the largest), and its mean from lock differs from the second
 run's by 0.005 UI at most, so the lane is already at ``phi_A`` when it locks.
 On the mid reach and at 26.5625 GBd on the long reach, ``phi_L`` lies 0.115
 to 0.135 UI from where the lane settles (``doc/model.rst``, Lock point on
-each reach). nrz_26g short at +200 ppm fails ``reach_first_climb`` and
-``reach_bound``. Its first climb ended with the timeout event 28,947 cycles
-after signal detect, with the data phase at -0.309 UI, and the second climb
-locked after 811,344 UI against the NRZ acquisition bound of 463,152 UI.
-Once locked it settles 0.0001 UI from ``phi_A``. This failure is in the
-known issues (``reach``). Every locked run carried every bit after lock, no
+each reach). Before the lobe hold of NRZ phase acquisition, nrz_26g short
+at +200 ppm failed ``reach_first_climb`` and ``reach_bound``. Its first climb
+ended with the timeout event 28,947 cycles after signal detect, with the
+data phase at -0.309 UI, and the second climb locked after 811,344 UI
+against the NRZ acquisition bound of 463,152 UI. Every run carried every bit after lock, no
 block with ``pcs_valid`` low carried a set bit, and every run read the
 sparse flag in PI_CODE set in 0 of 64 reads after lock. The matrix has not
 run at 144 symbols.
@@ -1914,6 +1915,9 @@ adaptation on (ADAPT_CTRL at its reset value), in pam4_53g on the mid channel
 at 30 dB with 0.2 UIpp of jitter at 2 MHz and +200 ppm. The model's loop
 analysis predicts 0.064 UI peak at 25 dB. The first table is the release
 RTL, with the start-tap preset, and the second the RTL before the preset.
+The ``pam4_26g`` and ``nrz_26g`` rows are from the RTL before the gap test of
+``pam4_26g`` and the lobe hold of NRZ phase acquisition, which leave
+``pam4_53g`` unchanged.
 
 ==============================================  ======  =============  ===========
 Run, release RTL                                Seed    Peak error     RMS error

@@ -199,9 +199,11 @@ In every cycle, with the block at s5 and its bank ``cfg``:
 7. ``freq`` becomes 0 when the gear is ``FREQ``, ``cdr_hold`` is high and
    ``cdr_freq_hold`` is low (the sequencer's ``TIMEOUT``). Otherwise it keeps
    its value when the loop is held or ``cdr_freq_hold`` is high. In the
-   remaining cycles it becomes ``freq + f_step`` for a sparse block and
-   ``freq + i_step + f_step`` for any other, saturated to -2^23 and
-   2^23 - 1.
+   remaining cycles it becomes ``freq + f_step`` for a sparse block and for a
+   lobe hold, and ``freq + i_step + f_step`` for any other block, saturated
+   to -2^23 and 2^23 - 1. A lobe hold is a cycle in gear ``PHASE`` with
+   ``cfg.mode`` at ``nrz_26g`` whose class (step 3 of the frequency
+   detector) is EARLY or LATE.
 
 The clear in step 7 means that a climb after a timeout starts with ``freq``
 at 0, while a climb after loss of signal, loss of lock or a restart starts
@@ -223,6 +225,21 @@ MODE=nrz_26g CHANNEL=mid PPM=200``). In ``FREQ`` at
 26.5625 GBd only the frequency detector moves ``freq``, and in ``nrz_26g``
 the whole loop is open (see below).
 
+The lobe hold keeps NRZ phase acquisition from gathering a frequency error
+while a lobe pulls the phase in. Until ``ADAPT_LVL`` the error signs are
+taken against the reset targets, and the NRZ outer target of 96 LSB lies
+4 % above the compressed outer level. On the short channel with FFE_PRE1 at
+0 the early lobe then reaches about +2 per kept term and the late lobe only
+about -0.2 (the loop model at 30 dB, 16 symbols). ``PHASE`` starts wherever
+the open loop of ``FREQ`` left the phase, often deep in the wide early lobe.
+Pulling the phase across it at ``kp_eff`` 5 and ``ki_eff`` 12 gathers up to
+about 0.7 codes per block in ``freq``, while the late lobe holds about 0.06.
+The phase then slips on, the integrator follows the mean of the unequal
+lobes and ``freq`` runs to its rail, as in ``make reach BUILD_SIZE=reduced
+MODE=nrz_26g CHANNEL=short PPM=200`` before the hold. Near the lock point the
+class is NONE, so the hold leaves the integral path to remove the residue of
+``FREQ`` (up to 31 ppm) there, and ``TRACK`` keeps every block.
+
 =========  ===========================  ===========================
 Gear       ``kp_eff``                   ``ki_eff``
 =========  ===========================  ===========================
@@ -242,7 +259,9 @@ and one add into the phase. The sum ``phase + freq`` is formed beside the
 detector addition, and the shift amounts and the sparse test are computed
 for both the incoming and the local bank and selected last, so the epoch
 compare stays off the path into the shifter. ``f_step`` and ``k_step`` come
-from registers, so they add no logic behind the detector sum.
+from registers, so they add no logic behind the detector sum. The lobe
+hold picks between ``freq + f_step`` and the full sum last, beside the sparse
+test, so the class compare runs beside the shift and the add.
 
 Frequency detector
 ~~~~~~~~~~~~~~~~~~
@@ -305,13 +324,23 @@ The integral path would add the S-curve's mean over a UI, which the unequal
 NRZ lobes make non-zero. With the loop open the phase slips through one UI
 in exactly ``2^27 / |x|`` blocks for a frequency error of ``x`` LSBs.
 
-NRZ classes its blocks against a quarter of the PAM4 threshold, because its
-S-curve has no dead zone to reject and one lobe can be weak. With FFE_PRE1 at
-0 on the short channel the model's late lobe reaches only about 1.1 per kept
-term at 30 dB against an early lobe of 2.9. Against the full threshold of 1
-per term the closed loop saw no LATE side in the whole of ``FREQ`` (``make
-reach BUILD_SIZE=reduced MODE=nrz_26g CHANNEL=short PPM=200``), took no step,
-and ``PHASE`` ran ``freq`` to its rail.
+NRZ classes its blocks against a quarter of the PAM4 threshold at 144
+symbols and an eighth at 16, because its S-curve has no dead zone to reject
+and one lobe can be weak. With FFE_PRE1 at 0 on the short channel, and error
+signs taken against the reset targets, the model's late lobe reaches only
+about 0.24 per kept term at 30 dB against an early lobe of 2.0. Against the
+full threshold of 1 per term the closed loop saw no LATE side in the whole of
+``FREQ`` (``make reach BUILD_SIZE=reduced MODE=nrz_26g CHANNEL=short
+PPM=200``) and took no step. At a quarter the side turned in the closed
+loop, but in the loop model at 16 symbols it missed a late lobe now and
+then. A missed lobe doubles the measured UI, so the detector took the next
+step for a good one, kept its direction and ended ``FREQ`` 475 ppm or more
+from the offset (2 of 12 runs at +/-200 ppm). The eighth brings flicker
+between the classes near a crossing, which the votes of the side ride out
+at 16 symbols. At 144 symbols a single vote turns the side, and there the
+eighth ended ``FREQ`` up to 24 ppm short of +100 ppm on the short channel,
+which the weak early lobe of that channel's taps cannot hold, so the
+quarter stays.
 
 Every UI the phase slips brings exactly one turn of the lobe from LATE to
 EARLY, whichever way it slips. NRZ takes the lobe from votes rather than from
@@ -388,6 +417,7 @@ Register              Width                   Reset  Content
 ``fd_lobe``           2 bits                  NONE   last lobe seen (NONE 0, EARLY 1, LATE 2)
 ``fd_span``           4 bits                  0      blocks from entering ``fd_lobe`` to its last block
 ``fd_gap``            4 bits                  15     blocks without a lobe since then
+``fd_last_gap``       4 bits                  0      ``fd_gap`` at the last change
 ``fd_quiet``          6 bits                  0      blocks without a lobe in ``FREQ``
 ``fd_step``           24 bits, signed         0      frequency step for the next cycle, ``freq`` LSBs
 ``fd_kick``           1 bit                   0      phase kick for the next cycle
@@ -407,18 +437,22 @@ In every cycle, with ``e`` from the filter stage:
    0 otherwise.
 2. ``pair = e + fd_error`` (14 bits signed) and ``pair_n = n + fd_count``
    (10 bits).
-3. The threshold ``limit`` is ``pair_n``, or ``floor(pair_n / 4)`` when
-   ``cfg.mode`` (the bank of the block at s5) is ``nrz_26g``. The class is
+3. The threshold ``limit`` is ``pair_n``, or when ``cfg.mode`` (the bank of
+   the block at s5) is ``nrz_26g``, ``floor(pair_n / 4)`` at ``B`` = 0 and
+   ``floor(pair_n / 8)`` at larger ``B``. The class is
    EARLY when ``pair > limit``, LATE when ``pair < -limit`` and NONE
    otherwise.
 4. A change is seen when the class is not NONE, ``fd_lobe`` is not NONE and
    the class differs from ``fd_lobe``. A slip is a change with
-   ``fd_gap < fd_span``.
+   ``fd_gap < fd_span``, or in ``pam4_26g`` a change with
+   ``fd_gap < fd_span`` or ``fd_gap < fd_last_gap``.
 5. At the end of the cycle, for a class other than NONE, ``fd_span`` becomes
    ``min(fd_span + fd_gap + 1, 15)`` if the class equals ``fd_lobe`` and 1
    otherwise, ``fd_lobe`` becomes the class and ``fd_gap`` becomes 0. For
    class NONE, ``fd_gap`` becomes ``min(fd_gap + 1, 15)`` and ``fd_lobe`` and
-   ``fd_span`` keep their values.
+   ``fd_span`` keep their values. ``fd_last_gap`` becomes 0 in an entry
+   cycle (step 6), takes ``fd_gap`` in any other cycle with a change and
+   otherwise keeps its value.
 6. ``fd_vote`` becomes ``min(fd_vote + 1, 2^B)`` for class EARLY,
    ``max(fd_vote - 1, -2^B)`` for class LATE and keeps its value for NONE.
    ``fd_side`` becomes EARLY when the new ``fd_vote`` is ``2^B``, LATE when it
@@ -455,15 +489,30 @@ In every cycle, with ``e`` from the filter stage:
 10. ``fd_error`` takes ``e`` and ``fd_count`` takes ``n``.
 
 The registers other than ``fd_step``, ``fd_kick`` and ``fd_quiet`` run in
-every gear and mode, but only ``FREQ`` acts on them, so ``PHASE`` and
-``TRACK`` keep exactly the loop of the small-signal model below. NRZ has no
-kick because in lock it would only move the phase, with no dead zone to leave.
-Summing two blocks and
-scaling the threshold with the number of kept terms (about 108 per block in
-PAM4 at 144 symbols) keeps a dead-zone block from passing for a lobe at
-21 dB. A slip is recognised by comparing the gap with the span of the lobe
-before it rather than with a fixed count, because both scale with the slip
-rate.
+every gear and mode. Only ``FREQ`` acts on them, apart from the class that
+the lobe hold of NRZ ``PHASE`` reads, so ``TRACK`` keeps exactly the loop of
+the small-signal model below. NRZ has no kick because in lock it would only
+move the phase, with no dead zone to leave. Summing two blocks and scaling
+the threshold with the number of kept terms (about 108 per block in PAM4 at
+144 symbols) keeps a dead-zone block from passing for a lobe at 21 dB. A
+slip is recognised by comparing the gap with the span of the lobe before it
+rather than with a fixed count, because both scale with the slip rate.
+
+At 26.5625 GBd that comparison fails on the short channel. Until the levels
+adapt, the error signs are taken against the reset targets, and the model's
+S-curve at 144 symbols and 30 dB then leaves a LATE class only from about
++0.08 to +0.19 UI and an EARLY class from -0.33 to -0.13 UI. The NONE gap at
+the lock crossing (0.2 UI) is wider than the late lobe, so a phase that
+slips earlier shows ``fd_gap >= fd_span`` at most lock crossings, and
+``FREQ`` took one step in 1,024 blocks in ``make top_acquire
+BUILD_SIZE=full MODE=pam4_26g CHANNEL=short PPM=-200`` before this rule.
+Every slipped UI, however, passes the lock crossing and the dead zone in
+turn, and the dead zone (about 0.48 UI there) is always the longer gap. In
+``pam4_26g`` a change therefore also counts as a slip when its gap is
+shorter than the gap before the last change. The first change of an
+acquisition finds ``fd_last_gap`` at 0 and needs the span test. At 16
+symbols both gaps reach 15 blocks at 200 ppm, so the added test rarely
+fires there, and ``pam4_53g`` keeps the span test alone.
 
 For example, take a block sequence whose ``pair`` values against ``pair_n``
 give the classes LATE, LATE, LATE, NONE, EARLY in the ``FREQ`` gear, starting
@@ -722,10 +771,10 @@ Acquisition
 The loop model (``dv/model/loop.py``) measures the detector over a whole UI
 and runs the gears in sequence (``FREQ`` for ``seq.t_freq`` blocks, then
 ``PHASE`` for ``seq.t_phase`` and then ``TRACK``) with the filter above, the
-slew limit and the 9-cycle delay. Its S-curves peak at about +170 to +220 on
-the early side and -200 to -260 on the late side, with the dead zone
-between about 0.35 and 0.65 UI where the mean stays within +/-40 and the
-noise is about 30 per block. With ``kp`` = 8 the proportional path holds
+slew limit and the 9-cycle delay. Against the reset targets its
+``pam4_53g`` S-curves peak at about +150 to +200 on the early side and -195
+to -260 on the late side, with the dead zone between about 0.35 and 0.65 UI
+where the mean stays within +/-40 and the noise is about 30 per block. With ``kp`` = 8 the proportional path holds
 about 1 code per block (54 ppm), so every larger offset needs the frequency
 detector.
 
@@ -735,29 +784,36 @@ phases spread over the UI, the dead zone included. A run passes when
 ``freq`` ends within 20 ppm of the offset and the mean phase error over the
 last 500 blocks is within 0.1 UI of the eye centre. The default gains
 (``kp`` 8, ``ki`` 16, ``acq_gear`` 2, slew 8) and ``seq.t_phase`` = 512 were
-used.
+used. Until ``ADAPT_LVL`` the lane decides and signs its errors against the
+reset targets, so the model's detector does the same.
 
 ======================================  ==========  ========================
 Case                                    Runs        Passed
 ======================================  ==========  ========================
 without the detector, ``t_freq`` 1024   108         3
 with the detector, ``t_freq`` 1024      108         108
-with the detector, ``t_freq`` 512       108         98
-``freq`` starting at minus the offset   108         107
+with the detector, ``t_freq`` 512       108         79
+``freq`` starting at minus the offset   108         86
 ======================================  ==========  ========================
 
 The last case starts ``freq`` at the opposite offset (400 to 600 ppm away),
-as after a restart that keeps a wrong value. Its one miss, short channel at
-21 dB and -300 ppm, ends at -184 ppm. With ``seq.t_freq`` = 512 the
-misses are at 250 ppm and above, so the default of 1024 blocks stays.
+as after a restart that keeps a wrong value. Its 22 misses are all at
+21 dB, and every run at 30 dB passes. With ``seq.t_freq`` = 512 every miss
+but those at +200 ppm on the mid channel at 21 dB is at 250 ppm or more, so
+the default of 1024 blocks stays. Against the
+transmitted levels, which the model took before, the last two cases passed
+98 and 107 runs. These ``pam4_53g`` figures come from
+``acquisition_report()`` with ``detector=False``, ``t_freq=512`` and
+``start_ppm=-1.0`` in ``dv/model/loop.py``, which ``make model-acquire``
+does not print.
 
 In ``nrz_26g`` the same report (``acquisition_report(nrz=True)``) runs the
 channels at half the baud rate with NRZ data. Without the detector the
 integrator follows the S-curve's mean over a UI, which the unequal lobes
 make -48 on the mid channel and +9 on the short one at 25 dB, so one sign of
 offset drifts to the wrong end on mid and long and short misses both (45 of
-108 pass, measured before the loop was opened in ``FREQ``, which needs the
-detector). The report also runs at 16 symbols, with the timers scaled by 9
+108 pass, measured against the transmitted levels before the loop was opened
+in ``FREQ``, which needs the detector). The report also runs at 16 symbols, with the timers scaled by 9
 and both shifts lowered by 3 as the testbench does, because the closed-loop
 runs are made at that size. A run also counts as settled when ``freq`` is
 within 40 ppm of the offset at the end of ``FREQ``, which is what a lock on
@@ -766,21 +822,32 @@ the first climb needs. ``make model-acquire`` prints these figures.
 ==========================================  ====  ===========  =======  ===========  =======
 Case (``nrz_26g``, with the detector)       Runs  144 symbols  settled  16 symbols   settled
 ==========================================  ====  ===========  =======  ===========  =======
-``t_freq`` 1024                             108   108          107      108          108
-``t_freq`` 512                              108   108          78       108          108
-``freq`` starting at minus the offset       108   108          108      108          108
+``t_freq`` 1024                             108   101          102      108          108
+``t_freq`` 512                              108   91           78       108          107
+``freq`` starting at minus the offset       108   99           103      105          104
 -100, 0 and +100 ppm, short and mid         36    36           36       36           36
 ==========================================  ====  ===========  =======  ===========  =======
 
-These figures are with the NRZ class threshold at a quarter. The loop model
-has no sparse blocks, so it did not show the lost steps described under the
-filter stage. With the full threshold the 144-symbol runs passed 106 of 108
-with ``t_freq`` 512 (85 settled), the misses on the long channel at -300 ppm,
-and at 16 symbols 102 of 108 starting at minus the offset (98 settled), the
-misses on the short channel at -300 ppm.
+At 144 symbols the misses are on the short channel, except one run at
+-300 ppm with ``t_freq`` 512 on each of the mid and long channels. The short
+channel's programmed taps leave an early lobe of only about 0.2 per kept
+term against the reset targets, so the proportional path holds about 4 ppm
+there, and the integral path pulls in what ``FREQ`` leaves only slowly. At
+30 dB with ``t_freq`` 1024 all three runs at -200 ppm end with ``freq``
+within 7 ppm but with the mean phase 0.26 to 0.42 UI from the eye centre,
+and the other four misses are at -250 and -300 ppm. At 16 symbols the three
+misses are runs at -300 ppm on the short channel with ``freq`` starting at
+minus the offset. The closed loop has not run ``nrz_26g`` at 144 symbols,
+and ``dv/known_issues.txt`` lists these model results. Before the lobe hold
+of ``PHASE`` and the eighth at 16 symbols, the same model passed 101, 92, 96 and 35 runs at 144 symbols and 108, 108 and 107 at
+16 symbols (the last case not run), and on the bring-up taps of the reach
+test (below) 7 of 12 runs on the short channel at 16 symbols.
+
+The loop model has no sparse blocks, so it did not show the lost steps
+described under the filter stage.
 
 The earlier NRZ rule kept the loop closed in ``FREQ``. It passed the 144-symbol
-report (108 of 108 with ``t_freq`` 1024) because ``PHASE`` pulled in what
+report against the transmitted levels (108 of 108 with ``t_freq`` 1024) because ``PHASE`` pulled in what
 ``FREQ`` left, but at 16 symbols the proportional path held most of the
 offset, and in the closed loop 7 of 24 runs on the short channel timed out
 their first climb.
@@ -805,19 +872,20 @@ a clean climb. The 144-symbol build has not run it.
 
 The test writes every FFE tap, FFE_PRE1 included. With the bring-up writes
 alone (``make tb-reach-matrix BUILD_SIZE=reduced``, seed 1, FFE_PRE1 at 0)
-the lane locks in 348,464 UI on the first climb on the mid and long
-channels at both signs and on the short channel at -200 ppm. On the short
-channel at +200 ppm the first climb times out in ``DETECT`` and the second
-locks, after 811,344 UI, and seeds 2 and 3 (``make reach
-BUILD_SIZE=reduced MODE=nrz_26g CHANNEL=short PPM=200 SEED=2``) do the same.
-That run misses the bound, and ``dv/known_issues.txt`` lists it. In seed 1
-``FREQ`` ends with ``freq`` at -183 ppm, within 17 ppm of the offset, but
-``PHASE`` then runs ``freq`` to its rail in about 6,000 blocks. The short
-channel's late lobe with FFE_PRE1 at 0 holds only about 0.28 codes per block
-through the proportional path, less than the integral path gathers while
-the early lobe pulls the phase in, so the phase slips on and the integrator
-follows the mean of the unequal lobes. The timeout then clears ``freq`` and
-the second climb locks.
+the lane locks in 348,464 UI on the first climb on every channel at both
+signs, and so do seeds 2 and 3 on the short channel at +200 ppm (``make
+reach BUILD_SIZE=reduced MODE=nrz_26g CHANNEL=short PPM=200 SEED=2``).
+There ``FREQ`` ends with ``freq`` at -183 ppm, within 17 ppm of the offset,
+in all three seeds. Before the lobe hold of ``PHASE`` the first climb then
+timed out in ``DETECT`` and the second locked, after 811,344 UI. ``PHASE``
+ran ``freq`` from -183 ppm past +2,000 ppm within about 3,200 blocks,
+because the integral path gathered more while the early lobe pulled the
+phase in than the weak late lobe could hold (see the filter stage). The
+loop model with the reset targets and the bring-up taps shows the same
+runaway in 5 of 12 runs on that channel at 16 symbols, and none with the
+hold. ``make model-acquire`` prints these runs as the lines from the
+bring-up writes, each of the 2 modes at 26.5625 GBd on 3 channels with 12
+runs (seeds 1 to 6 at +/-200 ppm, 30 dB), and all 72 pass.
 
 ``PHASE`` has no kick, because in lock a kick would move the phase every 64
 blocks while the adaptation starts in that gear. We checked the handover
@@ -839,19 +907,23 @@ proportional path holds the offset on a lobe until ``PHASE`` pulls it in.
 =====================================  ====  ============  ============  ===========  ===========
 Case (``pam4_26g``)                    Runs  144, 21 dB    144, 30 dB    16, 21 dB    16, 30 dB
 =====================================  ====  ============  ============  ===========  ===========
-``t_freq`` 1024                        54    17            54            54           54
-``freq`` starting at minus the offset  54    12            44            52           54
+``t_freq`` 1024                        54    25            54            54           54
+``freq`` starting at minus the offset  54    2             51            51           54
 -100, 0 and +100 ppm                   27    19            27            27           27
 =====================================  ====  ============  ============  ===========  ===========
 
 The columns give the block size and the SNR, and the runs are per column.
-At 16 symbols, the size of the closed-loop runs, the two misses start at
-minus 300 ppm on the mid and long channels at 21 dB and run ``freq`` to its
-rail. At 144 symbols the misses at 30 dB are starts at minus the offset, and
-at 21 dB most runs with offsets of 200 ppm or more miss. The 26.5625 GBd
-lobes then hardly clear the class threshold, and the lobe-order rule steps
-either way. We have not improved this, and ``dv/known_issues.txt`` lists it
-with the closed-loop runs at 144 symbols below.
+Before the gap test of the lobe-order rule the same model passed 7, 37, 52
+and 54 runs in the first row, 2, 21, 50 and 54 in the second and 18, 27, 26
+and 27 in the third, and the short channel at 144 symbols and 30 dB only 6
+of 18 in the first. At 16 symbols, the size of the closed-loop runs, the
+three misses (offsets of +200, +250 and +300 ppm with ``freq`` starting at
+minus the offset) are on the mid and long channels at 21 dB and run
+``freq`` to its rail. At 144 symbols the
+misses at 30 dB start at minus the offset, and at 21 dB most runs with
+offsets of 200 ppm or more miss. The 26.5625 GBd lobes then hardly clear
+the class threshold, and the lobe-order rule steps either way.
+``dv/known_issues.txt`` lists the misses at 21 dB.
 
 ``make top_acquire BUILD_SIZE=reduced MODE=pam4_26g`` on every channel at
 ``PPM`` = +200 and -200 with seeds 1 to 3 locked all 18 runs on the first
@@ -860,24 +932,26 @@ lock lay between -0.038 and +0.022 UI of the cursor, against lock points
 within 0.005 UI of it. ``pam4_53g`` and ``nrz_26g`` on the short channel at
 +200 ppm (seed 1) locked at the same 348,464 UI, at -0.008 and -0.013 UI,
 and their logs with ``VERBOSE=1`` match those of the RTL before these rules
-line for line.
+line for line. With the gap test and the lobe hold the same 18 ``pam4_26g``
+runs locked on the first climb at 348,464 UI with no bit error, at -0.038
+to +0.014 UI.
 
-At 144 symbols ``make top_acquire BUILD_SIZE=full MODE=pam4_26g`` with seed
-1 locked on the first climb (352,944 UI) on the mid and long channels at
-both signs and on the short channel at +200 ppm (data phase +0.043 UI). On
-the short channel at ``PPM`` = -200 it locked on the fifth climb (2,271,024
-UI) at -0.085 UI. There ``FREQ`` stepped ``freq`` once in 1,024 blocks. The
-phase slips earlier through the lock point, and at 144 symbols the short
-channel's late lobe (about 0.13 UI wide in the model's S-curve) passes in
-no more blocks than the NONE gap at the lock crossing (about 0.12 UI), so the
-slip test ``fd_gap < fd_span`` misses those slips. The RTL before these
-rules locked on the second climb on the short channel at both signs
-(832,464 UI), helped at -200 ppm by the integral path, whose bias on that
-channel happens to have the needed sign. With 0.2 UIpp of jitter at 2 MHz
-on the mid channel at +200 ppm (``make top_sj BUILD_SIZE=full
-MODE=pam4_26g``) the lane now locks on the second climb, where that RTL
-locked on the first. The lobe-order rule is not changed for this, and
-``dv/known_issues.txt`` lists it.
+At 144 symbols, before the gap test, ``make top_acquire BUILD_SIZE=full
+MODE=pam4_26g`` with seed 1 locked on the first climb (352,944 UI) on the mid
+and long channels at both signs and on the short channel at +200 ppm (data
+phase +0.043 UI). On the short channel at ``PPM`` = -200 it locked on the
+fifth climb (2,271,024 UI) at -0.085 UI. There ``FREQ`` stepped ``freq`` once
+in 1,024 blocks, because the phase slips earlier through the lock point and
+the NONE gap at the lock crossing outlasts the late lobe (see the frequency
+detector). The loop model with the reset targets shows the same, at most three
+steps up in ``FREQ`` and a miss in each of seeds 1 to 6 of that case, and
+with the gap test seeds 1 to 8 all end ``FREQ`` at 163 ppm and lock. With 0.2 UIpp of
+jitter at 2 MHz on the mid channel at +200 ppm (``make top_sj
+BUILD_SIZE=full MODE=pam4_26g``) that RTL locked on the second climb.
+The 144-symbol testbench has not been built with the gap test, so these
+closed-loop cases have not run again, and ``dv/known_issues.txt`` keeps
+them (``pam4-26g-144``). At 16 symbols the gap test rarely fires, and the 18
+runs above and the reach matrix lock as before.
 
 The testbench prints only the phase of the block before lock. For the mean
 that the tolerance names, a copy of the testbench that also printed the
@@ -1013,21 +1087,28 @@ Assertion                Rule
 ``a_pi_slew``            ``pi_code`` moves by at most last cycle's slew, measured modulo 128
 ``a_freq_hold``          a held cycle leaves ``freq`` unchanged, unless it clears it
 ``a_freq_clear``         ``cdr_hold`` high and ``cdr_freq_hold`` low in ``FREQ`` leave ``freq`` at 0
-``a_freq_rise``          a non-negative step (``f_step``, plus ``i_step`` unless sparse) never
-                         lowers ``freq`` (no wrap)
-``a_freq_fall``          a non-positive step (``f_step``, plus ``i_step`` unless sparse) never
-                         raises ``freq`` (no wrap)
+``a_freq_rise``          a non-negative step (``f_step``, plus ``i_step`` unless sparse or a lobe
+                         hold) never lowers ``freq`` (no wrap)
+``a_freq_fall``          a non-positive step (``f_step``, plus ``i_step`` unless sparse or a lobe
+                         hold) never raises ``freq`` (no wrap)
 ``a_step_gear``          ``f_step`` is zero outside ``FREQ``
+``a_fast_slip``          in ``pam4_53g`` a frequency step follows a change with ``fd_gap < fd_span``
+``a_slow_slip``          in ``pam4_26g`` a frequency step follows a change with ``fd_gap < fd_span``
+                         or ``fd_gap < fd_last_gap``
 ``a_kick_gear``          ``k_step`` is zero outside ``FREQ`` and while the loop is held
 ``a_kick_size``          ``k_step`` is 0, or 2^25 in ``pam4_53g`` and 2^24 at 26.5625 GBd
 ``a_nrz_open_phase``     in ``FREQ`` in ``nrz_26g`` the phase advances by ``freq`` and the kick
                          only, with no proportional step
 ``a_nrz_open_freq``      ``i_step`` is zero in ``FREQ`` in ``nrz_26g``
 ``a_slow_open_freq``     ``i_step`` is zero in ``FREQ`` at 26.5625 GBd
+``a_nrz_phase_lobe``     in ``PHASE`` in ``nrz_26g`` a block whose class is EARLY or LATE leaves
+                         ``freq`` unchanged
+``a_lobe_hold_scope``    the lobe hold acts only in ``PHASE`` in ``nrz_26g``
 ``a_freq_max``           an overflowing sum leaves ``freq`` at 2^23 - 1
 ``a_freq_min``           an underflowing sum leaves ``freq`` at -2^23
 ``a_freq_saturates``     a cycle without hold leaves ``freq`` at the saturated sum of ``freq``,
-                         ``f_step`` and, unless sparse, ``i_step``, never a wrapped one
+                         ``f_step`` and, unless sparse or a lobe hold, ``i_step``, never a
+                         wrapped one
 ``a_hold_phase``         while the loop is held the phase advances by ``freq`` alone
 ``a_code_sum``           ``pi_code`` equals ``(pi_track + pi_applied) mod 128``
 ``a_offset_range``       the next ``pi_applied``, formed in 8 bits, lies in -64 to 63

@@ -152,10 +152,10 @@ The release waits on three things:
 
 The known issues also list the missed targets with their best figures
 (detection, and tracking in the 26.5625 GBd modes), the thin tracking
-margin in pam4_53g, two acquisition cases that lock on a later climb
-(`reach`, `pam4-26g-144`), and the climb after a timeout, which keeps the
-state that the timed-out climb adapted, because with a reload there the
-`reach` case never locks (`relock-timeout`).
+margin in pam4_53g, an acquisition case at 144 symbols whose fix has
+not yet run in the closed loop (`pam4-26g-144`), and the climb after a
+timeout, which keeps the state that the timed-out climb adapted
+(`relock-timeout`).
 
 ## Measured results
 
@@ -173,7 +173,7 @@ document, or a test's tolerance, and each names its source.
 | --- | --- | --- | --- |
 | Signal detect to lock, pam4_53g, mid channel, +/-200 ppm, 20 seeds, 144 symbols | `make tb-acquire-seeds SEEDS=20 BUILD_SIZE=full` | 352,944 UI in all 40 runs, every run passing its data checks | 400,000 UI |
 | Lock on the long channel from the bring-up writes alone, +/-200 ppm, seeds 1 to 3 | `make tb-long-seeds` at both sizes, and with `PPM=-200` | first climb in all 12 runs, 352,944 UI at 144 symbols and 348,464 UI at 16, no bit error | first climb (`long_bringup`, `doc/verification.rst`) |
-| Reach matrix: pam4_53g, pam4_26g and nrz_26g on the short, mid and long channels, +/-200 ppm, bring-up writes alone (FFE_TAP too on the short channel), seed 1, 16 symbols | `make tb-reach-matrix BUILD_SIZE=reduced` | 17 of 18 lock on the first climb in 348,464 UI with no bit error and settle within 0.016 UI of the lock point; nrz_26g short at +200 ppm locks on its second climb, in 811,344 UI (`reach`); not yet run at 144 symbols | first climb within the mode's bound, mean phase within 0.05 UI of the lock point `phi_A` (`doc/units/cdr.rst`, Lock point) |
+| Reach matrix: pam4_53g, pam4_26g and nrz_26g on the short, mid and long channels, +/-200 ppm, bring-up writes alone (FFE_TAP too on the short channel), seed 1, 16 symbols | `make tb-reach-matrix BUILD_SIZE=reduced` | 18 of 18 lock on the first climb in 348,464 UI with no bit error and settle within 0.016 UI of the lock point; not yet run at 144 symbols | first climb within the mode's bound, mean phase within 0.05 UI of the lock point `phi_A` (`doc/units/cdr.rst`, Lock point) |
 | Settled phase against the cursor in the 26.5625 GBd modes, bring-up writes alone | same | +0.10 UI on the short, +0.28 UI on the mid and +0.38 UI on the long channel, where `phi_A` lies with FFE_PRE1 at 0 (`reach`); with the taps files written, within 0.04 UI (`make top_acquire BUILD_SIZE=reduced MODE=pam4_26g CHANNEL=<channel>`) | reported |
 | Frequency steps of 20 to 200 ppm on a locked lane, pam4_53g, mid channel, 16 symbols | `make tb-freq-step BUILD_SIZE=reduced` | every step clean: no slip, no bit error, `pcs_valid` high, largest phase error 0.036 to 0.045 UI up to 100 ppm and 0.068 UI at 200 ppm; not yet run at 144 symbols | no symbol lost or repeated for steps of at most 40 ppm, the bounds for a slipping lane beyond (`doc/interface.rst`, Operating conditions) |
 | NRZ acquisition, short and mid channel, +/-100 and +/-200 ppm, seeds 1 to 3, 16 symbols | `make tb-nrz-acquire BUILD_SIZE=reduced` | 24 of 24 on the first climb, each at 348,464 UI | first climb, within 463,152 UI (the bound of `doc/units/cdr.rst`) |
@@ -181,8 +181,8 @@ document, or a test's tolerance, and each names its source.
 | Wrap of the PI code through 127 to 0 and back under a ramp of 12 ppm/us between +100 and -100 ppm | `make pi_wrap_ramp BUILD_SIZE=full` and `BUILD_SIZE=reduced` | both ways at both sizes (44 forward and 47 back at 144 symbols, 138 each at 16), no slip, no bit error, `pcs_valid` high throughout, peak phase error 0.061 UI at 144 and 0.059 UI at 16 | no symbol lost or repeated, `pcs_valid` high (`doc/interface.rst`, Operating conditions) |
 | Switch from pam4_53g to nrz_26g under traffic, 16 symbols | `make test TEST=mode_switch FROM=pam4_53g TO=nrz_26g BUILD_SIZE=reduced` | relock after 21,760 cycles, 14 checks pass | |
 | Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, mid channel, seeds 1 to 5, 144 symbols | `make tb-sj-seeds SEEDS=5 BUILD_SIZE=full` | 0.0462 to 0.0589 UI, worst 0.0589 UI (seed 2) | 0.06 UI |
-| Same, pam4_26g and nrz_26g, seed 1, in UI of the mode | `make top_sj MODE=... BUILD_SIZE=full` | 0.1453 UI (lock on the second climb, `pam4-26g-144`) and 0.1085 UI (`target:tracking`) | 0.06 UI, missed |
-| Timestamp error over 50 relocks in each mode, main positions 4 and 9, 144 symbols | `make ts_relock RELOCKS=50 BUILD_SIZE=full` | 306 captures, worst 0.00 PI steps, LATENCY_UI constant | 2 PI steps |
+| Same, pam4_26g and nrz_26g, seed 1, in UI of the mode, on the RTL before the pam4_26g gap test and the NRZ lobe hold | `make top_sj MODE=... BUILD_SIZE=full` | 0.1453 UI (lock on the second climb, `pam4-26g-144`) and 0.1085 UI (`target:tracking`) | 0.06 UI, missed |
+| Timestamp error over 50 relocks in each mode, main positions 4 and 9, 144 symbols, on the RTL before the pam4_26g gap test and the NRZ lobe hold | `make ts_relock RELOCKS=50 BUILD_SIZE=full` | 306 captures, worst 0.00 PI steps, LATENCY_UI constant | 2 PI steps |
 | SNR at BER 1e-4, long channel, closed loop, 2,000,000 symbols per point, 144 symbols, seeds 1 to 3 | `make tb-detect-ber BUILD_SIZE=full SEED=<n>` | gain of mlse over dfe1 1.01, 0.80 and 0.84 dB (seed 1: mlse 18.89 dB, dfe1 19.90 dB) | at least 1.0 dB, missed |
 | Same, 16 symbols | `make tb-detect-ber BUILD_SIZE=reduced SEED=<n>` | 1.02, 0.86 and 0.90 dB | |
 | Windowed fixed-point MLSE against a full-length float Viterbi, long channel, 18.81 dB | `make model` | 3 of 1,000,080 symbols differ | at most 1e-5 |
@@ -209,8 +209,7 @@ positive late. The clean first climb is 348,464 UI.
 | pam4_26g | short | +200 / -200 | 348,464 | 1 | +0.104 / +0.104 | +0.104 |
 | pam4_26g | mid | +200 / -200 | 348,464 | 1 | +0.283 / +0.283 | +0.283 |
 | pam4_26g | long | +200 / -200 | 348,464 | 1 | +0.383 / +0.384 | +0.385 |
-| nrz_26g | short | +200 | 811,344 | 2 | +0.104 | +0.104 |
-| nrz_26g | short | -200 | 348,464 | 1 | +0.104 | +0.104 |
+| nrz_26g | short | +200 / -200 | 348,464 | 1 | +0.104 / +0.104 | +0.104 |
 | nrz_26g | mid | +200 / -200 | 348,464 | 1 | +0.283 / +0.283 | +0.283 |
 | nrz_26g | long | +200 / -200 | 348,464 | 1 | +0.384 / +0.384 | +0.384 |
 
@@ -228,7 +227,7 @@ other units. The critical path of every unit is in `doc/synthesis.rst`.
 | Level error slice | 144 | 361 | 35.6 | +1,863 ps |
 | Level sign tree | 17 | 1,635 | 215.6 | +1,175 ps |
 | Level unit without its slices and trees | 1 | 22,985 | 3,239.4 | +211 ps |
-| Loop filter | 1 | 2,803 | 364.6 | +584 ps |
+| Loop filter | 1 | 2,826 | 366.7 | +484 ps |
 | Sequencer | 1 | 1,828 | 267.8 | +1,244 ps |
 | Register file | 1 | 8,894 | 1,259.1 | +1,776 ps |
 | Output path and timestamps | 1 | 5,562 | 1,069.7 | +829 ps |
@@ -242,7 +241,7 @@ other units. The critical path of every unit is in `doc/synthesis.rst`.
 | FFE adaptation | 1 | 25,013 | 3,462.1 | +173 ps |
 | Monitor, with 4 RAM macros | 1 | 129,908 | 17,860.9 | +404 ps |
 | Top's own level | 1 | 16 | 2.8 | +264 ps |
-| Whole lane, each unit once per instance (`make synth-lane`, added up before the last `lf` and `seq` changes, which add 145 cells, and before the reload after a fall) | | 4,591,958 and 4 macros | 575,473.1 | |
+| Whole lane, each unit once per instance (`make synth-lane`, added up before the last `lf` and `seq` changes and the reload after a fall) | | 4,591,958 and 4 macros | 575,473.1 | |
 
 Layout, ASAP7, 2,604 ps, after detailed routing, slack in ps at the slow
 (WC) and fast (BC) corners (`make pnr UNIT=<unit>`, see
@@ -252,7 +251,7 @@ unrouted net.
 | Unit | Size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | Sequencer (before the eye-scan gap wait and the reload after a fall) | no size parameter | 3,882 | 434.5 | +1,119.3 | +19.5 | +1,648.2 | +3.6 |
-| Loop filter (before the eye-scan gap wait) | 16 symbols | 5,231 | 607.0 | +415.3 | +20.5 | +1,331.2 | +2.5 |
+| Loop filter (before the eye-scan gap wait and the lobe hold of NRZ phase acquisition) | 16 symbols | 5,231 | 607.0 | +415.3 | +20.5 | +1,331.2 | +2.5 |
 | Register file | 16 symbols | 14,262 | 1,621.2 | +856.8 | +74.6 | +1,240.0 | +25.5 |
 | TI-ADC correction and calibration | 16 symbols | 54,808 | 6,665.9 | +527.3 | +72.2 | +1,421.1 | +32.7 |
 | FFE adaptation (before the reload after a fall) | 16 symbols | 16,134 | 1,854.8 | +369.2 | +66.7 | +1,303.3 | +21.1 |
