@@ -530,7 +530,9 @@ clock tree and the hold buffers. Every row was measured with
 ``make pnr UNIT=<unit>`` with one build folder outside the repository,
 one unit at a time while other builds shared the machine, on 4 cores (the
 DFE slicer and prefix cell on 2, the sequencer, the loop filter, the
-register file, the TI-ADC correction and the adaptation engine on 8).
+register file, the TI-ADC correction, the adaptation engine and the monitor
+on 8). The monitor's row includes its four RAM macros, which are not counted
+among its cells.
 
 =================  ============  ======  ==========  ========  =======  ========  =======  ======  ===  =================================
 Unit               Size          Cells   Area (um2)  WC setup  WC hold  BC setup  BC hold  Routed  DRC  Command
@@ -542,6 +544,7 @@ Unit               Size          Cells   Area (um2)  WC setup  WC hold  BC setup
 ``adapt``          16 symbols    16,134  1,854.8     +369.2    +66.7    +1,303.3  +21.1    yes     0    ``make pnr UNIT=adapt``
 ``pd``             16 symbols    1,549   170.4       +1,004.2  +17.2    +1,580.4  +2.8     yes     0    ``make pnr UNIT=pd``
 ``out``            16 symbols    3,406   430.9       +1,144.0  +11.6    +1,376.2  +6.3     yes     0    ``make pnr UNIT=out``
+``mon``            16 symbols    38,052  5,683.4     +248.0    +53.7    +1,284.6  +21.5    yes     0    ``make pnr UNIT=mon``
 ``ffe_slice``      full          13,041  1,499.8     +536.2    +24.5    +1,389.0  +3.0     yes     0    ``make pnr UNIT=ffe_slice``
 ``mlse_step``      full          11,901  1,352.1     +420.4    +38.0    +1,319.7  +8.4     yes     0    ``make pnr UNIT=mlse_step``
 ``mlse_slicer``    no parameter  1,759   175.5       +548.0    +77.8    +1,100.0  +38.0    yes     0    ``make pnr UNIT=mlse_slicer``
@@ -555,7 +558,7 @@ slicer and the prefix cell have no clock, so their slack and fmax are those
 of the paths from port to port against the virtual clock, with 20 % of the
 period at each end. Clock tree synthesis found no clock net in them and went
 on. ``syn/pnr.sh`` printed the fmax of the final report, the wall time and
-the peak memory for these six (for ``adapt`` the figures were read from the
+the peak memory for these seven (for ``adapt`` the figures were read from the
 flow's reports while the abstract was still being written):
 
 =================  ==========  =========  ===========
@@ -567,6 +570,7 @@ Unit               fmax (MHz)  Wall time  Peak memory
 ``mlse_dfe_cell``  888.9       6 min      1.0 GB
 ``tiadc``          481.5       116 min    14.8 GB
 ``adapt``          447.5       49 min     not read
+``mon``            424.5       99 min     10.9 GB
 =================  ==========  =========  ===========
 
 The phase detector's and the output path's rows were measured before the
@@ -608,7 +612,6 @@ Unit               Size        State
                                routing done, the first pass of detailed
                                routing left 8,703 violations, and the run was
                                stopped in its optimization passes
-``mon``            16 symbols  not run, the build machine's time ran out
 ``mlse_engine``    full        two attempts, neither routed: the first
                                failed detailed placement with the 2 um halo,
                                and the second, with the 10 um halo and the

@@ -129,26 +129,28 @@ sub-units as macros (`doc/synthesis.rst`).
 This is not yet release 1.0. Every feature of the first release is in the
 RTL, and every unit meets 2,604 ps at full size before placement. The
 16-symbol reduced build's netlist leaves reset from X with every control
-output known and passes four closed-loop tests, on the RTL before the
-eye-scan gaps were made to wait for the loop filter (`gate-tests` in
+output known and passes six closed-loop tests, on the RTL before the reload
+after a fall and the first-climb rules of the loop filter (`gate-tests` in
 `dv/known_issues.txt`).
 
-The release waits on three things:
+The release waits on four things:
 
 * The layouts. `make pnr` has not yet laid out every unit with the current
   flow (`pnr-partial`).
 * The gate-level check on the RTL that ships.
+* The closed-loop runs at 144 symbols of the first-climb rules in the
+  26.5625 GBd modes (`pam4-26g-144`) and of the frequency-step contract.
 * A decision on the two cases outside the operating conditions of
   `doc/interface.rst`, which reach the PCS as wrong data with `pcs_valid`
-  high. A frequency step of 60 ppm or more slips the lane at 144 symbols
-  until the lock monitor drops it, within the bound that the interface
-  gives (`pi_wrap_full`). The loop delay of the specification's 10-cycle
-  loop alone lets such a step move the phase by a quarter UI, so no loop
-  filter can pass it cleanly (`make model-step`). A step of the
-  transmitter's phase by 0.35 UI late or 0.25 UI early is not pulled in and gives the
-  same kind of error up to the fall. The climb after the fall now starts
-  from the registers and relocks cleanly in the runs of `make phase_step`
-  (`tx-phase-step`).
+  high. The conditions allow a frequency step of up to 40 ppm. A step of
+  60 ppm or more slips the lane at 144 symbols until the lock monitor drops
+  it, within the bound that the interface gives (`pi_wrap_full`). The loop
+  delay of the specification's 10-cycle loop alone lets such a step move
+  the phase by a quarter UI, so no loop filter can pass it cleanly (`make
+  model-step`). A step of the transmitter's phase by 0.35 UI late or 0.25 UI
+  early is not pulled in and gives the same kind of error up to the fall.
+  The climb after the fall now starts from the registers and relocks
+  cleanly in the runs of `make phase_step` (`tx-phase-step`).
 
 The known issues also list the missed targets with their best figures
 (detection, and tracking in the 26.5625 GBd modes), the thin tracking
@@ -257,6 +259,7 @@ unrouted net.
 | FFE adaptation (before the reload after a fall) | 16 symbols | 16,134 | 1,854.8 | +369.2 | +66.7 | +1,303.3 | +21.1 |
 | Phase detector | 16 symbols | 1,549 | 170.4 | +1,004.2 | +17.2 | +1,580.4 | +2.8 |
 | Output path | 16 symbols | 3,406 | 430.9 | +1,144.0 | +11.6 | +1,376.2 | +6.3 |
+| Monitor, with its 4 RAM macros | 16 symbols | 38,052 | 5,683.4 | +248.0 | +53.7 | +1,284.6 | +21.5 |
 | FFE output slice, as a block inside its power ring | full | 13,041 | 1,499.8 | +536.2 | +24.5 | +1,389.0 | +3.0 |
 | Trellis step, as a block inside its power ring | full | 11,901 | 1,352.1 | +420.4 | +38.0 | +1,319.7 | +8.4 |
 | Early DFE slicer, as a block inside its power ring | full | 1,759 | 175.5 | +548.0 | +77.8 | +1,100.0 | +38.0 |
@@ -269,8 +272,8 @@ The slicer and the prefix cell have no clock and are timed against a
 virtual clock. The TI-ADC correction (54,808 cells) took 1 h 56 min and
 14.8 GB, near the machine's limit.
 
-These units have no layout yet (`pnr-partial`). The monitor at 16 symbols, the window, the early DFE and the FFE's own level
-have not been run to the end. The level unit's first attempt left 8,703
+These units have no layout yet (`pnr-partial`). The window, the early DFE
+and the FFE's own level have not been run to the end. The level unit's first attempt left 8,703
 violations after the first pass of detailed routing and was stopped. The
 engine with its 48 step macros has had two attempts: the first failed
 detailed placement with a 2 um macro halo, and the second, with a 10 um halo
@@ -286,15 +289,17 @@ X in Icarus with the platform's cell models and the project's own model of
 the RAM macro, and then builds the closed-loop testbench in Verilator on the
 netlist as written, with cell models built from Liberty and proved equal to
 the platform's (`dv/gate/README.md`). On the 16-symbol reduced build, the
-size the specification asks for, the netlist (707,500 cells) leaves reset
-from X with no unknown control output over 400 edges, and passes
-`top_acquire` (lock at 348,464 UI with no bit error), `eye_lock_mask`,
-`hist_after_reset` and `eye_long_dwell`, each with a log equal line for line
-to the RTL's (`make gate GATE_SIZE=reduced GATE_TESTS="top_acquire
-eye_lock_mask hist_after_reset eye_long_dwell"`, 80 minutes of wall time
-with the machine to itself until the closed-loop runs). This netlist was
-made from the RTL before the eye-scan gaps were made to wait for `hrx_lf`,
-a change to `hrx_seq`, `hrx_lf` and the top's wiring that has not been
+size the specification asks for, the netlist of the RTL with the eye-scan
+gaps that wait for `hrx_lf` (707,836 cells) leaves reset from X with no
+unknown control output over 400 edges, and passes `top_acquire` (lock at
+348,464 UI with no bit error), `eye_lock_mask`, `hist_after_reset`,
+`eye_long_dwell`, `soak` and `phase_step` (`make gate GATE_SIZE=reduced
+GATE_TESTS="top_acquire eye_lock_mask hist_after_reset eye_long_dwell soak
+phase_step"`, 2 h 55 min of wall time, the first 50 minutes with the machine
+to itself and the rest beside other builds and a layout). Every log is equal
+line for line to the RTL's of the same revision. The reload after a fall
+(`hrx_seq`, `hrx_lvl`, `hrx_adapt`, `hrx_ffe` and the top's wiring) and the
+first-climb rules of `hrx_lf` came after this netlist and have not been
 through `make gate` (`gate-tests`). An earlier reduced netlist, of the RTL
 before the leading settle gap, passed 44 more runs of 28 tests with logs
 equal to the RTL's, except `nrz_acquire`, whose climb count the netlist
@@ -303,9 +308,10 @@ build leaves out (`gate-nrz`). The small build (16 symbols, one ADC slice,
 
 | Step | Small build (earlier RTL) | Reduced build |
 | --- | --- | --- |
-| Netlist | 526,719 cells | 707,500 cells, 41,522 flops, 4 RAM macros |
-| Synthesis (Yosys) | 927 s, 5.4 GB | 1,528 s, 6.8 GB |
-| Reset check from X, 400 edges (Icarus) | pass, no unknown control output; 6.3 GB to compile | pass, no unknown control output; 8.4 GB to compile, 233 s to run |
-| Closed-loop build (Verilator, then C++) | 524 s at 9.0 GB, then 465 s | 822 s at 12.0 GB, then 957 s |
-| `top_acquire` on the netlist, seed 1 | lock at 348,464 UI, no bit error, 12 passed, 0 failed | lock at 348,464 UI, no bit error, 13 passed, 0 failed, 138 s |
-| `eye_lock_mask`, `hist_after_reset`, `eye_long_dwell` on the netlist | not run | 61, 34 and 13 passed, 0 failed |
+| Netlist | 526,719 cells | 707,836 cells, 41,525 flops, 1 latch, 4 RAM macros, 92,010.1 um2 |
+| Synthesis (Yosys) | 927 s, 5.4 GB | 2,097 s, 7.0 GB |
+| Reset check from X, 400 edges (Icarus) | pass, no unknown control output; 6.3 GB to compile | pass, no unknown control output; 8.4 GB and 222 s to compile, 348 s to run |
+| Closed-loop build (Verilator, then C++) | 524 s at 9.0 GB, then 465 s | 1,054 s at 12.0 GB, then 1,654 s, beside a layout |
+| `top_acquire` on the netlist, seed 1 | lock at 348,464 UI, no bit error, 12 passed, 0 failed | lock at 348,464 UI, no bit error, 13 passed, 0 failed, 164 s |
+| `eye_lock_mask`, `hist_after_reset`, `eye_long_dwell` on the netlist | not run | 61, 35 and 13 passed, 0 failed |
+| `soak` (120 operations) and `phase_step` (0.25 UI) on the netlist | not run | 131 and 9 passed, 0 failed; `soak` took 1,304 s |
