@@ -1481,8 +1481,32 @@ and 3,989 valid blocks carried slipped data against the bound of 1,994, so
 ``freq_step_slipped_data`` and ``freq_step_fall`` fail. This is the case the
 specification leaves open, a slip after which the loop tracks again.
 
-The sweep has not been run at 144 symbols, and ``freq_step`` is not in the
-144-symbol CI list because its run time there has not been measured.
+At 144 symbols, where the loop is slowest in UI, ``make tb-freq-step
+BUILD_SIZE=full TB_OPT=-O1`` (seed 1) gave the table below. Every check
+passed. The steps within the conditions are clean with a largest phase
+error of 0.036 to 0.076 UI, and the steps of 100 and 200 ppm slip and are
+held to the bounds, with clean data after the relock.
+
+=========  ==============  ============================================================
+Step       Outcome         Figures
+=========  ==============  ============================================================
++20 ppm    clean           largest phase error 0.036 UI
++30 ppm    clean           0.061 UI, back within 0.06 UI after 2,304 UI
++40 ppm    clean           0.076 UI, back after 22,752 UI
+-40 ppm    clean           0.073 UI, back after 44,352 UI
++50 ppm    clean           0.100 UI, outside the conditions
++60 ppm    clean           0.135 UI, outside the conditions
++100 ppm   slip, then      2 slipped symbols, 121 valid blocks of slipped data (bound
+           fall            202), 5,032 bit errors, ``pcs_valid`` low 17,424 UI after the
+                           slip, relock after 350,208 UI (bound 479,232 UI), no bit
+                           error in the 172,800 bits after it
++200 ppm   slip, then      3 slipped symbols, 88 valid blocks of slipped data, 3,581 bit
+           fall            errors, low after 12,672 UI, relock after 350,208 UI, no bit
+                           error after it
+=========  ==============  ============================================================
+
+``freq_step`` is not in the 144-symbol CI list, because its run time in the
+CI's ``-O0`` build has not been measured.
 
 CI runs
 -------

@@ -34,8 +34,8 @@ TB_TESTS += $(TB_TESTS_FREQ)
 # the frequency step of pi_wrap slips there (its known failure) and the wrap
 # under the fastest ramp of the operating conditions is checked there too.
 # long_bringup runs at both, because the climb must lock at either size.
-# freq_step runs at 16 symbols only, because its run time at 144 has not
-# been measured yet, although its step is hardest for the loop there.
+# freq_step runs at 16 symbols only in CI, because its run time in the -O0
+# build at 144 has not been measured, although its step is hardest there.
 TB_TESTS_FULL := top_acquire top_sj ts_relock pi_wrap pi_wrap_ramp \
 	$(filter detect_short detect_ber,$(TB_TESTS_MLSE)) $(TB_TESTS_LONG)
 TB_TESTS_REDUCED := top_acquire ts_relock pi_wrap pi_wrap_ramp $(TB_TESTS_LONG) \
