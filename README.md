@@ -193,10 +193,10 @@ document, or a test's tolerance, and each names its source.
 | Monitor SNR against the model's SNR, mid channel, 16 symbols | `make test TEST=mon_hist_snr BUILD_SIZE=reduced` | 19.46 dB against 19.92 dB at 30 dB, 16.33 dB against 16.42 dB at 25 dB | 0.5 dB, the test's tolerance (`doc/verification.rst`) |
 | Eye scan at PI offset 0, level offsets 0, 8, 20, 26, 30 LSB, 16 symbols | `make test TEST=mon_bringup BUILD_SIZE=reduced` | error fractions 0, 0, 0.00128, 0.0767, 0.297 (model 0, 0, 0.00185, 0.0774, 0.307), no symbol lost or gained | |
 | Eye scan at level offset 24 LSB, PI offsets -20, 0, +20 codes | same | error fractions 0.313, 0.023, 0.209 (model 0.310, 0.027, 0.218) | |
-| Line and branch coverage of the RTL over the CI tests, with the 47 exclusions of `dv/coverage/exclusions.txt` | `make test COVERAGE=1` then `make coverage`, in the CI run below | lines 98.0 % (2,300 of 2,346), branches 97.1 % (538 of 554); 96.1 % and 96.1 % without exclusions | 90 % |
+| Line and branch coverage of the RTL over the CI tests, with the 47 exclusions of `dv/coverage/exclusions.txt` | `make test COVERAGE=1` then `make coverage`, in the CI run below | lines 98.1 % (2,315 of 2,361), branches 97.2 % (546 of 562); 96.1 % and 96.1 % without exclusions | 90 % |
 | Cover points of the test plan hit by CI tests | same | all 42 points hit (each mode with each detect setting, PI wrap both ways, swap meeting an FFE_TAP commit, histogram sample meeting a read and the sweep, path-metric spread near its bound, eye bursts at both signs, loss of signal while locked, loss of lock and relock, watchdog, every interrupt, every APB error, first access after each reset) | every point |
 | Monitor counters, snapshots, eye accumulators and one histogram bin saturate and never wrap, SYMBOLS 4 | `make formal PROP=mon_counters` | proved by k-induction of depth 14 | |
-| CI on this 8-core machine, clean clone, empty HOME | `bash .ci/run` | exit 0 in 2,122 s (35 min) and 8,263 s of CPU: lint 92, elab 115, test with coverage 1,455, coverage 3, formal 186, mutants 272 s wall, with a layout (`tiadc`, 8 threads, up to 14.8 GB) beside it; 50 of 50 mutants killed or proved equivalent, 51 test runs of which 50 passed and 1 failed as listed (`pi_wrap_full`) | about 30 minutes |
+| CI on this 8-core machine, clean clone, empty HOME | `bash .ci/run` | exit 0 in 1,954 s (33 min) and 8,415 s of CPU: lint 86, elab 138, test with coverage 1,243, coverage 3, formal 208, mutants 267 s wall, with 144-symbol builds and runs beside it; 50 of 50 mutants killed or proved equivalent, 54 test runs of which 53 passed and 1 failed as listed (`pi_wrap_full`) | about 30 minutes |
 
 The reach matrix (`make tb-reach-matrix BUILD_SIZE=reduced`, 16 symbols,
 seed 1, bring-up writes alone) in full. Phases are the mean sampling phase
