@@ -175,7 +175,8 @@ document, or a test's tolerance, and each names its source.
 | --- | --- | --- | --- |
 | Signal detect to lock, pam4_53g, mid channel, +/-200 ppm, 20 seeds, 144 symbols | `make tb-acquire-seeds SEEDS=20 BUILD_SIZE=full` | 352,944 UI in all 40 runs, every run passing its data checks | 400,000 UI |
 | Lock on the long channel from the bring-up writes alone, +/-200 ppm, seeds 1 to 3 | `make tb-long-seeds` at both sizes, and with `PPM=-200` | first climb in all 12 runs, 352,944 UI at 144 symbols and 348,464 UI at 16, no bit error | first climb (`long_bringup`, `doc/verification.rst`) |
-| Reach matrix: pam4_53g, pam4_26g and nrz_26g on the short, mid and long channels, +/-200 ppm, bring-up writes alone (FFE_TAP too on the short channel), seed 1, 16 symbols | `make tb-reach-matrix BUILD_SIZE=reduced` | 18 of 18 lock on the first climb in 348,464 UI with no bit error and settle within 0.016 UI of the lock point; not yet run at 144 symbols | first climb within the mode's bound, mean phase within 0.05 UI of the lock point `phi_A` (`doc/units/cdr.rst`, Lock point) |
+| Reach matrix: pam4_53g, pam4_26g and nrz_26g on the short, mid and long channels, +/-200 ppm, bring-up writes alone (FFE_TAP too on the short channel), seed 1, 16 symbols | `make tb-reach-matrix BUILD_SIZE=reduced` | 18 of 18 lock on the first climb in 348,464 UI with no bit error and settle within 0.016 UI of the lock point | first climb within the mode's bound, mean phase within 0.05 UI of the lock point `phi_A` (`doc/units/cdr.rst`, Lock point) |
+| Same, 144 symbols | `make tb-reach-matrix BUILD_SIZE=full TB_OPT=-O1` | 18 of 18 lock on the first climb in 352,944 UI with no bit error and settle within 0.014 UI of the lock point (pam4_53g mid the furthest) | first climb within the mode's bound, mean phase within 0.05 UI of `phi_A` |
 | Settled phase against the cursor in the 26.5625 GBd modes, bring-up writes alone | same | +0.10 UI on the short, +0.28 UI on the mid and +0.38 UI on the long channel, where `phi_A` lies with FFE_PRE1 at 0 (`reach`); with the taps files written, within 0.04 UI (`make top_acquire BUILD_SIZE=reduced MODE=pam4_26g CHANNEL=<channel>`) | reported |
 | Frequency steps of 20 to 200 ppm on a locked lane, pam4_53g, mid channel, seed 1 | `make tb-freq-step BUILD_SIZE=full TB_OPT=-O1` and `BUILD_SIZE=reduced` | at 144 symbols every step up to 60 ppm clean (largest phase error 0.076 UI at 40 ppm), 100 and 200 ppm slip 2 and 3 symbols, `pcs_valid` falls within the bound (121 and 88 valid blocks of slipped data) and the lane relocks in 350,208 UI with no bit error after; at 16 symbols every step clean | no symbol lost or repeated for steps of at most 40 ppm, the bounds for a slipping lane beyond (`doc/interface.rst`, Operating conditions) |
 | NRZ acquisition, short and mid channel, +/-100 and +/-200 ppm, seeds 1 to 3, 16 symbols | `make tb-nrz-acquire BUILD_SIZE=reduced` | 24 of 24 on the first climb, each at 348,464 UI | first climb, within 463,152 UI (the bound of `doc/units/cdr.rst`) |
