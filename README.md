@@ -152,6 +152,11 @@ The release waits on four things:
   The climb after the fall now starts from the registers and relocks
   cleanly in the runs of `make phase_step` (`tx-phase-step`).
 
+The first-climb rules of the loop filter lock every mode and reach on the
+first climb from the bring-up writes at both sizes, but made the jitter
+runs of the 26.5625 GBd modes at 144 symbols worse: nrz_26g locks later,
+and pam4_26g has one bit error (`sj-26g-climb-rules`).
+
 The known issues also list the missed targets with their best figures
 (detection, and tracking in the 26.5625 GBd modes), the thin tracking
 margin in pam4_53g, an acquisition case at 144 symbols whose fix has
@@ -184,7 +189,7 @@ document, or a test's tolerance, and each names its source.
 | Wrap of the PI code through 127 to 0 and back under a ramp of 12 ppm/us between +100 and -100 ppm | `make pi_wrap_ramp BUILD_SIZE=full` and `BUILD_SIZE=reduced` | both ways at both sizes (44 forward and 47 back at 144 symbols, 138 each at 16), no slip, no bit error, `pcs_valid` high throughout, peak phase error 0.061 UI at 144 and 0.059 UI at 16 | no symbol lost or repeated, `pcs_valid` high (`doc/interface.rst`, Operating conditions) |
 | Switch from pam4_53g to nrz_26g under traffic, 16 symbols | `make test TEST=mode_switch FROM=pam4_53g TO=nrz_26g BUILD_SIZE=reduced` | relock after 21,760 cycles, 14 checks pass | |
 | Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, mid channel, seeds 1 to 5, 144 symbols | `make tb-sj-seeds SEEDS=5 BUILD_SIZE=full` | 0.0462 to 0.0589 UI, worst 0.0589 UI (seed 2) | 0.06 UI |
-| Same, pam4_26g and nrz_26g, seed 1, in UI of the mode, on the RTL before the pam4_26g gap test and the NRZ lobe hold | `make top_sj MODE=... BUILD_SIZE=full` | 0.1453 UI (lock on the second climb, `pam4-26g-144`) and 0.1085 UI (`target:tracking`) | 0.06 UI, missed |
+| Same, pam4_26g and nrz_26g, seed 1, in UI of the mode | `make top_sj MODE=... BUILD_SIZE=full TB_OPT=-O1` | 0.1447 UI in both; pam4_26g locks on the first climb with 1 bit error in 172,800, nrz_26g after 1,311,984 UI, later than before the first-climb rules of `hrx_lf`, which gave 0.1453 and 0.1085 UI with no bit error (`sj-26g-climb-rules`, `target:tracking`) | 0.06 UI, missed |
 | Timestamp error over 50 relocks in each mode, main positions 4 and 9, 144 symbols, on the RTL before the pam4_26g gap test and the NRZ lobe hold | `make ts_relock RELOCKS=50 BUILD_SIZE=full` | 306 captures, worst 0.00 PI steps, LATENCY_UI constant | 2 PI steps |
 | SNR at BER 1e-4, long channel, closed loop, 2,000,000 symbols per point, 144 symbols, seeds 1 to 3 | `make tb-detect-ber BUILD_SIZE=full SEED=<n>` | gain of mlse over dfe1 1.01, 0.80 and 0.84 dB (seed 1: mlse 18.89 dB, dfe1 19.90 dB) | at least 1.0 dB, missed |
 | Same, 16 symbols | `make tb-detect-ber BUILD_SIZE=reduced SEED=<n>` | 1.02, 0.86 and 0.90 dB | |
