@@ -1942,9 +1942,14 @@ adaptation on (ADAPT_CTRL at its reset value), in pam4_53g on the mid channel
 at 30 dB with 0.2 UIpp of jitter at 2 MHz and +200 ppm. The model's loop
 analysis predicts 0.064 UI peak at 25 dB. The first table is the release
 RTL, with the start-tap preset, and the second the RTL before the preset.
-The ``pam4_26g`` and ``nrz_26g`` rows are from the RTL before the gap test of
-``pam4_26g`` and the lobe hold of NRZ phase acquisition, which leave
-``pam4_53g`` unchanged.
+The ``pam4_26g`` and ``nrz_26g`` rows are from the RTL that ships, built
+with ``TB_OPT=-O1``. Before the gap test of ``pam4_26g`` and the lobe hold
+of NRZ phase acquisition, which leave ``pam4_53g`` unchanged, the same runs
+gave 0.1453 UI (0.0801 UI RMS, lock on the second climb) and 0.1085 UI
+(0.0479 UI RMS, first climb). With them, pam4_26g locks on the first climb
+but has 1 bit error in 172,800, and nrz_26g locks only after 1,311,984 UI
+(``sj-26g-climb-rules`` in ``dv/known_issues.txt``). ``make top_sj
+BUILD_SIZE=full TB_OPT=-O1 SEED=2`` still gives 0.0589 UI with these rules.
 
 ==============================================  ======  =============  ===========
 Run, release RTL                                Seed    Peak error     RMS error
@@ -1954,8 +1959,8 @@ Run, release RTL                                Seed    Peak error     RMS error
 ``make tb-sj-seeds SEEDS=5 BUILD_SIZE=full``    3       0.0502 UI      0.0206 UI
 ``make tb-sj-seeds SEEDS=5 BUILD_SIZE=full``    4       0.0521 UI      0.0207 UI
 ``make tb-sj-seeds SEEDS=5 BUILD_SIZE=full``    5       0.0462 UI      0.0198 UI
-``make top_sj MODE=pam4_26g BUILD_SIZE=full``   1       0.1453 UI      0.0801 UI
-``make top_sj MODE=nrz_26g BUILD_SIZE=full``    1       0.1085 UI      0.0479 UI
+``make top_sj MODE=pam4_26g BUILD_SIZE=full``   1       0.1447 UI      0.0835 UI
+``make top_sj MODE=nrz_26g BUILD_SIZE=full``    1       0.1447 UI      0.0651 UI
 ==============================================  ======  =============  ===========
 
 ==============================================  ======  =============  ===========

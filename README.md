@@ -138,8 +138,8 @@ The release waits on four things:
 * The layouts. `make pnr` has not yet laid out every unit with the current
   flow (`pnr-partial`).
 * The gate-level check on the RTL that ships.
-* The closed-loop runs at 144 symbols of the first-climb rules in the
-  26.5625 GBd modes (`pam4-26g-144`) and of the frequency-step contract.
+* The jitter runs of the 26.5625 GBd modes at 144 symbols, which the
+  first-climb rules of the loop filter made worse (`sj-26g-climb-rules`).
 * A decision on the two cases outside the operating conditions of
   `doc/interface.rst`, which reach the PCS as wrong data with `pcs_valid`
   high. The conditions allow a frequency step of up to 40 ppm. A step of
@@ -153,15 +153,15 @@ The release waits on four things:
   cleanly in the runs of `make phase_step` (`tx-phase-step`).
 
 The first-climb rules of the loop filter lock every mode and reach on the
-first climb from the bring-up writes at both sizes, but made the jitter
-runs of the 26.5625 GBd modes at 144 symbols worse: nrz_26g locks later,
-and pam4_26g has one bit error (`sj-26g-climb-rules`).
+first climb from the bring-up writes at both sizes (`make tb-reach-matrix`),
+but in the jitter runs nrz_26g locks later than before and pam4_26g has one
+bit error.
 
 The known issues also list the missed targets with their best figures
 (detection, and tracking in the 26.5625 GBd modes), the thin tracking
-margin in pam4_53g, an acquisition case at 144 symbols whose fix has
-not yet run in the closed loop (`pam4-26g-144`), and the climb after a
-timeout, which keeps the state that the timed-out climb adapted
+margin in pam4_53g, the loop model's misses in pam4_26g at 21 dB
+(`pam4-26g-144`) and in NRZ at 144 symbols (`nrz-144-model`), and the climb
+after a timeout, which keeps the state that the timed-out climb adapted
 (`relock-timeout`).
 
 ## Measured results
