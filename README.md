@@ -302,8 +302,9 @@ unknown control output over 400 edges, and passes `top_acquire` (lock at
 `eye_long_dwell`, `soak` and `phase_step` (`make gate GATE_SIZE=reduced
 GATE_TESTS="top_acquire eye_lock_mask hist_after_reset eye_long_dwell soak
 phase_step"`, 2 h 55 min of wall time, the first 50 minutes with the machine
-to itself and the rest beside other builds and a layout). Every log is equal
-line for line to the RTL's of the same revision. The reload after a fall
+to itself and the rest beside other builds and a layout). The PASS, FAIL
+and RESULT lines of every log are equal line for line to the RTL's of the
+same revision. The reload after a fall
 (`hrx_seq`, `hrx_lvl`, `hrx_adapt`, `hrx_ffe` and the top's wiring) and the
 first-climb rules of `hrx_lf` came after this netlist and have not been
 through `make gate` (`gate-tests`). An earlier reduced netlist, of the RTL
