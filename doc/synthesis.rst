@@ -608,10 +608,15 @@ The other units have no finished layout with this configuration:
 =================  ==========  ==================================================
 Unit               Size        State
 =================  ==========  ==================================================
-``lvl``            16 symbols  not finished: placed, clock tree and global
-                               routing done, the first pass of detailed
-                               routing left 8,703 violations, and the run was
-                               stopped in its optimization passes
+``lvl``            16 symbols  two attempts, neither routed. The first, with
+                               the core at 50 %, left 8,703 violations after
+                               the first pass of detailed routing. The
+                               second, with the core at 35 % and the reload
+                               after a fall, left 9,207 and was stopped in
+                               the next pass at the end of the machine's
+                               time. Its best figure is the second's global
+                               route: +178.1 ps of WC setup slack with
+                               estimated wires, no negative slack
 ``mlse_engine``    full        two attempts, neither routed: the first
                                failed detailed placement with the 2 um halo,
                                and the second, with the 10 um halo and the

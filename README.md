@@ -279,8 +279,11 @@ virtual clock. The TI-ADC correction (54,808 cells) took 1 h 56 min and
 14.8 GB, near the machine's limit.
 
 These units have no layout yet (`pnr-partial`). The window, the early DFE
-and the FFE's own level have not been run to the end. The level unit's first attempt left 8,703
-violations after the first pass of detailed routing and was stopped. The
+and the FFE's own level have not been run to the end. The level unit has had two attempts,
+listed with its best figure: the first pass of detailed routing left 8,703
+violations with the core at 50 % and 9,207 at 35 %, and each run was
+stopped after it. At global routing the second had +178.1 ps of WC setup
+slack with estimated wires. The
 engine with its 48 step macros has had two attempts: the first failed
 detailed placement with a 2 um macro halo, and the second, with a 10 um halo
 and a 35 % core, was placed and in clock tree synthesis when the machine
