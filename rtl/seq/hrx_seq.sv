@@ -517,8 +517,8 @@ module hrx_seq
 
   // A fall marks the next climb, which reloads until it leaves FREQ. A
   // timeout does not mark it: the climb after a timeout keeps the state of
-  // the one before, which is what lets nrz_26g lock on the short reach at
-  // +200 ppm, where a climb from the registers times out again.
+  // the one before, because before the NRZ lobe hold of hrx_lf a climb from
+  // the registers timed out again on the short nrz_26g reach at +200 ppm.
   always_comb begin
     fall_reload_next = fall_reload_q;
     if (lol_entry || los_entry) begin
