@@ -3,10 +3,11 @@ hrx_ffe: feed-forward equalizer
 
 ``hrx_ffe`` is a 24-tap FFE that produces ``SYMBOLS`` outputs per clock.
 Every output symbol has its own slice (``hrx_ffe_slice``) that forms 24
-products of a 7-bit sample and a 9-bit tap, reduces them in one carry-save
-tree, and rounds and saturates the sum to 8 bits. The tree is split over two
-register stages, s2 and s3. The main tap and the first precursor come from
-the configuration, and the other 22 taps come from a coefficient bank.
+products of a 7-bit sample and a 9-bit tap and reduces them in one
+carry-save tree that ends in the s2 registers. Stage s3 adds the pair, and
+rounds and saturates the sum to 8 bits. The main tap and the first precursor
+come from the configuration, and the other taps come from a coefficient
+bank.
 
 Cycle ``t = 0`` is the first cycle after ``rst_n`` is released. Every
 register, the data registers included, is reset asynchronously by ``rst_n``.
@@ -208,11 +209,11 @@ test passes against the copies as they will be, the start taps of
 select. The property above makes the result the same as forming the taps at
 s1 from the rules in Taps and Configuration.
 
-Timed with ``make synth`` (``doc/synthesis.rst``), this path is the worst of
-the unit: from the epoch register through the buffered select and a two-level
-buffer tree into the slices it leaves +434 ps at 2,604 ps before placement,
-and a slice on its own leaves +952 ps from its tap inputs to the s2
-registers.
+Timed with ``make synth UNIT="ffe_slice ffe"`` (``doc/synthesis.rst``), this
+path is the worst of the unit: from the epoch register through the buffered
+select and a two-level buffer tree into the slices it leaves +434 ps at
+2,604 ps before placement, and a slice on its own leaves +952 ps from its
+tap inputs to the s2 registers.
 
 Slice structure
 ---------------
