@@ -101,7 +101,7 @@ testbench models them with exactly these rules.
 * ``adc_rate`` selects the symbol rate. The first block at a new rate is the
   block delivered ``D`` cycles after ``adc_rate`` changes. ``adc_rate``
   changes one cycle after the first block of the epoch that changes
-  ``MODE`` is on ``adc_sample``, so with ``D = 2`` the third block of the new
+  ``MODE`` is on ``adc_sample``, so with ``D = 2`` the fourth block of the new
   epoch is the first at the new rate.
 
 Operating conditions
@@ -128,7 +128,7 @@ the proportional path holds about 54 ppm at 144 symbols, and the integral
 path follows only a gradual change, so the 40 ppm of the conditions leave a
 margin. A larger step can move the sampling phase through
 half a UI before the loop answers, because a step of 200 ppm moves it by a
-quarter UI within the 10 cycles of the loop alone, and the lane slips a
+quarter UI within the nine cycles of the loop alone, and the lane slips a
 symbol. It then keeps slipping until the lock monitor declares loss of lock
 (Start-up sequencer, Lock monitor).
 
