@@ -140,8 +140,9 @@ to 52. Structs are packed as in ``hrx_pkg`` (first field in the MSBs) and
 arrays with element 0 in the LSBs.
 
 Every case exists as ``<case>_s144.vec`` and ``<case>_s16.vec`` (ADC_SLICES
-48 and 16). ``hrx_seq`` does not depend on ``SYMBOLS``, so its two files are
-the same.
+48 and 16). ``hrx_seq`` does not depend on ``SYMBOLS``, so its two files
+differ only in their header, except in ``eye_short``, where the ``hrx_lf``
+model of each size gives ``lf_seq_eye_hold_s7``.
 
 .. list-table::
    :header-rows: 1
@@ -182,7 +183,9 @@ the same.
        ``lowconf_margin`` 0, 8, 255, 20, 62, 63 and 1 and of DETECT between
        dfe1, mlse and slicer under traffic at 18 dB, gaps next to epoch
        edges), ``vit_nrz`` (nrz_26g mlse blocks at 6 dB, margins 255 and 0,
-       ``test_mode`` high for a stretch), ``vit_heavy`` (a post-cursor of 0.7
+       ``test_mode`` high for a stretch), ``vit_nrz_mid`` (nrz_26g mlse
+       blocks with samples near the midpoint, which the PAM4 metric scale
+       would saturate), ``vit_heavy`` (a post-cursor of 0.7
        in heavy noise, so that the trellis and the DFE often disagree,
        margins 8 and 3), ``vit_fullscale`` (10,000 blocks at
        16 symbols and 1,000 at 144 of rails held at +127 and -128,
@@ -484,9 +487,11 @@ targets (``i = 4a + p``) that the adaptation settles on at main position 4,
 padded with zeros to 24 fields so that the taps reader of the testbench
 takes it.
 
-The figures of this section are the ``mlse`` lines of ``model_report.txt``.
-With them and the Viterbi vectors a whole ``make model`` run used 5.5
-minutes of CPU time.
+The figures of this section are the ``mlse`` lines of ``model_report.txt``,
+except three that no make target prints: the 4.7e-5 of the first proposed
+metric, the 9 differences of the second seed and the ``1 + aD`` comparison.
+With them and the Viterbi vectors a whole ``make model`` run used 3.7
+minutes of CPU time (224 s on the 8-core build machine, under load).
 
 Clock-recovery loop
 -------------------
@@ -495,16 +500,16 @@ Clock-recovery loop
 time. The detector curve (mean block total against a fixed sampling offset,
 in 1/128 UI steps) comes from the mid channel with ADC noise and
 quantization, the programmed FFE taps at main position 4, slicer decisions
-against the ideal targets and the default mask 0x7BDE. ``Kd`` is its slope
-at the lock point and the detector noise is the standard deviation of the
-block total there. The loop model then uses that curve with Gaussian
+against the transmitted levels and the default mask 0x7BDE. ``Kd`` is its
+slope at the lock point and the detector noise is the standard deviation of
+the block total there. The loop model then uses that curve with Gaussian
 detector noise, the exact filter arithmetic of ``hrx_lf`` (20 fraction bits,
 power-of-two shifts, saturating integrator), integer PI codes with slew 8,
 the 9-cycle delay, and a phase that moves within every block, so the
 200 ppm ramp shows as the in-block sawtooth. The input is 200 ppm plus
 0.2 UIpp sinusoidal jitter at 2 MHz, both in UIs of the mode. The error is
-taken per sample over 20,000 blocks after 6,000 blocks of settling, about
-its mean (the lock point).
+taken per sample over 20,000 blocks (8,000 in the gain sweep) after 6,000
+blocks of settling, about its mean (the lock point).
 
 The detector gain is far higher than the 700 per UI that the earlier reset
 value ``kp`` = 6 was chosen for, and it grows with SNR because the sign of
@@ -636,7 +641,9 @@ and 30 dB the solution leaves 7.6 LSB^2 at the cursor phase, against
 the taps file, which equalize the first post-cursor as well. The solution
 moves quickly with the phase (the first post-cursor tap goes from -102 at
 -0.1 UI to -34 at the cursor and +128 at +0.1 UI) while the error hardly
-changes, because that tap trades against the branch targets.
+changes, because that tap trades against the branch targets. These figures
+come from direct calls of ``lms_solution`` and ``error_power``, and no make
+target prints them.
 ``dv/tests/cases/adapt/converged_long.txt`` holds the solution and the pulse
 for every phase from -0.25 to +0.25 UI in 1/128 UI steps, for the
 ``adapt_converge`` test. Its header gives the level power and the received
