@@ -95,14 +95,14 @@ used. The term is
    t_k = s_k * L_{k-1} - s_{k-1} * L_k
 
 For ``k = 0``, ``d_{-1}`` and ``s_{-1}`` are the last symbol of the previous
-block, kept in three registers loaded at the end of every cycle from the
-block at s4, valid or not: ``prev_sym`` (reset 0), ``prev_esign`` (reset 0)
+block, kept in two registers loaded at the end of every cycle from the block
+at s4, valid or not: ``prev_dec`` (the decision of its last symbol, reset 0)
 and ``prev_valid`` (the block's ``valid``, reset 0).
 
 A term is kept when the block is valid, the mask bit ``4 * d_{k-1} + d_k`` is
 set and, for ``k = 0``, ``prev_valid`` is 1. Otherwise it counts as zero and
-is not counted. In NRZ the decisions are 0 and 3, so only patterns 0-3 and
-3-0 can carry a term and every term is 0 or +/-6.
+is not counted. In NRZ the decisions are 0 and 3, so every term is 0 or
++/-6, and with the default mask only patterns 0-3 and 3-0 carry one.
 
 Terms are even and lie in -6 to +6, so we work with halves ``h_k = t_k / 2``
 in -3 to +3. The sum over a block lies in -864 to +864 at 144 symbols.
@@ -164,8 +164,8 @@ Port                    Dir  Type                    Use
 ``lf_csr_status``       out  ``hrx_cdr_status_t``    code, integrator, ppm and sparse flag
 ======================  ===  ======================  ==============================================
 
-The module has one parameter, ``SYMBOLS`` (default 144), which only sets the
-ppm constant.
+The module has one parameter, ``SYMBOLS`` (default 144), which sets the ppm
+constant and the frequency detector's block shift ``B``.
 
 Filter stage (s5 to s6)
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -213,10 +213,10 @@ UI slipped in 16 blocks. That is faster than the NRZ rule counts as a UI, so
 a climb that started there would never take a step.
 
 A positive ``total`` means the block was sampled early, so it raises the
-code. A sparse block or a held loop therefore leaves the phase advancing by
-``freq`` alone, and ``cdr_freq_hold`` alone keeps the proportional path. A
-frequency step that meets a held ``freq`` is dropped, but a sparse block
-takes it. In ``nrz_26g`` at 16 symbols about 40 % of blocks are sparse with
+code. A held loop therefore leaves the phase advancing by ``freq`` alone, a
+sparse block by ``freq`` and any kick, and ``cdr_freq_hold`` alone keeps the
+proportional path. A frequency step that meets a held ``freq`` is dropped,
+but a sparse block takes it. In ``nrz_26g`` at 16 symbols about 40 % of blocks are sparse with
 a ``min_trans`` of 8. If those blocks dropped the detector's steps, the
 slip-rate rule below would lose about as many steps as it takes, read the
 UI after a lost step as the result of that step, turn the wrong way and run
@@ -281,10 +281,9 @@ A late lobe followed closely by an early lobe means the sampling phase moved
 earlier across the lock point, so the input runs ahead of the code and
 ``freq`` is too low. The detector then raises ``freq`` by one PAM4 step of
 ``2^(19 - B)``, with ``B = floor(log2(144 / SYMBOLS))`` (0 at 144 symbols, 3
-at 16). That is close to 27 ppm at either size, half a code per block at 144
-and a sixteenth at 16. It lowers ``freq`` by the same step in the mirrored
-case. A
-change of lobe across the dead zone is ignored. In lock the detector output
+at 16). That is 27 ppm at 144 symbols (half a code per block) and 31 ppm at
+16 (a sixteenth). It lowers ``freq`` by the same step in the mirrored case.
+A change of lobe across the dead zone is ignored. In lock the detector output
 stays between the thresholds, so the detector is silent.
 
 While the phase slips, the integral path adds the S-curve's mean over a UI,
@@ -332,7 +331,7 @@ direction and can end ``FREQ`` hundreds of ppm from the offset. At 16
 symbols a quarter still misses a late lobe now and then, so the threshold
 is an eighth there. The eighth brings flicker between the classes near a
 crossing, which the votes of the side ride out at 16 symbols. At 144
-symbols a single vote turns the side, and the flicker can end ``FREQ``
+symbols two votes turn the side, and the flicker can end ``FREQ``
 further from the offset than the weak early lobe of the short channel's
 taps holds, so the threshold stays at a quarter.
 
@@ -560,7 +559,7 @@ code goes 125, 1, 3.
 For example, take slew 8, ``freq`` at 3.75 codes per block and an offset of
 -64. In each cycle of the burst the tracking step is 3 or 4 and the offset
 takes the other 4 or 5, so ``pi_applied`` reaches -64 after 15 cycles while
-``pi_code`` moves by 0 or -1 per cycle. At the end of the burst the offset
+``pi_code`` moves by 0 or -2 per cycle. At the end of the burst the offset
 climbs back by 4 or 5 per cycle to exactly 0 in another 15 cycles, and
 ``pi_code`` meets the tracking code again. Slew 0 freezes all three
 registers.
@@ -661,8 +660,11 @@ Gear       ``Kp`` per update      ``Ki`` per update
 ``pam4_53g``. The model's detector S-curve puts ``Kd`` at about 2,800 to
 3,500 per UI on the short, mid and long channels at 24 dB SNR, which makes
 ``kp`` = 8 (``Kp`` about 0.09 to 0.11) and ``ki`` = 16 the tracking values.
-With ``acq_gear`` = 2 the differences ``ki_eff - kp_eff`` are then 8, 7 and 6
-in ``TRACK``, ``PHASE`` and ``FREQ``. These are also the register defaults.
+These ``Kd`` come from direct calls of ``loop.s_curve``, because
+``make model`` prints ``Kd`` of the mid channel only (3,897 per UI at
+25 dB). With ``acq_gear`` = 2 the differences ``ki_eff - kp_eff`` are then
+8, 7 and 6 in ``TRACK``, ``PHASE`` and ``FREQ``. These are also the register
+defaults.
 
 The slew limit adds a large-signal limit. At 200 ppm the code moves 3.7 codes
 per block and the 2 MHz jitter adds up to 0.44, so tracking needs a slew of at
@@ -765,9 +767,15 @@ and runs the gears in sequence (``FREQ`` for ``seq.t_freq`` blocks, then
 slew limit and the 9-cycle delay. Against the reset targets its
 ``pam4_53g`` S-curves peak at about +150 to +200 on the early side and -195
 to -260 on the late side, with the dead zone between about 0.35 and 0.65 UI
-where the mean stays within +/-40 and the noise is about 30 per block. With ``kp`` = 8 the proportional path holds
-about 1 code per block (54 ppm), so every larger offset needs the frequency
-detector.
+where the mean stays within +/-40 and the noise is about 30 per block, at
+21 and 30 dB. With ``kp`` = 8 the proportional path holds about 1 code per
+block (54 ppm), so every larger offset needs the frequency detector.
+
+No make target prints the S-curves. The lobe heights, zeros and dead-zone
+widths quoted in this document come from direct calls of ``full_s_curve``
+and ``s_curve``, and so do the single runs of ``acquire`` and ``run_track``
+quoted outside the tables. The runs without the lobe hold are the exception,
+because ``acquire`` has no switch for it.
 
 ``acquisition_report`` runs each channel at 21 and 30 dB with offsets of
 -300, -250, -200, +200, +250 and +300 ppm, three seeds each, and starting
@@ -784,11 +792,11 @@ Case                                    Runs        Passed
 without the detector, ``t_freq`` 1024   108         3
 with the detector, ``t_freq`` 1024      108         108
 with the detector, ``t_freq`` 512       108         79
-``freq`` starting at minus the offset   108         86
+``freq`` starting at minus the offset   108         91
 ======================================  ==========  ========================
 
 The last case starts ``freq`` at the opposite offset (400 to 600 ppm away),
-as after a restart that keeps a wrong value. Its 22 misses are all at
+as after a restart that keeps a wrong value. Its 17 misses are all at
 21 dB, and every run at 30 dB passes. With ``seq.t_freq`` = 512 every miss
 but those at +200 ppm on the mid channel at 21 dB is at 250 ppm or more, so
 the default of 1024 blocks stays. Against the
@@ -820,11 +828,11 @@ Case (``nrz_26g``, with the detector)       Runs  144 symbols  settled  16 symbo
 ==========================================  ====  ===========  =======  ===========  =======
 
 At 144 symbols the misses are on the short channel, except one run at
--300 ppm with ``t_freq`` 512 on each of the mid and long channels. The short
-channel's programmed taps leave an early lobe of only about 0.2 per kept
-term against the reset targets, so the proportional path holds about 4 ppm
-there, and the integral path pulls in what ``FREQ`` leaves only slowly. At
-30 dB with ``t_freq`` 1024 all three runs at -200 ppm end with ``freq``
+-300 ppm with ``t_freq`` 512 on each of the mid and long channels at each
+SNR. The short channel's programmed taps leave an early lobe of only about
+0.3 per kept term at 30 dB against the reset targets, so the proportional
+path holds about 4 ppm there, and the integral path pulls in what ``FREQ``
+leaves only slowly. At 30 dB with ``t_freq`` 1024 all three runs at -200 ppm end with ``freq``
 within 7 ppm but with the mean phase 0.26 to 0.42 UI from the eye centre,
 and the other four misses are at -250 and -300 ppm. At 16 symbols the three
 misses are runs at -300 ppm on the short channel with ``freq`` starting at
@@ -877,8 +885,9 @@ at +/-200 ppm, 30 dB), and all 72 pass.
 blocks while the adaptation starts in that gear. We checked the handover
 instead. Over the 108 runs with the detector plus 18 at 0 ppm, ``FREQ`` ended
 with the largest phase error of its last 16 blocks at 0.26 UI or less (a
-recent kick), except two 300 ppm runs still slipping at 0.44 and 0.49 UI.
-``PHASE`` brought every one of the 126 runs to the eye centre.
+recent kick), except seven runs at 30 dB and +200 to +300 ppm, which ended
+at 0.39 to 0.50 UI. ``PHASE`` brought every one of the 126 runs to the eye
+centre.
 
 PAM4 acquisition at 26.5625 GBd
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -919,7 +928,7 @@ SEED=1`` locks on the first climb in 352,944 UI on the short, mid and long
 channels at +200 and -200 ppm, within 0.019 UI of the cursor. The short
 channel at -200 ppm is the case of the gap test (see the frequency
 detector), and in the loop model with the reset targets seeds 1 to 8 of it
-all end ``FREQ`` at 163 ppm and lock. With 0.2 UIpp of jitter at 2 MHz on
+all end ``FREQ`` at -163 ppm and lock. With 0.2 UIpp of jitter at 2 MHz on
 the mid channel at +200 ppm (``make top_sj BUILD_SIZE=full TB_OPT=-O1
 MODE=pam4_26g``) the lane also locks on the first climb, but one of the
 172,800 bits checked is wrong (``sj-26g-climb-rules`` in
@@ -999,7 +1008,8 @@ A 200 ppm step therefore brings symbol errors whatever the loop does after
 it. The oracle without the phase correction also ends up 0.40 UI out, beyond
 the zeros that end the lobes (-0.23 and +0.34 UI), and stays locked only
 because it sets ``freq`` exactly. The closed loop shows the same edge, with
-no error after a 54 ppm step and two bit errors after 56 ppm.
+no error after a 54 ppm step and two bit errors after 56 ppm (``make pi_wrap
+BUILD_SIZE=full PPM=27`` and ``PPM=28``).
 
 We also tried step assists that the filter could carry. A block counts when
 its error lies beyond ``level`` times its kept terms, and after ``run`` such
