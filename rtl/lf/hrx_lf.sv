@@ -72,8 +72,8 @@ module hrx_lf
   // so it is noise flickering the class at a crossing and is not counted
   localparam logic [FD_PERIOD_W-1:0] FD_NRZ_PERIOD_MIN = FD_PERIOD_W'(8 << FD_BLOCK_SHIFT);
   localparam int FD_NRZ_SHIFT_TOP = PHASE_W - 1;
-  // The NRZ lobe side turns after 2^B more votes for the new lobe than for
-  // the old one, so a class flickering at a crossing cannot fake a slip
+  // The NRZ lobe side turns when the votes, which saturate at +/-2^B, reach
+  // the new lobe's rail, so a class flickering at a crossing cannot fake a slip
   localparam int FD_VOTE_W = FD_BLOCK_SHIFT + 2;
   localparam logic signed [FD_VOTE_W-1:0] FD_VOTE_MAX = FD_VOTE_W'(1 << FD_BLOCK_SHIFT);
   // NRZ classes against a quarter of the PAM4 threshold, and against an
