@@ -1,10 +1,9 @@
 Hamina-RX design
 ================
 
-This is the lane as a new colleague should first see it: the path a block
-takes, the clock-recovery loop and how we picked the widths. The ports and
-registers are in the interface specification, and each unit's arithmetic is
-in its own document under ``doc/units``.
+The lane is a pipeline of fixed depth with one feedback loop, the clock
+recovery, closed around it. The ports and registers are in the interface
+specification, and each unit's arithmetic is in ``doc/units``.
 
 Datapath
 --------
