@@ -195,6 +195,46 @@ phase_step relock_reload freq_step soak"` runs them all.
 | `freq_step` (40 ppm) | 12 passed, 0 failed | 17 s |
 | `soak` (120 operations) | 131 passed, 0 failed | 271 s |
 
+The rest of the 16-symbol CI list, with the three variants that
+`dv/run_tests.sh` adds, then ran the same way with `dv/gate/compare.sh`,
+which starts each test on both binaries with the arguments of
+`syn/gate.sh` and compares the PASS, FAIL and RESULT lines. All 26 runs
+pass on the netlist with lines equal to the RTL's (`bash dv/gate/compare.sh
+<netlist Vhrx_tb> <RTL Vhrx_tb> <out> <word>...`, two runs at a time beside
+two layouts, so the times are only a guide). So every test of the 16-symbol
+CI list has now passed on the shipping netlist. The 144-symbol runs of the
+list (`top_sj`, `detect_short` and the 144-symbol variants) have no netlist
+to run on (`gate-full`).
+
+| Test on the netlist | Result | Run time |
+| --- | --- | --- |
+| `ts_relock` | 122 passed, 0 failed | 227 s |
+| `adapt_converge` | 6 passed, 0 failed | 214 s |
+| `pi_wrap_ramp` | 9 passed, 0 failed | 114 s |
+| `mon_bringup` | 40 passed, 0 failed | 91 s |
+| `mlse_fullscale` | 9 passed, 0 failed | 254 s |
+| `commit_tables` | 56 passed, 0 failed | 212 s |
+| `mon_hist_snr` | 27 passed, 0 failed | 78 s |
+| `sigdet_flap` | 11 passed, 0 failed | 81 s |
+| `los_relock` | 14 passed, 0 failed | 58 s |
+| `mon_prbs_los` | 17 passed, 0 failed | 36 s |
+| `commit_tables` (MODE=pam4_26g) | 56 passed, 0 failed | 160 s |
+| `ui_pause` | 19 passed, 0 failed | 29 s |
+| `commit_ffe_main` | 19 passed, 0 failed | 31 s |
+| `commit_inflight` | 9 passed, 0 failed | 18 s |
+| `mode_switch` | 20 passed, 0 failed | 31 s |
+| `pi_wrap` | 12 passed, 0 failed | 19 s |
+| `detect_switch` | 13 passed, 0 failed | 27 s |
+| `commit_detect` | 10 passed, 0 failed | 19 s |
+| `single_level` | 68 passed, 0 failed | 20 s |
+| `commit_back2back` | 11 passed, 0 failed | 20 s |
+| `reset_apb` | 17 passed, 0 failed | 21 s |
+| `commit_precode` | 14 passed, 0 failed | 18 s |
+| `reset_lane` | 25 passed, 0 failed | 37 s |
+| `long_bringup` | 8 passed, 0 failed | 21 s |
+| `reach` (MODE=pam4_26g, CHANNEL=short, PPM=200) | 17 passed, 0 failed | 33 s |
+| `freq_step` (STEP_PPM=-40) | 12 passed, 0 failed | 23 s |
+
 ### Earlier netlists
 
 The netlists below were synthesized from the RTL before this release's
