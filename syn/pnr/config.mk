@@ -63,6 +63,13 @@ export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 endif
 
+# The step's metrics and survivors enter at its left edge and leave at the
+# right at the same heights, with the clock at the middle of the bottom edge,
+# so that the engine can chain its steps side by side with straight wires.
+ifeq ($(HRX_UNIT),mlse_step)
+export IO_CONSTRAINTS = $(HRX_ROOT)/syn/pnr/mlse_step_pins.tcl
+endif
+
 # The window's control delay line (window_ctrl) is a shift register of 64
 # by 171 bits that Yosys collects into one memory before mapping it to
 # flops, as make synth does, so the flow's memory check must allow it.
