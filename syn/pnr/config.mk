@@ -115,10 +115,9 @@ export MACRO_PLACE_HALO = 10 10
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 HRX_UTILIZATION_ffe = 35
-HRX_UTILIZATION_mlse_engine = 35
 
 # The detector's level holds few but large macros: six engines of about
-# 618 um square, the early DFE (636 x 454 um) and the window, about 2.6 mm2
+# 550 um square, the early DFE (636 x 454 um) and the window, about 2.6 mm2
 # in all, beside 11,318 um2 of its own cells. At 60 % the core is about
 # 2.1 mm wide, enough for three engines side by side with their halos.
 HRX_UTILIZATION_mlse = 60
@@ -146,7 +145,25 @@ ifeq ($(HRX_UNIT),mlse_dfe)
 export MACRO_PLACEMENT_TCL = $(HRX_ROOT)/syn/pnr/mlse_dfe_macros.tcl
 export DIE_AREA = 0 0 636 454
 export CORE_AREA = 2 2 634 452
-else
+endif
+
+# The macro placer put the engine's trellis steps out of chain order, so the
+# metric wires between them crossed the core. A script places them instead,
+# in chain order in 7 rows of 7 with 20 um channels, and the core (546 um
+# square) is sized for that grid with about 30 um around it. With the
+# platform's average clock RC (M2 to M4) the tree reached a step 1,169 ps
+# after the port, and every input of the engine needs about that much hold
+# buffering, so the engine routes its clock on M6 and M7 and estimates the
+# clock wires with their RC.
+ifeq ($(HRX_UNIT),mlse_engine)
+export MACRO_PLACEMENT_TCL = $(HRX_ROOT)/syn/pnr/mlse_engine_macros.tcl
+export IO_CONSTRAINTS = $(HRX_ROOT)/syn/pnr/mlse_engine_pins.tcl
+export DIE_AREA = 0 0 550 550
+export CORE_AREA = 2 2 548 548
+export MIN_CLK_ROUTING_LAYER = M6
+export LAYER_PARASITICS_FILE = $(HRX_ROOT)/syn/pnr/clock_rc.tcl
+endif
+ifeq ($(filter mlse_dfe mlse_engine,$(HRX_UNIT)),)
 export CORE_UTILIZATION = $(or $(HRX_UTILIZATION_$(HRX_UNIT)),50)
 endif
 export PLACE_DENSITY = 0.6
