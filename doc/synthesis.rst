@@ -427,7 +427,7 @@ matched ``mlse_*`` only, so ``mlse`` itself would have been laid out at 16
 symbols around macros of 144.
 
 The core is at 60 %. The macros come to about 2.6 mm2: six engines of about
-618 um square (the engine's floorplan at 35 %), the DFE of 636 x 454 um and
+550 um square (the engine's fixed die), the DFE of 636 x 454 um and
 the window. At 60 % the core is about 2.1 mm wide, which holds two rows of
 three engines with their 10 um halos, and the DFE and the window beside
 them.
@@ -529,7 +529,8 @@ extraction. Cells and area are those of the routed netlist, including the
 clock tree and the hold buffers. Every row was measured with
 ``make pnr UNIT=<unit>`` on 4 cores, one build folder per run of units,
 outside the repository. The RTL column names the commit the run was made
-on, and 06ed7e5 is the RTL that ships. The flow's synthesis step alone, run
+on, and 06ed7e5 is the RTL that ships. The trellis step's row is its layout with the chain pins of Engine
+placement below, run on 3 cores beside other layouts. The flow's synthesis step alone, run
 on the old and the shipping RTL, gives the same netlist for ``tiadc``,
 ``lvl`` and ``mon`` except one input bit of ``seq_lane_ctrl`` that they do
 not read (``cdr_freq_clear``). The monitor's row includes its four RAM
@@ -548,7 +549,7 @@ Unit               Size          Cells   Area (um2)  WC setup  WC hold  BC setup
 ``adapt``          16 symbols    16,087  1,840.2     +304.1    +64.4    +1,267.4  +16.1    0    06ed7e5  434.8       23 min     5.0 GB
 ``mon``            16 symbols    38,052  5,683.4     +248.0    +53.7    +1,284.6  +21.5    0    0ccb859  424.5       99 min     10.9 GB
 ``ffe_slice``      full          13,041  1,499.8     +536.2    +24.5    +1,389.0  +3.0     0    06ed7e5  483.6       12 min     4.0 GB
-``mlse_step``      full          11,901  1,352.1     +420.4    +38.0    +1,319.7  +8.4     0    06ed7e5  458.0       13 min     3.9 GB
+``mlse_step``      full          11,700  1,339.4     +427.1    +27.6    +1,339.0  +6.8     0    06ed7e5  459.4       25 min     3.8 GB
 ``mlse_slicer``    no parameter  1,759   175.5       +548.0    +77.8    +1,100.0  +38.0    0    06ed7e5  486.4       4 min      1.4 GB
 ``mlse_dfe_cell``  no parameter  32      4.4         +1,479.0  +26.2    +1,523.7  +12.6    0    06ed7e5  888.9       4 min      1.0 GB
 =================  ============  ======  ==========  ========  =======  ========  =======  ===  =======  ==========  =========  ======
@@ -560,8 +561,9 @@ slicer and the prefix cell have no clock, so their slack and fmax are those
 of the paths from port to port against the virtual clock, with 20 % of the
 period at each end. Clock tree synthesis found no clock net in them and went
 on. The wall time and memory are those that ``syn/pnr.sh`` printed, where
-the memory is the peak of the largest single step. ``csr``, ``pd``, ``ffe_slice``, ``mlse_step``, ``mlse_slicer`` and
-``mlse_dfe_cell`` gave the same figures as their runs on the older RTL.
+the memory is the peak of the largest single step. ``csr``, ``pd``,
+``ffe_slice``, ``mlse_slicer`` and ``mlse_dfe_cell`` gave the same figures
+as their runs on the older RTL.
 
 The prefix cell's row is its second layout, without port buffers. Its first,
 with them, had 80 cells of 7.9 um2, setup slack +1,417.3 ps at WC and
@@ -592,29 +594,31 @@ The other units have no finished layout with this configuration:
 =================  ==========  ==================================================
 Unit               Size        State
 =================  ==========  ==================================================
-``mlse_window``    full        one attempt, which stopped in synthesis after
-                               9 s at the flow's memory check: Yosys collects
-                               the control delay line (``window_ctrl``, 64
-                               by 171 bits) into one memory of 10,944 bits,
-                               over ``SYNTH_MEMORY_MAX_BITS`` of 4,096. The
-                               configuration now raises that limit for the
-                               window alone, and the flow's synthesis then
-                               maps it to flops (60,916 cells). Its layout
-                               needs about two hours and most of the
-                               machine's memory
-``mlse_engine``    full        one attempt, which failed detailed placement
-                               with the 2 um halo. A second run, with the
-                               10 um halo and the core at 35 %, passed
-                               detailed placement and was stopped in clock
-                               tree synthesis when the build machine was
-                               shut down, so it is no attempt. A run on
-                               06ed7e5 passed detailed placement (-535.8 ps
-                               of WC setup slack with estimated wires) and
-                               clock tree synthesis (-1,303.1 ps, TNS
-                               -38,110 ps), and global routing was in its
-                               extra iterations against overflow when the
-                               session ended, so it is no attempt either.
-                               That is its best figure
+``mlse_window``    full        two attempts, both failed. The first stopped
+                               in synthesis after 9 s at the flow's memory
+                               check: Yosys collects the control delay line
+                               (``window_ctrl``, 64 by 171 bits) into one
+                               memory of 10,944 bits, over
+                               ``SYNTH_MEMORY_MAX_BITS`` of 4,096, which the
+                               configuration now raises for the window alone.
+                               The second (RTL of 06ed7e5) failed in clock
+                               tree synthesis after 47 min, peak 1.6 GB:
+                               after detailed placement it had no setup
+                               violation, and after hold repair detailed
+                               placement could not legalize 14,587 instances
+                               (see Window hold below). That is its best
+                               figure
+``mlse_engine``    full        two attempts, both failed. The first failed
+                               detailed placement with the 2 um halo. The
+                               second (RTL of 06ed7e5, with the placement of
+                               Engine placement below) failed in clock tree
+                               synthesis after 28 min, peak 2.1 GB: setup
+                               was met after detailed placement (+446.6 ps at
+                               WC), and hold repair stopped at the resizer's
+                               buffer limit (RSZ-0060) after 44,535 buffers
+                               with -346.1 ps of hold slack left at the input
+                               ports. Routing was not reached. That is its
+                               best figure
 ``ffe``            full        not laid out: its first run stopped at
                                elaboration, before the macro's RTL was left
                                out of its sources, and two later runs were
@@ -630,3 +634,62 @@ Unit               Size        State
                                engine, window and early DFE (see Detector
                                level)
 =================  ==========  ==================================================
+
+Window hold
+~~~~~~~~~~~
+
+The window's second attempt shows a limit of the shared SDC for a large
+block. Every data port has a minimum input delay of 0 ps against the ideal
+clock at the port, while the window's own clock tree (11 buffers, 52,950
+sinks on a core of about 360 um) reaches its flops 723 to 1,045 ps late at
+WC and 497 to 786 ps late at BC. So every flop fed straight from a port
+(1,419 of them, most on ``mlse_lvl_y_s4`` and ``ffe_mlse_y_s3``) failed hold
+by 575 to 875 ps at WC, and 1,025 flop-to-flop paths of the shift lines
+failed by up to about 250 ps from clock skew. Hold repair then put about 47
+buffers in front of each port-fed flop, and 96.5 % of the 69,819 hold
+buffers in the database sit on those input paths. They pile up at the
+densest input pins, on the north and south edges at x = 123 to 175 um,
+where the band within 2 um of the edge reaches 128 % utilization while the
+core as a whole is at 19.3 %. Detailed placement reaches only 27 um, and
+the rows within that reach were already 95 % full, so 14,587 cells stayed
+unplaced. Rows and the power grid were ruled out, because the failures
+follow the pin positions.
+
+These figures come from reading the failed run's databases in OpenSTA with
+the flow's WC and BC libraries, not from another flow run. The fix that the
+analysis points to, and that has not run, is a minimum input delay of about
+800 ps for the window, which stands for the parent's clock at the launching
+flop. With it, 142 of the port-fed endpoints would still fail at WC, each
+by less than 125 ps, and about 2,600 hold buffers would remain instead of
+69,819. The boundary hold check then moves to the parent through the hold
+arcs of the window's abstract. A larger reach of detailed placement would
+likely legalize the piles too, but it would keep the 69,819 buffers and
+add more than 1.2 ns to every data input at WC.
+
+Engine placement
+~~~~~~~~~~~~~~~~
+
+The engine's 48 steps are placed by ``syn/pnr/mlse_engine_macros.tcl`` in
+chain order, in seven rows of seven with every other row mirrored and
+20 um channels, on a fixed die of 550 um square. The step's own pins
+(``syn/pnr/mlse_step_pins.tcl``) put ``pm_in`` and ``survivor_in`` on its
+left edge and ``pm_out`` and ``survivor_out`` on its right at the same
+heights, so every chain wire runs straight across a channel. The engine's
+clock port sits at the middle of the bottom edge, and its clock routes on M6
+and M7 and is estimated with their RC (``syn/pnr/clock_rc.tcl``).
+
+With the macro placer's order, the run on 06ed7e5 had -535.8 ps of WC
+setup slack after detailed placement. The chain broke in three places (19
+to 20, 31 to 32 and 43 to 44), and the clock port sat near a corner, 564 ps
+of long-wire buffers before the tree's root. With the script, the second
+attempt has +446.6 ps at WC after detailed placement. The flow's clock tree
+command, run again on the placed database outside the flow, gives +494.7 ps
+at WC and +1,320.2 ps at BC after the tree, with the clock at the steps
+198 to 556 ps after the port.
+
+Hold then fails at every input port, by up to 507 ps at WC and 366 ps at
+BC, for the reason given in Window hold: each of the 8,218 input bits has a
+minimum input delay of 0 ps against a clock that reaches its step late. The
+resizer adds at most as many buffers as the design has instances, and that
+cap stopped it at 44,535 buffers with -346.1 ps left. The window's fix
+applies here too.

@@ -149,7 +149,7 @@ port that they do not read.
 | `adapt` | 16 symbols | 16,087 | 1,840.2 | +304.1 | +64.4 | +1,267.4 | +16.1 | 0 | 06ed7e5 | `make pnr UNIT=adapt` |
 | `mon` (4 RAM macros) | 16 symbols | 38,052 | 5,683.4 | +248.0 | +53.7 | +1,284.6 | +21.5 | 0 | 0ccb859 | `make pnr UNIT=mon` |
 | `ffe_slice` | full | 13,041 | 1,499.8 | +536.2 | +24.5 | +1,389.0 | +3.0 | 0 | 06ed7e5 | `make pnr UNIT=ffe_slice` |
-| `mlse_step` | full | 11,901 | 1,352.1 | +420.4 | +38.0 | +1,319.7 | +8.4 | 0 | 06ed7e5 | `make pnr UNIT=mlse_step` |
+| `mlse_step` | full | 11,700 | 1,339.4 | +427.1 | +27.6 | +1,339.0 | +6.8 | 0 | 06ed7e5 | `make pnr UNIT=mlse_step` |
 | `mlse_slicer` | no parameter | 1,759 | 175.5 | +548.0 | +77.8 | +1,100.0 | +38.0 | 0 | 06ed7e5 | `make pnr UNIT=mlse_slicer` |
 | `mlse_dfe_cell` | no parameter | 32 | 4.4 | +1,479.0 | +26.2 | +1,523.7 | +12.6 | 0 | 06ed7e5 | `make pnr UNIT=mlse_dfe_cell` |
 | `mlse_window` | full | not laid out | | | | | | | | `make pnr UNIT=mlse_window` |
