@@ -113,9 +113,14 @@ flow scripts in `$FLOW_HOME`) must be on the path.
 
 ## Status
 
-This is not yet release 1.0, which waits for the layouts that the table
-below lists as missing (`pnr-partial`). Every feature above is in the RTL,
-and every unit meets 2,604 ps at full size before placement.
+This is not release 1.0. The release needs every plain unit routed clean,
+and the detector window (`mlse_window`) failed both of its layout attempts
+(`pnr-partial`). Its second attempt failed in clock tree synthesis: the
+flops that its input ports feed fail hold by up to 875 ps, because the
+SDC's minimum input delay of 0 ps meets a clock tree that reaches them up
+to 1,045 ps late, and the hold buffers then piled at the input pins could
+not all be placed (`doc/synthesis.rst`, Window hold). Every feature above
+is in the RTL, and every unit meets 2,604 ps at full size before placement.
 
 The netlist of the 16-symbol reduced build of the RTL that ships (709,229
 cells, 41,532 flops, 4 RAM macros, 92,124.1 um2) leaves reset from X in
@@ -133,7 +138,8 @@ sub-units as macros, all from `syn/pnr/config.mk` and one SDC
 (`doc/synthesis.rst`). ASAP7, 2,604 ps, slack in ps after detailed routing
 at the slow (WC) and fast (BC) corners. Every routed unit has no DRC
 violation and no unrouted net. The RTL column names the commit the run was
-made on. 06ed7e5 is the RTL that ships. The runs on older RTL (`tiadc`,
+made on. 06ed7e5 is the RTL that ships, and later commits change only
+comments in it. The runs on older RTL (`tiadc`,
 `mon`, `lvl`) differ from it only in one bit of the sequencer's control
 port that they do not read.
 
@@ -152,15 +158,17 @@ port that they do not read.
 | `mlse_step` | full | 11,700 | 1,339.4 | +427.1 | +27.6 | +1,339.0 | +6.8 | 0 | 06ed7e5 | `make pnr UNIT=mlse_step` |
 | `mlse_slicer` | no parameter | 1,759 | 175.5 | +548.0 | +77.8 | +1,100.0 | +38.0 | 0 | 06ed7e5 | `make pnr UNIT=mlse_slicer` |
 | `mlse_dfe_cell` | no parameter | 32 | 4.4 | +1,479.0 | +26.2 | +1,523.7 | +12.6 | 0 | 06ed7e5 | `make pnr UNIT=mlse_dfe_cell` |
-| `mlse_window` | full | not laid out | | | | | | | | `make pnr UNIT=mlse_window` |
-| `mlse_engine` | full | not laid out | | | | | | | | `make pnr UNIT=mlse_engine` |
+| `mlse_window` | full | failed in clock tree synthesis, 2 of 2 attempts | | no setup violation after placement, hold repair left 14,587 cells unplaced | | | | | 06ed7e5 | `make pnr UNIT=mlse_window` |
+| `mlse_engine` | full | failed in clock tree synthesis, 2 of 2 attempts | | +446.6 after placement | -346.1 at the resizer's buffer limit | | | | 06ed7e5 | `make pnr UNIT=mlse_engine` |
 | `ffe` | full | not laid out | | | | | | | | `make pnr UNIT=ffe` |
 | `mlse_dfe` | full | not laid out | | | | | | | | `make pnr UNIT=mlse_dfe` |
 | `mlse` | full | not laid out | | | | | | | | `make pnr UNIT=mlse` |
 
-The window's first run stopped in synthesis at the flow's memory check,
-because Yosys collects its control delay line into one memory of 10,944
-bits, and the configuration now lets it through.
+The window's first attempt stopped in synthesis at the flow's memory
+check, because Yosys collects its control delay line into one memory of
+10,944 bits, and the configuration now lets it through. The engine's steps
+are now placed in chain order by script, which met setup, and its hold
+failed for the window's reason (`doc/synthesis.rst`, Engine placement).
 
 Inside the operating conditions of `doc/interface.rst` there is no known
 data corruption and no hang. Three cases outside them reach the PCS as
@@ -190,7 +198,7 @@ reload after a fall (`doc/verification.rst`, Phase-step test). The
 interface has no rule for the bit errors of a phase step before the fall,
 and no bound for the third case.
 
-Release 1.0 will also ship these known issues (`dv/known_issues.txt`):
+These known issues stand too (`dv/known_issues.txt`):
 
 * The detection target is missed. mlse needs 0.80 to 1.01 dB less SNR than
   dfe1 at BER 1e-4 at 144 symbols and 0.86 to 1.02 dB at 16, against at
