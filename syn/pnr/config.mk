@@ -145,6 +145,12 @@ ifeq ($(HRX_UNIT),mlse_dfe)
 export MACRO_PLACEMENT_TCL = $(HRX_ROOT)/syn/pnr/mlse_dfe_macros.tcl
 export DIE_AREA = 0 0 636 454
 export CORE_AREA = 2 2 634 452
+
+# Timing-driven placement only weights the nets here and keeps none of the
+# resizer's buffers. With the second repair's buffers kept, the overflow rose
+# from 0.24 to 1.0 and the wirelength sixfold, and the placer stopped with
+# GPL-0305 after 55 min. The nets are buffered after placement instead.
+export GPL_KEEP_OVERFLOW = 0
 endif
 
 # The macro placer put the engine's trellis steps out of chain order, so the
