@@ -410,11 +410,42 @@ it took the same way through one slicer and seven unbuffered cells (for
 symbol 127), which took 86 to 163 ps each under the wire-load model,
 depending on their fanout.
 
-The full flow of the DFE has not been run. Two things are open. The table
-and the bounds (568 bits) reach every slicer, which makes 568 nets of 144
-macro pins each across the whole grid. The s3 to s4 path crosses eight
-levels of cells whose wires span up to 128 symbols, about 800 um in this
-grid, and whether it meets 2,604 ps is not known before placement.
+The full flow then ran twice on 06ed7e5 (``make pnr UNIT=mlse_dfe``, 3
+cores, beside other layouts), and both attempts failed on their own:
+
+* The first failed in global placement after 63 min (peak 2.8 GB) with
+  ``GPL-0305``. Its second timing-driven repair kept 83,968 buffers, and
+  within 70 iterations the overflow rose from 0.24 to 0.64 and the
+  wirelength sixfold, until the placer gave up at an overflow of 0.997.
+  The configuration now keeps none of those buffers
+  (``GPL_KEEP_OVERFLOW = 0``), and the second attempt's placement converged
+  in 12.6 min.
+* The second failed at the start of global routing after 69 min (peak
+  2.6 GB) with ``DRT-0073``: 223 macro pins (146 ``composed_map[0]`` of
+  prefix cells, 77 ``bound_high[36]`` of slicers) have no access point.
+  The script snaps the macros to the row and site grid, which leaves their
+  pins off the 48 nm tracks of M4 and M5. Moving every macro of the placed
+  database onto the track grid, outside the flow, left no pin without an
+  access point. That change has not run in the flow.
+
+After clock tree synthesis the DFE had -4,099 ps of setup slack at WC and
+-2,832 ps at BC, and -1,319 ps and -1,008 ps of hold slack. The BC figures
+and the hold come from OpenSTA on the database after the clock tree, with
+placement parasitics. The worst setup path after detailed placement runs
+from ``ffe_mlse_side_s3[0]`` through the table select, slicer 0 and the
+prefix cells of symbols 1, 9, 25, 57 and 121 to ``mlse_pd_dec_s4[489]``.
+Of its 8,632 ps after the input delay, 4,329 ps are wire into macro pins,
+2,088 ps are 41 buffers, 1,632 ps are the macros' own arcs and 335 ps are
+logic. The slicer's and the prefix cell's abstracts carry no limit on
+transition or capacitance, so the resizer leaves nets between macros
+unbuffered (``prefix_map[154]`` has 171 fF and 2.8 ns of slew). The
+longest prefix path of the serpentine is 2,379 um of wire. So this tile
+grid cannot meet 2,604 ps. A register inside the prefix would, since it is
+feed-forward, but it would add a cycle to the 9-cycle loop of the clock
+recovery, which the architecture's loop budget does not allow without
+taking the cycle elsewhere. The hold failures have the cause of Window hold:
+the ``mlse_lvl_y_s4`` inputs have a minimum input delay of 0 ps against
+1.08 to 1.37 ns of clock latency.
 
 Detector level
 ~~~~~~~~~~~~~~
@@ -628,11 +659,16 @@ Unit               Size        State
                                setup slack with estimated wires and was in
                                clock tree synthesis when the session ended,
                                so it is no attempt. That is its best figure
-``mlse_dfe``       full        floorplan and macro placement only (see Early
-                               DFE), the full flow not run
-``mlse``           full        set up and not run, needs the abstracts of the
-                               engine, window and early DFE (see Detector
-                               level)
+``mlse_dfe``       full        two attempts, both failed (see Early DFE):
+                               global placement diverged in the first, and
+                               the second stopped at the start of global
+                               routing on 223 macro pins without an access
+                               point, with -4,099 ps of WC setup slack after
+                               clock tree synthesis. That is its best figure
+``mlse``           full        set up and not run, because it needs the
+                               abstracts of the engine, window and early DFE
+                               and none of them has a finished layout (see
+                               Detector level)
 =================  ==========  ==================================================
 
 Window hold

@@ -161,8 +161,8 @@ port that they do not read.
 | `mlse_window` | full | failed in clock tree synthesis, 2 of 2 attempts | | no setup violation after placement, hold repair left 14,587 cells unplaced | | | | | 06ed7e5 | `make pnr UNIT=mlse_window` |
 | `mlse_engine` | full | failed in clock tree synthesis, 2 of 2 attempts | | +446.6 after placement | -346.1 at the resizer's buffer limit | | | | 06ed7e5 | `make pnr UNIT=mlse_engine` |
 | `ffe` | full | not laid out | | | | | | | | `make pnr UNIT=ffe` |
-| `mlse_dfe` | full | not laid out | | | | | | | | `make pnr UNIT=mlse_dfe` |
-| `mlse` | full | not laid out | | | | | | | | `make pnr UNIT=mlse` |
+| `mlse_dfe` | full | failed at global routing (pin access), 2 of 2 attempts | | -4,099 after clock tree synthesis | -1,319 | -2,832 | -1,008 | | 06ed7e5 | `make pnr UNIT=mlse_dfe` |
+| `mlse` | full | not run, no abstract of its engine, window or early DFE | | | | | | | | `make pnr UNIT=mlse` |
 
 The window's first attempt stopped in synthesis at the flow's memory
 check, because Yosys collects its control delay line into one memory of
