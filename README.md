@@ -170,9 +170,17 @@ check, because Yosys collects its control delay line into one memory of
 are now placed in chain order by script, which met setup, and its hold
 failed for the window's reason (`doc/synthesis.rst`, Engine placement).
 
-Inside the operating conditions of `doc/interface.rst` there is no known
-data corruption and no hang. Three cases outside them reach the PCS as
-wrong data with `pcs_valid` high:
+A sweep of 8,168 runs of the top-level tests with seeds that CI does not
+use, at 16 symbols, found faults inside the operating conditions of
+`doc/interface.rst`, each listed in `dv/known_issues.txt` with its
+command. One pam4_53g acquisition at 0 ppm never locks
+(`acquire-hang-0ppm`). Two nrz_26g locks in about 1,800 deliver BER 0.5
+with `pcs_valid` high until a loss of signal (`nrz-valid-garbage`). Two
+relocks after a loss of signal miss their bound (`los-relock-late`), a
+DETECT commit in soak lost lock (`soak-slicer-lol`), and three marginal
+locks carry one wrong bit (`marginal-lock-bit`). The causes are not yet
+found. Three cases outside the conditions reach the PCS as wrong data with
+`pcs_valid` high:
 
 * A frequency step beyond the 40 ppm of the conditions at 144 symbols
   (`pi_wrap_full`). The specification's 10-cycle loop lets a 200 ppm step
@@ -219,7 +227,8 @@ RTL changes, and every other figure is on the RTL that ships or on that of
 f1c7fa7. The two differ only in how the sequencer orders the clear of the
 frequency integrator after a timeout (now its own field, `cdr_freq_clear`),
 and `top_acquire`, `relock_reload`, `soak`, `mode_switch` and `sigdet_flap`
-at 16 symbols (ten runs, timeouts in six) printed the same logs on both.
+at 16 symbols (ten runs, each passing, six of them with the design's own
+acquisition watchdog expiring on purpose) printed the same logs on both.
 Where the last
 column gives a target, it is the specification's. Its other entries are
 limits of the interface specification or of a unit document, or a test's
