@@ -21,11 +21,15 @@ top_full=$(make -s tb-tests-full)
 top_reduced=$(make -s tb-tests-reduced)
 
 # Runs of a listed test with other knobs, as name=test:plusarg:..., for cover
-# points that no default run reaches and for the downward frequency step
+# points that no default run reaches, for the downward frequency step, and
+# for two seeds that fail inside the operating conditions
 variants="commit_tables_pam4_26g=commit_tables:+MODE=pam4_26g
 reach_pam4_26g_short=reach:+MODE=pam4_26g:+CHANNEL=short:+PPM=200
-freq_step_down=freq_step:+STEP_PPM=-40"
+freq_step_down=freq_step:+STEP_PPM=-40
+acquire_hang_0ppm=top_acquire:+SEED=53149:+MODE=pam4_53g:+CHANNEL=mid:+PPM=0:+DETECT=dfe1:+PRBS=2
+nrz_valid_garbage=top_acquire:+SEED=48001:+MODE=nrz_26g:+CHANNEL=mid:+PPM=200:+DETECT=dfe1"
 top_reduced="$top_reduced commit_tables_pam4_26g reach_pam4_26g_short freq_step_down"
+top_reduced="$top_reduced acquire_hang_0ppm nrz_valid_garbage"
 
 known() {
   grep -q "^$1[[:space:]]" dv/known_issues.txt 2>/dev/null
