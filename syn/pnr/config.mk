@@ -107,7 +107,6 @@ export DETAIL_PLACEMENT_ARGS = -max_displacement {60 60}
 export MACRO_PLACE_HALO = 10 10
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
-HRX_UTILIZATION_ffe = 35
 HRX_UTILIZATION_mlse_engine = 35
 
 # The detector's level holds few but large macros: six engines of about
@@ -131,6 +130,17 @@ HRX_UTILIZATION_mlse_slicer = 25
 HRX_UTILIZATION_mlse_dfe_cell = 25
 HRX_UTILIZATION_mlse_window = 14
 
+# The macro placer spread the FFE's 144 slices over a core of 1,157 um at
+# 35 % in no useful order, with the tap logic near one edge, so a tap bit and
+# the reset crossed up to about 2 mm of chained buffers. A script now places
+# the slices in a grid of 12 by 12 (908 um with its channels), in symbol
+# order, with the tap logic and the reset root in a wider channel through the
+# middle and its pins at the middle of the bottom edge. The nets that reach
+# every slice get balanced buffer trees before global placement, which is not
+# timing driven, since that mode removes them and buffers the same nets its
+# own way (it also took 25 minutes and 8 GB). The resizer applies the
+# library's slew limit to the slice pins, which the abstract leaves open.
+
 # The early DFE's 1,041 macros are placed by a script in a grid of symbol
 # tiles, because the macro placer cannot fit them. The core is sized for that
 # grid (629.2 x 448.1 um with the current abstracts) and the ring margin
@@ -139,6 +149,15 @@ ifeq ($(HRX_UNIT),mlse_dfe)
 export MACRO_PLACEMENT_TCL = $(HRX_ROOT)/syn/pnr/mlse_dfe_macros.tcl
 export DIE_AREA = 0 0 636 454
 export CORE_AREA = 2 2 634 452
+else ifeq ($(HRX_UNIT),ffe)
+export MACRO_PLACEMENT_TCL = $(HRX_ROOT)/syn/pnr/ffe_macros.tcl
+export PRE_IO_PLACEMENT_TCL = $(HRX_ROOT)/syn/pnr/ffe_pins.tcl
+export DIE_AREA = 0 0 916 916
+export CORE_AREA = 2 2 914 914
+export GPL_TIMING_DRIVEN = 0
+export PRE_GLOBAL_PLACE_TCL = $(HRX_ROOT)/syn/pnr/ffe_trees.tcl
+HRX_REPAIR_TCL = $(HRX_ROOT)/syn/pnr/ffe_repair.tcl
+export PRE_RESIZE_TCL = $(HRX_REPAIR_TCL)
 else
 export CORE_UTILIZATION = $(or $(HRX_UTILIZATION_$(HRX_UNIT)),50)
 endif
@@ -151,6 +170,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(HRX_RAM_LIB) \
 export ADDER_MAP_FILE :=
 
 # Hold repair without a buffer cap, and the summary that syn/pnr.sh reads
-export PRE_CTS_TCL = $(HRX_ROOT)/syn/pnr/repair.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(HRX_ROOT)/syn/pnr/repair.tcl
+HRX_REPAIR_TCL ?= $(HRX_ROOT)/syn/pnr/repair.tcl
+export PRE_CTS_TCL = $(HRX_REPAIR_TCL)
+export PRE_GLOBAL_ROUTE_TCL = $(HRX_REPAIR_TCL)
 export POST_FINAL_REPORT_TCL = $(HRX_ROOT)/syn/pnr/summary.tcl
