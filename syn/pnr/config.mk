@@ -131,11 +131,12 @@ HRX_UTILIZATION_mlse_dfe_cell = 25
 HRX_UTILIZATION_mlse_window = 14
 
 # The macro placer spread the FFE's 144 slices over a core of 1,157 um at
-# 35 % in no useful order, with the tap logic near one edge, so a tap bit and
-# the reset crossed up to about 2 mm of chained buffers. A script now places
+# 35 % in no useful order, with the tap logic in the upper right and the
+# reset pin at a corner, so a tap bit crossed up to 1.6 mm and the reset up to
+# 2.2 mm, each as a chain of 30 to 40 buffers. A script now places
 # the slices in a grid of 12 by 12 (908 um with its channels), in symbol
 # order, with the tap logic and the reset root in a wider channel through the
-# middle and its pins at the middle of the bottom edge. The nets that reach
+# middle and their pins at the middle of the bottom and top edges. The nets that reach
 # every slice get balanced buffer trees before global placement, which is not
 # timing driven, since that mode removes them and buffers the same nets its
 # own way (it also took 25 minutes and 8 GB). The resizer applies the
