@@ -110,11 +110,10 @@ export DETAIL_PLACEMENT_ARGS = -max_displacement {60 60}
 # With the default halo of 2 um the macro placer tiles the whole core with
 # macros 4 um apart, and those channels have no rows. A halo of 10 um leaves
 # channels of 16 um of rows for the buffers of the nets between macros, and
-# a core at 35 % leaves room for that halo.
+# the parents' cores leave room for that halo.
 export MACRO_PLACE_HALO = 10 10
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
-HRX_UTILIZATION_ffe = 35
 
 # The detector's level holds few but large macros: six engines of about
 # 550 um square, the early DFE (636 x 454 um) and the window, about 2.6 mm2
@@ -169,7 +168,29 @@ export CORE_AREA = 2 2 548 548
 export MIN_CLK_ROUTING_LAYER = M6
 export LAYER_PARASITICS_FILE = $(HRX_ROOT)/syn/pnr/clock_rc.tcl
 endif
-ifeq ($(filter mlse_dfe mlse_engine,$(HRX_UNIT)),)
+
+# The macro placer spread the FFE's 144 slices over a core of 1,157 um at
+# 35 % in no useful order, with the tap logic in the upper right and the
+# reset pin at a corner, so a tap bit crossed up to 1.6 mm and the reset up to
+# 2.2 mm, each as a chain of 30 to 40 buffers. A script now places
+# the slices in a grid of 12 by 12 (908 um with its channels), in symbol
+# order, with the tap logic and the reset root in a wider channel through the
+# middle and their pins at the middle of the bottom and top edges. The nets that reach
+# every slice get balanced buffer trees before global placement, which is not
+# timing driven, since that mode removes them and buffers the same nets its
+# own way (it also took 25 minutes and 8 GB). The resizer applies the
+# library's slew limit to the slice pins, which the abstract leaves open.
+ifeq ($(HRX_UNIT),ffe)
+export MACRO_PLACEMENT_TCL = $(HRX_ROOT)/syn/pnr/ffe_macros.tcl
+export PRE_IO_PLACEMENT_TCL = $(HRX_ROOT)/syn/pnr/ffe_pins.tcl
+export DIE_AREA = 0 0 916 916
+export CORE_AREA = 2 2 914 914
+export GPL_TIMING_DRIVEN = 0
+export PRE_GLOBAL_PLACE_TCL = $(HRX_ROOT)/syn/pnr/ffe_trees.tcl
+HRX_REPAIR_TCL = $(HRX_ROOT)/syn/pnr/ffe_repair.tcl
+export PRE_RESIZE_TCL = $(HRX_REPAIR_TCL)
+endif
+ifeq ($(filter mlse_dfe mlse_engine ffe,$(HRX_UNIT)),)
 export CORE_UTILIZATION = $(or $(HRX_UTILIZATION_$(HRX_UNIT)),50)
 endif
 export PLACE_DENSITY = 0.6
@@ -181,6 +202,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(HRX_RAM_LIB) \
 export ADDER_MAP_FILE :=
 
 # Hold repair without a buffer cap, and the summary that syn/pnr.sh reads
-export PRE_CTS_TCL = $(HRX_ROOT)/syn/pnr/repair.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(HRX_ROOT)/syn/pnr/repair.tcl
+HRX_REPAIR_TCL ?= $(HRX_ROOT)/syn/pnr/repair.tcl
+export PRE_CTS_TCL = $(HRX_REPAIR_TCL)
+export PRE_GLOBAL_ROUTE_TCL = $(HRX_REPAIR_TCL)
 export POST_FINAL_REPORT_TCL = $(HRX_ROOT)/syn/pnr/summary.tcl
