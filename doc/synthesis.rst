@@ -650,15 +650,15 @@ Unit               Size        State
                                with -346.1 ps of hold slack left at the input
                                ports. Routing was not reached. That is its
                                best figure
-``ffe``            full        not laid out: its first run stopped at
-                               elaboration, before the macro's RTL was left
-                               out of its sources, and two later runs were
-                               stopped in floorplanning to free the machine
-                               for the engine. A run on 06ed7e5 passed
-                               detailed placement with -4,555.4 ps of WC
-                               setup slack with estimated wires and was in
-                               clock tree synthesis when the session ended,
-                               so it is no attempt. That is its best figure
+``ffe``            full        no attempt ended. The run on 06ed7e5 with the
+                               slice grid of FFE placement below was stopped
+                               by choice after 152 min (peak 4.1 GB) in the
+                               hold repair of clock tree synthesis, which had
+                               stalled. That is its best figure: -1,097.5 ps
+                               of WC setup slack after detailed placement
+                               (was -4,555.4 ps), -307.7 ps after the clock
+                               tree's setup repair, and hold at -1,104 ps
+                               after 16,500 buffers
 ``mlse_dfe``       full        two attempts, both failed (see Early DFE):
                                global placement diverged in the first, and
                                the second stopped at the start of global
@@ -729,3 +729,31 @@ minimum input delay of 0 ps against a clock that reaches its step late. The
 resizer adds at most as many buffers as the design has instances, and that
 cap stopped it at 44,535 buffers with -346.1 ps left. The window's fix
 applies here too.
+
+FFE placement
+~~~~~~~~~~~~~
+
+The FFE holds 144 slices. ``syn/pnr/ffe_macros.tcl`` places them in a grid
+of 12 by 12 in symbol order on a die of 916 um square, with the tap logic
+and the root of the reset in a wider channel through the middle, and
+``syn/pnr/ffe_pins.tcl`` puts the clock, reset, side and configuration pins
+at the middle of the bottom edge and the bank and tap pins at the middle of
+the top. ``syn/pnr/ffe_trees.tcl`` gives every net of more than 32 loads a
+balanced buffer tree of at most 8 loads per buffer before global placement
+(5,795 buffers on 268 nets), so that placement is not timing driven, and
+``syn/pnr/ffe_repair.tcl`` applies the library's slew limit to the slice
+pins, which the abstract leaves open. With the macro placer's layout the tap
+word and the reset crossed up to 1.6 and 2.2 mm of chained buffers, and the
+reset's recovery slack was -1,707.4 ps. It is +958.9 ps now.
+
+The tap word is late before it leaves the FFE's own logic. It is picked by
+comparing the block's epoch bit from ``tiadc_ffe_side_s1`` with
+``cfg_epoch`` in the cycle the block arrives, and after placement the
+selected word is ready at 1,091 ps (520.8 ps of input delay, 291 ps to the
+compare and 279 ps through it and the select), while a slice needs it at
+its pin by 1,075 ps (its setup is 1,475 ps). The broadcast to the far slice
+then adds 1,082 ps. Even from the tap registers the worst path fails by
+359 ps. So the FFE cannot meet 2,604 ps without a register stage after the
+select, per slice or per group of slices, which would add a cycle of
+latency. The hold failure has the cause of Window hold, with the clock at
+the slices about 1,159 ps after the port at WC.
