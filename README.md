@@ -263,4 +263,4 @@ tolerance, and each names its source.
 | Monitor counters, snapshots, eye accumulators and one histogram bin saturate and never wrap, SYMBOLS 4 | `make formal PROP=mon_counters`, in the CI run below | proved by k-induction of depth 14 | |
 | Each unit alone at full size, ASAP7 RVT slow corner, before placement | `make synth` | every unit meets the period, the thinnest being the FFE adaptation at +173 ps. The top's own level (+264 ps) is from the RTL of 19f313b. Every unit's figure is in `doc/synthesis.rst` | 2,604 ps |
 | Whole lane, each unit once per instance | `make synth-lane` | 4,591,958 cells and 4 RAM macros, 575,473.1 um2 (RTL of ba041ba) | reported |
-| CI on this 8-core machine, clean clone, empty HOME and the system's PATH | `bash .ci/run` | exit 0 in 1,311 s (22 min) and 3,515 s of CPU: lint 44, elab 52, test with coverage 851, coverage 1, formal 91, mutants 260 s wall, beside two layouts and a simulation sweep. 50 of 50 mutants killed or proved equivalent, 54 test runs of which 53 passed and 1 failed as listed (`pi_wrap_full`), every proof passed | about 30 minutes (`ci-time`) |
+| CI on this 8-core machine, clean clone, empty HOME and the system's PATH | `bash .ci/run` | exit 0 in 744 s (12 min) and 3,479 s of CPU: lint 39, elab 50, test with coverage 465, coverage 1, formal 66, mutants 121 s wall, beside one layout. 50 of 50 mutants killed or proved equivalent, 56 test runs of which 53 passed and 3 failed as listed (`pi_wrap_full`, `acquire_hang_0ppm_reduced`, `nrz_valid_garbage_reduced`), every proof passed | about 30 minutes (`ci-time`) |
