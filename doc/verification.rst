@@ -141,7 +141,9 @@ one test, for example ``make test TEST=top_acquire MODE=pam4_53g PPM=200
 SEED=3``. ``make test`` runs the unit tests and the top-level tests of the
 CI lists (``make tb-tests-full`` and ``make tb-tests-reduced`` print them,
 and ``dv/run_tests.sh`` adds ``commit_tables`` in pam4_26g, ``reach`` in
-pam4_26g on the short channel and ``freq_step`` at -40 ppm) at their short
+pam4_26g on the short channel, ``freq_step`` at -40 ppm, and two
+``top_acquire`` seeds that fail inside the operating conditions and are
+listed, ``acquire_hang_0ppm`` and ``nrz_valid_garbage``) at their short
 defaults, as CI does, and
 ``make tb-acquire-seeds SEEDS=20`` runs the acquisition target over seeds 1
 to 20 at +200 and -200 ppm and prints the slowest lock.
