@@ -128,9 +128,9 @@ Icarus with every control output known over 400 edges, and passes
 `top_acquire` with PASS, FAIL and RESULT lines equal to the RTL's: lock at
 348,464 UI, no bit error, 13 passed and 0 failed (`make gate
 GATE_SIZE=reduced GATE_TESTS=top_acquire`, 54 minutes, peak 12.0 GB in
-Verilator). Every other run of the 16-symbol CI list, 33 in all, passes on
-the same netlist with lines equal to the RTL's too (`dv/gate/compare.sh`,
-`dv/gate/README.md`).
+Verilator). The other 33 runs of the 16-symbol CI list, as it stood before
+the two listed seed runs were added, pass on the same netlist with lines
+equal to the RTL's too (`dv/gate/compare.sh`, `dv/gate/README.md`).
 
 `make pnr UNIT=<unit>` lays out the units of the 16-symbol lane alone, and
 the FFE and the detector at full width unit by unit, with repeated

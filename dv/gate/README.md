@@ -202,7 +202,8 @@ which starts each test on both binaries with the arguments of
 pass on the netlist with lines equal to the RTL's (`bash dv/gate/compare.sh
 <netlist Vhrx_tb> <RTL Vhrx_tb> <out> <word>...`, two runs at a time beside
 two layouts, so the times are only a guide). So every test of the 16-symbol
-CI list has now passed on the shipping netlist. The 144-symbol runs of the
+CI list has now passed on the shipping netlist. The two listed seed runs
+of `top_acquire` that CI added afterwards have not run on it. The 144-symbol runs of the
 list (`top_sj`, `detect_short` and the 144-symbol variants) have no netlist
 to run on (`gate-full`).
 
