@@ -1,5 +1,7 @@
 # FFE slices in a grid of six blocks
 
+source [file join [file dirname [info script]] macro_util.tcl]
+
 set channel 16.0
 set center_channel 32.0
 set block_columns 4
@@ -7,8 +9,6 @@ set block_rows 6
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
-set core [$block getCoreArea]
-set site [[lindex [$block getRows] 0] getSite]
 
 # Slices by symbol
 set slices [dict create]
@@ -43,15 +43,7 @@ set columns [expr { 3 * $block_columns }]
 set rows [expr { 2 * $block_rows }]
 set grid_width [expr { $columns * $width + ($columns + 1) * $channel - $channel + $center_channel }]
 set grid_height [expr { $rows * $height + ($rows + 1) * $channel - $channel + $center_channel }]
-set core_width [expr { [$core xMax] - [$core xMin] }]
-set core_height [expr { [$core yMax] - [$core yMin] }]
-if { $grid_width > $core_width || $grid_height > $core_height } {
-  error [format "ffe_macros: the grid needs %.2f x %.2f um, the core is %.2f x %.2f um" \
-    [expr { $grid_width / double($dbu) }] [expr { $grid_height / double($dbu) }] \
-    [expr { $core_width / double($dbu) }] [expr { $core_height / double($dbu) }]]
-}
-set grid_x [expr { [$core xMin] + ($core_width - $grid_width) / 2 }]
-set grid_y [expr { [$core yMin] + ($core_height - $grid_height) / 2 }]
+lassign [hrx_center_grid ffe_macros $grid_width $grid_height] grid_x grid_y
 
 proc slot_origin { index size count } {
   set offset [expr { $::channel + $index * ($size + $::channel) }]
@@ -59,19 +51,6 @@ proc slot_origin { index size count } {
     incr offset [expr { $::center_channel - $::channel }]
   }
   return $offset
-}
-
-# Origins snap to the site grid so that the rows are cut cleanly. The macro
-# placer that runs next leaves fixed macros where they are.
-proc place_macro { inst x y } {
-  set core [[ord::get_db_block] getCoreArea]
-  set site_width [$::site getWidth]
-  set row_height [$::site getHeight]
-  set x [expr { [$core xMin] + ($x - [$core xMin]) / $site_width * $site_width }]
-  set y [expr { [$core yMin] + ($y - [$core yMin]) / $row_height * $row_height }]
-  $inst setOrient R0
-  $inst setLocation $x $y
-  $inst setPlacementStatus FIRM
 }
 
 # Symbols follow one unbroken path, so that the 24 slices that share a sample
@@ -95,7 +74,7 @@ dict for {symbol slice} $slices {
   }
   set grid_column [expr { $block_x * $block_columns + $column }]
   set grid_row [expr { $upper * $block_rows + $row }]
-  place_macro $slice \
+  hrx_place_on_sites $slice \
     [expr { $grid_x + [slot_origin $grid_column $width $columns] }] \
     [expr { $grid_y + [slot_origin $grid_row $height $rows] }]
   incr placed

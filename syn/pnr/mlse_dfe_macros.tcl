@@ -1,13 +1,13 @@
 # Early DFE macros in a grid of symbol tiles
 
+source [file join [file dirname [info script]] macro_util.tcl]
+
 set channel 6.0
 set cell_gap 2.0
 set columns 12
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
-set core [$block getCoreArea]
-set site [[lindex [$block getRows] 0] getSite]
 
 # Macros by symbol and level
 set slicers [dict create]
@@ -60,28 +60,9 @@ set symbols [dict size $slicers]
 set rows [expr { ($symbols + $columns - 1) / $columns }]
 set grid_width [expr { $columns * $tile_width + $channel }]
 set grid_height [expr { $rows * $tile_height + $channel }]
-set core_width [expr { [$core xMax] - [$core xMin] }]
-set core_height [expr { [$core yMax] - [$core yMin] }]
-if { $grid_width > $core_width || $grid_height > $core_height } {
-  error [format "mlse_dfe_macros: the grid needs %.2f x %.2f um, the core is %.2f x %.2f um" \
-    [expr { $grid_width / double($dbu) }] [expr { $grid_height / double($dbu) }] \
-    [expr { $core_width / double($dbu) }] [expr { $core_height / double($dbu) }]]
-}
-set grid_x [expr { [$core xMin] + ($core_width - $grid_width) / 2 + $channel }]
-set grid_y [expr { [$core yMin] + ($core_height - $grid_height) / 2 + $channel }]
-
-# Origins snap to the site grid so that the rows are cut cleanly. The macro
-# placer that runs next leaves fixed macros where they are.
-proc place_macro { inst x y } {
-  set core [[ord::get_db_block] getCoreArea]
-  set site_width [$::site getWidth]
-  set row_height [$::site getHeight]
-  set x [expr { [$core xMin] + ($x - [$core xMin]) / $site_width * $site_width }]
-  set y [expr { [$core yMin] + ($y - [$core yMin]) / $row_height * $row_height }]
-  $inst setOrient R0
-  $inst setLocation $x $y
-  $inst setPlacementStatus FIRM
-}
+lassign [hrx_center_grid mlse_dfe_macros $grid_width $grid_height] grid_x grid_y
+incr grid_x $channel
+incr grid_y $channel
 
 # A tile holds the slicer and, to its right, the prefix cells of one symbol,
 # levels 0 to 3 going up and 4 to 7 coming down. The rows of tiles run in a
@@ -95,7 +76,7 @@ dict for {symbol slicer} $slicers {
   set tile_y [expr { $grid_y + $row * $tile_height }]
   set content_height [expr { $tile_height - $channel }]
 
-  place_macro $slicer $tile_x [expr { $tile_y + ($content_height - $slicer_height) / 2 }]
+  hrx_place_on_sites $slicer $tile_x [expr { $tile_y + ($content_height - $slicer_height) / 2 }]
   incr placed
 
   set cells_x [expr { $tile_x + $slicer_width + $channel }]
@@ -106,7 +87,7 @@ dict for {symbol slicer} $slicers {
     }
     set cell_column [expr { $level / 4 }]
     set cell_row [expr { $cell_column == 0 ? $level % 4 : 3 - $level % 4 }]
-    place_macro [dict get $cells $symbol,$level] \
+    hrx_place_on_sites [dict get $cells $symbol,$level] \
       [expr { $cells_x + $cell_column * ($cell_width + $cell_gap) }] \
       [expr { $cells_y + $cell_row * ($cell_height + $cell_gap) }]
     incr placed

@@ -1,12 +1,12 @@
 # Trellis steps in chain order
 
+source [file join [file dirname [info script]] macro_util.tcl]
+
 set channel 20.0
 set columns 7
 
 set block [ord::get_db_block]
-set tech [ord::get_db_tech]
 set dbu [$block getDbUnitsPerMicron]
-set core [$block getCoreArea]
 
 # Steps by index
 set steps [dict create]
@@ -43,15 +43,9 @@ set pitch_y [expr { $step_height + $channel }]
 set rows [expr { ($macro_count + $columns - 1) / $columns }]
 set grid_width [expr { $columns * $pitch_x + $channel }]
 set grid_height [expr { $rows * $pitch_y + $channel }]
-set core_width [expr { [$core xMax] - [$core xMin] }]
-set core_height [expr { [$core yMax] - [$core yMin] }]
-if { $grid_width > $core_width || $grid_height > $core_height } {
-  error [format "mlse_engine_macros: the grid needs %.2f x %.2f um, the core is %.2f x %.2f um" \
-    [expr { $grid_width / double($dbu) }] [expr { $grid_height / double($dbu) }] \
-    [expr { $core_width / double($dbu) }] [expr { $core_height / double($dbu) }]]
-}
-set grid_x [expr { [$core xMin] + ($core_width - $grid_width) / 2 + $channel }]
-set grid_y [expr { [$core yMin] + ($core_height - $grid_height) / 2 + $channel }]
+lassign [hrx_center_grid mlse_engine_macros $grid_width $grid_height] grid_x grid_y
+incr grid_x $channel
+incr grid_y $channel
 
 # Track offset of the step's pins on each layer, as its abstract has them
 proc pin_offset { master layer_name axis } {

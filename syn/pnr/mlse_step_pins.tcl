@@ -1,5 +1,7 @@
 # Trellis step pins
 
+source [file join [file dirname [info script]] macro_util.tcl]
+
 set block [ord::get_db_block]
 set die [$block getDieArea]
 set tech [ord::get_db_tech]
@@ -46,15 +48,6 @@ foreach pin_in $chain_in pin_out $chain_out {
 }
 
 # Clock at the middle of the bottom edge, the rest of the inputs along the top
-set track_x [[$block findTrackGrid [$tech findLayer M5]] getGridX]
-set middle [expr { ([$die xMin] + [$die xMax]) / 2 }]
-set clock_x [lindex $track_x 0]
-foreach x $track_x {
-  if { abs($x - $middle) < abs($clock_x - $middle) } {
-    set clock_x $x
-  }
-}
-place_pin -pin_name clk -layer M5 -force_to_die_boundary \
-  -location [list [expr { $clock_x / double($dbu) }] [expr { [$die yMin] / double($dbu) }]]
+hrx_clock_pin_bottom_middle
 set_io_pin_constraint -region top:* \
   -pin_names {sample_early* target_early* live_early nrz_early nrz}
