@@ -275,6 +275,39 @@ the platform are timed, WC (slow) and BC (fast), and the design is sized
 at WC. The early DFE's slicer and prefix cell have no clock port, so their
 ports are timed against a virtual clock of the same period, as in synthesis.
 
+Port budgets
+~~~~~~~~~~~~
+
+A unit laid out alone sits in its parent, and the flops on the other side
+of its ports are clocked by the parent's tree. A parent whose tree is
+balanced against the unit's own insertion delay clocks those flops about
+one insertion delay of the unit's tree after the unit's clock pin, and we
+take that as the budget. With an ideal clock at the ports, a large unit
+instead sees every port-fed flop fail hold by its own tree latency, which
+buried the window's inputs under 69,819 hold buffers (see Window hold).
+
+``constraint.sdc`` therefore times the data ports of a unit against a
+virtual clock ``clk_ports`` whose source latency is the unit's
+``HRX_PORT_LATENCY`` from ``syn/pnr/config.mk``. The latency applies alike
+to the minimum and maximum delays of inputs and outputs, so every port
+keeps its minimum below its maximum and setup across the port is not
+eased. It is given as source latency, because the flow drops the network
+latency of a virtual clock once the tree is built. The figure is the
+earliest clock arrival at a flop in the unit's own last layout at WC, never
+a value tuned to pass:
+
+=================  =========  ==================================================
+Unit               Latency    Source
+=================  =========  ==================================================
+``mlse_window``    723 ps     its second attempt (tree latency 723 to 1,045 ps)
+``mlse_engine``    198 ps     its second attempt, the tree run again on the
+                              placed database (198 to 556 ps)
+every other unit   0          the ideal clock, so every existing layout stands
+=================  =========  ==================================================
+
+The boundary hold check moves to the parent through the hold arcs of the
+unit's abstract.
+
 Macros
 ~~~~~~
 
