@@ -286,24 +286,24 @@ take that as the budget. With an ideal clock at the ports, a large unit
 instead sees every port-fed flop fail hold by its own tree latency, which
 buried the window's inputs under 69,819 hold buffers (see Window hold).
 
-``constraint.sdc`` therefore times the data ports of a unit against a
-virtual clock ``clk_ports`` whose source latency is the unit's
-``HRX_PORT_LATENCY`` from ``syn/pnr/config.mk``. The latency applies alike
-to the minimum and maximum delays of inputs and outputs, so every port
-keeps its minimum below its maximum and setup across the port is not
-eased. It is given as source latency, because the flow drops the network
-latency of a virtual clock once the tree is built. The figure is the
-earliest clock arrival at a flop in the unit's own last layout at WC, never
-a value tuned to pass:
+``constraint.sdc`` therefore times the data ports of the window, the
+engine, the early DFE, the FFE and the detector's level (``HRX_PORT_BUDGET
+= tree`` in ``syn/pnr/config.mk``) from the clock's arrival at one flop of
+the unit, the first by name (``set_input_delay`` and ``set_output_delay``
+with ``-reference_pin``). Once the tree is built, both the minimum and the
+maximum delay of every input and output move by the unit's own insertion
+delay at each corner, so every port keeps its minimum below its maximum
+and setup across the port is not eased. Before the tree the clock is
+ideal, and so are the ports. Every other unit keeps the ideal clock at its
+ports, so its existing layout stands.
 
-=================  =========  ==================================================
-Unit               Latency    Source
-=================  =========  ==================================================
-``mlse_window``    723 ps     its second attempt (tree latency 723 to 1,045 ps)
-``mlse_engine``    198 ps     its second attempt, the tree run again on the
-                              placed database (198 to 556 ps)
-every other unit   0          the ideal clock, so every existing layout stands
-=================  =========  ==================================================
+We first gave the ports a virtual clock with a fixed source latency of
+723 ps, the earliest arrival in the window's second attempt at WC. The
+tree of the next run reached the window's flops about 380 ps late at WC
+and about 200 ps late at BC, so one figure for both corners left the
+outputs up to 464 ps short of hold at BC (OpenSTA on that run's clock tree
+database). Timed from the unit's own flop, the same database has 32.8 ps
+of hold violation in all, and -9.5 ps at worst.
 
 The boundary hold check moves to the parent through the hold arcs of the
 unit's abstract.

@@ -26,15 +26,14 @@ export VERILOG_TOP_PARAMS = $(shell sed -n 's/^-G\([A-Z_]*\)=\([0-9]*\)$$/\1 \2/
   $(HRX_ROOT)/rtl/hrx_$(HRX_SIZE).f | while read key value; do \
   grep -Eq "parameter +int +$$key\b" $(HRX_TOP_FILE) && echo "$$key $$value"; done)
 
-# Port budgets (ps): the insertion delay of the unit's own clock tree at WC,
-# the earliest that its tree reached a flop in its last layout, which stands
-# for the parent's tree at the flops across the ports (constraint.sdc). The
-# window's tree reached its flops 723 to 1,045 ps after the port and the
-# engine's 198 to 556 ps (doc/synthesis.rst, Window hold and Engine
-# placement). Every other unit keeps the ideal clock at its ports.
-HRX_PORT_LATENCY_mlse_window = 723
-HRX_PORT_LATENCY_mlse_engine = 198
-export HRX_PORT_LATENCY = $(or $(HRX_PORT_LATENCY_$(HRX_UNIT)),0)
+# Port budgets: the large units and the parents of macros time their ports
+# from their own clock tree, which stands for the parent's tree at the flops
+# across the ports (constraint.sdc). With the ideal clock at its ports the
+# window's tree reached its port-fed flops 723 to 1,045 ps late, and hold
+# repair buried its inputs under 69,819 buffers.
+ifneq ($(filter mlse_window mlse_engine mlse_dfe mlse ffe,$(HRX_UNIT)),)
+export HRX_PORT_BUDGET = tree
+endif
 
 # Histogram RAMs as the platform's one-port macro
 HRX_RAM_LIB = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib

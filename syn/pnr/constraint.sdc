@@ -11,27 +11,25 @@ if { [llength [get_ports -quiet clk]] } {
 
 # Port budget from the parent's clock
 #
-# A unit laid out alone meets flops across its ports that the parent's tree
-# clocks about one insertion delay of the unit's own tree after the clock
-# pin. HRX_PORT_LATENCY (ps, from syn/pnr/config.mk) is that insertion delay,
-# read from a layout of the unit, and becomes the source latency of a
-# virtual clock that times every data port, at both corners and alike for
-# minimum and maximum delays. The latency is given as source latency,
-# because the flow drops a virtual clock's network latency once the tree is
-# built. A unit with no figure keeps the ideal clock at its ports.
-set port_latency 0
-if { [info exists ::env(HRX_PORT_LATENCY)] && $::env(HRX_PORT_LATENCY) ne "" } {
-  set port_latency $::env(HRX_PORT_LATENCY)
-}
-set port_clock clk
-if { $port_latency > 0 && [llength [get_ports -quiet clk]] } {
-  create_clock -name clk_ports -period $clk_period
-  set_clock_latency -source $port_latency [get_clocks clk_ports]
-  set port_clock clk_ports
+# A unit laid out alone meets flops across its ports that its parent clocks
+# about one insertion delay of the unit's own tree after the clock pin. With
+# HRX_PORT_BUDGET set to tree, every data port is timed from the clock's
+# arrival at one flop of the unit (the first by name), so both delays of
+# every port follow the unit's own tree at each corner once it is built, and
+# stay ideal before. Other units keep the ideal clock at their ports.
+set port_reference {}
+if { [info exists ::env(HRX_PORT_BUDGET)] && $::env(HRX_PORT_BUDGET) eq "tree" } {
+  set clock_pins {}
+  foreach pin [all_registers -clock_pins] {
+    lappend clock_pins [get_full_name $pin]
+  }
+  if { [llength $clock_pins] } {
+    set port_reference [list -reference_pin [get_pins [lindex [lsort $clock_pins] 0]]]
+  }
 }
 
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max [expr {$clk_period * 0.2}] -clock $port_clock $data_inputs
-set_input_delay -min 0 -clock $port_clock $data_inputs
-set_output_delay -max [expr {$clk_period * 0.2}] -clock $port_clock [all_outputs]
-set_output_delay -min 0 -clock $port_clock [all_outputs]
+set_input_delay -max [expr {$clk_period * 0.2}] -clock clk {*}$port_reference $data_inputs
+set_input_delay -min 0 -clock clk {*}$port_reference $data_inputs
+set_output_delay -max [expr {$clk_period * 0.2}] -clock clk {*}$port_reference [all_outputs]
+set_output_delay -min 0 -clock clk {*}$port_reference [all_outputs]
