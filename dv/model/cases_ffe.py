@@ -12,10 +12,11 @@ from ffe import Ffe
 def ports(symbols):
     taps = pkg.Array(pkg.TAP_W, pkg.FFE_TAPS)
     inputs = [("tiadc_ffe_sample_s1", pkg.Array(pkg.ADC_W, symbols)),
-              ("tiadc_ffe_side_s1", pkg.SIDE), ("csr_lane_cfg", pkg.CFG),
+              ("tiadc_ffe_side_s1", pkg.SIDE), ("top_ffe_epoch_s0", 1), ("csr_lane_cfg", pkg.CFG),
               ("adapt_ffe_bank", taps), ("adapt_ffe_swap", 1), ("seq_lane_reload", 1)]
     outputs = [("ffe_mlse_y_s3", pkg.Array(pkg.Y_W, symbols)),
-               ("ffe_mlse_side_s3", pkg.SIDE), ("ffe_csr_taps", taps)]
+               ("ffe_mlse_side_s3", pkg.SIDE), ("ffe_csr_taps", taps),
+               ("ffe_mlse_side_s2", pkg.SIDE)]
     return inputs, outputs
 
 
@@ -41,8 +42,10 @@ def build(symbols, cycles, seed, channel_name, commits, lag=2, swaps=(),
             side["detect"] = detect_changes(t)
         swap = 1 if t in swaps else 0
         bank = [int(v) for v in rng.integers(-40, 40, pkg.FFE_TAPS)] if swap else [0] * pkg.FFE_TAPS
+        # The block at s0 arrives at s1 in the next cycle
+        _, _, next_epoch = schedule.at(t + 1)
         out.append(dict(tiadc_ffe_sample_s1=[int(v) for v in samples[t]],
-                        tiadc_ffe_side_s1=side, csr_lane_cfg=cfg,
+                        tiadc_ffe_side_s1=side, top_ffe_epoch_s0=next_epoch, csr_lane_cfg=cfg,
                         adapt_ffe_bank=bank, adapt_ffe_swap=swap,
                         seq_lane_reload=int(t in reloads)))
     return out

@@ -57,9 +57,11 @@ class Ffe:
         self.float_out = None
 
     def step(self, inp):
+        side_s2 = self.s2["side"] if self.s2 is not None else pkg.side(0, 0, 0, 0)
         outputs = dict(ffe_mlse_y_s3=list(self.s3["y"]),
                        ffe_mlse_side_s3=dict(self.s3["side"]),
-                       ffe_csr_taps=list(self.live))
+                       ffe_csr_taps=list(self.live),
+                       ffe_mlse_side_s2=dict(side_s2))
         live = inp["csr_lane_cfg"]
         cfg = live["ffe"]
         side = inp["tiadc_ffe_side_s1"]

@@ -4,27 +4,33 @@
 // the equalized value of sample n - m without an extra cycle. The main tap and
 // first precursor come from our epoch-tracked configuration copy and the other
 // taps from a two-copy coefficient bank that swaps only between blocks. The
-// bank reloads its start taps on a commit that asks for it and in every cycle
-// of the sequencer's reload, on the same edges as hrx_adapt.
+// tap word of a block is selected while the block is at s0 and registered in
+// one copy per group of slices. The bank reloads its start taps on a commit
+// that asks for it and in every cycle of the sequencer's reload, on the same
+// edges as hrx_adapt.
 module hrx_ffe
   import hrx_pkg::*;
 #(
-    parameter int SYMBOLS = 144
+    parameter int SYMBOLS   = 144,
+    parameter int TAP_GROUP = 12
 ) (
     input logic clk,
     input logic rst_n,
     input hrx_sample_t [SYMBOLS-1:0] tiadc_ffe_sample_s1,
     input hrx_side_t tiadc_ffe_side_s1,
+    input logic top_ffe_epoch_s0,
     input hrx_cfg_t csr_lane_cfg,
     input hrx_tap_t [HRX_FFE_TAPS-1:0] adapt_ffe_bank,
     input logic adapt_ffe_swap,
     input logic seq_lane_reload,
     output hrx_y_t [SYMBOLS-1:0] ffe_mlse_y_s3,
+    output hrx_side_t ffe_mlse_side_s2,
     output hrx_side_t ffe_mlse_side_s3,
     output hrx_tap_t [HRX_FFE_TAPS-1:0] ffe_csr_taps
 );
 
   localparam int History = HRX_FFE_TAPS - 1;
+  localparam int Groups = (SYMBOLS + TAP_GROUP - 1) / TAP_GROUP;
 
   typedef hrx_tap_t [HRX_FFE_TAPS-1:0] taps_t;
 
@@ -177,19 +183,23 @@ module hrx_ffe
     end
   end
 
-  // Taps for the block at s1
-  // The placed taps reach 3,456 multipliers, so we place both candidates a
-  // cycle ahead (for a block that opens an epoch and for one that does not)
-  // and leave only a 2:1 select by ctl_load at s1. The opening candidate reads
-  // csr_lane_cfg one cycle early. The register file holds the active bank for
-  // HRX_LANE_LAT cycles after a commit, so that is the block's own bank.
+  // Taps for the next block
+  // The placed taps reach 3,456 multipliers, so we select the word of the
+  // block at s0 a cycle ahead and register it in one copy per TAP_GROUP slices,
+  // placed among them, which leaves the copies a whole cycle to reach their
+  // slices. That block opens an epoch when its epoch differs from that of the
+  // block at s1, and we place a candidate for either case. The opening one
+  // reads csr_lane_cfg while the block is at s0. The register file holds the
+  // active bank for HRX_LANE_LAT cycles after a commit, so that is the block's
+  // own bank.
   ffe_ctl_t ctl_local_next;
   taps_t bank_active_hold;
   logic bank_reload_next;
+  logic open_next;
   taps_t taps_open_next;
   taps_t taps_same_next;
-  taps_t taps_open_s1;
-  taps_t taps_same_s1;
+  taps_t taps_next;
+  taps_t [Groups-1:0] taps_copy_s1;
   taps_t taps_s1;
 
   assign ctl_local_next = ctl_load ? csr_ctl : ctl_local;
@@ -201,18 +211,24 @@ module hrx_ffe
       bank_reload_next ? bank_cfg_incoming.tap : bank_active_hold, csr_ctl
   );
   assign taps_same_next = place_taps(bank_active_hold, ctl_local_next);
+  assign open_next = top_ffe_epoch_s0 != tiadc_ffe_side_s1.epoch;
+  assign taps_next = open_next ? taps_open_next : taps_same_next;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      taps_open_s1 <= place_taps(BankCfgDefault.tap, CtlDefault);
-      taps_same_s1 <= place_taps(BankCfgDefault.tap, CtlDefault);
-    end else begin
-      taps_open_s1 <= taps_open_next;
-      taps_same_s1 <= taps_same_next;
+  // Tap copies
+  // The copies are identical, and the keep attribute stops synthesis from
+  // merging them back into one register.
+  for (genvar g = 0; g < Groups; g++) begin : g_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        taps_copy_s1[g] <= place_taps(BankCfgDefault.tap, CtlDefault);
+      end else begin
+        taps_copy_s1[g] <= taps_next;
+      end
     end
   end
 
-  assign taps_s1 = ctl_load ? taps_open_s1 : taps_same_s1;
+  assign taps_s1 = taps_copy_s1[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -248,7 +264,7 @@ module hrx_ffe
         .clk(clk),
         .rst_n(rst_n),
         .ffe_slice_window_s1(window_s1),
-        .ffe_slice_tap_s1(taps_s1),
+        .ffe_slice_tap_s1(taps_copy_s1[n/TAP_GROUP]),
         .slice_ffe_y_s3(ffe_mlse_y_s3[n])
     );
   end
@@ -276,5 +292,7 @@ module hrx_ffe
       ffe_mlse_side_s3 <= side_s2;
     end
   end
+
+  assign ffe_mlse_side_s2 = side_s2;
 
 endmodule

@@ -2,17 +2,25 @@
 module hrx_ffe_checker
   import hrx_pkg::*;
 #(
-    parameter int SYMBOLS = 144
+    parameter int SYMBOLS = 144,
+    parameter int GROUPS  = 12
 ) (
     input logic clk,
     input logic rst_n,
     input hrx_sample_t [SYMBOLS-1:0] tiadc_ffe_sample_s1,
     input hrx_side_t tiadc_ffe_side_s1,
+    input logic top_ffe_epoch_s0,
     input logic adapt_ffe_swap,
     input hrx_y_t [SYMBOLS-1:0] ffe_mlse_y_s3,
+    input hrx_side_t ffe_mlse_side_s2,
     input hrx_side_t ffe_mlse_side_s3,
     input hrx_tap_t [HRX_FFE_TAPS-1:0] ffe_csr_taps,
     input hrx_tap_t [HRX_FFE_TAPS-1:0] taps_s1,
+    input hrx_tap_t [GROUPS-1:0][HRX_FFE_TAPS-1:0] taps_copy_s1,
+    input hrx_tap_t [HRX_FFE_TAPS-1:0] taps_open_next,
+    input hrx_tap_t [HRX_FFE_TAPS-1:0] taps_same_next,
+    input logic bank_reload,
+    input hrx_tap_t [HRX_FFE_TAPS-1:0] bank_incoming_tap,
     input hrx_tap_t [HRX_FFE_TAPS-1:0] bank_active,
     input logic [HRX_FFE_POS_W-1:0] main_pos_s1,
     input hrx_tap_t main_tap_s1,
@@ -108,6 +116,42 @@ module hrx_ffe_checker
       main_pos_s1 != 0 && int'(main_pos_s1) <= HRX_FFE_TAPS
       |-> taps_s1[main_pos_s1-1] == pre1_tap_s1);
 
+  // Free taps from the bank the block at s1 runs on, seen at s1
+  logic free_taps_match;
+
+  always_comb begin
+    free_taps_match = 1'b1;
+    for (int j = 0; j < HRX_FFE_TAPS; j++) begin
+      if (j != int'(main_pos_s1) && j + 1 != int'(main_pos_s1)) begin
+        if (taps_s1[j] != (bank_reload ? bank_incoming_tap[j] : bank_active[j])) begin
+          free_taps_match = 1'b0;
+        end
+      end
+    end
+  end
+
+  free_taps_from_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) settled != 0 |-> free_taps_match);
+
+  // Early select: the word registered while the block was at s0 is the
+  // candidate its own epoch picks at s1, and every slice group has it
+  block_epoch_from_s0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled != 0 |-> tiadc_ffe_side_s1.epoch == $past(
+      top_ffe_epoch_s0
+  ));
+
+  early_select_matches_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled != 0 |-> taps_s1 == (ctl_load ? $past(
+      taps_open_next
+  ) : $past(
+      taps_same_next
+  )));
+
+  tap_copies_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) taps_copy_s1 == {GROUPS{taps_s1}});
+
   live_taps_follow_block :
   assert property (@(posedge clk) disable iff (!rst_n) settled != 0 |-> ffe_csr_taps == $past(
       taps_s1
@@ -165,6 +209,11 @@ module hrx_ffe_checker
       tiadc_ffe_side_s1.detect, 2
   ));
 
+  side_s2_leads_s3 :
+  assert property (@(posedge clk) disable iff (!rst_n) settled != 0 |-> ffe_mlse_side_s3 == $past(
+      ffe_mlse_side_s2
+  ));
+
   marker_follows_symbol_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       settled == 3 |->
@@ -178,23 +227,31 @@ module hrx_ffe_checker
 
   outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {ffe_mlse_y_s3, ffe_mlse_side_s3, ffe_csr_taps}
+      {ffe_mlse_y_s3, ffe_mlse_side_s2, ffe_mlse_side_s3, ffe_csr_taps}
   ));
 
 endmodule
 
 bind hrx_ffe hrx_ffe_checker #(
-    .SYMBOLS(SYMBOLS)
+    .SYMBOLS(SYMBOLS),
+    .GROUPS (Groups)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
     .tiadc_ffe_sample_s1(tiadc_ffe_sample_s1),
     .tiadc_ffe_side_s1(tiadc_ffe_side_s1),
+    .top_ffe_epoch_s0(top_ffe_epoch_s0),
     .adapt_ffe_swap(adapt_ffe_swap),
     .ffe_mlse_y_s3(ffe_mlse_y_s3),
+    .ffe_mlse_side_s2(ffe_mlse_side_s2),
     .ffe_mlse_side_s3(ffe_mlse_side_s3),
     .ffe_csr_taps(ffe_csr_taps),
     .taps_s1(taps_s1),
+    .taps_copy_s1(taps_copy_s1),
+    .taps_open_next(taps_open_next),
+    .taps_same_next(taps_same_next),
+    .bank_reload(bank_reload),
+    .bank_incoming_tap(bank_cfg_incoming.tap),
     .bank_active(bank_active),
     .main_pos_s1(main_pos_s1),
     .main_tap_s1(ctl_load ? csr_ctl.main_tap : ctl_local.main_tap),

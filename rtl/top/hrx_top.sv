@@ -91,9 +91,13 @@ module hrx_top
 
   // Datapath
   hrx_side_t top_tiadc_side_s0;
+  logic top_ffe_epoch_s0;
   logic out_tiadc_marker_s0;
   hrx_side_t tiadc_ffe_side_s1;
   hrx_sample_t [SYMBOLS-1:0] tiadc_ffe_sample_s1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  hrx_side_t ffe_mlse_side_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
   hrx_side_t ffe_mlse_side_s3;
   hrx_y_t [SYMBOLS-1:0] ffe_mlse_y_s3;
   hrx_side_t mlse_pd_side_s4;
@@ -124,6 +128,9 @@ module hrx_top
           marker: out_tiadc_marker_s0,
           detect: csr_lane_cfg.lane.detect
       };
+
+  // The FFE selects its tap word while the block is at s0
+  assign top_ffe_epoch_s0 = top_tiadc_side_s0.epoch;
 
   hrx_csr #(
       .SYMBOLS(SYMBOLS),
@@ -202,11 +209,13 @@ module hrx_top
       .rst_n(lane_rst_n),
       .tiadc_ffe_sample_s1(tiadc_ffe_sample_s1),
       .tiadc_ffe_side_s1(tiadc_ffe_side_s1),
+      .top_ffe_epoch_s0(top_ffe_epoch_s0),
       .csr_lane_cfg(csr_lane_cfg),
       .adapt_ffe_bank(adapt_ffe_bank),
       .adapt_ffe_swap(adapt_ffe_swap),
       .seq_lane_reload(seq_lane_reload),
       .ffe_mlse_y_s3(ffe_mlse_y_s3),
+      .ffe_mlse_side_s2(ffe_mlse_side_s2),
       .ffe_mlse_side_s3(ffe_mlse_side_s3),
       .ffe_csr_taps(ffe_csr_taps)
   );

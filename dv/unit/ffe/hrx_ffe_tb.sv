@@ -11,13 +11,15 @@ module hrx_ffe_tb;
 
   `include "dv/unit/common/hrx_unit_harness.svh"
 
-  hrx_sample_t [SYMBOLS-1:0] tiadc_ffe_sample_s1;
+hrx_sample_t [SYMBOLS-1:0] tiadc_ffe_sample_s1;
   hrx_side_t tiadc_ffe_side_s1;
+  logic top_ffe_epoch_s0;
   hrx_cfg_t csr_lane_cfg;
   hrx_tap_t [HRX_FFE_TAPS-1:0] adapt_ffe_bank;
   logic adapt_ffe_swap;
   logic seq_lane_reload;
   hrx_y_t [SYMBOLS-1:0] ffe_mlse_y_s3;
+  hrx_side_t ffe_mlse_side_s2;
   hrx_side_t ffe_mlse_side_s3;
   hrx_tap_t [HRX_FFE_TAPS-1:0] ffe_csr_taps;
 
@@ -28,11 +30,13 @@ module hrx_ffe_tb;
       .rst_n(rst_n),
       .tiadc_ffe_sample_s1(tiadc_ffe_sample_s1),
       .tiadc_ffe_side_s1(tiadc_ffe_side_s1),
+      .top_ffe_epoch_s0(top_ffe_epoch_s0),
       .csr_lane_cfg(csr_lane_cfg),
       .adapt_ffe_bank(adapt_ffe_bank),
       .adapt_ffe_swap(adapt_ffe_swap),
       .seq_lane_reload(seq_lane_reload),
       .ffe_mlse_y_s3(ffe_mlse_y_s3),
+      .ffe_mlse_side_s2(ffe_mlse_side_s2),
       .ffe_mlse_side_s3(ffe_mlse_side_s3),
       .ffe_csr_taps(ffe_csr_taps)
   );
@@ -53,6 +57,7 @@ module hrx_ffe_tb;
   task automatic drive_reset_values();
     tiadc_ffe_sample_s1 = '0;
     tiadc_ffe_side_s1 = '0;
+    top_ffe_epoch_s0 = 1'b0;
     csr_lane_cfg = HRX_CFG_DEFAULT;
     adapt_ffe_bank = '0;
     adapt_ffe_swap = 1'b0;
@@ -65,11 +70,13 @@ module hrx_ffe_tb;
       case (name)
         "tiadc_ffe_sample_s1": return $bits(tiadc_ffe_sample_s1);
         "tiadc_ffe_side_s1": return $bits(tiadc_ffe_side_s1);
+        "top_ffe_epoch_s0": return $bits(top_ffe_epoch_s0);
         "csr_lane_cfg": return $bits(csr_lane_cfg);
         "adapt_ffe_bank": return $bits(adapt_ffe_bank);
         "adapt_ffe_swap": return $bits(adapt_ffe_swap);
         "seq_lane_reload": return $bits(seq_lane_reload);
         "ffe_mlse_y_s3": return $bits(ffe_mlse_y_s3);
+        "ffe_mlse_side_s2": return $bits(ffe_mlse_side_s2);
         "ffe_mlse_side_s3": return $bits(ffe_mlse_side_s3);
         "ffe_csr_taps": return $bits(ffe_csr_taps);
         default: return -1;
@@ -77,13 +84,15 @@ module hrx_ffe_tb;
     endfunction
 
     virtual function bit port_is_output(input string name);
-      return name == "ffe_mlse_y_s3" || name == "ffe_mlse_side_s3" || name == "ffe_csr_taps";
+      return name == "ffe_mlse_y_s3" || name == "ffe_mlse_side_s2" ||
+          name == "ffe_mlse_side_s3" || name == "ffe_csr_taps";
     endfunction
 
     virtual task drive_port(input string name, input hrx_replay_word_t value);
       case (name)
         "tiadc_ffe_sample_s1": tiadc_ffe_sample_s1 = value[$bits(tiadc_ffe_sample_s1)-1:0];
         "tiadc_ffe_side_s1": tiadc_ffe_side_s1 = value[$bits(tiadc_ffe_side_s1)-1:0];
+        "top_ffe_epoch_s0": top_ffe_epoch_s0 = value[0];
         "csr_lane_cfg": csr_lane_cfg = value[$bits(csr_lane_cfg)-1:0];
         "adapt_ffe_bank": adapt_ffe_bank = value[$bits(adapt_ffe_bank)-1:0];
         "adapt_ffe_swap": adapt_ffe_swap = value[0];
@@ -95,6 +104,7 @@ module hrx_ffe_tb;
     virtual function hrx_replay_word_t sample_port(input string name);
       case (name)
         "ffe_mlse_y_s3": return hrx_replay_word_t'(ffe_mlse_y_s3);
+        "ffe_mlse_side_s2": return hrx_replay_word_t'(ffe_mlse_side_s2);
         "ffe_mlse_side_s3": return hrx_replay_word_t'(ffe_mlse_side_s3);
         "ffe_csr_taps": return hrx_replay_word_t'(ffe_csr_taps);
         default: return '0;
@@ -121,7 +131,7 @@ module hrx_ffe_tb;
     int expected[$];
     int cycle;
     sweep_window = '0;
-    sweep_taps = '0;
+    sweep_taps   = '0;
     reset_dut();
     for (cycle = 0; cycle < SweepCycles + RandomCycles + 2; cycle++) begin
       int total;
