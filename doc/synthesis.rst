@@ -746,14 +746,25 @@ pins, which the abstract leaves open. With the macro placer's layout the tap
 word and the reset crossed up to 1.6 and 2.2 mm of chained buffers, and the
 reset's recovery slack was -1,707.4 ps. It is +958.9 ps now.
 
-The tap word is late before it leaves the FFE's own logic. It is picked by
-comparing the block's epoch bit from ``tiadc_ffe_side_s1`` with
-``cfg_epoch`` in the cycle the block arrives, and after placement the
-selected word is ready at 1,091 ps (520.8 ps of input delay, 291 ps to the
+In the layout with the script the tap word was late before it left the
+FFE's own logic. It was picked by comparing the block's epoch bit from
+``tiadc_ffe_side_s1`` with ``cfg_epoch`` in the cycle the block arrived, and
+after placement the selected word was ready at 1,091 ps (520.8 ps of input delay, 291 ps to the
 compare and 279 ps through it and the select), while a slice needs it at
 its pin by 1,075 ps (its setup is 1,475 ps). The broadcast to the far slice
-then adds 1,082 ps. Even from the tap registers the worst path fails by
-359 ps. So the FFE cannot meet 2,604 ps without a register stage after the
-select, per slice or per group of slices, which would add a cycle of
-latency. The hold failure has the cause of Window hold, with the clock at
+then added 1,082 ps, and even from the tap registers the worst path failed
+by 359 ps. The hold failure has the cause of Window hold, with the clock at
 the slices about 1,159 ps after the port at WC.
+
+The select is therefore made a cycle early now. The FFE takes the epoch of
+the block at s0 (``top_ffe_epoch_s0``), selects the word of that block in
+the cycle before it arrives and registers it in one copy per 12 slices
+(``TAP_GROUP``), which are two adjacent columns of six in a block of the
+grid. A copy reaches its farthest slice over about 0.3 mm instead of
+0.9 mm, with a whole cycle for it, and the select reaches the 12 copies
+in the cycle before. No latency is added (``doc/units/ffe.rst``, Tap
+timing). A tap bit now has 12 loads, below the 33 at which
+``syn/pnr/ffe_trees.tcl`` builds a tree, so the resizer buffers it, and
+global placement pulls each copy among its own slices. The FFE with the
+copies has not been laid out, so the figures above are those of the
+earlier RTL.

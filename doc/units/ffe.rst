@@ -12,6 +12,13 @@ bank.
 Cycle ``t = 0`` is the first cycle after ``rst_n`` is released. Every
 register, the data registers included, is reset asynchronously by ``rst_n``.
 
+=============  =======  ==========================================================
+Parameter      Default  Use
+=============  =======  ==========================================================
+``SYMBOLS``    144      symbols per block (16 in the reduced build)
+``TAP_GROUP``  12       slices per copy of the tap word (see Tap timing)
+=============  =======  ==========================================================
+
 Ports
 -----
 
@@ -22,11 +29,13 @@ Port                     Dir    Type                                Use
 ``rst_n``                in     logic                               lane reset, active low
 ``tiadc_ffe_sample_s1``  in     ``hrx_sample_t [SYMBOLS-1:0]``      block at s1, element 0 earliest
 ``tiadc_ffe_side_s1``    in     ``hrx_side_t``                      sideband of the block at s1
+``top_ffe_epoch_s0``     in     logic                               epoch of the block at s0, at s1 in the next cycle
 ``csr_lane_cfg``         in     ``hrx_cfg_t``                       active configuration, ``ffe``, ``lane.mode`` and ``adapt.ffe_en`` used
 ``adapt_ffe_bank``       in     ``hrx_tap_t [HRX_FFE_TAPS-1:0]``    new free taps, valid with ``adapt_ffe_swap``
 ``adapt_ffe_swap``       in     logic                               load ``adapt_ffe_bank`` and swap it in
 ``seq_lane_reload``      in     logic                               reload the bank with the start taps (``hrx_seq``)
 ``ffe_mlse_y_s3``        out    ``hrx_y_t [SYMBOLS-1:0]``           equalized block, registered
+``ffe_mlse_side_s2``     out    ``hrx_side_t``                      sideband of the block at s2, registered
 ``ffe_mlse_side_s3``     out    ``hrx_side_t``                      sideband of the output block, registered
 ``ffe_csr_taps``         out    ``hrx_tap_t [HRX_FFE_TAPS-1:0]``    taps as applied, for FFE_TAP_LIVE, registered
 =======================  =====  ==================================  ===================================================
@@ -161,6 +170,11 @@ symbol 0 of the next output block. For ``m = 0`` the marker stays with its
 block. The previous marker is 0 in cycle 0. Valid, epoch and detect are
 those of the block at s1 in cycle ``t``.
 
+``ffe_mlse_side_s2`` is the register that feeds ``ffe_mlse_side_s3``, so in
+cycle ``t + 1`` it holds the sideband that ``ffe_mlse_side_s3`` gives in
+cycle ``t + 2``. The early DFE uses it to select its own per-block words a
+cycle ahead, as we do below.
+
 Configuration
 -------------
 
@@ -172,9 +186,12 @@ carries an epoch different from the copy's, that block's configuration is
 the cycle. Otherwise the block's configuration is the copy. A block and its
 taps therefore always belong to one epoch.
 
-The unit relies on one property of its input: ``csr_lane_cfg`` does not
+The unit relies on two properties of its inputs. The first is that
+``top_ffe_epoch_s0`` in cycle ``t`` equals ``tiadc_ffe_side_s1.epoch`` in
+cycle ``t + 1``. In the lane both come from the same s0 sideband, one of them
+through the TI-ADC's s1 register. The second is that ``csr_lane_cfg`` does not
 change on the edge at the start of a cycle in which the block at s1 opens an
-epoch. The register file guarantees it, because a commit loads the active
+epoch. The register file guarantees the second, because a commit loads the active
 bank together with the new epoch at s0, one cycle before that block reaches
 s1, and no further commit loads while one is in flight (``HRX_LANE_LAT``
 cycles). A testbench that drives the unit alone must keep it too, and the
@@ -199,21 +216,36 @@ Tap timing
 ----------
 
 The placed taps of a block fan out to ``24 * SYMBOLS`` multipliers, 3,456 in
-the full build, so they must come almost straight from registers. In every
-cycle we place two candidate tap sets for the block that will be at s1 in the
-next cycle and register them. One assumes that block continues the epoch
-(the copy's configuration and the bank as it will be after this edge). The
-other assumes it opens an epoch (``csr_lane_cfg.ffe`` and, if the reload
-test passes against the copies as they will be, the start taps of
-``csr_lane_cfg`` as the bank). At s1 the epoch compare picks one of the two with a single 2:1
-select. The property above makes the result the same as forming the taps at
-s1 from the rules in Taps and Configuration.
+the full build, over a grid of slices about 0.9 mm wide in layout, so they
+must come straight from registers near the slices. We therefore select the
+tap word of a block while it is at s0 and register it at the edge that
+brings the block to s1. The register is replicated, one copy for every
+``TAP_GROUP`` slices (slice ``n`` reads copy ``n / TAP_GROUP``), so each copy
+drives only its own group and the broadcast to the slices has a whole
+cycle. The default of 12 is two adjacent columns of six slices in the
+layout's grid (see FFE placement in ``doc/synthesis.rst``), which gives 12
+copies at full size and 2 at 16 symbols. The copies carry the ``keep``
+attribute, because synthesis would otherwise merge identical registers.
 
-Timed with ``make synth UNIT="ffe_slice ffe"`` (``doc/synthesis.rst``), this
-path is the worst of the unit: from the epoch register through the buffered
-select and a two-level buffer tree into the slices it leaves +434 ps at
-2,604 ps before placement, and a slice on its own leaves +952 ps from its
-tap inputs to the s2 registers.
+In every cycle we form two candidate tap sets for the block at s0. One
+assumes that the block continues the epoch (the copy's configuration and the
+bank as it will be after this edge). The other assumes that it opens an
+epoch (``csr_lane_cfg.ffe`` and, if the reload test passes against the
+copies as they will be, the start taps of ``csr_lane_cfg`` as the bank). The
+block opens an epoch exactly when ``top_ffe_epoch_s0`` differs from
+``tiadc_ffe_side_s1.epoch``, because after every edge the configuration copy
+holds the epoch of the block that was at s1. That compare selects the
+candidate, and every copy registers the result. The two properties in
+Configuration make the result the same as forming the taps at s1 from the
+rules in Taps and Configuration. A swap that lands on the next block, the
+sequencer's reload and a commit that reloads the bank are already in the
+candidates, because they use the bank as it will be after the edge. No
+stage of latency is added, and ``ffe_csr_taps`` registers copy 0.
+
+Timed with ``make synth UNIT="ffe_slice ffe"`` (``doc/synthesis.rst``), the
+worst path of the unit now ends at the tap copies (see the Results table
+there), and a slice on its own leaves +952 ps from its tap inputs to the s2
+registers.
 
 Slice structure
 ---------------

@@ -184,8 +184,10 @@ endif
 # reset pin at a corner, so a tap bit crossed up to 1.6 mm and the reset up to
 # 2.2 mm, each as a chain of 30 to 40 buffers. A script now places
 # the slices in a grid of 12 by 12 (908 um with its channels), in symbol
-# order, with the tap logic and the reset root in a wider channel through the
-# middle and their pins at the middle of the bottom and top edges. The nets that reach
+# order, with the tap select and the reset root in a wider channel through the
+# middle and their pins at the middle of the bottom and top edges. The tap
+# word reaches the slices through one register copy per group of 12, which
+# placement pulls among its slices. The nets that reach
 # every slice get balanced buffer trees before global placement, which is not
 # timing driven, since that mode removes them and buffers the same nets its
 # own way (it also took 25 minutes and 8 GB). The resizer applies the

@@ -34,7 +34,7 @@ if { $macro_count != $symbols || $symbols != 6 * $per_block } {
 }
 
 # Grid size in database units, with a wider channel through the middle in
-# each direction for the tap and reset logic that drives every slice
+# each direction for the tap select and the root of the reset
 set channel [expr { round($channel * $dbu) }]
 set center_channel [expr { round($center_channel * $dbu) }]
 set width [$slice_master getWidth]

@@ -40,7 +40,7 @@ proc tree_loads { net } {
   return $loads
 }
 
-# Every tap bit and the reset reach all 144 slices. The resizer buffers such a
+# The reset reaches all 144 slices and every flop. The resizer buffers such a
 # net along one Steiner tree, which gave chains of 30 to 40 buffers across the
 # core, so we split the loads by location into groups of at most eight, put a
 # buffer at the middle of each group and repeat until the driver sees eight
@@ -66,6 +66,8 @@ proc build_tree { net } {
 # Synthesis buffers would hide part of a net's loads from its tree
 remove_buffers
 
+# A tap bit reaches the slices of its group only (TAP_GROUP in hrx_ffe), which
+# is below tree_min_loads, so the resizer buffers it like any other net
 set clock_net [get_full_name [get_nets clk]]
 set tree_nets 0
 set tree_buffers 0
