@@ -124,16 +124,19 @@ UNIT="lvl_error lvl_sign_sum lvl"``, ``make synth UNIT=adapt`` and ``make
 synth UNIT="ffe_slice ffe"``. The slice, error slice and sign tree rows came
 out as before. The ``lf`` row was measured once more, with ``make synth
 UNIT=lf``, after the lobe hold of NRZ phase acquisition and the gap test of
-``pam4_26g``, and ``pd`` again beside it with the same result. The lane's
-sum was not added up again, and its figure still holds the earlier cell
-counts of these units. Cells are standard cells and exclude the instances of other units,
+``pam4_26g``, and ``pd`` again beside it with the same result. The ``ffe``
+row was measured once more, with ``make synth UNIT="ffe_slice ffe"``, after
+its tap word moved to a select a cycle early with a copy per group of
+slices, and the slice row came out as before. The lane's sum was not added
+up again, and its figure still holds the earlier cell counts of these
+units. Cells are standard cells and exclude the instances of other units,
 and the area includes the macros.
 
 =============  =======  ======  ==========  ===========  ===================================================================================
 Unit           Cells    Macros  Area (um2)  Worst slack  Worst path (start, end)
 =============  =======  ======  ==========  ===========  ===================================================================================
 ffe_slice      9,011    0       1,066.9     +952 ps      ``ffe_slice_tap_s1`` input, ``sum_s2``
-ffe            8,438    0       1,221.3     +434 ps      ``u_cfg_copy.cfg_epoch``, slice tap input ``ffe_slice_tap_s1``
+ffe            12,921   0       2,140.3     +732 ps      ``history``, slice sample input ``ffe_slice_window_s1``
 tiadc          209,801  0       27,262.6    +451 ps      ``update_mu_s4``, ``gain_res``
 pd             8,986    0       1,076.1     +814 ps      ``u_cfg_copy.cfg_epoch``, ``pd_lf_cs_s5``
 lvl_error      361      0       35.6        +1,863 ps    ``sym``, ``exceeds`` (target select, error, compare)
@@ -228,7 +231,7 @@ more than 25 hours of routing.
 
 The full-width FFE fits only unit by unit. Flat it is 1,304,518 cells. The
 slice (9,011 cells) has been laid out on its own (``make pnr UNIT=ffe_slice``).
-The FFE's own level is 8,438 cells plus 144 slice blocks, which is small
+The FFE's own level is 12,921 cells plus 144 slice blocks, which is small
 enough. ``syn/pnr.sh`` writes the abstract of every unit it lays out, and
 the FFE takes the slice's as its macro (see Layout below).
 
@@ -768,3 +771,11 @@ timing). A tap bit now has 12 loads, below the 33 at which
 global placement pulls each copy among its own slices. The FFE with the
 copies has not been laid out, so the figures above are those of the
 earlier RTL.
+
+Before placement (``make synth UNIT="ffe_slice ffe"``) the 12 copies are
+2,592 of the unit's 3,661 flops. The worst path into a copy starts at
+``csr_lane_cfg``, runs through the bank's reload test and the select, and
+arrives at 1,346 ps (+1,208 ps of slack). From a copy a tap bit reaches its
+slices through one buffer level at 192 ps (+798 ps). In layout the first
+path also carries the 520.8 ps of input delay and the wire to the farthest
+copy, which leaves about 690 ps for that wire.

@@ -242,10 +242,10 @@ sequencer's reload and a commit that reloads the bank are already in the
 candidates, because they use the bank as it will be after the edge. No
 stage of latency is added, and ``ffe_csr_taps`` registers copy 0.
 
-Timed with ``make synth UNIT="ffe_slice ffe"`` (``doc/synthesis.rst``), the
-worst path of the unit now ends at the tap copies (see the Results table
-there), and a slice on its own leaves +952 ps from its tap inputs to the s2
-registers.
+Timed with ``make synth UNIT="ffe_slice ffe"`` before placement
+(``doc/synthesis.rst``), the select leaves +1,208 ps into the copies and a
+copy +798 ps into its slices, and a slice on its own leaves +952 ps from its
+tap inputs to the s2 registers.
 
 Slice structure
 ---------------
