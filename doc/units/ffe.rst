@@ -173,7 +173,7 @@ those of the block at s1 in cycle ``t``.
 ``ffe_mlse_side_s2`` is the register that feeds ``ffe_mlse_side_s3``, so in
 cycle ``t + 1`` it holds the sideband that ``ffe_mlse_side_s3`` gives in
 cycle ``t + 2``. The early DFE uses it to select its own per-block words a
-cycle ahead, as we do below.
+cycle ahead.
 
 Configuration
 -------------
@@ -228,10 +228,10 @@ copies at full size and 2 at 16 symbols. The copies carry the ``keep``
 attribute, because synthesis would otherwise merge identical registers.
 
 In every cycle we form two candidate tap sets for the block at s0. One
-assumes that the block continues the epoch (the copy's configuration and the
+assumes that the block continues the epoch (the configuration copy and the
 bank as it will be after this edge). The other assumes that it opens an
 epoch (``csr_lane_cfg.ffe`` and, if the reload test passes against the
-copies as they will be, the start taps of ``csr_lane_cfg`` as the bank). The
+configuration copies as they will be, the start taps of ``csr_lane_cfg`` as the bank). The
 block opens an epoch exactly when ``top_ffe_epoch_s0`` differs from
 ``tiadc_ffe_side_s1.epoch``, because after every edge the configuration copy
 holds the epoch of the block that was at s1. That compare selects the
@@ -262,4 +262,6 @@ Unit test vectors
 
 Row ``t`` of a vector file holds the inputs during cycle ``t`` and the
 outputs seen in that cycle, with row 0 the first cycle after reset release.
-Every output is registered, so row 0 holds the reset values.
+Every output is registered, so row 0 holds the reset values. The
+``top_ffe_epoch_s0`` of row ``t`` is the epoch of the block in row ``t + 1``,
+as the lane gives it.
