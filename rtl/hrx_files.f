@@ -13,6 +13,7 @@ rtl/ffe/hrx_ffe.sv
 rtl/mlse/hrx_mlse_slicer.sv
 rtl/mlse/hrx_mlse_dfe_cell.sv
 rtl/mlse/hrx_mlse_dfe_prefix.sv
+rtl/mlse/hrx_mlse_dfe_group.sv
 rtl/mlse/hrx_mlse_dfe.sv
 rtl/mlse/hrx_mlse_argmin.sv
 rtl/mlse/hrx_mlse_bm.sv

@@ -21,6 +21,7 @@ module hrx_ffe
     input logic seq_lane_reload,
     output hrx_y_t [SYMBOLS-1:0] ffe_mlse_y_s3,
     output hrx_side_t ffe_mlse_side_s3,
+    output hrx_side_t ffe_mlse_side_s2,
     output hrx_tap_t [HRX_FFE_TAPS-1:0] ffe_csr_taps
 );
 
@@ -276,5 +277,7 @@ module hrx_ffe
       ffe_mlse_side_s3 <= side_s2;
     end
   end
+
+  assign ffe_mlse_side_s2 = side_s2;
 
 endmodule

@@ -17,6 +17,7 @@ module hrx_mlse
     input  logic                         test_mode,
     input  hrx_y_t         [SYMBOLS-1:0] ffe_mlse_y_s3,
     input  hrx_side_t                    ffe_mlse_side_s3,
+    input  hrx_side_t                    ffe_mlse_side_s2,
     input  hrx_cfg_t                     csr_lane_cfg,
     input  hrx_lvl_forms_t               lvl_mlse_tbl,
     input  hrx_seq_ctrl_t                seq_lane_ctrl,
@@ -56,9 +57,8 @@ module hrx_mlse
 
   // Configuration copy
   mlse_cfg_t mlse_cfg_active;
-  mlse_cfg_t mlse_cfg_copy;
+  mlse_cfg_t mlse_cfg_s2;
   mlse_cfg_t mlse_cfg_s3;
-  logic [7:0] mlse_margin_s3;
   logic mlse_cfg_epoch;
   logic mlse_cfg_load;
 
@@ -95,30 +95,33 @@ module hrx_mlse
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{seq_lane_ctrl, mlse_cfg_epoch};
+  assign unused_inputs = ^{
+      seq_lane_ctrl, mlse_cfg_epoch, ffe_mlse_side_s2.valid, ffe_mlse_side_s2.marker
+  };
 
   assign mlse_cfg_active = '{
           mode: csr_lane_cfg.lane.mode,
           lowconf_margin: csr_lane_cfg.lane.lowconf_margin
       };
 
+  // The copy follows the epoch of the block at s2, one stage ahead of the
+  // early DFE, so that the DFE can register the block's form and margin next
+  // to its slicers. After the edge the copy holds the configuration of the
+  // block that has moved on to s3.
   hrx_cfg_copy #(
       .CFG_T(mlse_cfg_t),
       .RESET_VALUE(MLSE_CFG_DEFAULT)
   ) u_cfg_copy (
       .clk(clk),
       .rst_n(rst_n),
-      .block_epoch(ffe_mlse_side_s3.epoch),
+      .block_epoch(ffe_mlse_side_s2.epoch),
       .cfg_active(mlse_cfg_active),
-      .cfg_local(mlse_cfg_copy),
+      .cfg_local(mlse_cfg_s3),
       .cfg_epoch(mlse_cfg_epoch),
       .cfg_load(mlse_cfg_load)
   );
 
-  // The first block of an epoch brings its own margin, so it must not wait
-  // for the copy, which loads on the same edge.
-  assign mlse_cfg_s3 = mlse_cfg_load ? mlse_cfg_active : mlse_cfg_copy;
-  assign mlse_margin_s3 = mlse_cfg_s3.lowconf_margin;
+  assign mlse_cfg_s2 = mlse_cfg_load ? mlse_cfg_active : mlse_cfg_s3;
 
   hrx_mlse_dfe #(
       .SYMBOLS(SYMBOLS)
@@ -127,9 +130,10 @@ module hrx_mlse
       .rst_n(rst_n),
       .ffe_mlse_y_s3(ffe_mlse_y_s3),
       .ffe_mlse_side_s3(ffe_mlse_side_s3),
+      .ffe_mlse_detect_s2(ffe_mlse_side_s2.detect),
       .lvl_mlse_tbl(lvl_mlse_tbl),
-      .csr_lane_mode(csr_lane_cfg.lane.mode),
-      .mlse_margin_s3(mlse_margin_s3),
+      .mlse_mode_s2(mlse_cfg_s2.mode),
+      .mlse_margin_s2(mlse_cfg_s2.lowconf_margin),
       .mlse_pd_side_s4(mlse_pd_side_s4),
       .mlse_pd_dec_s4(mlse_pd_dec_s4),
       .mlse_lvl_y_s4(mlse_lvl_y_s4)

@@ -11,6 +11,7 @@ module hrx_mlse_checker
     input logic rst_n,
     input hrx_y_t [SYMBOLS-1:0] ffe_mlse_y_s3,
     input hrx_side_t ffe_mlse_side_s3,
+    input hrx_side_t ffe_mlse_side_s2,
     input hrx_cfg_t csr_lane_cfg,
     input hrx_lvl_forms_t lvl_mlse_tbl,
     input logic [7:0] mlse_margin_s3,
@@ -96,7 +97,8 @@ module hrx_mlse_checker
       ffe_mlse_y_s3
   ));
 
-  // A block keeps one margin, and a new epoch brings the active value
+  // A block keeps one margin, and a new epoch brings the active value of its
+  // cycle at s2
   mlse_margin_same_epoch :
   assert property (@(posedge clk) disable iff (!rst_n) age >= 1 && ffe_mlse_side_s3.epoch == $past(
       ffe_mlse_side_s3.epoch
@@ -107,7 +109,16 @@ module hrx_mlse_checker
   mlse_margin_new_epoch :
   assert property (@(posedge clk) disable iff (!rst_n) age >= 1 && ffe_mlse_side_s3.epoch != $past(
       ffe_mlse_side_s3.epoch
-  ) |-> mlse_margin_s3 == csr_lane_cfg.lane.lowconf_margin);
+  ) |-> mlse_margin_s3 == $past(
+      csr_lane_cfg.lane.lowconf_margin
+  ));
+
+  // The early DFE takes the form of a block from its sideband at s2
+  mlse_side_s2 :
+  assert property (@(posedge clk) disable iff (!rst_n) age >= 1 |-> ffe_mlse_side_s3 == $past(
+      ffe_mlse_side_s2
+  ))
+  else $error("the block at s3 is not the one that ffe_mlse_side_s2 gave");
 
   // The delay line is 52 deep, and a $past of that depth is the plainest
   // statement of it, whatever it costs in simulation. mlse blocks keep only
@@ -277,9 +288,10 @@ bind hrx_mlse hrx_mlse_checker #(
     .rst_n(rst_n),
     .ffe_mlse_y_s3(ffe_mlse_y_s3),
     .ffe_mlse_side_s3(ffe_mlse_side_s3),
+    .ffe_mlse_side_s2(ffe_mlse_side_s2),
     .csr_lane_cfg(csr_lane_cfg),
     .lvl_mlse_tbl(lvl_mlse_tbl),
-    .mlse_margin_s3(mlse_margin_s3),
+    .mlse_margin_s3(mlse_cfg_s3.lowconf_margin),
     .mlse_mode_s3(mlse_cfg_s3.mode),
     .mlse_pd_side_s4(mlse_pd_side_s4),
     .mlse_pd_dec_s4(mlse_pd_dec_s4),

@@ -95,6 +95,7 @@ module hrx_top
   hrx_side_t tiadc_ffe_side_s1;
   hrx_sample_t [SYMBOLS-1:0] tiadc_ffe_sample_s1;
   hrx_side_t ffe_mlse_side_s3;
+  hrx_side_t ffe_mlse_side_s2;
   hrx_y_t [SYMBOLS-1:0] ffe_mlse_y_s3;
   hrx_side_t mlse_pd_side_s4;
   hrx_dec_t [SYMBOLS-1:0] mlse_pd_dec_s4;
@@ -208,6 +209,7 @@ module hrx_top
       .seq_lane_reload(seq_lane_reload),
       .ffe_mlse_y_s3(ffe_mlse_y_s3),
       .ffe_mlse_side_s3(ffe_mlse_side_s3),
+      .ffe_mlse_side_s2(ffe_mlse_side_s2),
       .ffe_csr_taps(ffe_csr_taps)
   );
 
@@ -221,6 +223,7 @@ module hrx_top
       .test_mode(test_mode),
       .ffe_mlse_y_s3(ffe_mlse_y_s3),
       .ffe_mlse_side_s3(ffe_mlse_side_s3),
+      .ffe_mlse_side_s2(ffe_mlse_side_s2),
       .csr_lane_cfg(csr_lane_cfg),
       .lvl_mlse_tbl(lvl_mlse_tbl),
       .seq_lane_ctrl(seq_lane_ctrl),
