@@ -13,7 +13,8 @@ from mlse import Mlse
 
 def ports(symbols):
     inputs = [("test_mode", 1), ("ffe_mlse_y_s3", pkg.Array(pkg.Y_W, symbols)),
-              ("ffe_mlse_side_s3", pkg.SIDE), ("csr_lane_cfg", pkg.CFG),
+              ("ffe_mlse_side_s3", pkg.SIDE), ("ffe_mlse_side_s2", pkg.SIDE),
+              ("csr_lane_cfg", pkg.CFG),
               ("lvl_mlse_tbl", pkg.Array(pkg.LVL_TBL, 4)), ("seq_lane_ctrl", pkg.SEQ_CTRL)]
     outputs = [("mlse_pd_side_s4", pkg.SIDE),
                ("mlse_pd_dec_s4", pkg.Array(pkg.DEC, symbols)),
@@ -73,6 +74,9 @@ def build(symbols, cycles, seed, y, tables, commits, lag=1, invalid=(), detect=N
         out.append(dict(test_mode=0, ffe_mlse_y_s3=[int(v) for v in y[t]],
                         ffe_mlse_side_s3=side, csr_lane_cfg=cfg,
                         lvl_mlse_tbl=tables(t), seq_lane_ctrl=pkg.seq_ctrl()))
+    # The FFE gives the sideband of the next block one cycle ahead, at s2
+    for t in range(cycles):
+        out[t]["ffe_mlse_side_s2"] = dict(out[min(t + 1, cycles - 1)]["ffe_mlse_side_s3"])
     return out
 
 

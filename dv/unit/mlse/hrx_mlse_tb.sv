@@ -20,6 +20,7 @@ module hrx_mlse_tb
     COL_TEST_MODE,
     COL_Y_S3,
     COL_SIDE_S3,
+    COL_SIDE_S2,
     COL_LANE_CFG,
     COL_TBL,
     COL_SEQ_CTRL,
@@ -37,6 +38,7 @@ module hrx_mlse_tb
       "test_mode",
       "ffe_mlse_y_s3",
       "ffe_mlse_side_s3",
+      "ffe_mlse_side_s2",
       "csr_lane_cfg",
       "lvl_mlse_tbl",
       "seq_lane_ctrl",
@@ -52,6 +54,7 @@ module hrx_mlse_tb
   logic test_mode;
   hrx_y_t [SYMBOLS-1:0] ffe_mlse_y_s3;
   hrx_side_t ffe_mlse_side_s3;
+  hrx_side_t ffe_mlse_side_s2;
   hrx_cfg_t csr_lane_cfg;
   hrx_lvl_forms_t lvl_mlse_tbl;
   hrx_seq_ctrl_t seq_lane_ctrl;
@@ -60,6 +63,7 @@ module hrx_mlse_tb
   hrx_y_t [SYMBOLS-1:0] mlse_lvl_y_s4;
   hrx_side_t mlse_out_side_s56;
   hrx_dec_t [SYMBOLS-1:0] mlse_out_dec_s56;
+  bit release_pending = 1'b0;
 
   hrx_mlse #(
       .SYMBOLS(SYMBOLS),
@@ -71,6 +75,7 @@ module hrx_mlse_tb
       .test_mode(test_mode),
       .ffe_mlse_y_s3(ffe_mlse_y_s3),
       .ffe_mlse_side_s3(ffe_mlse_side_s3),
+      .ffe_mlse_side_s2(ffe_mlse_side_s2),
       .csr_lane_cfg(csr_lane_cfg),
       .lvl_mlse_tbl(lvl_mlse_tbl),
       .seq_lane_ctrl(seq_lane_ctrl),
@@ -96,7 +101,11 @@ module hrx_mlse_tb
     case (column)
       COL_TEST_MODE: test_mode = value[0];
       COL_Y_S3: ffe_mlse_y_s3 = value[$bits(ffe_mlse_y_s3)-1:0];
-      COL_SIDE_S3: ffe_mlse_side_s3 = value[$bits(hrx_side_t)-1:0];
+      COL_SIDE_S3: begin
+        if (release_pending) release_after_side(value[$bits(hrx_side_t)-1:0]);
+        ffe_mlse_side_s3 = value[$bits(hrx_side_t)-1:0];
+      end
+      COL_SIDE_S2: ffe_mlse_side_s2 = value[$bits(hrx_side_t)-1:0];
       COL_LANE_CFG: csr_lane_cfg = value[$bits(hrx_cfg_t)-1:0];
       COL_TBL: lvl_mlse_tbl = value[$bits(hrx_lvl_forms_t)-1:0];
       COL_SEQ_CTRL: seq_lane_ctrl = value[$bits(hrx_seq_ctrl_t)-1:0];
@@ -104,10 +113,30 @@ module hrx_mlse_tb
     endcase
   endtask
 
+  // The block at s3 in the first cycle out of reset was at s2 in the last
+  // reset cycle, where the DFE groups take its form. So a file's reset ends
+  // with one more edge that sees the first line's sideband at s2.
+  task automatic reset_before_file();
+    rst_n = 1'b0;
+    drive_reset_values();
+    repeat (RESET_CYCLES) @(posedge clk);
+    @(negedge clk);
+    release_pending = 1'b1;
+  endtask
+
+  task automatic release_after_side(input hrx_side_t first_side);
+    ffe_mlse_side_s2 = first_side;
+    @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    release_pending = 1'b0;
+  endtask
+
   task automatic drive_reset_values();
     test_mode = 1'b0;
     ffe_mlse_y_s3 = '0;
     ffe_mlse_side_s3 = '0;
+    ffe_mlse_side_s2 = '0;
     csr_lane_cfg = HRX_CFG_DEFAULT;
     lvl_mlse_tbl = '0;
     seq_lane_ctrl = '0;
@@ -148,7 +177,7 @@ module hrx_mlse_tb
     endfunction
 
     virtual task start_file();
-      reset_dut();
+      reset_before_file();
     endtask
 
     virtual task advance_cycle();
@@ -164,6 +193,7 @@ module hrx_mlse_tb
     column_width = '{
         1,
         $bits(ffe_mlse_y_s3),
+        $bits(hrx_side_t),
         $bits(hrx_side_t),
         $bits(hrx_cfg_t),
         $bits(hrx_lvl_forms_t),

@@ -1,6 +1,6 @@
 // Random test of the Viterbi path of hrx_mlse against a direct Viterbi.
 // Blocks with random data, epochs, gaps, modes, margins, table forms and
-// full-scale runs go in at s3. Every block is predicted from the stimulus
+// full-scale runs are announced at s2 and go in at s3 a cycle later. Every block is predicted from the stimulus
 // alone with unwrapped path metrics, and compared when it leaves at s56.
 // Directed pairs of blocks follow, with a competing path exactly at the
 // low-confidence margin and one step either side of it.
@@ -49,6 +49,8 @@ module hrx_mlse_engine_tb
   logic test_mode;
   hrx_y_t [SYMBOLS-1:0] ffe_mlse_y_s3;
   hrx_side_t ffe_mlse_side_s3;
+  hrx_side_t ffe_mlse_side_s2;
+  hrx_y_t [SYMBOLS-1:0] y_s2;
   hrx_cfg_t csr_lane_cfg;
   hrx_lvl_forms_t lvl_mlse_tbl;
   hrx_seq_ctrl_t seq_lane_ctrl;
@@ -71,6 +73,7 @@ module hrx_mlse_engine_tb
       .test_mode(test_mode),
       .ffe_mlse_y_s3(ffe_mlse_y_s3),
       .ffe_mlse_side_s3(ffe_mlse_side_s3),
+      .ffe_mlse_side_s2(ffe_mlse_side_s2),
       .csr_lane_cfg(csr_lane_cfg),
       .lvl_mlse_tbl(lvl_mlse_tbl),
       .seq_lane_ctrl(seq_lane_ctrl),
@@ -245,7 +248,7 @@ module hrx_mlse_engine_tb
                   previous_level]) + $urandom_range(0, 160) - 80) / 4;
         end
       endcase
-      ffe_mlse_y_s3[k] = hrx_y_t'(clamp(value, -128, 127));
+      y_s2[k] = hrx_y_t'(clamp(value, -128, 127));
       previous_level   = level;
     end
   endtask
@@ -270,20 +273,21 @@ module hrx_mlse_engine_tb
     csr_lane_cfg.lane.mode = ($urandom_range(0, 7) == 0) ? HRX_MODE_PAM4_26G : mode_drive;
     csr_lane_cfg.lane.lowconf_margin = ($urandom_range(0, 7) == 0) ? 8'd77 : margin_drive;
     if (style != 10 && $urandom_range(0, 29) == 0) draw_table();
-    ffe_mlse_side_s3.valid = $urandom_range(0, 24) != 0;
-    ffe_mlse_side_s3.epoch = epoch_drive;
-    ffe_mlse_side_s3.marker = 1'($urandom_range(0, 1));
-    ffe_mlse_side_s3.detect = detect_drive;
+    ffe_mlse_side_s2.valid = $urandom_range(0, 24) != 0;
+    ffe_mlse_side_s2.epoch = epoch_drive;
+    ffe_mlse_side_s2.marker = 1'($urandom_range(0, 1));
+    ffe_mlse_side_s2.detect = detect_drive;
     test_mode = $urandom_range(0, 199) == 0;
     draw_block();
   endtask
 
   // Configuration copy of the unit, restated: a block that opens an epoch
-  // takes the active values of its cycle at s3
+  // takes the active values of its cycle at s2
   hrx_mode_e copy_mode;
   logic [7:0] copy_margin;
   logic copy_epoch;
 
+  block_t block_s2;
   block_t block_s3;
   block_t block_s4;
   block_t block_s5;
@@ -415,12 +419,12 @@ module hrx_mlse_engine_tb
     if (tie_blocks[index].opens_epoch) epoch_drive = !epoch_drive;
     csr_lane_cfg.lane.mode = tie_blocks[index].mode;
     csr_lane_cfg.lane.lowconf_margin = tie_blocks[index].margin;
-    ffe_mlse_side_s3.valid = 1'b1;
-    ffe_mlse_side_s3.epoch = epoch_drive;
-    ffe_mlse_side_s3.marker = 1'b0;
-    ffe_mlse_side_s3.detect = HRX_DETECT_MLSE;
+    ffe_mlse_side_s2.valid = 1'b1;
+    ffe_mlse_side_s2.epoch = epoch_drive;
+    ffe_mlse_side_s2.marker = 1'b0;
+    ffe_mlse_side_s2.detect = HRX_DETECT_MLSE;
     test_mode = 1'b0;
-    ffe_mlse_y_s3 = tie_blocks[index].y;
+    y_s2 = tie_blocks[index].y;
   endtask
 
   task automatic predict(input int cycle, input bit directed);
@@ -510,7 +514,9 @@ module hrx_mlse_engine_tb
     seq_lane_ctrl = '0;
     csr_lane_cfg = HRX_CFG_DEFAULT;
     ffe_mlse_side_s3 = '0;
+    ffe_mlse_side_s2 = '0;
     ffe_mlse_y_s3 = '0;
+    y_s2 = '0;
   endtask
 
   initial begin
@@ -532,22 +538,31 @@ module hrx_mlse_engine_tb
     copy_mode = HRX_CFG_DEFAULT.lane.mode;
     copy_margin = HRX_CFG_DEFAULT.lane.lowconf_margin;
     copy_epoch = 1'b0;
+    block_s2.side = '0;
+    block_s2.y = '0;
+    block_s2.mode = copy_mode;
+    block_s2.margin = copy_margin;
     block_s4.side = '0;
     block_s5.side = '0;
     drive_reset_values();
     draw_table();
     reset_dut();
 
-    // Cycle t starts with the edge, then the inputs of t are driven. The
-    // random blocks come first, then the directed ones, then the drain.
+    // Cycle t starts with the edge, then the inputs of t are driven. A block
+    // driven in cycle t is at s2 in t and at s3 in t + 1, and the block at s3
+    // in cycle 0 is the one at s2 in reset. The random blocks come first, then
+    // the directed ones, then the drain.
     drive_cycles = CYCLES;
-    for (int cycle = 0; cycle <= drive_cycles + HRX_DET_LAT; cycle++) begin
+    for (int cycle = 0; cycle <= drive_cycles + 1 + HRX_DET_LAT; cycle++) begin
       if (cycle > 0) begin
         @(posedge clk);
         #1;
         block_s5 = block_s4;
         block_s4 = block_s3;
       end
+      block_s3 = block_s2;
+      ffe_mlse_side_s3 = ffe_mlse_side_s2;
+      ffe_mlse_y_s3 = y_s2;
       if (cycle == CYCLES) begin
         set_tie_table();
         find_tie_blocks(HRX_MODE_PAM4_53G);
@@ -559,21 +574,21 @@ module hrx_mlse_engine_tb
       end else if (cycle < drive_cycles) begin
         drive_tie_block(cycle - CYCLES);
       end else begin
-        ffe_mlse_side_s3.valid = 1'b0;
+        ffe_mlse_side_s2.valid = 1'b0;
       end
 
-      block_s3.y = ffe_mlse_y_s3;
-      block_s3.side = ffe_mlse_side_s3;
-      if (ffe_mlse_side_s3.epoch != copy_epoch) begin
-        copy_epoch  = ffe_mlse_side_s3.epoch;
+      block_s2.y = y_s2;
+      block_s2.side = ffe_mlse_side_s2;
+      if (ffe_mlse_side_s2.epoch != copy_epoch) begin
+        copy_epoch  = ffe_mlse_side_s2.epoch;
         copy_mode   = csr_lane_cfg.lane.mode;
         copy_margin = csr_lane_cfg.lane.lowconf_margin;
       end
-      block_s3.mode   = copy_mode;
-      block_s3.margin = copy_margin;
+      block_s2.mode   = copy_mode;
+      block_s2.margin = copy_margin;
       #1;
 
-      if (cycle >= 1 && cycle <= drive_cycles) predict(cycle, cycle > CYCLES);
+      if (cycle >= 1 && cycle <= drive_cycles + 1) predict(cycle, cycle > CYCLES + 1);
       compare(cycle);
     end
 
