@@ -265,15 +265,14 @@ The units of the lane (``tiadc``, ``lvl``, ``pd``, ``lf``, ``seq``, ``csr``,
 parameters of ``rtl/hrx_reduced.f`` (``SYMBOLS = 16``, ``ADC_SLICES = 16``,
 ``MLSE_BLOCK = 8``). The FFE and the detector are laid out at full width
 unit by unit (``ffe_slice``, ``ffe``, ``mlse_step``, ``mlse_engine``,
-``mlse_window``, ``mlse_slicer``, ``mlse_dfe_cell``, ``mlse_dfe`` at 144
+``mlse_window``, ``mlse_dfe_group``, ``mlse_dfe`` at 144
 symbols and ``mlse``), with the parameters of ``rtl/hrx_full.f``. Only the parameters that the unit's top
 declares are passed to it.
 
 The constraints are the 2,604 ps clock, and on every data port a maximum
 delay of 20 % of the period and a minimum delay of zero. Both corners of
 the platform are timed, WC (slow) and BC (fast), and the design is sized
-at WC. The early DFE's slicer and prefix cell have no clock port, so their
-ports are timed against a virtual clock of the same period, as in synthesis.
+at WC.
 
 Macros
 ~~~~~~
@@ -299,7 +298,7 @@ Unit             Macros
 ===============  ===================================================
 ``ffe``          144 of ``ffe_slice``
 ``mlse_engine``  48 of ``mlse_step``
-``mlse_dfe``     144 of ``mlse_slicer``, 897 of ``mlse_dfe_cell``
+``mlse_dfe``     9 of ``mlse_dfe_group``
 ``mlse``         6 of ``mlse_engine``, ``mlse_window``, ``mlse_dfe``
 ``mon``          4 of ``fakeram7_256x32``
 ===============  ===================================================
@@ -308,8 +307,8 @@ The trellis steps of an engine differ only in how many survivor positions
 they keep (the ``STEP`` parameter), and their ports are the same. Every step
 is therefore placed as the abstract of the default step, the last written
 position, which keeps all 24 positions and is the largest. A macro that
-holds no macro itself (the FFE slice, the trellis step, the DFE slicer and
-prefix cell, and the window) routes on M2 to M5 inside a power ring, so
+holds no macro itself (the FFE slice, the trellis step, the DFE group and
+the window) routes on M2 to M5 inside a power ring, so
 that the parent routes over it on M6 and M7 and connects its own grid to
 the ring from M6.
 
@@ -319,9 +318,8 @@ every instance carried the module's local parameters and genvars, which the
 cell does not have, and elaboration failed. The engine sets ``STEP`` and
 ``MLSE_BLOCK`` on every step, so slang is told to accept parameter overrides
 that the step's cell lacks (``-Wno-undefined-param-override``, in the
-engine's run only). The early DFE sets ``HYPOTHESES`` and ``BOUND_W`` on
-its slicers and cells, and its synthesis in the flow passed without that
-option.
+engine's and the early DFE's runs only). The early DFE sets ``GROUP`` and
+``HYPOTHESES`` on its groups.
 
 A parent needs more room around its macros than a unit of standard cells:
 
@@ -348,104 +346,87 @@ minutes without finishing and was stopped.
 Early DFE
 ~~~~~~~~~
 
-The early DFE (``mlse_dfe``) holds 144 slicers and 897 prefix cells, 1,041
-macros in all, beside 12,984 cells (1,783 um2) of its own. The slicer's
-abstract is 25.51 um square, because its 600 ports need the edge of a core
-at 25 %, and the prefix cell's is 6.21 um square. The flow's macro placer
-cannot take them. With the 10 um halo and a core at 50 % (510 um square)
-it stopped after 8 s with ``MPL-0065`` (the movable cells do not fit in the
-macro placement area), and a 10 um halo around a 6.21 um cell would take
-about 18 times the cell's area anyway.
+The early DFE (``mlse_dfe``) is laid out as nine macros of
+``mlse_dfe_group``, one per group of 16 symbols, beside its own cells: the
+prefix across the groups (17 composition cells), the group carries, the
+resolution of every symbol and the s4 registers. A group holds its 16
+slicers, its form and margin registers, the table and bound select and its
+local prefix of 49 cells. It is a leaf macro like the trellis step, with a
+power ring, wires on M2 to M5 and the flow's port buffers. Its 1,643 ports
+(the 1,120 table bits, 128 sample bits, form, margin, clock and 384 output
+bits) need about 170 um of edge, and the default core at 50 % gives it
+about 260 um.
 
-The macros are placed instead by ``syn/pnr/mlse_dfe_macros.tcl``, which the
-flow sources as ``MACRO_PLACEMENT_TCL`` just before its macro placer. We
-give every symbol a tile: the slicer, and to its right the symbol's prefix
-cells in two columns of four, levels 0 to 3 going up and 4 to 7 coming
-down, so the chain of one symbol stays inside its tile. The cells are 2 um
-apart, and a 6 um channel runs between the slicer and its cells and around
-every tile. The 144 tiles (51.93 x 36.84 um) form 12 rows of 12 in a
-serpentine, so that symbol 12 sits above symbol 11 where the first row
-turns. Every macro is fixed, and the macro placer then reports that no
-macro is left to place. The core (631.9 x 449.8 um in a die of 636 x 454 um)
-is set for this grid of 629.2 x 448.1 um, and the script stops with a
-message if the grid does not fit, for example after an abstract has grown.
+``make synth UNIT="mlse_slicer mlse_dfe_cell mlse_dfe_group mlse_dfe"`` at
+144 symbols gave these figures before placement. Cells and area leave out
+the contained units, which are linked through their own timing models.
 
-No row is kept within 2 um of a macro, so each 6 um channel keeps 2 um of
-rows. That leaves 81,657 um2 of rows for the DFE's own 1,783 um2 of cells
-and 2,183 um2 of tap and end cells, which is room for the buffers of the
-nets between the tiles. ``check_power_grid`` found every shape of VDD and
-VSS connected after the power grid step, which also warned 900 times that
-it removed vias and 364 times that it could not place one between M5 and
-M6 where the parent's stripes meet the rings of the macros. The engine's
-floorplan gave 275 warnings of the first kind.
+===================  ======  ==========  ===========  ==============================================
+Unit                 Cells   Area (um2)  Worst slack  Worst path
+===================  ======  ==========  ===========  ==============================================
+``mlse_slicer``      1,004   108.0       +1,773 ps    ``y``, compares, ``esign_map``
+``mlse_dfe_cell``    32      4.2         +2,502 ps    ``later_map``, ``composed_map``
+``mlse_dfe_group``   1,571   182.7       +991 ps      form register, table select, slicer 0, four
+                                                      prefix levels, ``prefix_map`` of symbol 15
+``mlse_dfe``         5,369   1,110.0     +228 ps      form register of group 0, its slicer and
+                                                      prefix, three levels across the groups, group
+                                                      carry and resolution, decision of symbol 135
+===================  ======  ==========  ===========  ==============================================
 
-The prefix cell is laid out without the flow's port buffers
-(``DONT_BUFFER_PORTS``). Eight cells lie in series on the DFE's critical
-path, and with the buffers each took 145 ps from port to port, of which
-56 ps were the input and output buffer. Without them the DFE's own
-resizer buffers the nets between the cells where their length needs it.
+A group comes to 2,116 um2 with its slicers and cells, and the DFE to about
+20,200 um2. In the worst path of ``mlse_dfe``, 1,647 ps pass inside group 0
+from the clock to its last local map, 347 ps in the three levels across the
+groups and 374 ps in the group carry, the resolution and the selects. Inside
+the group, Yosys buffers the form register's 280 loads as a chain of seven
+buffers (about 390 ps), which the flow's resizer will replace with a tree.
+No layout of this structure has run yet.
 
-The DFE was run only to the end of the floorplan (``floorplan``, which
-includes macro placement, tap cells and the power grid), each time alone
-on 2 cores in a build folder of its own, reading the abstracts of the
-slicer and the prefix cell from the shared build folder:
+Floorplan
+^^^^^^^^^
 
-=============================  ================  ==========  ===========  ============
-Trial                          Macro placement   Wall time   Peak memory  Repair slack
-=============================  ================  ==========  ===========  ============
-Macro placer, core at 50 %     failed after 8 s  5 min 23 s  0.5 GB       -1,284 ps
-Tiles, buffered prefix cell    fixed, 9 s        7 min 39 s  1.1 GB       -1,284 ps
-Tiles, unbuffered prefix cell  fixed, 8 s        8 min 36 s  1.1 GB       -1,021 ps
-=============================  ================  ==========  ===========  ============
+``syn/pnr/mlse_dfe_macros.tcl`` places the groups in a square grid in
+symbol order, three rows of three at 144 symbols, in a serpentine so that
+group 3 sits above group 2 where the first row turns. A 10 um channel runs
+around every group and holds the DFE's own cells and the buffers of the
+nets between the groups. Every group is fixed at an origin where its M5 pins
+lie on the block's M5 tracks and its M4 pins on the M4 tracks
+(``hrx_place_on_tracks`` in ``syn/pnr/macro_util.tcl``), and the script
+stops if the pins of the abstract are not all at one phase of the track
+pitch. Synthesis gives a group a core of about 65 um at 50 %, about 70 um
+with the ring margin that the slicer's layout had. The die of 290 um square
+(core 286 um) holds the grid for groups of up to 82 um, in case the flow's
+own synthesis comes out larger, and the script stops with the sizes if the
+grid does not fit. The die is about 4.2 times the DFE's cell area, most of
+it the groups' own utilization and the margin for their size.
 
-Wall time and peak memory are those of ``/usr/bin/time`` around the make
-command. The first and third trials include synthesis (about 40 s), the
-second does not. Of the floorplan step, about 220 s went to the flow's setup
-repair before placement. That repair sees the nets without wires and
-without buffers, so its slack is not a result. In the first two trials its
-worst path ran from ``ffe_mlse_side_s3`` through the table select, a net of
-432 loads that is not yet buffered (1,271 ps), one slicer (424 ps)
-and eight prefix cells (148 ps each) to ``mlse_pd_dec_s4``. In the third
-it took the same way through one slicer and seven unbuffered cells (for
-symbol 127), which took 86 to 163 ps each under the wire-load model,
-depending on their fanout.
+The DFE uses ``syn/pnr/mlse_dfe_repair.tcl`` for its repairs, which puts the
+library's slew limit of 320 ps on every pin, as the FFE does for its slices.
+The group's abstract carries no slew limit of its own.
 
-The full flow then ran twice on 06ed7e5 (``make pnr UNIT=mlse_dfe``, 3
-cores, beside other layouts), and both attempts failed on their own:
+Earlier layout
+^^^^^^^^^^^^^^
 
-* The first failed in global placement after 63 min (peak 2.8 GB) with
-  ``GPL-0305``. Its second timing-driven repair kept 83,968 buffers, and
-  within 70 iterations the overflow rose from 0.24 to 0.64 and the
-  wirelength sixfold, until the placer gave up at an overflow of 0.997.
-  The configuration now keeps none of those buffers
-  (``GPL_KEEP_OVERFLOW = 0``), and the second attempt's placement converged
-  in 12.6 min.
-* The second failed at the start of global routing after 69 min (peak
-  2.6 GB) with ``DRT-0073``: 223 macro pins (146 ``composed_map[0]`` of
-  prefix cells, 77 ``bound_high[36]`` of slicers) have no access point.
-  The script snaps the macros to the row and site grid, which leaves their
-  pins off the 48 nm tracks of M4 and M5. Moving every macro of the placed
-  database onto the track grid, outside the flow, left no pin without an
-  access point. That change has not run in the flow.
+Before the groups, every slicer and every prefix cell of a flat 144-symbol
+Kogge-Stone prefix was a macro (1,041 in all), placed by the same script in
+symbol tiles in a die of 636 x 454 um, ten times the cell area. The full
+flow ran twice on 06ed7e5 (``make pnr UNIT=mlse_dfe``) and both attempts
+failed. The first diverged in global placement with ``GPL-0305`` after the
+timing-driven repair had inserted 83,968 buffers. The second stopped at the
+start of global routing with ``DRT-0073``, because 223 macro pins snapped to
+the site grid were off the 48 nm tracks of M4 and M5 and had no access
+point.
 
-After clock tree synthesis the DFE had -4,099 ps of setup slack at WC and
--2,832 ps at BC, and -1,319 ps and -1,008 ps of hold slack. The BC figures
-and the hold come from OpenSTA on the database after the clock tree, with
-placement parasitics. The worst setup path after detailed placement runs
-from ``ffe_mlse_side_s3[0]`` through the table select, slicer 0 and the
-prefix cells of symbols 1, 9, 25, 57 and 121 to ``mlse_pd_dec_s4[489]``.
-Of its 8,632 ps after the input delay, 4,329 ps are wire into macro pins,
-2,088 ps are 41 buffers, 1,632 ps are the macros' own arcs and 335 ps are
-logic. The slicer's and the prefix cell's abstracts carry no limit on
-transition or capacitance, so the resizer leaves nets between macros
-unbuffered (``prefix_map[154]`` has 171 fF and 2.8 ns of slew). The
-longest prefix path of the serpentine is 2,379 um of wire. So this tile
-grid cannot meet 2,604 ps. A register inside the prefix would, since it is
-feed-forward, but it would add a cycle to the 9-cycle loop of the clock
-recovery, which the architecture's loop budget does not allow without
-taking the cycle elsewhere. The hold failures have the cause of Window hold:
-the ``mlse_lvl_y_s4`` inputs have a minimum input delay of 0 ps against
-1.08 to 1.37 ns of clock latency.
+After clock tree synthesis that second attempt had -4,099 ps of setup slack
+at WC. Its worst path ran from ``ffe_mlse_side_s3[0]`` through the table
+select, a net of 432 loads, slicer 0 and the prefix cells of symbols 1, 9,
+25, 57 and 121 to ``mlse_pd_dec_s4[489]``. Of its 8,632 ps after the input
+delay, 4,329 ps were wire into macro pins, 2,088 ps were 41 buffers and
+1,632 ps the macros' own arcs. The abstracts carried no slew limit, so the
+resizer left the nets between macros unbuffered (``prefix_map[154]`` had
+171 fF and 2.8 ns of slew), and the longest prefix path of the tiles had
+2,379 um of wire. The groups keep 15 of every 16 prefix steps inside a
+macro, the table select is registered in each group, and the tracks are now
+kept.
 
 Detector level
 ~~~~~~~~~~~~~~
@@ -457,8 +438,8 @@ full width like its macros. Before this, the size rule of the configuration
 matched ``mlse_*`` only, so ``mlse`` itself would have been laid out at 16
 symbols around macros of 144.
 
-The core is at 60 %. The macros come to about 2.6 mm2: six engines of about
-550 um square (the engine's fixed die), the DFE of 636 x 454 um and
+The core is at 60 %. The macros come to about 2.4 mm2: six engines of about
+550 um square (the engine's fixed die), the DFE of 290 um square and
 the window. At 60 % the core is about 2.1 mm wide, which holds two rows of
 three engines with their 10 um halos, and the DFE and the window beside
 them.

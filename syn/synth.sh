@@ -17,6 +17,7 @@ units_table() {
 ffe_slice    rtl/ffe/hrx_ffe_slice.sv
 mlse_slicer  rtl/mlse/hrx_mlse_slicer.sv
 mlse_dfe_cell rtl/mlse/hrx_mlse_dfe_cell.sv
+mlse_dfe_group rtl/mlse/hrx_mlse_dfe_group.sv
 mlse_dfe     rtl/mlse/hrx_mlse_dfe.sv
 ffe          rtl/ffe/hrx_ffe.sv
 lf           rtl/lf/hrx_lf.sv

@@ -28,6 +28,7 @@ Port                    Dir    Type                          Use
 ``test_mode``           in     logic                         holds the engines' clock gate open
 ``ffe_mlse_y_s3``       in     ``hrx_y_t [SYMBOLS-1:0]``     FFE output block, element 0 earliest
 ``ffe_mlse_side_s3``    in     ``hrx_side_t``                sideband of the block at s3
+``ffe_mlse_side_s2``    in     ``hrx_side_t``                sideband of the block at s3 in the next cycle
 ``csr_lane_cfg``        in     ``hrx_cfg_t``                 active configuration, ``lane.mode`` and ``lane.lowconf_margin`` used
 ``lvl_mlse_tbl``        in     ``hrx_lvl_forms_t``           the four forms of the table from ``hrx_lvl``
 ``seq_lane_ctrl``       in     ``hrx_seq_ctrl_t``            not used
@@ -108,35 +109,80 @@ symbol ``k`` selected by ``d_{k-1}``. We carry the map entries one-hot
 select behind a decode of its select lines.
 
 The low-confidence test needs no subtraction per symbol. We form the bounds
-``H(p, j) - M`` and ``H(p, j) + M`` (12-bit signed) once per cycle for all
-four forms, pick the block's form after the adders, and compare ``Y`` against
-them, so ``c(p) = OR_j (H(p, j) - M < Y < H(p, j) + M)``.
+``H(p, j) - M`` and ``H(p, j) + M`` (12-bit signed) once per cycle and
+compare ``Y`` against them, so ``c(p) = OR_j (H(p, j) - M < Y < H(p, j) + M)``.
+The adders sit only on the way to the low-confidence flags, which wait for
+the prefix anyway.
 
-The stage is built from three modules, so that ``make synth`` maps each of
-them once and Verilator compiles each once instead of inlining every
-instance. Each repeated module has ``/*verilator no_inline_module*/`` in its
-body.
+Groups of symbols
+~~~~~~~~~~~~~~~~~
 
-=======================  =======================  ==========================================================
-Module                   Instances (144 symbols)  Contents
-=======================  =======================  ==========================================================
-``hrx_mlse_slicer``      144                      the four slicers of one symbol, giving ``f_k`` one-hot
-                                                  and the speculative ``s(p)`` and ``c(p)``
-``hrx_mlse_dfe_prefix``  1                        the prefix network of composition cells
-``hrx_mlse_dfe_cell``    897                      one composition ``g o f`` of two one-hot maps
-=======================  =======================  ==========================================================
+The symbols are split into groups of ``GROUP = 16`` consecutive symbols (9
+groups at 144 symbols, one at 16), and each group is one instance of
+``hrx_mlse_dfe_group``, which is also its macro in the layout. A group holds
+its 16 slicers, its own copy of the block's form and margin, the table and
+bound select for that form, and a Kogge-Stone prefix over its own symbols.
+Its prefix gives the local maps ``L_k = f_k o ... o f_{16g}`` for the
+symbols of group ``g``.
 
-The form select, the bounds, the resolution from the carry, the selects of
-the error sign and the low-confidence flag, and the registers stay in
-``hrx_mlse_dfe``.
+``hrx_mlse_dfe`` composes the groups and resolves the decisions. The last
+local map of each group is the map of the whole group, ``G_g``, and a second
+Kogge-Stone prefix over ``G_0`` to ``G_7`` gives the map from the carry to
+the end of every group. The carry into group ``g`` is ``c_0 = C`` and
+``c_g = (G_{g-1} o ... o G_0)(C)``, and then ``d_k = L_k(c_g)``. The last
+group's own map is not needed. At 144 symbols this is 4 levels in the group,
+3 across the groups and one select each for the group carry and the symbol,
+the same 9 steps as the flat prefix of 8 levels and its one select. The
+carry stays in this cycle and the loop keeps its latency, so the prefix has
+no register.
 
-The prefix is a Kogge-Stone network. At level ``l`` every map ``k >= 2^l``
-composes with the map ``2^l`` symbols before it, and the others pass
-unchanged, so after 8 levels map ``k`` covers symbols 0 to ``k``. It takes
-897 cells at 144 symbols, where a Sklansky network takes 496, but no map feeds
-more than nine loads. In the Sklansky form the last map of each lower half
-feeds every cell of the upper half (64 at the last full level), and each of
-the upper levels then costs a buffer tree on top of the cell.
+Each repeated module has ``/*verilator no_inline_module*/`` in its body, so
+that Verilator compiles it once instead of inlining every instance.
+
+=========================  =======================  ========================================================
+Module                     Instances (144 symbols)  Contents
+=========================  =======================  ========================================================
+``hrx_mlse_dfe_group``     9                        form and margin registers, table and bound select,
+                                                    16 slicers and a local prefix
+``hrx_mlse_slicer``        144                      the four slicers of one symbol, giving ``f_k`` one-hot
+                                                    and the speculative ``s(p)`` and ``c(p)``
+``hrx_mlse_dfe_prefix``    10                       a prefix network of composition cells, one per group
+                                                    and one across the groups
+``hrx_mlse_dfe_cell``      458                      one composition ``g o f`` of two one-hot maps, 49 in
+                                                    each group and 17 across the groups
+=========================  =======================  ========================================================
+
+The prefix across the groups, the group carries, the resolution of every
+symbol, the selects of the error sign and the low-confidence flag, and the
+s4 registers stay in ``hrx_mlse_dfe``.
+
+A Kogge-Stone network composes at level ``l`` every map ``k >= 2^l`` with
+the map ``2^l`` places before it, and the others pass unchanged. A flat
+network over 144 symbols takes 897 cells, where a Sklansky network takes
+496, but no map feeds more than nine loads. In the Sklansky form the last map
+of each lower half feeds every cell of the upper half (64 at the last full
+level), and each of the upper levels then costs a buffer tree on top of the
+cell. The grouped network needs 458 cells.
+
+Form one cycle early
+~~~~~~~~~~~~~~~~~~~~
+
+A block's form and margin would otherwise be decided at s3 from
+``ffe_mlse_side_s3`` and then drive the table and bound select of every
+slicer, a net of 432 loads on the critical path. The FFE gives the sideband
+of the next block a cycle ahead on ``ffe_mlse_side_s2`` (its own s2
+register), and the unit's configuration copy follows the epoch of that block.
+So in cycle ``t - 1`` we know the form and margin of the block that is at s3
+in cycle ``t``, and each group registers them next to its slicers (a one-hot
+form and 8 bits of margin). No block is delayed.
+
+The table words themselves are not registered. ``lvl_mlse_tbl`` is a
+register of ``hrx_lvl`` that loads on every edge while the levels adapt, so
+the table that a block meets in cycle ``t`` does not exist in cycle ``t - 1``.
+Every group therefore takes all four forms from the ``hrx_lvl`` register and
+selects its form locally, and the bounds are added after that select. The
+table net has the whole cycle from its register, and a block meets the same
+table bit for bit as before.
 
 The critical path at 384 MHz in ASAP7 runs from the sample and the table
 through the threshold compares, the prefix levels, the carry select and the
@@ -155,52 +201,61 @@ Symbols  Prefix maps  Worst slack before repair  Worst slack after repair  Area 
 The one-hot maps are what the RTL uses.
 
 ``make synth UNIT=mlse_dfe`` times the whole stage at 144 symbols, from the
-registers and ports at s3 through the slicers, the prefix and the resolution
-into ``mlse_pd_dec_s4`` and the carry register. The slicer and the cell are
-units of their own in ``syn/synth.sh`` (``make synth UNIT=mlse_slicer`` and
-``make synth UNIT=mlse_dfe_cell``), listed ahead of ``mlse_dfe``, and are
-linked into it through the timing models of their own runs. The models of
-these purely combinational modules keep an arc from every input to every
-output it reaches, so the path crosses a slicer and eight cells as one timed
-path. The figures below are at the slow corner before placement.
+registers and ports at s3 through the groups, the prefix across them and the
+resolution into ``mlse_pd_dec_s4`` and the carry register. The slicer, the
+cell and the group are units of their own in ``syn/synth.sh``, listed ahead
+of ``mlse_dfe``, and each is linked into its parent through the timing model
+of its own run. The models keep an arc from every input to every output it
+reaches, so the path crosses a group and three cells as one timed path. The
+figures below are at the slow corner before placement, from
+``make synth UNIT="mlse_slicer mlse_dfe_cell mlse_dfe_group mlse_dfe"``.
 
-==================  =======  ==========  ===========  =====================================
-Unit                Cells    Area (um2)  Worst slack  Worst path
-==================  =======  ==========  ===========  =====================================
-``mlse_slicer``     1,004    108.0       +1,773 ps    ``y``, compares, ``esign_map``
-``mlse_dfe_cell``   32       4.2         +2,502 ps    ``later_map``, ``composed_map``
-``mlse_dfe``        9,918    1,529.5     +304 ps      mode copy epoch, form select, slicer
-                                                      0, 7 cells, resolution, decision of
-                                                      symbol 128
-==================  =======  ==========  ===========  =====================================
+===================  ======  ==========  ===========  ==============================================
+Unit                 Cells   Area (um2)  Worst slack  Worst path
+===================  ======  ==========  ===========  ==============================================
+``mlse_slicer``      1,004   108.0       +1,773 ps    ``y``, compares, ``esign_map``
+``mlse_dfe_cell``    32      4.2         +2,502 ps    ``later_map``, ``composed_map``
+``mlse_dfe_group``   1,571   182.7       +991 ps      form register, table select, slicer 0, four
+                                                      prefix levels, ``prefix_map`` of symbol 15
+``mlse_dfe``         5,369   1,110.0     +228 ps      form register of group 0, its slicer and
+                                                      prefix, three levels across the groups, group
+                                                      carry and resolution, decision of symbol 135
+===================  ======  ==========  ===========  ==============================================
 
-The ``mlse_dfe`` row leaves out its 144 slicers and 897 cells, which add
-173,280 cells and 19,313 um2. Its worst path, on the decision register of
-symbol 128, takes 590 ps from the mode copy through the form select and the
-buffered table and bound selects, 516 ps in the slicer of symbol 0, 989 ps
-in seven prefix levels and 197 ps in the resolution and the flag select. The
-carry register itself has +419 ps, through the slicer of symbol 78 and all
-eight levels (``report_checks -to`` the carry register on the netlist and
-models of the same run, with the constraints of ``syn/sta.tcl``). With a Sklansky prefix the same run gives +5 ps, because the
-upper levels each add a buffer tree of their fan-out.
+Cells and area leave out the contained units. A group with its 16 slicers
+and 49 cells comes to 2,116 um2. The worst path of ``mlse_dfe`` takes
+1,647 ps inside group 0 from the clock to its last local map, 347 ps in the
+three levels across the groups and 374 ps in the group carry, the
+resolution and the flag select. About 390 ps of the group's part is a chain
+of seven buffers that Yosys builds for the 280 loads of each form register
+bit, which a buffer tree in the layout shortens. Before the groups, the same
+run gave +304 ps with the form select at s3 and a flat prefix, and the path
+started at the mode copy's epoch compare.
 
-The stage has about 300 ps for wires after placement, so we keep the prefix
-in the carry's cycle. The fallback would register the prefix maps one stage
-earlier and leave only the resolution and the carry update in the carry's
-cycle, at one more cycle of early-decision latency in the clock recovery
-loop.
+We keep the prefix in the carry's cycle, because a register inside it would
+add a cycle to the early decisions and so to the clock recovery loop, whose
+tracking budget has no cycle to spare.
 
 Configuration
 -------------
 
-The early path uses ``lane.lowconf_margin`` and ``lane.mode``. We keep each in
-an ``hrx_cfg_copy`` keyed by ``ffe_mlse_side_s3.epoch``, starting at
+The unit uses ``lane.lowconf_margin`` and ``lane.mode``. We keep both in one
+``hrx_cfg_copy`` keyed by ``ffe_mlse_side_s2.epoch``, starting at
 ``HRX_CFG_DEFAULT`` (margin 8, mode pam4_53g) with epoch 0. In a cycle where
-the epoch of the block at s3 differs from the copy's epoch, that block is
-sliced with ``csr_lane_cfg.lane.lowconf_margin`` and ``csr_lane_cfg.lane.mode``
-of the same cycle, and the copies take these values and the epoch at the
-clock edge. Otherwise the block uses the copies. The detect setting needs no
-copy, because every block carries it in its sideband.
+the epoch of the block at s2 differs from the copy's epoch, that block takes
+``csr_lane_cfg.lane.lowconf_margin`` and ``csr_lane_cfg.lane.mode`` of the
+same cycle, and the copy takes these values and the epoch at the clock edge.
+Otherwise the block takes the copy. After the edge the copy holds the
+configuration of the block that has moved on to s3, which the engines use,
+and the DFE groups have registered the same margin and form. The detect
+setting needs no copy, because every block carries it in its sideband.
+
+A new epoch therefore takes the active configuration of the cycle in which
+its first block is at s2, one cycle before it reaches s3. The register file
+loads the active bank together with the epoch at the ADC port, at least two
+cycles before that block is at s2, and loads no other bank until the epoch
+has reached the PCS port, so the bank is the same in both cycles. The first
+block after reset carries epoch 0, as the register file resets its epoch.
 
 The table is adapted state, not configuration. A block is sliced with the
 table of the cycle it spends at s3, and ``hrx_lvl`` changes the table only on
@@ -503,6 +558,13 @@ sideband ``valid``, which is reset, and every one of these registers is
 loaded on every edge, so no undefined value survives the first pass of a
 block.
 
+The form and margin registers of the DFE groups have no reset either, and
+they load on every edge, in reset too. A reset value could not know the
+detect field of the first block after reset, which is at s2 in the last
+cycle of reset. In the lane that block is the FFE's reset sideband, and the
+groups take its form (slicer, pam4_53g) and the default margin from the
+configuration copy, which is held in reset.
+
 The engine registers have no reset either. An mlse block opens the engine
 clock gate from the cycle it is at s3, so every register that its decisions
 depend on is loaded from defined values before they are read. The first
@@ -520,8 +582,11 @@ asserts:
   recurrence with the previous cycle's table, in the block's form, and
   margin,
 * the sideband and samples at s4 are the s3 values of the previous cycle,
+* the sideband at s3 is the one that ``ffe_mlse_side_s2`` gave in the
+  previous cycle,
 * the margin stays the same while the epoch at s3 does, and a new epoch
-  brings ``csr_lane_cfg.lane.lowconf_margin`` of that cycle,
+  brings ``csr_lane_cfg.lane.lowconf_margin`` of the previous cycle, when
+  its first block was at s2,
 * the s56 sidebands are the s4 sidebands of 52 cycles earlier, the s56
   decisions of slicer and dfe1 blocks are the s4 decisions of 52 cycles
   earlier, and every block keeps the early ``esign``,
@@ -571,10 +636,15 @@ Tests
 ``dv/unit/mlse/hrx_mlse_tb.sv`` replays ``dv/tests/cases/mlse/*_s<SYMBOLS>.vec``
 and compares every output bit that a vector line gives. Decision and sample
 columns are marked not compared where the text above calls them undefined.
+The model writes ``ffe_mlse_side_s2`` of a line as ``ffe_mlse_side_s3`` of the
+next line. The testbench ends the reset of every file with one more edge
+that has the first line's sideband on ``ffe_mlse_side_s2``, since that block
+was at s2 in the last reset cycle.
 
 ``dv/unit/mlse_engine/hrx_mlse_engine_tb.sv`` drives random blocks into
 ``hrx_mlse`` (random and full-scale samples, epoch edges, invalid blocks,
 all three modes, margins 0, 8, 255 and random, random table forms that
-change between blocks, and ``test_mode``) and compares every s56 decision
+change between blocks, and ``test_mode``), each announced on
+``ffe_mlse_side_s2`` a cycle before it is at s3, and compares every s56 decision
 with a direct Viterbi of the text above, written with unwrapped metrics in
 the testbench. It runs at both sizes with ``make unit_mlse_engine``.

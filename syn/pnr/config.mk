@@ -49,13 +49,14 @@ export MACRO_PLACE_HALO = 2 2
 # most survivor bits.
 HRX_MACROS_ffe = ffe_slice
 HRX_MACROS_mlse_engine = mlse_step
-HRX_MACROS_mlse_dfe = mlse_slicer mlse_dfe_cell
+HRX_MACROS_mlse_dfe = mlse_dfe_group
 HRX_MACROS_mlse = mlse_engine mlse_window mlse_dfe
 HRX_MACROS := $(HRX_MACROS_$(HRX_UNIT))
 
-# The engine sets STEP and MLSE_BLOCK on every step, which the step's
-# abstract has no use for, so slang is told to accept the overrides.
-ifeq ($(HRX_UNIT),mlse_engine)
+# The engine sets STEP and MLSE_BLOCK on every step, and the early DFE GROUP
+# and HYPOTHESES on every group, which their abstracts have no use for, so
+# slang is told to accept the overrides.
+ifneq ($(filter mlse_engine mlse_dfe,$(HRX_UNIT)),)
 export SYNTH_SLANG_ARGS = -Wno-undefined-param-override
 endif
 HRX_ABSTRACT = $(HRX_BUILD)/pnr/$(1)/results/asap7/hrx_$(1)/base/hrx_$(1)
@@ -68,7 +69,7 @@ export ADDITIONAL_GDS = $(foreach macro,$(HRX_MACROS),$(dir $(call HRX_ABSTRACT,
 # A unit that its parent takes as a macro, and that holds no macro itself,
 # keeps its wires to M5 under a power ring, so that its parent routes over it
 # on M6 and M7 and connects to its ring from M6.
-ifneq ($(filter ffe_slice mlse_step mlse_slicer mlse_dfe_cell mlse_window,$(HRX_UNIT)),)
+ifneq ($(filter ffe_slice mlse_step mlse_dfe_group mlse_window,$(HRX_UNIT)),)
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 endif
@@ -97,14 +98,6 @@ export MAX_ROUTING_LAYER = M9
 export LAYER_PARASITICS_FILE = $(HRX_ROOT)/syn/pnr/layer_rc.tcl
 endif
 
-# Eight prefix cells sit in series on the early DFE's critical path. With the
-# flow's port buffers a cell took 145 ps from port to port, 56 ps of it in its
-# input and output buffer, so the cell is laid out without them and the DFE
-# buffers the nets between cells itself.
-ifeq ($(HRX_UNIT),mlse_dfe_cell)
-export DONT_BUFFER_PORTS = 1
-endif
-
 # The parent's ring (M5 and M6) takes 1.7 um beside the core, more than the
 # default margin of 1 um.
 ifneq ($(HRX_MACROS),)
@@ -126,7 +119,7 @@ export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 
 # The detector's level holds few but large macros: six engines of about
-# 550 um square, the early DFE (636 x 454 um) and the window, about 2.6 mm2
+# 550 um square, the early DFE (290 um square) and the window, about 2.4 mm2
 # in all, beside 11,318 um2 of its own cells. At 60 % the core is about
 # 2.1 mm wide, enough for three engines side by side with their halos.
 HRX_UTILIZATION_mlse = 60
@@ -135,31 +128,25 @@ endif
 # Units with more ports than pin positions on the edge of a core at 50 %.
 # The edge holds about 9.7 positions per um (two tracks apart on M4 and M5).
 # The phase detector has 796 ports on 168 um2 of cells, with 780 positions
-# at 50 %, and the register file 2,040 ports. The DFE slicer has 600 ports on
-# 108 um2 (about 570 positions at 50 %). The prefix cell has only 48, but at
-# 50 % its core would be narrower than the pitch of the block's M5 stripes.
-# The detector window has 12,853 ports on 18,442 um2, which need a core of
-# about 330 um square, and at 14 % it gets about 360 um.
+# at 50 %, and the register file 2,040 ports. The detector window has 12,853
+# ports on 18,442 um2, which need a core of about 330 um square, and at 14 %
+# it gets about 360 um.
 HRX_UTILIZATION_pd = 20
 HRX_UTILIZATION_csr = 25
-HRX_UTILIZATION_mlse_slicer = 25
-HRX_UTILIZATION_mlse_dfe_cell = 25
 HRX_UTILIZATION_mlse_window = 14
 
-# The early DFE's 1,041 macros are placed by a script in a grid of symbol
-# tiles, because the macro placer cannot fit them. The core is sized for that
-# grid (629.2 x 448.1 um with the current abstracts) and the ring margin
-# around it, and the script stops if the grid does not fit.
+# The early DFE's nine groups are placed by a script in a grid of three by
+# three in symbol order, with their pins on the M4 and M5 tracks. The core
+# holds that grid with 10 um channels for groups of up to 82 um (about 70 um
+# expected from synthesis), and the script stops if the grid does not fit.
+# The group abstract has no slew limit on its pins, so the library's limit is
+# set for the repairs.
 ifeq ($(HRX_UNIT),mlse_dfe)
 export MACRO_PLACEMENT_TCL = $(HRX_ROOT)/syn/pnr/mlse_dfe_macros.tcl
-export DIE_AREA = 0 0 636 454
-export CORE_AREA = 2 2 634 452
-
-# Timing-driven placement only weights the nets here and keeps none of the
-# resizer's buffers. With the second repair's buffers kept, the overflow rose
-# from 0.24 to 1.0 and the wirelength sixfold, and the placer stopped with
-# GPL-0305 after 55 min. The nets are buffered after placement instead.
-export GPL_KEEP_OVERFLOW = 0
+export DIE_AREA = 0 0 290 290
+export CORE_AREA = 2 2 288 288
+HRX_REPAIR_TCL = $(HRX_ROOT)/syn/pnr/mlse_dfe_repair.tcl
+export PRE_RESIZE_TCL = $(HRX_REPAIR_TCL)
 endif
 
 # The macro placer put the engine's trellis steps out of chain order, so the
