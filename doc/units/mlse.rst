@@ -215,9 +215,9 @@ Unit                 Cells   Area (um2)  Worst slack  Worst path
 ===================  ======  ==========  ===========  ==============================================
 ``mlse_slicer``      1,004   108.0       +1,773 ps    ``y``, compares, ``esign_map``
 ``mlse_dfe_cell``    32      4.2         +2,502 ps    ``later_map``, ``composed_map``
-``mlse_dfe_group``   1,571   182.7       +991 ps      form register, table select, slicer 0, four
+``mlse_dfe_group``   1,506   182.7       +991 ps      form register, table select, slicer 0, four
                                                       prefix levels, ``prefix_map`` of symbol 15
-``mlse_dfe``         5,369   1,110.0     +228 ps      form register of group 0, its slicer and
+``mlse_dfe``         5,343   1,110.0     +228 ps      form register of group 0, its slicer and
                                                       prefix, three levels across the groups, group
                                                       carry and resolution, decision of symbol 135
 ===================  ======  ==========  ===========  ==============================================
