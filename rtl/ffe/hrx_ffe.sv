@@ -26,7 +26,6 @@ module hrx_ffe
     output hrx_y_t [SYMBOLS-1:0] ffe_mlse_y_s3,
     output hrx_side_t ffe_mlse_side_s2,
     output hrx_side_t ffe_mlse_side_s3,
-    output hrx_side_t ffe_mlse_side_s2,
     output hrx_tap_t [HRX_FFE_TAPS-1:0] ffe_csr_taps
 );
 

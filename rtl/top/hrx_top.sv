@@ -95,11 +95,8 @@ module hrx_top
   logic out_tiadc_marker_s0;
   hrx_side_t tiadc_ffe_side_s1;
   hrx_sample_t [SYMBOLS-1:0] tiadc_ffe_sample_s1;
-  /* verilator lint_off UNUSEDSIGNAL */
   hrx_side_t ffe_mlse_side_s2;
-  /* verilator lint_on UNUSEDSIGNAL */
   hrx_side_t ffe_mlse_side_s3;
-  hrx_side_t ffe_mlse_side_s2;
   hrx_y_t [SYMBOLS-1:0] ffe_mlse_y_s3;
   hrx_side_t mlse_pd_side_s4;
   hrx_dec_t [SYMBOLS-1:0] mlse_pd_dec_s4;
@@ -218,7 +215,6 @@ module hrx_top
       .ffe_mlse_y_s3(ffe_mlse_y_s3),
       .ffe_mlse_side_s2(ffe_mlse_side_s2),
       .ffe_mlse_side_s3(ffe_mlse_side_s3),
-      .ffe_mlse_side_s2(ffe_mlse_side_s2),
       .ffe_csr_taps(ffe_csr_taps)
   );
 
