@@ -233,7 +233,8 @@ DETECT   Name      Decisions on the PCS port
 =======  ========  ===================================================
 
 The clock recovery, the adaptation and the lock monitor always use the early
-decisions, whatever ``DETECT`` says.
+decisions of the 1-tap DFE, whatever ``DETECT`` says, so a commit that changes
+only ``DETECT`` moves neither the sampling phase nor the adapted targets.
 
 ``pcs_lowconf`` marks symbols whose decision was close. In slicer and dfe1 a
 symbol is flagged when its FFE output lies less than
@@ -538,7 +539,7 @@ Offset  Name                 Type    Fields
 0x224   CDR_PPM              RO      frequency offset in 1/16 ppm, sign-extended
 0x228   PI_CODE              RO      [6:0] live PI code, [8] sparse block flag
 0x300   FFE_TAP_LIVE[j]      RO      [8:0] tap j as applied, sign-extended, at 0x300 + 4j
-0x380   LVL_TARGET_LIVE[i]   RO      [9:0] live target i, sign-extended, at 0x380 + 4i
+0x380   LVL_TARGET_LIVE[i]   RO      [9:0] live target t(a, p), i = 4a + p, sign-extended, at 0x380 + 4i
 0x3C0   LVL_THR_LIVE[i]      RO      [9:0] live threshold i = 3p + j, sign-extended, at 0x3C0 + 4i
 0x400   TRIM_LIVE[s]         RO      [5:0] offset, [13:8] gain, [21:16] skew of slice s,
                                      at 0x400 + 4s, s < ADC_SLICES, not sign-extended

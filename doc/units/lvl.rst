@@ -6,9 +6,10 @@ for symbol ``a`` after symbol ``p``. Adapted per branch, they carry the level
 nonlinearity of the transmitter and the first post-cursor that the FFE leaves
 behind. From them we derive the per-hypothesis thresholds of the early DFE
 and hand both to ``hrx_mlse`` as one registered table. The table is given
-in all four of its forms side by side, and the early DFE slices each block
-with the form of that block's own detect setting and mode. The unit also
-computes the error of every early decision against its target, one stage
+in all four of its forms side by side. The early DFE slices each block with
+the per-branch form of that block's mode, whatever its detect setting, and
+``hrx_mlse`` slices slicer blocks a second time with the level-mean form. The
+unit also computes the error of every early decision against its target, one stage
 after the decisions (s5), counts the large ones for the sequencer's lock
 monitor and passes the errors on to the tap adaptation.
 
@@ -57,7 +58,6 @@ otherwise. The configuration of the block at s5 is always the copy.
 Field                       Use
 ==========================  ==========================================================
 ``lane.mode``               form of the register view, and reload on change
-``lane.detect``             form of the register view, and no per-branch adaptation in slicer
 ``ffe.main_pos``            reload on change
 ``adapt.lvl_en``            enables level adaptation, and reload when off with tgt_en
 ``adapt.tgt_en``            enables per-branch adaptation
@@ -77,11 +77,9 @@ For the block at s4 in cycle ``t``, with decisions ``d_k`` (``sym`` of
   otherwise, where ``Q`` is a 2-bit register that takes ``d_{SYMBOLS-1}`` on
   every edge, valid block or not, and resets to 0,
 * the error is ``e_k = 4 * y_k - target[4 d_k + q_k]`` (11-bit signed,
-  ``HRX_ERR_W``, never overflows), with the targets of the table register in
-  cycle ``t`` in the form of the block's own detect field: form 2 when
-  ``mlse_pd_side_s4.detect`` is slicer and form 0 otherwise (the mode changes
-  only the thresholds, so forms 0 and 1, and 2 and 3, have the same
-  targets),
+  ``HRX_ERR_W``, never overflows), with the per-branch targets of the table
+  register in cycle ``t`` (form 0, whose targets form 1 shares) in every
+  detect setting, as the early decisions use them,
 * the symbol is a large error when ``e_k > 4 * lock_err_mag`` or
   ``e_k < -4 * lock_err_mag``, with ``lock_err_mag`` of the block's
   configuration at s4.
@@ -117,8 +115,9 @@ that cycle we form its sums and enables:
   and ``adapt.lvl_en`` are set, and neither ``lf_lvl_sparse`` nor
   ``seq_lane_ctrl.eye_active`` is,
 * branch adaptation is on under the same conditions with ``tgt_adapt`` and
-  ``adapt.tgt_en`` in place of the level enables, and ``lane.detect`` not
-  slicer.
+  ``adapt.tgt_en`` in place of the level enables.
+
+Neither depends on the detect setting, because the early decisions do not.
 
 ``seq_lane_ctrl`` and ``lf_lvl_sparse`` are taken in cycle ``t + 1`` and the
 configuration (enables, ``mu_lvl``, ``mu_tgt``) is that of the block at s5.
@@ -215,16 +214,18 @@ A block at s4 in cycle ``t`` moves the integrators at the end of cycle
 ``t + 2`` and the table at the end of cycle ``t + 3``, so the early DFE slices
 with it from cycle ``t + 4``. Only the table register feeds ``hrx_mlse``, and
 it changes only on a clock edge, so every block is sliced with one table.
-The early DFE picks the form by the block's own detect field and mode, so a
-commit that changes DETECT or MODE is sliced in the new form from its first
-block on.
+The early DFE picks the form by the block's own mode, so a commit that
+changes MODE is sliced in the new form from its first block on, and one that
+changes only DETECT keeps the form.
 
-The register view ``lvl_csr_tbl`` (LVL_TARGET_LIVE and LVL_THR_LIVE) shows one
-form. In cycle ``u + 1`` it is the form ``hrx_lvl_form(lane.detect,
-lane.mode)`` of the table register in cycle ``u + 1``, with the configuration
-of the block at s5 in cycle ``u``. A 2-bit register holds this form number.
-It resets to the form of ``HRX_CFG_DEFAULT`` (form 0), so the view resets to
-targets -384, -128, 128, 384 and thresholds -256, 0, 256.
+The register view ``lvl_csr_tbl`` (LVL_TARGET_LIVE and LVL_THR_LIVE) shows the
+per-branch form that the early decisions use. In cycle ``u + 1`` it is form
+``hrx_lvl_form(dfe1, lane.mode)`` (0 or 1) of the table register in cycle
+``u + 1``, with the mode of the block at s5 in cycle ``u``, in every detect
+setting. A 2-bit register holds this form number. It resets to form 0, so
+the view resets to targets -384, -128, 128, 384 and thresholds -256, 0, 256.
+Software that freezes the tables by copying LVL_TARGET_LIVE into LVL_TARGET
+therefore keeps the per-branch targets, whatever DETECT says.
 
 Structure
 ---------
@@ -294,8 +295,8 @@ asserts:
 * in every form the thresholds are the midpoints of the form's own targets
   (outer midpoint in forms 1 and 3), slicer targets do not depend on ``p``,
   and the two forms of one detect setting have the same targets,
-* the register view is the form given by the previous cycle's configuration
-  at s5,
+* the register view is the per-branch form of the mode of the previous
+  cycle's block at s5,
 * an integrator never moves against the sign of its applied step, so it
   saturates instead of wrapping, and holds when nothing is enabled,
 * after a cycle with ``seq_lane_reload`` high every integrator holds the

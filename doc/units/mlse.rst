@@ -4,12 +4,16 @@ hrx_mlse: detector
 ``hrx_mlse`` decides the symbols. Its early path is a loop-unrolled 1-tap DFE
 that turns the FFE output block at s3 into early decisions at s4, in one
 register stage. The clock recovery, the level adaptation and the lock monitor
-work from these decisions in every detect setting. The final decisions leave
-the unit at s56, ``HRX_DET_LAT = 52`` cycles after the early ones, through a
-delay line that keeps the output latency the same whatever the detector.
+work from these decisions, and the early path slices every block in the same
+way whatever its detect setting, so a commit of DETECT does not move the
+sampling phase or the targets. The final decisions leave the unit at s56,
+``HRX_DET_LAT = 52`` cycles after the early ones, through a delay line that
+keeps the output latency the same whatever the detector.
 
-Blocks whose ``detect`` field is ``HRX_DETECT_MLSE`` are decided a second
-time by ``SYMBOLS / MLSE_BLOCK`` sliding-block Viterbi engines, and those
+Blocks whose ``detect`` field is ``HRX_DETECT_SLICER`` are sliced a second
+time at s4, with fixed thresholds between the level means, and enter the
+delay line with those decisions. Blocks whose ``detect`` field is
+``HRX_DETECT_MLSE`` are decided a second time by ``SYMBOLS / MLSE_BLOCK`` sliding-block Viterbi engines, and those
 decisions replace the delayed early ones at s56. The engines only ever see
 blocks of one configuration epoch in a window, and they sit behind a clock
 gate that is open only while mlse blocks are in flight.
@@ -52,11 +56,10 @@ previous decision. All compares are done in quarter LSBs of the FFE output
 For symbol ``k`` of the block at s3 in cycle ``t`` let ``Y = 4 * y_k``
 (10-bit signed, range -512 to 508). The table is ``lvl_mlse_tbl[f]`` in the
 same cycle ``t``, with targets ``T(a, p) = target[4a + p]`` and thresholds
-``H(p, j) = thr[3p + j]``, all 10-bit signed. The form ``f`` is that of the
-block itself, ``f = hrx_lvl_form(detect, mode) = 2 * [detect is slicer] +
-[mode is nrz_26g]``, with ``detect`` the block's sideband field
-(``ffe_mlse_side_s3.detect``) and ``mode`` the block's ``lane.mode`` from the
-configuration copy (see Configuration). Let ``M = 4 * margin``, where
+``H(p, j) = thr[3p + j]``, all 10-bit signed. The form ``f`` is the dfe1 form
+of the block's mode, ``f = hrx_lvl_form(dfe1, mode) = [mode is nrz_26g]``,
+with ``mode`` the block's ``lane.mode`` from the configuration copy (see
+Configuration). The block's detect field plays no part. Let ``M = 4 * margin``, where
 ``margin`` is the block's ``lowconf_margin`` (0 to 255, so ``M`` is 0 to 1020).
 For each hypothesis ``p = 0..3``:
 
@@ -82,11 +85,15 @@ block before it, including an invalid one, and the first block after reset
 is decided as if the symbol before it had been level 0.
 
 Apart from the choice of the form, nothing in the early path depends on the
-mode or the detect setting. ``hrx_lvl`` shapes the forms instead. In the
-slicer forms the targets and thresholds do not depend on ``p``, so the four
-slicers agree and the unit is a plain slicer with the same latency. In the
-nrz_26g forms the three thresholds of each hypothesis are equal, so ``d(p)``
-is 0 or 3.
+mode. ``hrx_lvl`` shapes the forms instead. In the nrz_26g form the three
+thresholds of each hypothesis are equal, so ``d(p)`` is 0 or 3.
+
+We keep the early path on the per-branch targets in slicer too. The
+sign-error Mueller-Muller detector of ``hrx_pd`` takes the error signs of
+these decisions, and against level means they would carry the first
+post-cursor that the per-branch targets absorb. The loop would then settle
+at another phase, and with frozen targets a commit to slicer could walk the
+lane out of lock.
 
 Example, with the reset table in form 0 (targets -384, -128, 128, 384 for
 every ``p``, thresholds -256, 0, 256) and ``margin = 8``: ``y = -3`` gives ``Y = -12``,
@@ -204,10 +211,30 @@ copy, because every block carries it in its sideband.
 
 The table is adapted state, not configuration. A block is sliced with the
 table of the cycle it spends at s3, and ``hrx_lvl`` changes the table only on
-clock edges, so every block meets one table, in the form of its own epoch.
-For example, after a commit that changes DETECT from dfe1 to slicer the last
-block of the old epoch is sliced with form 0 and the first block of the new
-one, in the next cycle, with form 2.
+clock edges, so every block meets one table, in the form of its own mode.
+For example, after a commit that changes MODE from pam4_53g to nrz_26g the
+last block of the old epoch is sliced with form 0 and the first block of the
+new one, in the next cycle, with form 1. A commit that changes only DETECT
+leaves the early decisions in form 0 or 1.
+
+Slicer decisions
+----------------
+
+A block whose ``detect`` field is slicer is sliced again in the cycle ``t``
+it spends at s4, from ``mlse_lvl_y_s4`` and the table of that cycle in form
+``hrx_lvl_form(slicer, mode) = 2 + [mode is nrz_26g]``, with the block's mode
+and margin (registered from s3 beside the block). These forms hold the level
+means as targets, and their thresholds ``H(0, j)`` do not depend on ``p``.
+For symbol ``k``, with ``Y = 4 * y_k`` and ``M`` as above:
+
+* ``sym = [Y >= H(0, 0)] + [Y >= H(0, 1)] + [Y >= H(0, 2)]``,
+* ``lowconf = 1`` when ``|Y - H(0, j)| < M`` for at least one ``j``,
+* ``esign`` is that of the early decision.
+
+These decisions, not the early ones, enter the first stage of the delay line
+at the end of cycle ``t``. They feed nothing else. The table here is one
+cycle newer than the one the early DFE used for the same block, which
+differs by at most one adaptation step.
 
 Viterbi engines
 ---------------
@@ -480,8 +507,9 @@ A chain of ``HRX_DET_LAT = 52`` registers carries the early decisions and
 their sideband. The block that is on ``mlse_pd_*_s4`` in cycle ``t`` is on
 ``mlse_out_side_s56`` and ``mlse_out_dec_s56`` in cycle ``t + 52``. The final
 decision of a block is selected by its own ``detect`` field at the end of the
-chain. For slicer and dfe1 it is the delayed early decision, and for mlse it
-is the Viterbi decision given above.
+chain. For dfe1 it is the delayed early decision, for slicer the delayed
+slicer decision of s4 (see Slicer decisions), and for mlse the Viterbi
+decision given above.
 
 ``mlse_lvl_y_s4`` is ``ffe_mlse_y_s3`` of the previous cycle and is not
 carried further.
@@ -517,13 +545,14 @@ asserts:
 
 * the early decisions of every symbol, including the first one against the
   previous block's last decision, match a serial evaluation of the
-  recurrence with the previous cycle's table, in the block's form, and
-  margin,
+  recurrence with the previous cycle's table, in the dfe1 form of the
+  block's mode, and margin,
 * the sideband and samples at s4 are the s3 values of the previous cycle,
 * the margin stays the same while the epoch at s3 does, and a new epoch
   brings ``csr_lane_cfg.lane.lowconf_margin`` of that cycle,
 * the s56 sidebands are the s4 sidebands of 52 cycles earlier, the s56
-  decisions of slicer and dfe1 blocks are the s4 decisions of 52 cycles
+  decisions of dfe1 blocks are the early decisions of 52 cycles earlier,
+  those of slicer blocks a serial slicer on the level means of 52 cycles
   earlier, and every block keeps the early ``esign``,
 * the sidebands are never unknown after reset, and the decisions are never
   unknown in a valid block,

@@ -114,7 +114,7 @@ def chain(samples, taps, symbols):
             integ = updater.update(pending)
         signs = np.bincount(4 * d + q, weights=np.sign(e), minlength=16).astype(int)
         pending = dict(counts=signs.tolist(), level_on=True,
-                       branch_on=lane["detect"] != pkg.DETECT_SLICER,
+                       branch_on=True,
                        mu_lvl=adapt["mu_lvl"], mu_tgt=adapt["mu_tgt"])
         table = lvl.make_table(integ, lane)
     return counts, decided

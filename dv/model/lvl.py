@@ -50,7 +50,7 @@ class Lvl:
         self.cfg_epoch = 0
         self.integ = [pkg.signed(v, pkg.TGT_W) << INT_FRAC for v in self.cfg["adapt"]["target"]]
         self.table = make_table(self.integ)
-        self.view_form = form_of(self.cfg["lane"]["detect"], self.cfg["lane"]["mode"])
+        self.view_form = form_of(pkg.DETECT_DFE1, self.cfg["lane"]["mode"])
         self.prev = 0
         self.s5 = None
         self.s6 = None
@@ -70,9 +70,10 @@ class Lvl:
         ctrl = inp["seq_lane_ctrl"]
         copy_cfg = self.cfg
 
-        # All four forms from the integrators; the register view follows the s5 block
+        # All four forms from the integrators; the register view is the
+        # per-branch form of the s5 block's mode
         next_table = make_table(self.integ)
-        next_view = form_of(copy_cfg["lane"]["detect"], copy_cfg["lane"]["mode"])
+        next_view = form_of(pkg.DETECT_DFE1, copy_cfg["lane"]["mode"])
 
         # Integrators: a reload marked on the s5 block or the sequencer's
         # reload, both from the bank of the s5 block, else the s6 update
@@ -95,8 +96,8 @@ class Lvl:
         reload = load and (pkg.cfg_restarts(copy_cfg, live)
                            or (not live["adapt"]["lvl_en"] and not live["adapt"]["tgt_en"]))
         magnitude = 4 * block_cfg["seq"]["lock_err_mag"]
-        form = 2 if side["detect"] == pkg.DETECT_SLICER else 0
-        target = [pkg.signed(v, pkg.TGT_W) for v in self.table[form]["target"]]
+        # Per-branch targets, as the early decisions use in every detect setting
+        target = [pkg.signed(v, pkg.TGT_W) for v in self.table[0]["target"]]
         dec = inp["mlse_pd_dec_s4"]
         ys = inp["mlse_lvl_y_s4"]
         errors = []
@@ -135,8 +136,7 @@ class Lvl:
         return dict(
             counts=counts,
             level_on=bool(ctrl["lvl_adapt"] and adapt["lvl_en"] and not freeze),
-            branch_on=bool(ctrl["tgt_adapt"] and adapt["tgt_en"] and not freeze
-                           and cfg["lane"]["detect"] != pkg.DETECT_SLICER),
+            branch_on=bool(ctrl["tgt_adapt"] and adapt["tgt_en"] and not freeze),
             mu_lvl=adapt["mu_lvl"], mu_tgt=adapt["mu_tgt"])
 
     def update(self, s6):

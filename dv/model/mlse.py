@@ -34,6 +34,18 @@ def block_form(detect, mode):
     return 2 * int(detect == pkg.DETECT_SLICER) + int(mode == pkg.MODE_NRZ_26G)
 
 
+def slice_levels(y, table, margin, early):
+    """Plain slicer on the level means, the early error signs kept."""
+    thr = [pkg.signed(v, pkg.TGT_W) for v in table["thr"][:3]]
+    bound = 4 * margin
+    decisions = []
+    for value, first in zip(y, early):
+        big = 4 * value
+        decisions.append(dict(sym=sum(big >= t for t in thr), esign=first["esign"],
+                              lowconf=int(any(abs(big - t) < bound for t in thr))))
+    return decisions
+
+
 class Mlse:
     def __init__(self, symbols, block=None):
         self.symbols = symbols
@@ -73,13 +85,18 @@ class Mlse:
             margin = self.margin
             mode = self.mode
         y = [pkg.signed(v, pkg.Y_W) for v in inp["ffe_mlse_y_s3"]]
-        form = block_form(side["detect"], mode)
+        # The early path takes the dfe1 form whatever the detect setting
+        form = block_form(pkg.DETECT_DFE1, mode)
         decisions, self.carry = slice_block(y, inp["lvl_mlse_tbl"][form], margin, self.carry)
 
         if self.s4 is not None:
             final = self.s4
             if self.s4_side["detect"] == pkg.DETECT_MLSE:
                 final = self.trellis(inp)
+            elif self.s4_side["detect"] == pkg.DETECT_SLICER:
+                form = block_form(pkg.DETECT_SLICER, self.s4_cfg["mode"])
+                final = slice_levels(self.s4_y, inp["lvl_mlse_tbl"][form],
+                                     self.s4_cfg["margin"], self.s4)
             self.line = [dict(side=dict(self.s4_side), dec=final)] + self.line[:-1]
         else:
             self.line = [dict(side=pkg.side(0, 0, 0, 0), dec=None)] + self.line[:-1]

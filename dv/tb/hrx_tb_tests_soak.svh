@@ -584,8 +584,8 @@ task automatic soak_op_tables();
   end
   soak_commit(1'b0);
 
-  // With adaptation off the live taps and targets are the registers. The
-  // view shows level means in slicer form, and thresholds from its targets.
+  // With adaptation off the live taps and targets are the registers, in every
+  // detect setting, and the thresholds follow from the targets.
   mismatches = 0;
   for (int j = 0; j < 24; j++) begin
     int expected;
@@ -599,13 +599,6 @@ task automatic soak_op_tables();
     end
   end
   for (int i = 0; i < 16; i++) targets[i] = $signed(apb_written[int'(SoakAddrLvlTarget)+4*i][9:0]);
-  if (rx_detect == int'(HRX_DETECT_SLICER)) begin
-    for (int level = 0; level < 4; level++) begin
-      int mean;
-      mean = (targets[4*level] + targets[4*level+1] + targets[4*level+2] + targets[4*level+3]) >>> 2;
-      for (int p = 0; p < 4; p++) targets[4*level+p] = mean;
-    end
-  end
   for (int i = 0; i < 16; i++) begin
     soak_read(AdaptAddrTargetLive + 12'(4 * i), value);
     if ($signed(value) != targets[i]) begin

@@ -123,7 +123,7 @@ module hrx_lvl
 
   localparam hrx_lvl_forms_t TBL_RESET = lvl_forms(INT_RESET);
   localparam logic [HRX_LVL_FORM_W-1:0] FORM_RESET = hrx_lvl_form(
-      HRX_CFG_DEFAULT.lane.detect, HRX_CFG_DEFAULT.lane.mode
+      HRX_DETECT_DFE1, HRX_CFG_DEFAULT.lane.mode
   );
 
   // Configuration copy
@@ -176,6 +176,7 @@ module hrx_lvl
 
   assign unused_inputs = ^{
           mlse_pd_side_s4.marker,
+          mlse_pd_side_s4.detect,
           mlse_pd_dec_s4,
           csr_lane_cfg,
           seq_lane_ctrl,
@@ -201,11 +202,9 @@ module hrx_lvl
   assign lvl_err_mag_cfg_s4 = lvl_cfg_load ? csr_lane_cfg.seq.lock_err_mag :
       lvl_cfg_copy.seq.lock_err_mag;
 
-  // Error against the target of the block's own form. The mode changes only
-  // the thresholds, so the detect field alone picks the targets.
-  assign lvl_target_s4 = lvl_mlse_tbl[hrx_lvl_form(
-      mlse_pd_side_s4.detect, HRX_MODE_PAM4_53G
-  )].target;
+  // The early decisions come from the per-branch targets in every detect
+  // setting, so the errors do too. The mode changes only the thresholds.
+  assign lvl_target_s4 = lvl_mlse_tbl[hrx_lvl_form(HRX_DETECT_DFE1, HRX_MODE_PAM4_53G)].target;
 
   always_comb begin
     for (int k = 0; k < SYMBOLS; k++) begin
@@ -284,8 +283,7 @@ module hrx_lvl
   assign lvl_level_on_s5 = lvl_seq_valid_s5 && seq_lane_ctrl.lvl_adapt &&
       lvl_cfg_copy.adapt.lvl_en && !lf_lvl_sparse && !seq_lane_ctrl.eye_active;
   assign lvl_branch_on_s5 = lvl_seq_valid_s5 && seq_lane_ctrl.tgt_adapt &&
-      lvl_cfg_copy.adapt.tgt_en && (lvl_cfg_copy.lane.detect != HRX_DETECT_SLICER) &&
-      !lf_lvl_sparse && !seq_lane_ctrl.eye_active;
+      lvl_cfg_copy.adapt.tgt_en && !lf_lvl_sparse && !seq_lane_ctrl.eye_active;
 
   // A restarting commit, or any commit with adaptation off, marks its first
   // block for a reload of the targets when that block reaches s5.
@@ -372,12 +370,15 @@ module hrx_lvl
     end
   end
 
-  // Register view, in the form of the block that was at s5 when the table loaded
+  // Register view, the per-branch form of the mode of the block that was at s5
+  // when the table loaded. It shows the targets that the early decisions use,
+  // so software that copies it into LVL_TARGET keeps them in every detect
+  // setting.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lvl_csr_form <= FORM_RESET;
     end else begin
-      lvl_csr_form <= hrx_lvl_form(lvl_cfg_copy.lane.detect, lvl_cfg_copy.lane.mode);
+      lvl_csr_form <= hrx_lvl_form(HRX_DETECT_DFE1, lvl_cfg_copy.lane.mode);
     end
   end
 

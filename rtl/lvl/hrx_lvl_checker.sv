@@ -18,7 +18,6 @@ module hrx_lvl_checker
     input logic                                            lvl_seq_valid_s5,
     input logic           [    SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_adapt_err_s5,
     input hrx_mode_e                                       lvl_copy_mode,
-    input hrx_detect_e                                     lvl_copy_detect,
     input logic           [HRX_TARGETS-1:0][    INT_W-1:0] lvl_integrator,
     input logic           [ HYPOTHESES-1:0][    SUM_W-1:0] lvl_row_step_s6,
     input logic           [HRX_TARGETS-1:0][    SUM_W-1:0] lvl_branch_step_s6,
@@ -32,18 +31,15 @@ module hrx_lvl_checker
 
   logic started;
   hrx_mode_e mode_q;
-  hrx_detect_e detect_q;
   logic table_consistent;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      started  <= 1'b0;
-      mode_q   <= HRX_CFG_DEFAULT.lane.mode;
-      detect_q <= HRX_CFG_DEFAULT.lane.detect;
+      started <= 1'b0;
+      mode_q  <= HRX_CFG_DEFAULT.lane.mode;
     end else begin
-      started  <= 1'b1;
-      mode_q   <= lvl_copy_mode;
-      detect_q <= lvl_copy_detect;
+      started <= 1'b1;
+      mode_q  <= lvl_copy_mode;
     end
   end
 
@@ -105,9 +101,10 @@ module hrx_lvl_checker
       lvl_mlse_tbl
   ));
 
+  // The view is the per-branch form in every detect setting
   lvl_csr_view :
   assert property (@(posedge clk) disable iff (!rst_n) lvl_csr_tbl == lvl_mlse_tbl[hrx_lvl_form(
-      detect_q, mode_q
+      HRX_DETECT_DFE1, mode_q
   )]);
 
   lvl_hold :
@@ -203,7 +200,6 @@ bind hrx_lvl hrx_lvl_checker #(
     .lvl_seq_valid_s5(lvl_seq_valid_s5),
     .lvl_adapt_err_s5(lvl_adapt_err_s5),
     .lvl_copy_mode(lvl_cfg_copy.lane.mode),
-    .lvl_copy_detect(lvl_cfg_copy.lane.detect),
     .lvl_integrator(lvl_integrator),
     .lvl_row_step_s6(lvl_row_step_s6),
     .lvl_branch_step_s6(lvl_branch_step_s6),

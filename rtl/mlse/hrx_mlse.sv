@@ -1,8 +1,10 @@
 // Detector of the lane.
 // The early 1-tap DFE decides every block at s4 for the clock recovery, the
-// adaptation and the lock monitor. The early decisions and their sideband then
-// ride a delay line of HRX_DET_LAT stages, so the final decisions leave at s56
-// with the same latency in every detect setting. Blocks set to mlse are also
+// adaptation and the lock monitor, whatever the block's detect setting. The
+// decisions and their sideband then ride a delay line of HRX_DET_LAT stages,
+// so the final decisions leave at s56 with the same latency in every detect
+// setting. Blocks set to slicer are sliced again at s4 with the level means
+// and enter the line with those decisions. Blocks set to mlse are also
 // decided by the Viterbi engines, which run behind their own clock gate, and
 // take those decisions at the end of the line.
 module hrx_mlse
@@ -36,6 +38,8 @@ module hrx_mlse
   end
 
   localparam int ENGINES = SYMBOLS / MLSE_BLOCK;
+  // The slicer forms share one set of thresholds across the hypotheses
+  localparam int LEVEL_THRESHOLDS = HRX_THRESHOLDS / (1 << HRX_SYM_W);
   localparam int STEPS = HRX_MLSE_WARMUP + MLSE_BLOCK + HRX_MLSE_LOOKAHEAD;
   // Besides the steps, the window, decision and final-select registers
   localparam int ENGINE_PAD = HRX_DET_LAT - 3 - STEPS;
@@ -61,6 +65,12 @@ module hrx_mlse
   logic [7:0] mlse_margin_s3;
   logic mlse_cfg_epoch;
   logic mlse_cfg_load;
+
+  // Slicer decisions of the block at s4
+  mlse_cfg_t mlse_cfg_s4;
+  logic [HRX_LVL_FORM_W-1:0] mlse_slicer_form_s4;
+  hrx_dec_t [SYMBOLS-1:0] mlse_slicer_dec_s4;
+  hrx_dec_t [SYMBOLS-1:0] mlse_line_dec_s4;
 
   // Delay line from s5 to s56
   hrx_side_t mlse_side_delay[HRX_DET_LAT];
@@ -135,6 +145,43 @@ module hrx_mlse
       .mlse_lvl_y_s4(mlse_lvl_y_s4)
   );
 
+  // Slicer decisions at s4, from the level means of the block's mode
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mlse_cfg_s4 <= MLSE_CFG_DEFAULT;
+    end else begin
+      mlse_cfg_s4 <= mlse_cfg_s3;
+    end
+  end
+
+  assign mlse_slicer_form_s4 = hrx_lvl_form(HRX_DETECT_SLICER, mlse_cfg_s4.mode);
+
+  always_comb begin
+    logic signed [HRX_TGT_W+1:0] scaled;
+    logic signed [HRX_TGT_W+1:0] distance;
+    logic signed [HRX_TGT_W+1:0] bound;
+    logic [HRX_SYM_W-1:0] level;
+    logic close;
+
+    bound = (HRX_TGT_W + 2)'({mlse_cfg_s4.lowconf_margin, {HRX_TGT_FRAC{1'b0}}});
+    for (int k = 0; k < SYMBOLS; k++) begin
+      scaled = (HRX_TGT_W + 2)'(signed'({mlse_lvl_y_s4[k], {HRX_TGT_FRAC{1'b0}}}));
+      level  = '0;
+      close  = 1'b0;
+      for (int j = 0; j < LEVEL_THRESHOLDS; j++) begin
+        distance = scaled - (HRX_TGT_W + 2)'(lvl_mlse_tbl[mlse_slicer_form_s4].thr[j]);
+        if (distance >= 0) level = level + 1'b1;
+        if (distance < bound && -distance < bound) close = 1'b1;
+      end
+      mlse_slicer_dec_s4[k].sym = level;
+      mlse_slicer_dec_s4[k].esign = mlse_pd_dec_s4[k].esign;
+      mlse_slicer_dec_s4[k].lowconf = close;
+    end
+  end
+
+  assign mlse_line_dec_s4 = (mlse_pd_side_s4.detect == HRX_DETECT_SLICER) ? mlse_slicer_dec_s4 :
+      mlse_pd_dec_s4;
+
   // Delay line
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,7 +199,7 @@ module hrx_mlse
   // Decisions are qualified by the reset sideband beside them, so the 52
   // stages of decision registers go without reset.
   always_ff @(posedge clk) begin
-    mlse_dec_delay[0] <= mlse_pd_dec_s4;
+    mlse_dec_delay[0] <= mlse_line_dec_s4;
     for (int stage = 1; stage < HRX_DET_LAT - 1; stage++) begin
       mlse_dec_delay[stage] <= mlse_dec_delay[stage-1];
     end

@@ -46,8 +46,9 @@ module hrx_mlse_checker
     end
   end
 
-  // Table form of the block at s3
-  assign tbl_s3 = lvl_mlse_tbl[hrx_lvl_form(ffe_mlse_side_s3.detect, mlse_mode_s3)];
+  // The early path slices with the dfe1 form of the block's mode in every
+  // detect setting
+  assign tbl_s3 = lvl_mlse_tbl[hrx_lvl_form(HRX_DETECT_DFE1, mlse_mode_s3)];
 
   // The recurrence evaluated one symbol after the other, with the previous
   // block's last decision taken from the unit's own output
@@ -109,6 +110,44 @@ module hrx_mlse_checker
       ffe_mlse_side_s3.epoch
   ) |-> mlse_margin_s3 == csr_lane_cfg.lane.lowconf_margin);
 
+  // Slicer blocks enter the line with the level-mean slicer of their mode at
+  // s4, the early error sign kept
+  hrx_mode_e mode_s4;
+  logic [7:0] margin_s4;
+  hrx_dec_t [SYMBOLS-1:0] line_dec_s4;
+
+  always_ff @(posedge clk) begin
+    mode_s4   <= mlse_mode_s3;
+    margin_s4 <= mlse_margin_s3;
+  end
+
+  always_comb begin
+    hrx_lvl_tbl_t tbl;
+    logic signed [HRX_TGT_W+1:0] scaled;
+    logic signed [HRX_TGT_W+1:0] distance;
+    logic signed [HRX_TGT_W+1:0] window;
+    logic [HRX_SYM_W-1:0] level;
+    logic close;
+
+    tbl = lvl_mlse_tbl[hrx_lvl_form(HRX_DETECT_SLICER, mode_s4)];
+    window = (HRX_TGT_W + 2)'({margin_s4, {HRX_TGT_FRAC{1'b0}}});
+    line_dec_s4 = mlse_pd_dec_s4;
+    if (mlse_pd_side_s4.detect == HRX_DETECT_SLICER) begin
+      for (int k = 0; k < SYMBOLS; k++) begin
+        scaled = (HRX_TGT_W + 2)'(signed'({mlse_lvl_y_s4[k], {HRX_TGT_FRAC{1'b0}}}));
+        level  = '0;
+        close  = 1'b0;
+        for (int j = 0; j < LEVEL_THRESHOLDS; j++) begin
+          distance = scaled - (HRX_TGT_W + 2)'(tbl.thr[j]);
+          if (distance >= 0) level = level + 1'b1;
+          if (distance < window && -distance < window) close = 1'b1;
+        end
+        line_dec_s4[k].sym = level;
+        line_dec_s4[k].lowconf = close;
+      end
+    end
+  end
+
   // The delay line is 52 deep, and a $past of that depth is the plainest
   // statement of it, whatever it costs in simulation. mlse blocks keep only
   // the early error sign.
@@ -123,7 +162,7 @@ module hrx_mlse_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       age >= HRX_DET_LAT + 1 && mlse_out_side_s56.detect != HRX_DETECT_MLSE |->
       mlse_out_dec_s56 == $past(
-      mlse_pd_dec_s4, HRX_DET_LAT
+      line_dec_s4, HRX_DET_LAT
   ));
 
   logic [SYMBOLS-1:0] out_esign_s56;

@@ -5,8 +5,9 @@
 // block, so each decision follows from the registered carry (the previous
 // block's last decision) in log depth.
 // The speculative error signs and low-confidence flags are then picked by the
-// resolved previous decision. Each block is sliced with the table form of its
-// own detect field and mode, so a commit never meets a table of the old form.
+// resolved previous decision. Every block is sliced with the dfe1 form of its
+// own mode, whatever its detect field, so the loops see the same decisions in
+// every detect setting and a commit never meets a table of the old mode.
 module hrx_mlse_dfe
   import hrx_pkg::*;
 #(
@@ -75,7 +76,7 @@ module hrx_mlse_dfe
   );
 
   assign mode_s3 = mode_load ? csr_lane_mode : mode_copy;
-  assign form_s3 = hrx_lvl_form(ffe_mlse_side_s3.detect, mode_s3);
+  assign form_s3 = hrx_lvl_form(HRX_DETECT_DFE1, mode_s3);
   assign tbl_s3 = lvl_mlse_tbl[form_s3];
 
   // Bounds of all forms, so the form select runs beside the adds
