@@ -156,6 +156,12 @@ it fell when every ``DETECT`` window is good, and at most
 names of the Start-up sequencer document. A climb that does not lock ends in
 a timeout within the watchdog, and the next climb starts without software.
 
+After a bad ``DETECT`` window the lane locks, and ``pcs_valid`` rises, no
+earlier than ``TA`` blocks after that window ended. The taps and targets
+were then adapted while the loop sat at another phase, and they need about
+one adaptation step to follow it. This holds for the first lock after signal
+detect too.
+
 =====  ===  ===  ==========  =================  ====================  ====================
 Build  LW   LF   LOCK_LIMIT  Slipped data,      Relock, clean climb   Relock, bound
                              at most

@@ -209,7 +209,8 @@ state (a restart in ``FREQ``).
      in the state before this one, cleared by every transition and saturating.
      Each of these states therefore lasts exactly its timer.
    * ``DETECT``: at the end of a good window that brings the good run to
-     ``LG``, go to ``LOCKED``.
+     ``LG``, go to ``LOCKED``, provided the settle time after a bad window
+     has passed (see Lock monitor).
    * ``LOCKED``: at the end of a bad window that brings the bad run to ``LF``,
      go to ``FREQ`` (loss of lock). Otherwise, with an eye-scan request
      pending and not cleared in this cycle, go to ``EYE``.
@@ -285,7 +286,20 @@ In a cycle of ``DETECT`` or ``LOCKED`` without a transition:
 * Otherwise ``win_count`` adds 1 and ``err_sum`` takes ``sum``.
 
 The lock test in ``DETECT`` is a good window with ``good_run + 1 >= LG``
-(before the update). The loss-of-lock test in ``LOCKED`` is a bad window with
+(before the update) that is also settled. A window is settled when no window
+of this ``DETECT`` has been bad, or when ``state_count + 1 >= TA``. In
+``DETECT`` the end of a bad window clears ``state_count`` as a transition
+does, so a lock after a bad window comes at least ``TA`` cycles after the
+last bad window ended. No window has been bad exactly while the good run
+equals the finished-window count.
+
+We added the settle time because a bad window in ``DETECT`` usually means
+the loop sat at a wrong phase while the levels, taps and targets adapted. When
+the loop then moves to the right phase, the error count of the next windows
+drops at once, but the taps and targets take about one adaptation step to
+follow. Locks that came two windows after such a move passed rare wrong
+decisions to the PCS within the first 500 blocks (``make top_acquire
+BUILD_SIZE=reduced SEED=516 CHANNEL=mid PPM=0``). The loss-of-lock test in ``LOCKED`` is a bad window with
 ``bad_run + 1 >= LF``. ``DETECT`` runs out of windows at a window end that
 does not lock while the finished-window count is already 15, which is the end
 of its 16th window. Because every transition clears the monitor, the first

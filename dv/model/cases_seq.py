@@ -126,6 +126,14 @@ def cases():
         lambda t: 1, lambda t: 1,
         lambda t, rng: int(rng.integers(4, 255)))
 
+    # Bad windows in DETECT hold off the lock until TA blocks after the last
+    # one, here longer than the good run the lock needs
+    result["detect_settle"] = build(
+        200, 90,
+        {0: merge(SMALL, dict(seq=dict(t_adapt=12, watchdog=400)))},
+        lambda t: 1, lambda t: 1,
+        lambda t, rng: int(rng.integers(30, 80)) if 62 <= t < 75 or 120 <= t < 124 else 0)
+
     # Scan edges: dwell and burst of 0, one-block bursts and gaps, commits
     # that change the burst and the dwell mid-scan, and a clear in the
     # leading gap

@@ -115,9 +115,12 @@ class Seq:
         climbing = state in CLIMB
         locked = state in LOCKED_STATES
         watchdog_expired = self.wd_run and self.wd_count + 1 >= cfg["watchdog"]
-        detect_out = (state == S["DETECT"] and window_end
-                      and not (good and self.good_run + 1 >= cfg["lock_good"])
-                      and self.windows == 15)
+        # After a bad window in DETECT, lock waits until TA blocks have passed
+        # since the last one ended
+        settled = self.good_run == self.windows or self.state_count + 1 >= cfg["t_adapt"]
+        lock_found = (state == S["DETECT"] and window_end and good
+                      and self.good_run + 1 >= cfg["lock_good"] and settled)
+        detect_out = state == S["DETECT"] and window_end and not lock_found and self.windows == 15
         restart = (climbing or locked) and load and pkg.cfg_restarts(self.cfg, incoming)
         clearing = load and not incoming["mon"]["eye_en"]
 
@@ -140,7 +143,7 @@ class Seq:
             if self.state_count + 1 >= timer:
                 nxt = state + 1
         elif state == S["DETECT"]:
-            if window_end and good and self.good_run + 1 >= cfg["lock_good"]:
+            if lock_found:
                 nxt, cause = S["LOCKED"], "lock"
         elif state == S["LOCKED"]:
             if window_end and not good and self.bad_run + 1 >= cfg["lock_fail"]:
@@ -204,7 +207,8 @@ class Seq:
             self.request = 0
 
         # State count, status and events
-        self.state_count = 0 if transition else min(self.state_count + 1, (1 << 20) - 1)
+        restart_count = transition or (state == S["DETECT"] and window_end and not good)
+        self.state_count = 0 if restart_count else min(self.state_count + 1, (1 << 20) - 1)
         self.events = dict(
             lock_event=int(cause == "lock"), lol_event=int(cause == "lol"),
             los_event=int(cause == "los"), timeout_event=int(cause == "timeout"),

@@ -239,6 +239,7 @@ module hrx_seq
   logic monitor_active;
   logic window_end;
   logic window_bad;
+  logic detect_settled;
   logic lock_found;
   logic lock_lost;
   logic detect_expired;
@@ -299,8 +300,14 @@ module hrx_seq
   assign window_last = (WINDOW_W'(1) << cfg_q.seq.lock_window) - 1'b1;
   assign window_end = window_count_q >= window_last;
   assign window_bad = err_sum_block > (ERR_SUM_W)'(cfg_q.seq.lock_limit);
+  // A bad window in DETECT means the taps and targets were adapted at another
+  // phase, and they take about one adaptation step to follow the loop once it
+  // has moved. So after one we lock no earlier than TA blocks after the last
+  // bad window ended, timed by the step counter. The good run falls behind the
+  // window count at the first bad window.
+  assign detect_settled = (good_run_q == detect_windows_q) || state_timer_done;
   assign lock_found = (state_q == HRX_SEQ_DETECT) && window_end && !window_bad &&
-      (({1'b0, good_run_q} + 1'b1) >= {1'b0, cfg_q.seq.lock_good});
+      (({1'b0, good_run_q} + 1'b1) >= {1'b0, cfg_q.seq.lock_good}) && detect_settled;
   assign lock_lost = (state_q == HRX_SEQ_LOCKED) && window_end && window_bad &&
       (({1'b0, bad_run_q} + 1'b1) >= {1'b0, cfg_q.seq.lock_fail});
   assign detect_expired = (state_q == HRX_SEQ_DETECT) && window_end && !lock_found &&
@@ -430,7 +437,7 @@ module hrx_seq
   // Step timer and watchdog
   always_comb begin
     state_count_next = (&state_count_q) ? state_count_q : state_count_q + 1'b1;
-    if (state_change) begin
+    if (state_change || (state_q == HRX_SEQ_DETECT && window_end && window_bad)) begin
       state_count_next = '0;
     end
 

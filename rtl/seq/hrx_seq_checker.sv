@@ -20,7 +20,9 @@ module hrx_seq_checker
     input logic sigdet_present,
     input logic watchdog_run_q,
     input logic [WATCHDOG_W-1:0] watchdog_count_q,
-    input logic watchdog_expired
+    input logic watchdog_expired,
+    input logic window_end,
+    input logic window_bad
 );
 
   localparam int COUNT_W = WATCHDOG_W + 2;
@@ -318,6 +320,32 @@ module hrx_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     climbing |-> observe_run_q || state_q == HRX_SEQ_FREQ);
 
+  // After a bad window in DETECT, no lock until TA blocks have passed since
+  // the last one ended
+  logic detect_bad_seen_q;
+  logic [COUNT_W-1:0] detect_bad_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      detect_bad_seen_q <= 1'b0;
+      detect_bad_age_q  <= '0;
+    end else if (state_q != HRX_SEQ_DETECT) begin
+      detect_bad_seen_q <= 1'b0;
+      detect_bad_age_q  <= '0;
+    end else if (window_end && window_bad) begin
+      detect_bad_seen_q <= 1'b1;
+      detect_bad_age_q  <= '0;
+    end else if (!(&detect_bad_age_q)) begin
+      detect_bad_age_q <= detect_bad_age_q + 1'b1;
+    end
+  end
+
+  a_lock_after_settle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == HRX_SEQ_DETECT && detect_bad_seen_q &&
+    ({1'b0, detect_bad_age_q} + 1'b1) < (COUNT_W + 1)'(cfg_seq.t_adapt) |=>
+    state_q != HRX_SEQ_LOCKED);
+
   // Events
   a_lock_event :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -440,5 +468,7 @@ bind hrx_seq hrx_seq_checker u_checker (
     .sigdet_present(sigdet_present),
     .watchdog_run_q(watchdog_run_q),
     .watchdog_count_q(watchdog_count_q),
-    .watchdog_expired(watchdog_expired)
+    .watchdog_expired(watchdog_expired),
+    .window_end(window_end),
+    .window_bad(window_bad)
 );
