@@ -158,7 +158,7 @@ a timeout within the watchdog, and the next climb starts without software.
 
 After a bad ``DETECT`` window the lane locks, and ``pcs_valid`` rises, no
 earlier than ``TA`` blocks after that window ended. The taps and targets
-were then adapted while the loop sat at another phase, and they need about
+were then adapted while the loop sat at another phase, and this gives them
 one adaptation step to follow it. This holds for the first lock after signal
 detect too.
 

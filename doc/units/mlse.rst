@@ -518,7 +518,7 @@ Reset
 -----
 
 The sideband registers at s4 and in the whole delay chain, the carry
-register and the configuration copy are reset. The sidebands reset to zero,
+register, the configuration copy and its s4 stage for the slicer are reset. The sidebands reset to zero,
 so ``valid`` is low on ``mlse_pd_side_s4`` in cycle 0 and on
 ``mlse_out_side_s56`` in cycles 0 to 52.
 

@@ -296,8 +296,8 @@ equals the finished-window count.
 We added the settle time because a bad window in ``DETECT`` usually means
 the loop sat at a wrong phase while the levels, taps and targets adapted. When
 the loop then moves to the right phase, the error count of the next windows
-drops at once, but the taps and targets take about one adaptation step to
-follow. Locks that came two windows after such a move passed rare wrong
+drops at once, but the taps and targets take a while to follow, and we give
+them one adaptation step. Locks that came two windows after such a move passed rare wrong
 decisions to the PCS within the first 500 blocks (``make top_acquire
 BUILD_SIZE=reduced SEED=516 CHANNEL=mid PPM=0``). The loss-of-lock test in ``LOCKED`` is a bad window with
 ``bad_run + 1 >= LF``. ``DETECT`` runs out of windows at a window end that

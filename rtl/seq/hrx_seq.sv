@@ -301,10 +301,10 @@ module hrx_seq
   assign window_end = window_count_q >= window_last;
   assign window_bad = err_sum_block > (ERR_SUM_W)'(cfg_q.seq.lock_limit);
   // A bad window in DETECT means the taps and targets were adapted at another
-  // phase, and they take about one adaptation step to follow the loop once it
-  // has moved. So after one we lock no earlier than TA blocks after the last
-  // bad window ended, timed by the step counter. The good run falls behind the
-  // window count at the first bad window.
+  // phase, and they need time to follow the loop once it has moved. So after
+  // one we lock no earlier than TA blocks after the last bad window ended,
+  // timed by the step counter. The good run falls behind the window count at
+  // the first bad window.
   assign detect_settled = (good_run_q == detect_windows_q) || state_timer_done;
   assign lock_found = (state_q == HRX_SEQ_DETECT) && window_end && !window_bad &&
       (({1'b0, good_run_q} + 1'b1) >= {1'b0, cfg_q.seq.lock_good}) && detect_settled;

@@ -176,11 +176,12 @@ use, at 16 symbols, found faults inside the operating conditions of
 command. One pam4_53g acquisition at 0 ppm never locks
 (`acquire_hang_0ppm_reduced`). Two nrz_26g locks in about 1,800 deliver BER 0.5
 with `pcs_valid` high until a loss of signal (`nrz_valid_garbage_reduced`). Two
-relocks after a loss of signal miss their bound (`los-relock-late`), a
-DETECT commit in soak lost lock (`soak-slicer-lol`), and three marginal
-locks carry one wrong bit (`marginal-lock-bit`). The causes are not yet
-found. Three cases outside the conditions reach the PCS as wrong data with
-`pcs_valid` high:
+relocks after a loss of signal miss their bound (`los-relock-late`). The
+causes of these are not yet found. A lock that follows a walk of the loop
+from the false lock point near half a UI can carry one wrong bit, because
+the branch targets adapted there take longer to follow than the lock waits
+(`marginal-lock-bit`, one seed of three left). Three cases outside the
+conditions reach the PCS as wrong data with `pcs_valid` high:
 
 * A frequency step beyond the 40 ppm of the conditions at 144 symbols
   (`pi_wrap_full`). The specification's 10-cycle loop lets a 200 ppm step
