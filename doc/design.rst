@@ -45,12 +45,14 @@ with 17 registers and keeps the same 52. The FFE adaptation engine (``hrx_adapt`
 monitor (``hrx_mon``) sit off the data path. The engine writes the FFE's
 staged coefficient bank once a round of 32 cycles, and the monitor reads the
 FFE output, the decisions, the errors and the PCS port.
-In slicer and dfe1 modes the early decisions ride a delay line of the same
-length, so the PCS sees the same latency whatever the detector. That makes
-LATENCY_UI a constant of the mode and the main position.
+In dfe1 mode the early decisions ride a delay line of the same length, and
+in slicer mode the decisions of a plain slicer on the level means, taken at
+s4 beside the early ones, so the PCS sees the same latency whatever the
+detector. That makes LATENCY_UI a constant of the mode and the main position.
 
 The CDR, the level adaptation and the lock monitor always work from the early
-decisions. They see a block 4 cycles after the ADC, which is what keeps the
+decisions, which come from the 1-tap DFE on the per-branch targets in every
+detect setting. They see a block 4 cycles after the ADC, which is what keeps the
 clock-recovery loop short.
 
 Configuration epochs

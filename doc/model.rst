@@ -194,7 +194,7 @@ model of each size gives ``lf_seq_eye_hold_s7``.
        input equal to the line above, which the replay leaves as it is.
    * - ``hrx_lvl``
      - ``default`` (levels, then branch targets, a sparse hang-over),
-       ``commits`` (slicer form, reload with adaptation off, NRZ restart,
+       ``commits`` (DETECT slicer, reload with adaptation off, NRZ restart,
        main-position restart, eye freeze), ``saturate`` (step size 0 at full
        scale), ``tables`` (DETECT and MODE commits under traffic, and commits
        with only ``lvl_en`` or only ``tgt_en`` off, which do not reload),
@@ -251,7 +251,9 @@ model of each size gives ``lf_seq_eye_hold_s7``.
      - ``default`` (reset timers), ``climb_eye`` (climb, eye scan, a scan ended
        by a commit, loss of lock), ``flap_restart`` (signal-detect and
        ``adc_valid`` drops, restarts, watchdog 0), ``detect_timeout``
-       (``DETECT`` runs out of windows, then locks), ``eye_schedule`` (scans
+       (``DETECT`` runs out of windows, then locks), ``detect_settle`` (a
+       clean lock, then a bad ``DETECT`` window that holds the next lock
+       until ``TA`` blocks after it), ``eye_schedule`` (scans
        with dwell and burst of 0, one-block bursts and gaps, burst and dwell
        commits during a scan, a scan ended in its leading gap), ``eye_hold``
        (a loop hold longer than the gaps, a hold in the leading gap, loads

@@ -1171,8 +1171,8 @@ Check              Rule
                    and both keep their values between scans. The lane stays in LOCKED.
 ``tables_follow``  With FFE, level and target adaptation off, once the commit has left flight,
                    FFE_TAP_LIVE equals the registers and LVL_TARGET_LIVE and LVL_THR_LIVE equal
-                   the form of ``doc/units/lvl.rst`` worked out from LVL_TARGET (the level means
-                   under the slicer).
+                   the per-branch form of ``doc/units/lvl.rst`` worked out from LVL_TARGET, in
+                   every detect setting.
 ``lowconf_count``  LOWCONF_COUNT between two snapshots equals the flags the scoreboard saw on the
                    port blocks that the counter rules assign to them.
 ``prbs_*``         With the checker on PRBS31 and LANE_CTRL as the transmitter encodes, at least
