@@ -5,8 +5,10 @@
 // and we compose the groups here, so each decision follows from the
 // registered carry (the previous block's last decision) in log depth.
 // The speculative error signs and low-confidence flags are then picked by the
-// resolved previous decision. Each group registers the table form and margin
-// of the block one cycle early, from the block at s2.
+// resolved previous decision. Every block is sliced with the dfe1 form of its
+// own mode, whatever its detect field, so the loops see the same decisions in
+// every detect setting. Each group registers the table form and margin of the
+// block one cycle early, from the block at s2.
 module hrx_mlse_dfe
   import hrx_pkg::*;
 #(
@@ -17,7 +19,6 @@ module hrx_mlse_dfe
     input  logic                         rst_n,
     input  hrx_y_t         [SYMBOLS-1:0] ffe_mlse_y_s3,
     input  hrx_side_t                    ffe_mlse_side_s3,
-    input  hrx_detect_e                  ffe_mlse_detect_s2,
     input  hrx_lvl_forms_t               lvl_mlse_tbl,
     input  hrx_mode_e                    mlse_mode_s2,
     input  logic           [        7:0] mlse_margin_s2,
@@ -51,7 +52,7 @@ module hrx_mlse_dfe
   hrx_dec_t [SYMBOLS-1:0] dec_s3;
   logic [HRX_SYM_W-1:0] mlse_carry_sym;
 
-  assign form_s2 = hrx_lvl_form(ffe_mlse_detect_s2, mlse_mode_s2);
+  assign form_s2 = hrx_lvl_form(HRX_DETECT_DFE1, mlse_mode_s2);
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     hrx_mlse_dfe_group #(
