@@ -409,6 +409,8 @@ module hrx_tb
   `include "hrx_tb_tests_phase.svh"
   `include "hrx_tb_tests_relock.svh"
   `include "hrx_tb_tests_freq.svh"
+  `include "hrx_tb_tests_zone.svh"
+  `include "hrx_tb_tests_detect.svh"
 
   // Plusargs and test selection
   function automatic int mode_code(input string name);
@@ -477,6 +479,8 @@ module hrx_tb
     end
     if (!$value$plusargs("PPM=%f", ppm)) begin
       ppm = test_name == "top_acquire" || test_name == "top_sj" ? 200.0 : 100.0;
+      // The start phase of false_zone holds only without an offset to move it
+      if (test_name == "false_zone") ppm = 0.0;
     end
     if (!$value$plusargs("SNR=%f", snr_db)) snr_db = 30.0;
     if (!$value$plusargs("SJ_UIPP=%f", sj_uipp)) sj_uipp = test_name == "top_sj" ? 0.2 : 0.0;

@@ -141,6 +141,44 @@ task automatic bring_up(input int mode, input int detector, input int main, inpu
   apb_read(AddrStatus, value);
 endtask
 
+// CDR_PPM readout against the transmitter's offset. CDR_PPM counts 1/16 ppm
+// and is positive for a transmitter slower than the ADC clock, while the
+// model's offset is positive for a faster one.
+localparam real PpmReadoutFloor = 5.0;
+localparam real PpmReadoutShare = 0.05;
+
+function automatic real ppm_readout_tolerance(input real offset);
+  return PpmReadoutFloor + PpmReadoutShare * (offset < 0.0 ? -offset : offset);
+endfunction
+
+// The readout is held to its tolerance while STATUS.lock is set
+function automatic bit ppm_readout_valid(input logic [31:0] status);
+  return status[0] === 1'b1;
+endfunction
+
+function automatic bit ppm_readout_within(input logic [31:0] value, input real offset);
+  real error;
+  error = real'($signed(value)) / 16.0 + offset;
+  return error <= ppm_readout_tolerance(offset) && error >= -ppm_readout_tolerance(offset);
+endfunction
+
+task automatic check_ppm_readout(input string name);
+  logic [31:0] status;
+  logic [31:0] value;
+  real offset;
+  apb_read(AddrStatus, status);
+  apb_read(AddrCdrPpm, value);
+  offset = hrx_tb_ppm();
+  if (!ppm_readout_valid(status)) begin
+    note($sformatf("%s: CDR_PPM %0.2f ppm not checked, STATUS 0x%08h", name,
+                   real'($signed(value)) / 16.0, status));
+    return;
+  end
+  check(ppm_readout_within(value, offset), {name, "_ppm_readout"}, $sformatf(
+        "CDR_PPM %0d (%0.2f ppm) with the transmitter %0.1f ppm fast, tolerance %0.2f ppm",
+        $signed(value), real'($signed(value)) / 16.0, offset, ppm_readout_tolerance(offset)));
+endtask
+
 // Waits for the lock interrupt, then confirms lock in STATUS and clears it
 task automatic wait_lock(input int limit, output bit locked, output longint lock_cycle);
   logic [31:0] value;
@@ -177,6 +215,7 @@ task automatic wait_lock(input int limit, output bit locked, output longint lock
   apb_read(AddrStatus, value);
   locked = value[0];
   apb_write(AddrIrqStatus, 32'h1 << IrqLock);
+  if (locked) check_ppm_readout("lock");
 endtask
 
 // Checked traffic: every valid block against the transmitter, no valid drop

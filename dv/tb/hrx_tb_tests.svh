@@ -142,20 +142,7 @@ task automatic test_top_acquire();
   run_data(data_cycles, "acquire");
   check_live_taps("acquire");
 
-  // CDR_PPM counts 1/16 ppm, positive for a transmitter slower than the ADC
-  // clock, while the model's offset is positive for a faster transmitter
-  apb_read(AddrCdrPpm, value);
-  check($signed(value) / 16.0 + ppm <= 5.0 + 0.05 * (ppm < 0 ? -ppm : ppm) && $signed(value
-        ) / 16.0 + ppm >= -5.0 - 0.05 * (ppm < 0 ? -ppm : ppm), "acquire_ppm_readout", $sformatf(
-        "CDR_PPM %0d (%0.2f ppm) with the transmitter %0.1f ppm fast",
-        $signed(
-            value
-        ),
-        $signed(
-            value
-        ) / 16.0,
-        ppm
-        ));
+  check_ppm_readout("acquire");
   // LATENCY_UI is set by a capture and reads zero before the first one
   apb_read(AddrLatencyUi, value);
   check(value == 32'h0, "acquire_latency_ui_before_capture",

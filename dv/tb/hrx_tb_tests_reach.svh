@@ -207,6 +207,7 @@ task automatic reach_wait_lock(input longint limit, output bit locked, output lo
     end
   end
   if (!locked) lock_cycle = -1;
+  else check_ppm_readout("lock");
 endtask
 
 // Sampling phase of every sample from block first to block last - 1, taken

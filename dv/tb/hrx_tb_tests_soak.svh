@@ -339,6 +339,7 @@ task automatic soak_op_status();
   logic [31:0] value;
   logic [31:0] high;
   logic [11:0] write_only[4];
+  logic [31:0] status;
   longint ui;
   bit locked;
   locked = pcs_valid === 1'b1;
@@ -348,6 +349,7 @@ task automatic soak_op_status();
   soak_check(value == {4'h0, 4'(ACS_PER_STAGE), 8'(MLSE_BLOCK), 8'(ADC_SLICES), 8'(SYMBOLS)},
              "build", $sformatf("BUILD 0x%08h", value));
   soak_read(AddrStatus, value);
+  status = value;
   soak_check(value[31:13] == 0 && !value[5] && value[11:8] <= 4'(HRX_SEQ_TIMEOUT) && value[0] ==
              (value[11:8] == 4'(HRX_SEQ_LOCKED) || value[11:8] == 4'(HRX_SEQ_EYE)) &&
              (!locked || (value[0] && value[1] && !value[4] && !value[6] &&
@@ -374,11 +376,10 @@ task automatic soak_op_status();
   soak_ui_last = ui;
 
   soak_read(AddrCdrPpm, value);
-  if (locked) begin
-    soak_check($signed(value) / 16.0 + ppm <= 5.0 + 0.05 * soak_abs(ppm) &&
-               $signed(value) / 16.0 + ppm >= -5.0 - 0.05 * soak_abs(ppm), "cdr_ppm", $sformatf(
-               "CDR_PPM %0d (%0.2f ppm), transmitter %0.1f ppm fast", $signed(value),
-               $signed(value) / 16.0, ppm));
+  if (locked && ppm_readout_valid(status)) begin
+    soak_check(ppm_readout_within(value, ppm), "cdr_ppm", $sformatf(
+               "CDR_PPM %0d (%0.2f ppm), transmitter %0.1f ppm fast, tolerance %0.2f ppm",
+               $signed(value), $signed(value) / 16.0, ppm, ppm_readout_tolerance(ppm)));
   end
   soak_read(AddrPiCode, value);
   soak_check(value[31:9] == 0 && value[7] == 1'b0, "pi_code", $sformatf("PI_CODE 0x%08h", value));
@@ -902,6 +903,7 @@ endtask
 // must relock within one climb
 task automatic soak_op_los();
   logic [31:0] value;
+  logic [31:0] readout;
   longint drop;
   longint start;
   longint bound;
@@ -938,6 +940,13 @@ task automatic soak_op_los();
     return;
   end
   wait_cycles(4);
+  soak_read(AddrStatus, value);
+  soak_read(AddrCdrPpm, readout);
+  if (ppm_readout_valid(value)) begin
+    soak_check(ppm_readout_within(readout, ppm), "cdr_ppm", $sformatf(
+               "CDR_PPM %0d (%0.2f ppm) at the relock, transmitter %0.1f ppm fast, tolerance %0.2f ppm",
+               $signed(readout), $signed(readout) / 16.0, ppm, ppm_readout_tolerance(ppm)));
+  end
   soak_irq_read(value);
   soak_check(value[IrqLos] && value[IrqLock], "irq_los_lock", $sformatf(
              "IRQ_STATUS 0x%02h after a loss of signal and relock", value[6:0]));

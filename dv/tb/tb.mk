@@ -26,6 +26,8 @@ TB_TESTS_RELOCK := relock_reload
 TB_TESTS += $(TB_TESTS_RELOCK)
 TB_TESTS_FREQ := freq_step
 TB_TESTS += $(TB_TESTS_FREQ)
+TB_TESTS_ZONE := false_zone commit_detect_all
+TB_TESTS += $(TB_TESTS_ZONE)
 
 # Sizes in CI. Tests that measure a target run at 144 symbols, where the
 # targets are defined. Every other test checks behaviour that does not depend
@@ -45,7 +47,7 @@ TB_TESTS_REDUCED := top_acquire ts_relock pi_wrap pi_wrap_ramp $(TB_TESTS_LONG) 
 TB_KNOBS := MODE PPM SEED SJ_UIPP SJ_MHZ RJ_UI SNR FROM TO RELOCKS CHANNEL DETECT \
 	MAIN MAIN2 PRECODE GRAY PRBS DATA_CYCLES WATCHDOG CDR_KP CDR_KI FAST_TIMERS \
 	TS_MODES SEQ_WATCHDOG PI_SIGN VERBOSE ADAPT_CTRL MISMATCH SKEW_UI RAMP_US SOAK_OPS STEP_UI \
-	STEP_PPM
+	STEP_PPM START_UI
 TB_PLUSARGS := $(foreach knob,$(TB_KNOBS),$(if $($(knob)),+$(knob)=$($(knob))))
 TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 
