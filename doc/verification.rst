@@ -1590,6 +1590,84 @@ Step       Outcome         Figures
 ``freq_step`` is not in the 144-symbol CI list, because its run time in the
 CI's ``-O0`` build has not been measured.
 
+False-zone and DETECT-commit tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A seed sweep of ``top_acquire``, ``relock_reload`` and ``soak`` at 16
+symbols found lanes that, inside the operating conditions, stalled in a
+climb with the sampling phase 0.34 to 0.49 UI early of the lock point, where
+the detector's mean crosses zero without a lock point (Clock recovery, Lock
+point). Two directed tests in ``dv/tb/hrx_tb_tests_zone.svh`` and
+``dv/tb/hrx_tb_tests_detect.svh`` (``TB_TESTS_ZONE``) put the lane there
+and into the DETECT commits on purpose, in every mode.
+
+``false_zone`` starts four climbs on one lane, at 0 ppm unless ``PPM`` is
+given. Before each climb the test moves the transmitter's stream (the
+model's ``phase_step``) so that the climb starts -0.42, -0.35, -0.49 and
+then +0.5 UI from the lock point, the last in the dead zone half a UI away.
+The RTL is left alone. The first climb follows power-up, with the lock point
+taken as the cursor, because the model's lock points lie within 0.005 UI of
+it on every reach. Each later climb follows a loss of signal of 64 cycles,
+and its lock point is the mean sampling phase of the data after the previous
+lock. ``START_UI`` runs one climb from that phase instead. For each climb:
+
+* the phase of the first ``FREQ`` block must lie within 0.02 UI of the
+  planned start, so that the test cannot pass from somewhere else,
+* the lane must lock on that climb and within ``SD + 3 + TF + TP + 3 TA +
+  16 * 2^LW`` blocks of signal detect, the climb that ``DETECT`` ends at its
+  last window (28,947 blocks, 463,152 UI, at 16 symbols), which is the NRZ
+  acquisition bound of ``doc/units/cdr.rst`` and the relock bound of
+  ``doc/interface.rst`` seen from signal detect,
+* 300 cycles of checked data must follow with no bit error, no slip and no
+  fall of ``pcs_valid``, and the CDR_PPM readout must pass its check.
+
+``commit_detect_all`` locks the lane and commits DETECT six times, which
+takes it from the bring-up's detector through each of the six ordered pairs
+of slicer, dfe1 and mlse and back. It does this once with the adaptation
+running and once with the tables frozen, that is with the live taps and
+targets written to FFE_TAP, FFE_MAIN, FFE_PRE1 and LVL_TARGET and
+``lvl_en``, ``ffe_en`` and ``tgt_en`` cleared in ADAPT_CTRL. The lock point
+is the mean phase over 256 blocks before each set. For 400 cycles after
+each commit the peak sampling-phase error of every block against that lock
+point must stay within the tracking target of 0.06 UI, and at the end
+STATUS.lock must be set, IRQ_STATUS.lol clear, ``pcs_valid`` must not have
+fallen, and every bit must be correct. The clock recovery and the lock
+monitor use the early decisions whatever DETECT says
+(``doc/interface.rst``, Modes and detectors), so a DETECT commit must not
+move the phase at all.
+
+CDR_PPM readout check
+^^^^^^^^^^^^^^^^^^^^^
+
+Every test that waits for lock through ``wait_lock`` or the reach tests'
+``reach_wait_lock`` also checks CDR_PPM there (``check_ppm_readout`` in
+``dv/tb/hrx_tb_lane.svh``), and so do ``top_acquire`` after its data and
+``soak`` in its status reads. The readout gives the mean of the frequency
+integrator over a window of ``2^P`` locked blocks (8,192 at 16 symbols,
+1,024 at 144), and ``doc/interface.rst`` holds it to 1 ppm of a static
+offset and to 3 ppm with the sinusoidal jitter of the operating conditions.
+A read is covered once STATUS.lock has been set for ``2^P + 1`` cycles in a
+row. The testbench sees lock at the port, so it counts that span from the
+rise of ``pcs_valid``, which comes ``HRX_LANE_LAT`` cycles later, and it
+also requires the model's offset to have stayed the same for the span. The
+check waits on the lock for that span, which adds about 8,300 cycles to
+every lock at 16 symbols. A lock that falls meanwhile, or an offset that
+moves, leaves the read uncovered, and the test notes it and goes on. The
+tolerance is one constant (``PpmReadoutTolerance``, with
+``PpmReadoutJitterTolerance`` for runs with ``SJ_UIPP``) and the coverage
+rule one function (``ppm_readout_valid``).
+
+Faults inside the operating conditions
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each seed below runs in CI at 16 symbols as a variant of
+``dv/run_tests.sh`` and is listed in ``dv/known_issues.txt`` while it fails.
+The variants give the Verilator seed that ``make`` gives a run, which is
+the model seed, because several of them pass with the values that
+``+verilator+rand+reset+2`` draws under seed 1.
+
+FAULTS_TABLE
+
 CI runs
 -------
 

@@ -21,15 +21,33 @@ top_full=$(make -s tb-tests-full)
 top_reduced=$(make -s tb-tests-reduced)
 
 # Runs of a listed test with other knobs, as name=test:plusarg:..., for cover
-# points that no default run reaches, for the downward frequency step, and
-# for two seeds that fail inside the operating conditions
+# points that no default run reaches, for the downward frequency step, for
+# the other modes of the false-zone and DETECT-commit tests, for the readout
+# at -200 ppm, and for seeds that fail inside the operating conditions. A
+# seed run gives the Verilator seed that make gives it, which is the seed.
 variants="commit_tables_pam4_26g=commit_tables:+MODE=pam4_26g
 reach_pam4_26g_short=reach:+MODE=pam4_26g:+CHANNEL=short:+PPM=200
 freq_step_down=freq_step:+STEP_PPM=-40
+false_zone_pam4_26g=false_zone:+MODE=pam4_26g
+false_zone_nrz_26g=false_zone:+MODE=nrz_26g
+commit_detect_all_pam4_26g=commit_detect_all:+MODE=pam4_26g
+commit_detect_all_nrz_26g=commit_detect_all:+MODE=nrz_26g
+acquire_minus_200ppm=top_acquire:+PPM=-200
 acquire_hang_0ppm=top_acquire:+SEED=53149:+MODE=pam4_53g:+CHANNEL=mid:+PPM=0:+DETECT=dfe1:+PRBS=2
-nrz_valid_garbage=top_acquire:+SEED=48001:+MODE=nrz_26g:+CHANNEL=mid:+PPM=200:+DETECT=dfe1"
+nrz_valid_garbage=top_acquire:+SEED=48001:+MODE=nrz_26g:+CHANNEL=mid:+PPM=200:+DETECT=dfe1
+nrz_valid_garbage_short=top_acquire:+SEED=38147:+MODE=nrz_26g:+CHANNEL=short:+PPM=-200:+DETECT=slicer:+verilator+seed+38147
+los_relock_late_pam4=soak:+SEED=45106:+MODE=pam4_53g:+CHANNEL=mid:+PPM=200:+PRECODE=1:+SOAK_OPS=101:+verilator+seed+45106
+los_relock_late_nrz=soak:+SEED=53142:+MODE=nrz_26g:+CHANNEL=short:+PPM=200:+SOAK_OPS=47:+verilator+seed+53142
+soak_slicer_lol=soak:+SEED=33130:+MODE=nrz_26g:+CHANNEL=mid:+PPM=-161:+SOAK_OPS=73:+verilator+seed+33130
+lock_bit_acquire=top_acquire:+SEED=516:+CHANNEL=mid:+PPM=0:+verilator+seed+516
+lock_bit_relock_short=relock_reload:+SEED=7314:+CHANNEL=short:+PPM=0:+verilator+seed+7314
+lock_bit_relock_mid=relock_reload:+SEED=58126:+CHANNEL=mid:+PPM=200:+verilator+seed+58126"
 top_reduced="$top_reduced commit_tables_pam4_26g reach_pam4_26g_short freq_step_down"
-top_reduced="$top_reduced acquire_hang_0ppm nrz_valid_garbage"
+top_reduced="$top_reduced false_zone_pam4_26g false_zone_nrz_26g"
+top_reduced="$top_reduced commit_detect_all_pam4_26g commit_detect_all_nrz_26g acquire_minus_200ppm"
+top_reduced="$top_reduced acquire_hang_0ppm nrz_valid_garbage nrz_valid_garbage_short"
+top_reduced="$top_reduced los_relock_late_pam4 los_relock_late_nrz soak_slicer_lol"
+top_reduced="$top_reduced lock_bit_acquire lock_bit_relock_short lock_bit_relock_mid"
 
 known() {
   grep -q "^$1[[:space:]]" dv/known_issues.txt 2>/dev/null
@@ -69,9 +87,20 @@ run_top() {
     rm -f "$build/dat/${test}_$size.dat"
     output=(+verilator+coverage+file+"$build/dat/${test}_$size.dat")
   fi
+  # A variant may name its own Verilator seed, which sets the values that
+  # +verilator+rand+reset+2 gives the flops without reset
+  local args=()
+  local random_seed=+verilator+seed+1
+  local arg
+  for arg in $(run_args "$test"); do
+    case "$arg" in
+      +verilator+seed+*) random_seed=$arg ;;
+      *) args+=("$arg") ;;
+    esac
+  done
   if [ -x "$bin" ]; then
     local start=$SECONDS
-    timed "$log.time" "$bin" +verilator+rand+reset+2 +verilator+seed+1 "${output[@]}" $(run_args "$test") >"$log" 2>&1
+    timed "$log.time" "$bin" +verilator+rand+reset+2 "$random_seed" "${output[@]}" "${args[@]}" >"$log" 2>&1
     echo $? >"$log.rc"
     echo $((SECONDS - start)) >"$log.seconds"
   else

@@ -143,40 +143,73 @@ endtask
 
 // CDR_PPM readout against the transmitter's offset. CDR_PPM counts 1/16 ppm
 // and is positive for a transmitter slower than the ADC clock, while the
-// model's offset is positive for a faster one.
-localparam real PpmReadoutFloor = 5.0;
-localparam real PpmReadoutShare = 0.05;
+// model's offset is positive for a faster one. The interface specification
+// gives 1 ppm under a static offset and 3 ppm with the sinusoidal jitter of
+// the operating conditions on top.
+localparam real PpmReadoutTolerance = 1.0;
+localparam real PpmReadoutJitterTolerance = 3.0;
 
-function automatic real ppm_readout_tolerance(input real offset);
-  return PpmReadoutFloor + PpmReadoutShare * (offset < 0.0 ? -offset : offset);
+longint ppm_static_cycle = 0;
+real ppm_static_value = 0.0;
+
+// Last cycle in which the model's offset changed
+always @(negedge clk) begin
+  if (hrx_tb_ppm() != ppm_static_value) begin
+    ppm_static_value = hrx_tb_ppm();
+    ppm_static_cycle = cycle;
+  end
+end
+
+// Readout window in blocks, 2^P with P = 10 + floor(log2(144 / SYMBOLS))
+function automatic longint ppm_window_blocks();
+  int shift;
+  shift = 0;
+  while ((SYMBOLS << (shift + 1)) <= 144) shift++;
+  return longint'(1) << (10 + shift);
 endfunction
 
-// The readout is held to its tolerance while STATUS.lock is set
-function automatic bit ppm_readout_valid(input logic [31:0] status);
-  return status[0] === 1'b1;
+function automatic real ppm_readout_tolerance();
+  return sj_uipp > 0.0 ? PpmReadoutJitterTolerance : PpmReadoutTolerance;
 endfunction
 
-function automatic bit ppm_readout_within(input logic [31:0] value, input real offset);
+// A read is covered once STATUS.lock has been set for 2^P + 1 cycles in a
+// row under an unchanged offset. Lock is seen at the port, where pcs_valid
+// follows it HRX_LANE_LAT cycles later, so the span is counted from the
+// rise of pcs_valid and is that much longer than the specification's.
+function automatic bit ppm_readout_valid();
+  longint span;
+  span = ppm_window_blocks() + 1 + HRX_LANE_LAT;
+  return pcs_valid === 1'b1 && pcs_rise_cycle >= 0 && cycle - pcs_rise_cycle >= span &&
+      cycle - ppm_static_cycle >= span;
+endfunction
+
+function automatic bit ppm_readout_within(input logic [31:0] value);
   real error;
-  error = real'($signed(value)) / 16.0 + offset;
-  return error <= ppm_readout_tolerance(offset) && error >= -ppm_readout_tolerance(offset);
+  error = real'($signed(value)) / 16.0 + hrx_tb_ppm();
+  return error <= ppm_readout_tolerance() && error >= -ppm_readout_tolerance();
 endfunction
 
+// Called where a test sees lock: waits on the lock until the readout is
+// covered and then checks it. A lane that drops lock meanwhile is left to
+// the test's own checks.
 task automatic check_ppm_readout(input string name);
-  logic [31:0] status;
   logic [31:0] value;
-  real offset;
-  apb_read(AddrStatus, status);
-  apb_read(AddrCdrPpm, value);
-  offset = hrx_tb_ppm();
-  if (!ppm_readout_valid(status)) begin
-    note($sformatf("%s: CDR_PPM %0.2f ppm not checked, STATUS 0x%08h", name,
-                   real'($signed(value)) / 16.0, status));
+  longint start;
+  int falls_before;
+  start = cycle;
+  falls_before = pcs_falls;
+  while (!ppm_readout_valid() && pcs_falls == falls_before &&
+         cycle - start <= ppm_window_blocks() + 4 * HRX_LANE_LAT) begin
+    @(negedge clk);
+  end
+  if (!ppm_readout_valid()) begin
+    note($sformatf("%s: CDR_PPM not checked, lock or offset not steady for a window", name));
     return;
   end
-  check(ppm_readout_within(value, offset), {name, "_ppm_readout"}, $sformatf(
-        "CDR_PPM %0d (%0.2f ppm) with the transmitter %0.1f ppm fast, tolerance %0.2f ppm",
-        $signed(value), real'($signed(value)) / 16.0, offset, ppm_readout_tolerance(offset)));
+  apb_read(AddrCdrPpm, value);
+  check(ppm_readout_within(value), {name, "_ppm_readout"}, $sformatf(
+        "CDR_PPM %0d (%0.2f ppm) with the transmitter %0.1f ppm fast, tolerance %0.1f ppm",
+        $signed(value), real'($signed(value)) / 16.0, hrx_tb_ppm(), ppm_readout_tolerance()));
 endtask
 
 // Waits for the lock interrupt, then confirms lock in STATUS and clears it

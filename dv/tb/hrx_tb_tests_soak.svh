@@ -376,10 +376,10 @@ task automatic soak_op_status();
   soak_ui_last = ui;
 
   soak_read(AddrCdrPpm, value);
-  if (locked && ppm_readout_valid(status)) begin
-    soak_check(ppm_readout_within(value, ppm), "cdr_ppm", $sformatf(
-               "CDR_PPM %0d (%0.2f ppm), transmitter %0.1f ppm fast, tolerance %0.2f ppm",
-               $signed(value), $signed(value) / 16.0, ppm, ppm_readout_tolerance(ppm)));
+  if (status[0] && ppm_readout_valid()) begin
+    soak_check(ppm_readout_within(value), "cdr_ppm", $sformatf(
+               "CDR_PPM %0d (%0.2f ppm), transmitter %0.1f ppm fast, tolerance %0.1f ppm",
+               $signed(value), $signed(value) / 16.0, hrx_tb_ppm(), ppm_readout_tolerance()));
   end
   soak_read(AddrPiCode, value);
   soak_check(value[31:9] == 0 && value[7] == 1'b0, "pi_code", $sformatf("PI_CODE 0x%08h", value));
@@ -903,7 +903,6 @@ endtask
 // must relock within one climb
 task automatic soak_op_los();
   logic [31:0] value;
-  logic [31:0] readout;
   longint drop;
   longint start;
   longint bound;
@@ -940,13 +939,6 @@ task automatic soak_op_los();
     return;
   end
   wait_cycles(4);
-  soak_read(AddrStatus, value);
-  soak_read(AddrCdrPpm, readout);
-  if (ppm_readout_valid(value)) begin
-    soak_check(ppm_readout_within(readout, ppm), "cdr_ppm", $sformatf(
-               "CDR_PPM %0d (%0.2f ppm) at the relock, transmitter %0.1f ppm fast, tolerance %0.2f ppm",
-               $signed(readout), $signed(readout) / 16.0, ppm, ppm_readout_tolerance(ppm)));
-  end
   soak_irq_read(value);
   soak_check(value[IrqLos] && value[IrqLock], "irq_los_lock", $sformatf(
              "IRQ_STATUS 0x%02h after a loss of signal and relock", value[6:0]));
