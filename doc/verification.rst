@@ -141,9 +141,10 @@ one test, for example ``make test TEST=top_acquire MODE=pam4_53g PPM=200
 SEED=3``. ``make test`` runs the unit tests and the top-level tests of the
 CI lists (``make tb-tests-full`` and ``make tb-tests-reduced`` print them,
 and ``dv/run_tests.sh`` adds ``commit_tables`` in pam4_26g, ``reach`` in
-pam4_26g on the short channel, ``freq_step`` at -40 ppm, and two
-``top_acquire`` seeds that fail inside the operating conditions and are
-listed, ``acquire_hang_0ppm`` and ``nrz_valid_garbage``) at their short
+pam4_26g on the short channel, ``freq_step`` at -40 ppm, ``false_zone`` and
+``commit_detect_all`` in the two 26.5625 GBd modes, ``top_acquire`` at
+-200 ppm, and the seeds that fail inside the operating conditions and are
+listed, as in Faults inside the operating conditions) at their short
 defaults, as CI does, and
 ``make tb-acquire-seeds SEEDS=20`` runs the acquisition target over seeds 1
 to 20 at +200 and -200 ppm and prints the slowest lock.
@@ -200,83 +201,94 @@ Knob               Meaning
 ``STEP_PPM``       frequency step of ``freq_step``, positive for a faster transmitter
                    (40 by default). ``PPM`` is then the offset before the step,
                    ``-STEP_PPM / 2`` if not given
+``START_UI``       one start phase of ``false_zone`` from the lock point, in UI of the mode,
+                   instead of its four
 =================  ==================================================================
 
-====================  ==========================================================================
-Test                  What it checks
-====================  ==========================================================================
-``top_acquire``       Lock from signal detect, in UI, against 400,000 UI in pam4_53g at 144
-                      symbols. Then error-free data, the live FFE taps (equal to the
-                      programmed ones when FFE adaptation is off), the CDR_PPM readout,
-                      LATENCY_UI and one timestamp.
-``top_sj``            Peak sampling-phase error after lock under ``SJ_UIPP`` at ``SJ_MHZ``,
-                      against 0.06 UI in pam4_53g and reported in the 26.5625 GBd modes.
-``pi_wrap``           Error-free data without a slip while ``pi_code`` wraps through 127
-                      to 0 at ``+PPM``. The transmitter then steps to ``-PPM`` in traffic,
-                      a step outside the operating conditions. Where the lane slips, the
-                      test measures the time from the first slipped block on the PCS
-                      port to the fall of ``pcs_valid`` and from the fall to its rise,
-                      and checks both against the bounds of the interface
-                      specification (Operating conditions). Then error-free data and
-                      wraps back at ``-PPM``.
-``pi_wrap_ramp``      After lock at ``+PPM`` the transmitter offset ramps linearly to
-                      ``-PPM`` and back, each leg ``RAMP_US`` long, by default at the
-                      fastest ramp of the operating conditions (12 ppm/us, legs of
-                      16.7 us at 100 ppm, a 30 kHz triangle). No bit error, no slip, no
-                      drop of ``pcs_valid``, wraps of ``pi_code`` in both directions, and
-                      the model's offset reached both ends. The peak sampling-phase error
-                      over the ramp is reported.
-``freq_step``         The transmitter offset steps by ``STEP_PPM`` at a seeded cycle after
-                      lock. A step within the operating conditions must pass with no slip,
-                      no bit error and no fall of ``pcs_valid``, and a larger one within
-                      the bounds for a slipping lane. See Frequency-step test
-                      (``make freq_step STEP_PPM=40``).
-``single_level``      See Adaptation tests.
-``los_relock``        Signal detect and the signal drop while locked, then ``adc_valid``
-                      drops. ``pcs_valid`` falls within 8 cycles and the lane relocks.
-``sigdet_flap``       Without signal for longer than the acquisition watchdog, IRQ_STATUS
-                      holds only commit_done, because the watchdog starts on signal detect.
-                      A signal that arrives after that still locks.
-                      Signal detect dropping for 2 to 10 cycles every 24 to 324 cycles ends
-                      in lock or timeout within the watchdog, and the lane locks once it
-                      settles.
-``reset_lane``        Lane reset in traffic. ``pcs_valid`` low, lane registers and
-                      TS_CAPTURE give PSLVERR, STATUS.lane_reset, shadows kept. A lane access
-                      set up in the cycle ``rst_n`` rises or the next one gives PSLVERR, and
-                      one set up a cycle later completes normally, each with one wait state.
-                      Then relock, data and a timestamp counted from the new origin.
-``reset_apb``         APB reset in traffic. Lock and data undisturbed, shadows at their
-                      defaults (LOCK_CTRL with the build's window), IRQ state cleared, an
-                      access in the first cycle after release.
-``commit_back2back``  Three COMMITs in a row: STATUS.commit_busy and commit_pending, one
-                      held commit fires after the first leaves flight, the rest merge.
-``commit_inflight``   A LANE_CTRL write and COMMIT during a commit in flight. The held commit
-                      carries the write and its blocks decode with it.
-``commit_detect``     DETECT commits to slicer and back to dfe1 under traffic, no errors.
-``commit_precode``    PRECODE commits under traffic. Blocks of the old epoch decode without,
-                      the new with, and the edge is ``HRX_LANE_LAT`` after the commit.
-``commit_ffe_main``   A new main position restarts the climb, relocks, and LATENCY_UI
-                      follows the new position. Every valid block is checked (see below).
-``mode_switch``       ``FROM`` to ``TO`` under traffic, relock, data in the new mode and a
-                      timestamp. Every valid block is checked (see below).
-``ts_relock``         ``RELOCKS`` relocks per mode (all three) and main position (``MAIN`` and
-                      ``MAIN2``). Arrival time within 2 PI steps of the model, PI_PHASE,
-                      the marked block, LATENCY_UI equal to its formula and constant.
-                      Every valid block is checked (see below).
-``ui_pause``          ``adc_valid`` low for 1,000 cycles while locked, relock, and a
-                      timestamp still within 2 PI steps.
-``relock_reload``     The climbs after a loss of lock and a loss of signal start from the
-                      registers, and the climb after a timeout keeps the adapted state.
-                      Each time the live taps and targets are first shown to differ from
-                      the start values, and then read in ``PHASE`` of the next climb. After
-                      a fall every FFE_TAP_LIVE must equal the start tap that the test
-                      works out from its own writes (see Relock reload test) and every
-                      LVL_TARGET_LIVE the LVL_TARGET it wrote or the reset value. After the
-                      timeout they must equal the values read in ``TIMEOUT`` or ``FREQ``.
-                      The loss of lock must relock within the relock bound of the
-                      interface specification, and the data after each relock must be
-                      error-free.
-====================  ==========================================================================
+=====================  ==========================================================================
+Test                   What it checks
+=====================  ==========================================================================
+``top_acquire``        Lock from signal detect, in UI, against 400,000 UI in pam4_53g at 144
+                       symbols. Then error-free data, the live FFE taps (equal to the
+                       programmed ones when FFE adaptation is off), the CDR_PPM readout
+                       (checked at every lock of every test, see CDR_PPM readout check),
+                       LATENCY_UI and one timestamp.
+``top_sj``             Peak sampling-phase error after lock under ``SJ_UIPP`` at ``SJ_MHZ``,
+                       against 0.06 UI in pam4_53g and reported in the 26.5625 GBd modes.
+``pi_wrap``            Error-free data without a slip while ``pi_code`` wraps through 127
+                       to 0 at ``+PPM``. The transmitter then steps to ``-PPM`` in traffic,
+                       a step outside the operating conditions. Where the lane slips, the
+                       test measures the time from the first slipped block on the PCS
+                       port to the fall of ``pcs_valid`` and from the fall to its rise,
+                       and checks both against the bounds of the interface
+                       specification (Operating conditions). Then error-free data and
+                       wraps back at ``-PPM``.
+``pi_wrap_ramp``       After lock at ``+PPM`` the transmitter offset ramps linearly to
+                       ``-PPM`` and back, each leg ``RAMP_US`` long, by default at the
+                       fastest ramp of the operating conditions (12 ppm/us, legs of
+                       16.7 us at 100 ppm, a 30 kHz triangle). No bit error, no slip, no
+                       drop of ``pcs_valid``, wraps of ``pi_code`` in both directions, and
+                       the model's offset reached both ends. The peak sampling-phase error
+                       over the ramp is reported.
+``freq_step``          The transmitter offset steps by ``STEP_PPM`` at a seeded cycle after
+                       lock. A step within the operating conditions must pass with no slip,
+                       no bit error and no fall of ``pcs_valid``, and a larger one within
+                       the bounds for a slipping lane. See Frequency-step test
+                       (``make freq_step STEP_PPM=40``).
+``single_level``       See Adaptation tests.
+``los_relock``         Signal detect and the signal drop while locked, then ``adc_valid``
+                       drops. ``pcs_valid`` falls within 8 cycles and the lane relocks.
+``sigdet_flap``        Without signal for longer than the acquisition watchdog, IRQ_STATUS
+                       holds only commit_done, because the watchdog starts on signal detect.
+                       A signal that arrives after that still locks.
+                       Signal detect dropping for 2 to 10 cycles every 24 to 324 cycles ends
+                       in lock or timeout within the watchdog, and the lane locks once it
+                       settles.
+``reset_lane``         Lane reset in traffic. ``pcs_valid`` low, lane registers and
+                       TS_CAPTURE give PSLVERR, STATUS.lane_reset, shadows kept. A lane access
+                       set up in the cycle ``rst_n`` rises or the next one gives PSLVERR, and
+                       one set up a cycle later completes normally, each with one wait state.
+                       Then relock, data and a timestamp counted from the new origin.
+``reset_apb``          APB reset in traffic. Lock and data undisturbed, shadows at their
+                       defaults (LOCK_CTRL with the build's window), IRQ state cleared, an
+                       access in the first cycle after release.
+``commit_back2back``   Three COMMITs in a row: STATUS.commit_busy and commit_pending, one
+                       held commit fires after the first leaves flight, the rest merge.
+``commit_inflight``    A LANE_CTRL write and COMMIT during a commit in flight. The held commit
+                       carries the write and its blocks decode with it.
+``commit_detect``      DETECT commits to slicer and back to dfe1 under traffic, no errors.
+``commit_precode``     PRECODE commits under traffic. Blocks of the old epoch decode without,
+                       the new with, and the edge is ``HRX_LANE_LAT`` after the commit.
+``commit_ffe_main``    A new main position restarts the climb, relocks, and LATENCY_UI
+                       follows the new position. Every valid block is checked (see below).
+``mode_switch``        ``FROM`` to ``TO`` under traffic, relock, data in the new mode and a
+                       timestamp. Every valid block is checked (see below).
+``ts_relock``          ``RELOCKS`` relocks per mode (all three) and main position (``MAIN`` and
+                       ``MAIN2``). Arrival time within 2 PI steps of the model, PI_PHASE,
+                       the marked block, LATENCY_UI equal to its formula and constant.
+                       Every valid block is checked (see below).
+``ui_pause``           ``adc_valid`` low for 1,000 cycles while locked, relock, and a
+                       timestamp still within 2 PI steps.
+``false_zone``         Four climbs that start -0.42, -0.35, -0.49 and +0.5 UI from the lock
+                       point, the first from power-up and the others after a loss of
+                       signal. Each must lock on that climb within the acquisition bound
+                       and carry every bit. See False-zone and DETECT-commit tests.
+``commit_detect_all``  DETECT commits through every ordered pair of detectors, with the
+                       tables adapting and then frozen. The sampling phase must stay
+                       within 0.06 UI of the lock point, the lock and ``pcs_valid`` must
+                       hold, and no bit may be wrong.
+``relock_reload``      The climbs after a loss of lock and a loss of signal start from the
+                       registers, and the climb after a timeout keeps the adapted state.
+                       Each time the live taps and targets are first shown to differ from
+                       the start values, and then read in ``PHASE`` of the next climb. After
+                       a fall every FFE_TAP_LIVE must equal the start tap that the test
+                       works out from its own writes (see Relock reload test) and every
+                       LVL_TARGET_LIVE the LVL_TARGET it wrote or the reset value. After the
+                       timeout they must equal the values read in ``TIMEOUT`` or ``FREQ``.
+                       The loss of lock must relock within the relock bound of the
+                       interface specification, and the data after each relock must be
+                       error-free.
+=====================  ==========================================================================
 
 ``ts_relock``, ``mode_switch`` and ``commit_ffe_main`` compare every block
 that ``doc/interface.rst`` promises to be correct. That is every block with
@@ -1660,13 +1672,46 @@ rule one function (``ppm_readout_valid``).
 Faults inside the operating conditions
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Each seed below runs in CI at 16 symbols as a variant of
-``dv/run_tests.sh`` and is listed in ``dv/known_issues.txt`` while it fails.
+Each seed below that was reproduced runs in CI at 16 symbols as a variant
+of ``dv/run_tests.sh`` and is listed in ``dv/known_issues.txt`` while it
+fails. The soak seeds run only up to the operation that fails.
 The variants give the Verilator seed that ``make`` gives a run, which is
 the model seed, because several of them pass with the values that
 ``+verilator+rand+reset+2`` draws under seed 1.
 
-FAULTS_TABLE
+==============================  ========================  ======================  ================================
+Case                            Cause                     Fix                     Test (variant)
+==============================  ========================  ======================  ================================
+pam4_53g, mid, 0 ppm, dfe1,     open                      none yet                ``acquire_hang_0ppm``,
+PRBS15, seed 53149: every                                                         ``false_zone``
+climb times out in ``DETECT``
+at -0.34 to -0.40 UI
+Relock after a loss of signal   open                      none yet                ``los_relock_late_pam4``,
+misses its bound, the first                                                       ``los_relock_late_nrz``,
+climb sitting at -0.35 to                                                         ``false_zone``
+-0.49 UI: soak seed 45106
+(op 101) and 53142 (op 47)
+nrz_26g locks and delivers BER  open                      none yet                ``nrz_valid_garbage``,
+0.5 with ``pcs_valid`` high:                                                      ``nrz_valid_garbage_short``
+seed 48001 (mid, +200 ppm,
+dfe1), 38147 (short,
+-200 ppm, slicer)
+A DETECT commit of slicer with  open                      none yet                ``soak_slicer_lol``,
+the tables frozen walks the                                                       ``commit_detect_all``
+phase and loses lock: soak
+seed 33130 (nrz_26g, mid,
+-161 ppm, op 69)
+One wrong bit right after       open                      none yet                ``lock_bit_acquire``,
+``pcs_valid`` rises:                                                              ``lock_bit_relock_short``,
+``top_acquire`` seed 516,                                                         ``lock_bit_relock_mid``
+``relock_reload`` seeds 7314
+and 58126
+CDR_PPM up to 8.25 ppm off      The readout shows         A window mean of        every lock (``check_ppm_readout``),
+below 20 ppm, and a soak        ``freq`` of the previous  ``freq``, as the        ``acquire_minus_200ppm``,
+transient of -180.94 ppm        cycle, which dithers by   readout contract of     ``false_zone`` at 0 ppm
+against +200 (seed 5116, not    up to 12 ppm per block    ``doc/interface.rst``
+reproduced)                     at 16 symbols             asks, not in this RTL
+==============================  ========================  ======================  ================================
 
 CI runs
 -------
@@ -1704,6 +1749,13 @@ Test                      144     16       Reason
 ``freq_step``                     yes      steps of +40 and -40 ppm (``freq_step_down``) within the
                                            operating conditions
 ``reach_pam4_26g_short``          yes      ``reach`` in pam4_26g on the short reach at +200 ppm
+``false_zone``                    yes      climbs from the false zone and half a UI, in each mode
+                                           (``false_zone_pam4_26g``, ``false_zone_nrz_26g``)
+``commit_detect_all``             yes      DETECT commits on a locked lane, in each mode
+                                           (``commit_detect_all_pam4_26g``, ``_nrz_26g``)
+``acquire_minus_200ppm``          yes      ``top_acquire`` and its CDR_PPM check at -200 ppm
+seed runs                         yes      the listed seeds of Faults inside the operating
+                                           conditions, each its own variant
 ``soak``                          yes      register and data behaviour under firmware activity
 other tests                       yes      the rest of ``TB_TESTS_MLSE``, ``TB_TESTS_ADAPT``,
                                            ``TB_TESTS_MON`` and ``TB_TESTS_REVIEW``
