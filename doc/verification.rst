@@ -1651,23 +1651,31 @@ move the phase at all.
 CDR_PPM readout check
 ^^^^^^^^^^^^^^^^^^^^^
 
+The readout gives the mean of the frequency integrator over a window of
+``2^P`` locked blocks (8,192 at 16 symbols, 1,024 at 144), and
+``doc/interface.rst`` holds it to 1 ppm of a static offset and to 3 ppm with
+the sinusoidal jitter of the operating conditions. A read is covered once
+STATUS.lock has been set for ``2^P + 1`` cycles in a row. The testbench sees
+lock at the port, so it counts that span from the rise of ``pcs_valid``,
+which comes ``HRX_LANE_LAT`` cycles later, and it also requires the model's
+offset to have stayed the same for the span. The tolerance is one constant
+(``PpmReadoutTolerance``, with ``PpmReadoutJitterTolerance`` for runs with
+``SJ_UIPP``) and the coverage rule one function (``ppm_readout_valid``),
+both in ``dv/tb/hrx_tb_lane.svh``.
+
 Every test that waits for lock through ``wait_lock`` or the reach tests'
-``reach_wait_lock`` also checks CDR_PPM there (``check_ppm_readout`` in
-``dv/tb/hrx_tb_lane.svh``), and so do ``top_acquire`` after its data and
-``soak`` in its status reads. The readout gives the mean of the frequency
-integrator over a window of ``2^P`` locked blocks (8,192 at 16 symbols,
-1,024 at 144), and ``doc/interface.rst`` holds it to 1 ppm of a static
-offset and to 3 ppm with the sinusoidal jitter of the operating conditions.
-A read is covered once STATUS.lock has been set for ``2^P + 1`` cycles in a
-row. The testbench sees lock at the port, so it counts that span from the
-rise of ``pcs_valid``, which comes ``HRX_LANE_LAT`` cycles later, and it
-also requires the model's offset to have stayed the same for the span. The
-check waits on the lock for that span, which adds about 8,300 cycles to
-every lock at 16 symbols. A lock that falls meanwhile, or an offset that
-moves, leaves the read uncovered, and the test notes it and goes on. The
-tolerance is one constant (``PpmReadoutTolerance``, with
-``PpmReadoutJitterTolerance`` for runs with ``SJ_UIPP``) and the coverage
-rule one function (``ppm_readout_valid``).
+``reach_wait_lock`` calls ``check_ppm_readout`` there, and so does
+``top_acquire`` after its data. A covered read is checked at once. Otherwise
+the check is armed, and when the test has ended the testbench waits on the
+lock until the read is covered and checks it then, so that the wait does not
+move the test's own steps. That adds up to about 8,300 cycles to a run at 16
+symbols. A lock that falls during that wait, or an offset that moves, as at
+the end of ``pi_wrap_ramp``, leaves the read uncovered, and the run notes it.
+We first tried the wait at the lock itself, and it hid the wrong bit of
+``lock_bit_acquire``, which then fell before the test's data check, and it
+overran the phase history of ``reach``. ``false_zone`` and
+``commit_detect_all`` wait and check after every lock of their own, and
+``soak`` checks every covered read of its status operations.
 
 Faults inside the operating conditions
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

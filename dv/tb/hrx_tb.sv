@@ -379,6 +379,7 @@ module hrx_tb
     wait (test_start); \
     if (test_name == `"name`") begin \
       test_``name(); \
+      ppm_readout_final(); \
       finish_test(); \
     end \
   end
@@ -390,7 +391,10 @@ module hrx_tb
     wait (test_start); \
     if (!test_listed.exists(test_name)) begin \
       run_``group``_test(test_name, found); \
-      if (found) finish_test(); \
+      if (found) begin \
+        ppm_readout_final(); \
+        finish_test(); \
+      end \
       test_groups_declined++; \
     end \
   end

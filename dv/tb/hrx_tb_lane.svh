@@ -189,19 +189,19 @@ function automatic bit ppm_readout_within(input logic [31:0] value);
   return error <= ppm_readout_tolerance() && error >= -ppm_readout_tolerance();
 endfunction
 
-// Called where a test sees lock: waits on the lock until the readout is
-// covered and then checks it. A lane that drops lock meanwhile is left to
-// the test's own checks.
-task automatic check_ppm_readout(input string name);
+bit ppm_check_armed = 1'b0;
+string ppm_check_name;
+
+// Waits on the lock until the readout is covered and checks it. A lane that
+// drops lock meanwhile, or an offset that moves, leaves the read uncovered.
+task automatic ppm_readout_wait(input string name);
   logic [31:0] value;
   longint start;
-  int falls_before;
   start = cycle;
-  falls_before = pcs_falls;
-  while (!ppm_readout_valid() && pcs_falls == falls_before &&
-         cycle - start <= ppm_window_blocks() + 4 * HRX_LANE_LAT) begin
+  while (!ppm_readout_valid() && cycle - start <= ppm_window_blocks() + 4 * HRX_LANE_LAT) begin
     @(negedge clk);
   end
+  ppm_check_armed = 1'b0;
   if (!ppm_readout_valid()) begin
     note($sformatf("%s: CDR_PPM not checked, lock or offset not steady for a window", name));
     return;
@@ -210,6 +210,22 @@ task automatic check_ppm_readout(input string name);
   check(ppm_readout_within(value), {name, "_ppm_readout"}, $sformatf(
         "CDR_PPM %0d (%0.2f ppm) with the transmitter %0.1f ppm fast, tolerance %0.1f ppm",
         $signed(value), real'($signed(value)) / 16.0, hrx_tb_ppm(), ppm_readout_tolerance()));
+endtask
+
+// Called where a test sees lock. The read is made at once if it is already
+// covered, and otherwise at the end of the test, so that the wait for a
+// whole window does not move the test's own steps.
+task automatic check_ppm_readout(input string name);
+  if (ppm_readout_valid()) begin
+    ppm_readout_wait(name);
+  end else begin
+    ppm_check_armed = 1'b1;
+    ppm_check_name  = name;
+  end
+endtask
+
+task automatic ppm_readout_final();
+  if (ppm_check_armed) ppm_readout_wait(ppm_check_name);
 endtask
 
 // Waits for the lock interrupt, then confirms lock in STATUS and clears it

@@ -125,7 +125,7 @@ task automatic test_commit_detect_all();
                           ), path[k], centre);
     end
   end
-  check_ppm_readout("commit_detect_all");
+  ppm_readout_wait("commit_detect_all");
 endtask
 
 task automatic run_detect_test(input string name, output bit found);

@@ -100,6 +100,7 @@ task automatic zone_climb(input string name, input real lock_point, input real s
   phase_on = 1'b0;
   new_point = hrx_ph_result("circular");
   note($sformatf("%s: lock point %0.3f UI from the cursor", name, new_point));
+  ppm_readout_wait(name);
 endtask
 
 // The first climb after power-up starts in the zone, and every later one
