@@ -1648,6 +1648,36 @@ monitor use the early decisions whatever DETECT says
 (``doc/interface.rst``, Modes and detectors), so a DETECT commit must not
 move the phase at all.
 
+The runs below used the RTL of a4f9d99 and the 16-symbol testbench as
+``make tb-build`` makes it, each as ``dv/run_tests.sh`` runs it (Verilator
+seed 1, model seed 1). Apart from CDR_PPM, every check passed. The climbs
+started within 0.01 UI of the planned phase, and every one locked on its
+first climb after 348,464 UI against the bound of 463,152 UI. The largest
+phase error after a DETECT commit is the worst of the twelve commits of a
+run, against the lock point of its set.
+
+==============================  ===========================================================
+Run, 16 symbols                 Result
+==============================  ===========================================================
+``false_zone``                  4 of 4 climbs lock on the first climb with clean data.
+                                CDR_PPM reads -0.81, 5.38, 5.00 and 1.31 ppm at 0 ppm, so
+                                3 of 4 readout checks fail. 35 checks, 8 s.
+``false_zone_pam4_26g``         As above, CDR_PPM -0.12, 1.69, -2.75 and 1.69 ppm. 6 s.
+``false_zone_nrz_26g``          As above, CDR_PPM -0.69, 1.44, 0.38 and 1.81 ppm. 6 s.
+``commit_detect_all``           Passes, 80 checks. Largest phase error 0.0414 UI adapting
+                                and 0.0429 UI frozen. 3 s.
+``commit_detect_all_pam4_26g``  Passes, 80 checks. 0.0390 and 0.0435 UI. 2 s.
+``commit_detect_all_nrz_26g``   Every commit check passes, 0.0500 and 0.0539 UI. CDR_PPM
+                                reads -101.19 ppm at +100 ppm and fails. 2 s.
+==============================  ===========================================================
+
+Neither test reproduces a fault of the sweep at seed 1. ``false_zone``
+with ``SEED=53149 PRBS=2``, and with ``START_UI=-0.341``, the phase from
+which seed 53149 of ``top_acquire`` starts its first climb, also locked on
+every climb, so the stall of that seed does not follow from its start
+phase alone. In nrz_26g the dither alone leaves a margin of only 0.006 UI
+to the tracking target.
+
 CDR_PPM readout check
 ^^^^^^^^^^^^^^^^^^^^^
 
@@ -1669,8 +1699,9 @@ Every test that waits for lock through ``wait_lock`` or the reach tests'
 the check is armed, and when the test has ended the testbench waits on the
 lock until the read is covered and checks it then, so that the wait does not
 move the test's own steps. That adds up to about 8,300 cycles to a run at 16
-symbols. A lock that falls during that wait, or an offset that moves, as at
-the end of ``pi_wrap_ramp``, leaves the read uncovered, and the run notes it.
+symbols. A lock that falls during that wait, as in the soak seeds that lose
+lock, or an offset that moves, leaves the read uncovered, and the run notes
+it.
 We first tried the wait at the lock itself, and it hid the wrong bit of
 ``lock_bit_acquire``, which then fell before the test's data check, and it
 overran the phase history of ``reach``. ``false_zone`` and
@@ -1768,6 +1799,13 @@ seed runs                         yes      the listed seeds of Faults inside the
 other tests                       yes      the rest of ``TB_TESTS_MLSE``, ``TB_TESTS_ADAPT``,
                                            ``TB_TESTS_MON`` and ``TB_TESTS_REVIEW``
 ========================  ======  =======  ========================================================
+
+The 16-symbol list now holds 50 runs. Its top-level half of
+``dv/run_tests.sh``, run alone two at a time with ``TEST_JOBS=2`` on the
+shared machine, took 143 s of CPU time and 290 s of summed wall time. The
+16 runs added for the faults took 2 to 12 s of wall time each, except
+``acquire_hang_0ppm``, which runs to the testbench's watchdog in 32 s. The
+wait for a covered CDR_PPM read adds about 8,300 cycles to most runs.
 
 Build and run times
 ~~~~~~~~~~~~~~~~~~~
