@@ -1803,8 +1803,9 @@ other tests                       yes      the rest of ``TB_TESTS_MLSE``, ``TB_T
 The 16-symbol list now holds 50 runs. Its top-level half of
 ``dv/run_tests.sh``, run alone two at a time with ``TEST_JOBS=2`` on the
 shared machine, took 143 s of CPU time and 290 s of summed wall time. The
-16 runs added for the faults took 2 to 12 s of wall time each, except
-``acquire_hang_0ppm``, which runs to the testbench's watchdog in 32 s. The
+14 runs added with the false-zone, DETECT-commit and readout checks took
+1.5 to 12 s of wall time each. ``acquire_hang_0ppm``, which was in the list
+before, runs to the testbench's watchdog in 32 s. The
 wait for a covered CDR_PPM read adds about 8,300 cycles to most runs.
 
 Build and run times
