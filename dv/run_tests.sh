@@ -33,8 +33,8 @@ false_zone_nrz_26g=false_zone:+MODE=nrz_26g
 commit_detect_all_pam4_26g=commit_detect_all:+MODE=pam4_26g
 commit_detect_all_nrz_26g=commit_detect_all:+MODE=nrz_26g
 acquire_minus_200ppm=top_acquire:+PPM=-200
-acquire_hang_0ppm=top_acquire:+SEED=53149:+MODE=pam4_53g:+CHANNEL=mid:+PPM=0:+DETECT=dfe1:+PRBS=2
-nrz_valid_garbage=top_acquire:+SEED=48001:+MODE=nrz_26g:+CHANNEL=mid:+PPM=200:+DETECT=dfe1
+acquire_hang_0ppm=top_acquire:+SEED=53149:+MODE=pam4_53g:+CHANNEL=mid:+PPM=0:+DETECT=dfe1:+PRBS=2:+verilator+seed+53149
+nrz_valid_garbage=top_acquire:+SEED=48001:+MODE=nrz_26g:+CHANNEL=mid:+PPM=200:+DETECT=dfe1:+verilator+seed+48001
 nrz_valid_garbage_short=top_acquire:+SEED=38147:+MODE=nrz_26g:+CHANNEL=short:+PPM=-200:+DETECT=slicer:+verilator+seed+38147
 los_relock_late_pam4=soak:+SEED=45106:+MODE=pam4_53g:+CHANNEL=mid:+PPM=200:+PRECODE=1:+SOAK_OPS=101:+verilator+seed+45106
 los_relock_late_nrz=soak:+SEED=53142:+MODE=nrz_26g:+CHANNEL=short:+PPM=200:+SOAK_OPS=47:+verilator+seed+53142
