@@ -1682,30 +1682,34 @@ CDR_PPM readout check
 ^^^^^^^^^^^^^^^^^^^^^
 
 The readout gives the mean of the frequency integrator over a window of
-``2^P`` locked blocks (8,192 at 16 symbols, 1,024 at 144), and
-``doc/interface.rst`` holds it to 1 ppm of a static offset and to 3 ppm with
-the sinusoidal jitter of the operating conditions. A read is covered once
-STATUS.lock has been set for ``2^P + 1`` cycles in a row. The testbench sees
+``2^P`` locked blocks (8,192 at 16 symbols, 1,024 at 144), the first window
+after lock giving no mean, and ``doc/interface.rst`` holds it to 1 ppm of a
+static offset and to 3 ppm with the sinusoidal jitter of the operating
+conditions. A read is covered once STATUS.lock has been set for
+``2^(P+1) + 1`` cycles in a row (16,385 at 16 symbols). The testbench sees
 lock at the port, so it counts that span from the rise of ``pcs_valid``,
-which comes ``HRX_LANE_LAT`` cycles later, and it also requires the model's
-offset to have stayed the same for the span. The tolerance is one constant
-(``PpmReadoutTolerance``, with ``PpmReadoutJitterTolerance`` for runs with
-``SJ_UIPP``) and the coverage rule one function (``ppm_readout_valid``),
-both in ``dv/tb/hrx_tb_lane.svh``.
+which comes ``HRX_LANE_LAT`` cycles later. It also requires the model's
+offset to have stayed the same over the span and no COMMIT write in it,
+because the specification adds the move of the lock point that a commit of
+taps or DETECT can bring to the limit, and the testbench does not measure
+that move. The tolerance is one constant (``PpmReadoutTolerance``, with
+``PpmReadoutJitterTolerance`` for runs with ``SJ_UIPP``) and the coverage
+rule one function (``ppm_readout_valid``), both in
+``dv/tb/hrx_tb_lane.svh``.
 
 Every test that waits for lock through ``wait_lock`` or the reach tests'
 ``reach_wait_lock`` calls ``check_ppm_readout`` there, and so does
 ``top_acquire`` after its data. A covered read is checked at once. Otherwise
 the check is armed, and when the test has ended the testbench waits on the
 lock until the read is covered and checks it then, so that the wait does not
-move the test's own steps. That adds up to about 8,300 cycles to a run at 16
-symbols. A lock that falls during that wait, as in the soak seeds that lose
+move the test's own steps. That adds up to about 16,500 cycles to a run at
+16 symbols. A lock that falls during that wait, as in the soak seeds that lose
 lock, or an offset that moves, leaves the read uncovered, and the run notes
 it.
 We first tried the wait at the lock itself, and it hid the wrong bit of
 ``lock_bit_acquire``, which then fell before the test's data check, and it
-overran the phase history of ``reach``. ``false_zone`` and
-``commit_detect_all`` wait and check after every lock of their own, and
+overran the phase history of ``reach``. ``false_zone`` waits and checks
+after each of its climbs, ``commit_detect_all`` after its last commit, and
 ``soak`` checks every covered read of its status operations.
 
 Faults inside the operating conditions
@@ -1806,7 +1810,7 @@ shared machine, took 143 s of CPU time and 290 s of summed wall time. The
 14 runs added with the false-zone, DETECT-commit and readout checks took
 1.5 to 12 s of wall time each. ``acquire_hang_0ppm``, which was in the list
 before, runs to the testbench's watchdog in 32 s. The
-wait for a covered CDR_PPM read adds about 8,300 cycles to most runs.
+wait for a covered CDR_PPM read adds up to about 16,500 cycles to a run.
 
 Build and run times
 ~~~~~~~~~~~~~~~~~~~

@@ -6,6 +6,8 @@ int apb_wait_limit = 64;
 // without PSLVERR
 logic apb_irq_first;
 logic [31:0] apb_written[int];
+// Cycle of the last COMMIT write that completed
+longint apb_commit_cycle = -1;
 
 // One transfer. With at_edge set the caller is already at a falling edge and
 // the setup phase starts in this cycle.
@@ -41,6 +43,7 @@ task automatic apb_transfer(input bit write, input logic [11:0] addr, input logi
   apb_waits = waits;
   apb_done_cycle = cycle;
   if (write && !error && strobe == 4'hF) apb_written[int'(addr)] = data;
+  if (write && !error && addr == AddrCommit) apb_commit_cycle = cycle;
 
   @(negedge clk);
   psel = 1'b0;

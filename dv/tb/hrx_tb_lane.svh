@@ -172,15 +172,21 @@ function automatic real ppm_readout_tolerance();
   return sj_uipp > 0.0 ? PpmReadoutJitterTolerance : PpmReadoutTolerance;
 endfunction
 
-// A read is covered once STATUS.lock has been set for 2^P + 1 cycles in a
-// row under an unchanged offset. Lock is seen at the port, where pcs_valid
-// follows it HRX_LANE_LAT cycles later, so the span is counted from the
-// rise of pcs_valid and is that much longer than the specification's.
+// A read is covered once STATUS.lock has been set for 2^(P+1) + 1 cycles in
+// a row, the first window after lock giving no mean, under an unchanged
+// offset. Lock is seen at the port, where pcs_valid follows it HRX_LANE_LAT
+// cycles later, so the span is counted from the rise of pcs_valid and is
+// that much longer than the specification's. A commit can move the lock
+// point, which the specification's limit leaves out, so the span must also
+// hold no COMMIT write.
+function automatic longint ppm_readout_span();
+  return 2 * ppm_window_blocks() + 1 + HRX_LANE_LAT;
+endfunction
+
 function automatic bit ppm_readout_valid();
-  longint span;
-  span = ppm_window_blocks() + 1 + HRX_LANE_LAT;
-  return pcs_valid === 1'b1 && pcs_rise_cycle >= 0 && cycle - pcs_rise_cycle >= span &&
-      cycle - ppm_static_cycle >= span;
+  return pcs_valid === 1'b1 && pcs_rise_cycle >= 0 && cycle - pcs_rise_cycle >= ppm_readout_span() &&
+      cycle - ppm_static_cycle >= ppm_readout_span() &&
+      cycle - apb_commit_cycle >= ppm_readout_span();
 endfunction
 
 function automatic bit ppm_readout_within(input logic [31:0] value);
@@ -198,7 +204,7 @@ task automatic ppm_readout_wait(input string name);
   logic [31:0] value;
   longint start;
   start = cycle;
-  while (!ppm_readout_valid() && cycle - start <= ppm_window_blocks() + 4 * HRX_LANE_LAT) begin
+  while (!ppm_readout_valid() && cycle - start <= ppm_readout_span() + 4 * HRX_LANE_LAT) begin
     @(negedge clk);
   end
   ppm_check_armed = 1'b0;
