@@ -1654,21 +1654,20 @@ seed 1, model seed 1). Apart from CDR_PPM, every check passed. The climbs
 started within 0.01 UI of the planned phase, and every one locked on its
 first climb after 348,464 UI against the bound of 463,152 UI. The largest
 phase error after a DETECT commit is the worst of the twelve commits of a
-run, against the lock point of its set.
+run, against the lock point of its set. The times are CPU seconds.
 
 ==============================  ===========================================================
 Run, 16 symbols                 Result
 ==============================  ===========================================================
 ``false_zone``                  4 of 4 climbs lock on the first climb with clean data.
-                                CDR_PPM reads -0.81, 5.38, 5.00 and 1.31 ppm at 0 ppm, so
-                                3 of 4 readout checks fail. 35 checks, 8 s.
-``false_zone_pam4_26g``         As above, CDR_PPM -0.12, 1.69, -2.75 and 1.69 ppm. 6 s.
-``false_zone_nrz_26g``          As above, CDR_PPM -0.69, 1.44, 0.38 and 1.81 ppm. 6 s.
-``commit_detect_all``           Passes, 80 checks. Largest phase error 0.0414 UI adapting
-                                and 0.0429 UI frozen. 3 s.
-``commit_detect_all_pam4_26g``  Passes, 80 checks. 0.0390 and 0.0435 UI. 2 s.
-``commit_detect_all_nrz_26g``   Every commit check passes, 0.0500 and 0.0539 UI. CDR_PPM
-                                reads -101.19 ppm at +100 ppm and fails. 2 s.
+                                CDR_PPM reads 2.25, -4.31, -1.69 and -3.94 ppm at 0 ppm,
+                                so the 4 readout checks fail. 35 checks, 4.0 s.
+``false_zone_pam4_26g``         As above, CDR_PPM -2.12, -1.56, 2.50 and 1.19 ppm. 3.9 s.
+``false_zone_nrz_26g``          As above, CDR_PPM 3.94, 3.56, -2.12 and 1.44 ppm. 4.0 s.
+``commit_detect_all``           Every commit check passes, largest phase error 0.0429 UI.
+                                CDR_PPM reads -101.69 ppm at +100 ppm and fails. 1.2 s.
+``commit_detect_all_pam4_26g``  As above, 0.0435 UI, CDR_PPM -98.56 ppm. 1.2 s.
+``commit_detect_all_nrz_26g``   As above, 0.0539 UI, CDR_PPM -94.75 ppm. 1.4 s.
 ==============================  ===========================================================
 
 Neither test reproduces a fault of the sweep at seed 1. ``false_zone``
@@ -1806,11 +1805,11 @@ other tests                       yes      the rest of ``TB_TESTS_MLSE``, ``TB_T
 
 The 16-symbol list now holds 50 runs. Its top-level half of
 ``dv/run_tests.sh``, run alone two at a time with ``TEST_JOBS=2`` on the
-shared machine, took 143 s of CPU time and 290 s of summed wall time. The
-14 runs added with the false-zone, DETECT-commit and readout checks took
-1.5 to 12 s of wall time each. ``acquire_hang_0ppm``, which was in the list
-before, runs to the testbench's watchdog in 32 s. The
-wait for a covered CDR_PPM read adds up to about 16,500 cycles to a run.
+shared machine, took 146 s of CPU time. The 14 runs added with the
+false-zone, DETECT-commit and readout checks took 1.1 to 5.3 s of CPU time
+each. ``acquire_hang_0ppm``, which was in the list before, runs to the
+testbench's watchdog in 15.9 s. The wait for a covered CDR_PPM read adds up
+to about 16,500 cycles to a run.
 
 Build and run times
 ~~~~~~~~~~~~~~~~~~~
