@@ -141,6 +141,99 @@ task automatic bring_up(input int mode, input int detector, input int main, inpu
   apb_read(AddrStatus, value);
 endtask
 
+// CDR_PPM readout against the transmitter's offset. CDR_PPM counts 1/16 ppm
+// and is positive for a transmitter slower than the ADC clock, while the
+// model's offset is positive for a faster one. The interface specification
+// gives 1 ppm under a static offset and 3 ppm with the sinusoidal jitter of
+// the operating conditions on top.
+localparam real PpmReadoutTolerance = 1.0;
+localparam real PpmReadoutJitterTolerance = 3.0;
+
+longint ppm_static_cycle = 0;
+real ppm_static_value = 0.0;
+
+// Last cycle in which the model's offset changed
+always @(negedge clk) begin
+  if (hrx_tb_ppm() != ppm_static_value) begin
+    ppm_static_value = hrx_tb_ppm();
+    ppm_static_cycle = cycle;
+  end
+end
+
+// Readout window in blocks, 2^P with P = 10 + floor(log2(144 / SYMBOLS))
+function automatic longint ppm_window_blocks();
+  int shift;
+  shift = 0;
+  while ((SYMBOLS << (shift + 1)) <= 144) shift++;
+  return longint'(1) << (10 + shift);
+endfunction
+
+function automatic real ppm_readout_tolerance();
+  return sj_uipp > 0.0 ? PpmReadoutJitterTolerance : PpmReadoutTolerance;
+endfunction
+
+// A read is covered once STATUS.lock has been set for 2^(P+1) + 1 cycles in
+// a row, the first window after lock giving no mean, under an unchanged
+// offset. Lock is seen at the port, where pcs_valid follows it HRX_LANE_LAT
+// cycles later, so the span is counted from the rise of pcs_valid and is
+// that much longer than the specification's. A commit can move the lock
+// point, which the specification's limit leaves out, so the span must also
+// hold no COMMIT write.
+function automatic longint ppm_readout_span();
+  return 2 * ppm_window_blocks() + 1 + HRX_LANE_LAT;
+endfunction
+
+function automatic bit ppm_readout_valid();
+  return pcs_valid === 1'b1 && pcs_rise_cycle >= 0 && cycle - pcs_rise_cycle >= ppm_readout_span() &&
+      cycle - ppm_static_cycle >= ppm_readout_span() &&
+      cycle - apb_commit_cycle >= ppm_readout_span();
+endfunction
+
+function automatic bit ppm_readout_within(input logic [31:0] value);
+  real error;
+  error = real'($signed(value)) / 16.0 + hrx_tb_ppm();
+  return error <= ppm_readout_tolerance() && error >= -ppm_readout_tolerance();
+endfunction
+
+bit ppm_check_armed = 1'b0;
+string ppm_check_name;
+
+// Waits on the lock until the readout is covered and checks it. A lane that
+// drops lock meanwhile, or an offset that moves, leaves the read uncovered.
+task automatic ppm_readout_wait(input string name);
+  logic [31:0] value;
+  longint start;
+  start = cycle;
+  while (!ppm_readout_valid() && cycle - start <= ppm_readout_span() + 4 * HRX_LANE_LAT) begin
+    @(negedge clk);
+  end
+  ppm_check_armed = 1'b0;
+  if (!ppm_readout_valid()) begin
+    note($sformatf("%s: CDR_PPM not checked, lock or offset not steady for a window", name));
+    return;
+  end
+  apb_read(AddrCdrPpm, value);
+  check(ppm_readout_within(value), {name, "_ppm_readout"}, $sformatf(
+        "CDR_PPM %0d (%0.2f ppm) with the transmitter %0.1f ppm fast, tolerance %0.1f ppm",
+        $signed(value), real'($signed(value)) / 16.0, hrx_tb_ppm(), ppm_readout_tolerance()));
+endtask
+
+// Called where a test sees lock. The read is made at once if it is already
+// covered, and otherwise at the end of the test, so that the wait for a
+// whole window does not move the test's own steps.
+task automatic check_ppm_readout(input string name);
+  if (ppm_readout_valid()) begin
+    ppm_readout_wait(name);
+  end else begin
+    ppm_check_armed = 1'b1;
+    ppm_check_name  = name;
+  end
+endtask
+
+task automatic ppm_readout_final();
+  if (ppm_check_armed) ppm_readout_wait(ppm_check_name);
+endtask
+
 // Waits for the lock interrupt, then confirms lock in STATUS and clears it
 task automatic wait_lock(input int limit, output bit locked, output longint lock_cycle);
   logic [31:0] value;
@@ -177,6 +270,7 @@ task automatic wait_lock(input int limit, output bit locked, output longint lock
   apb_read(AddrStatus, value);
   locked = value[0];
   apb_write(AddrIrqStatus, 32'h1 << IrqLock);
+  if (locked) check_ppm_readout("lock");
 endtask
 
 // Checked traffic: every valid block against the transmitter, no valid drop
