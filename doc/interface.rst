@@ -174,6 +174,11 @@ are those of pam4_53g.
 A lone slip after which the loop tracks again could leave the windows good,
 and it would then not be flagged at all.
 
+Under the static offset of these conditions CDR_PPM reads the offset to
+within 1 ppm, and to within 3 ppm with the sinusoidal jitter on top, as
+described under Lane side. A window that holds a frequency step or part of
+a ramp is not covered.
+
 Blocks, symbols and bits
 ------------------------
 
@@ -535,7 +540,7 @@ Offset  Name                 Type    Fields
 0x20C   PI_PHASE             RO      [6:0] captured PI code
 0x210   LATENCY_UI           RO      [15:0] captured latency in 53.125 GBd UIs
 0x220   CDR_FREQ             RO      frequency integrator, sign-extended
-0x224   CDR_PPM              RO      frequency offset in 1/16 ppm, sign-extended
+0x224   CDR_PPM              RO      windowed frequency offset in 1/16 ppm, sign-extended
 0x228   PI_CODE              RO      [6:0] live PI code, [8] sparse block flag
 0x300   FFE_TAP_LIVE[j]      RO      [8:0] tap j as applied, sign-extended, at 0x300 + 4j
 0x380   LVL_TARGET_LIVE[i]   RO      [9:0] live target i, sign-extended, at 0x380 + 4i
@@ -576,6 +581,29 @@ fields, and it reads zero until the first window after lane reset. A window
 only collects blocks under lock, and the open window is dropped whenever lock
 falls, so after a restart (a MODE commit, say) the next estimate comes from
 the new mode alone. PRBS counts are taken only while PRBS_STATUS shows lock.
+
+CDR_PPM reads the frequency offset of the far-end transmitter against the
+ADC clock in sixteenths of a ppm, positive when the transmitter is slower. It
+is the mean of the clock recovery's frequency integrator over a window of
+``2^P`` blocks, where ``P`` is 10 plus ``floor(log2(144 / SYMBOLS))``. That
+is 1,024 blocks (147,456 UI) in the full build and 8,192 blocks (131,072 UI)
+in the reduced one. A window counts only cycles with STATUS.lock set, and the
+open window is dropped whenever lock falls. CDR_PPM takes each new mean
+``2^P + 1`` cycles after the first cycle of its window and holds it until the
+next window ends, through a loss of lock as well. Until the first window
+after lane reset has ended, CDR_PPM follows the integrator block by block,
+and no accuracy is given for that value.
+
+A read made after STATUS.lock has been set for ``2^P + 1`` cycles in a row
+therefore returns a mean taken under the present lock. With a static offset
+within +/-200 ppm that mean is within 1 ppm of the offset, and within 3 ppm
+when the sinusoidal jitter of the operating conditions (0.2 UIpp at 2 MHz)
+is added. This holds in every mode and in both builds, with the reset values
+of CDR_KP and CDR_KI (lowered by 3 in the reduced build). While the
+frequency ramps, the integrator lags the transmitter by about
+``2^(CDR_KI - CDR_KP)`` blocks (256 at those values), and a window that
+holds a step or part of a ramp is not covered. The error budget is in
+``doc/units/cdr.rst``.
 
 EYE_ERR and EYE_COUNT change only when an eye scan completes. They take the
 scan's totals on the edge that sets IRQ_STATUS.eye_done and keep them until

@@ -607,23 +607,87 @@ Status
 ~~~~~~
 
 ``lf_csr_status`` is registered. ``pi_code`` and ``freq`` are the two
-registers, ``sparse`` is ``lf_lvl_sparse``, and ``ppm`` is computed from
-``freq`` of the previous cycle (reset 0):
+registers, ``sparse`` is ``lf_lvl_sparse``, and ``ppm`` is the frequency
+readout below.
+
+Frequency readout
+~~~~~~~~~~~~~~~~~
+
+The readout averages ``freq`` over windows of ``2^P`` blocks, with
+``P = 10 + B`` and ``B`` the detector's block shift, so 1,024 blocks at 144
+symbols and 8,192 at 16, about 140,000 UI in either build. A window counts
+the cycles with ``seq_lane_ctrl.lock`` high (LOCKED and EYE). A sum register
+of ``24 + P`` bits adds ``freq`` in each of them, and a cycle with lock low
+clears the sum and the count, so a window is always locked from end to end.
+The cycle that completes a window loads ``mean = sum >> P`` (arithmetic,
+so floored) and sets a flag that only reset clears. Then, with ``x`` the
+mean once the flag is set and ``freq`` of the previous cycle before that:
 
 .. code-block:: text
 
-   ppm = sat16((freq * M + 2^23) >> 24)        M = round(2e6 / SYMBOLS)
+   ppm = sat16((x * M + 2^23) >> 24)        M = round(2e6 / SYMBOLS)
 
 ``>>`` is an arithmetic shift (the result rounds half up) and ``sat16``
 saturates to -32768 and 32767. One LSB of ``ppm`` is 1/16 ppm and positive
 means the far-end transmitter is slower than the ADC clock. One code per block
 is ``1e6 / (128 * SYMBOLS)`` ppm (54.25 ppm at 144 symbols), so
 ``freq / 2^20`` codes per block is ``freq * 1e6 / (SYMBOLS * 2^23)`` sixteenths
-of a ppm. ``M`` is 13889 at 144 symbols, against 13888.89 exact, a relative
-error of 8e-6 (0.0035 ppm at the 434 ppm end of the range). At 16 symbols it
-is 125000 and exact. ``freq`` spans +/-8 codes per block, which is +/-434 ppm
-at 144 symbols. At 16 symbols that range reaches +/-3906 ppm and the readout
+of a ppm. ``freq`` spans +/-8 codes per block, which is +/-434 ppm at 144
+symbols. At 16 symbols that range reaches +/-3906 ppm and the readout
 saturates above 2048 ppm.
+
+With lock rising in cycle ``c``, the mean is loaded at the end of cycle
+``c + 2^P - 1`` and ``ppm`` shows it from cycle ``c + 2^P + 1``. The readout
+then holds until the next window ends, also while lock is low. Before the
+first window after reset it follows ``freq`` one cycle late, as the lock
+loop has it, which is useful while a lane comes up but carries the dither
+discussed next.
+
+The error of a mean against the transmitter's offset averaged over the same
+window has these parts:
+
+* Rounding of ``ppm`` is at most 1/32 ppm.
+* The floored mean is low by less than one LSB of ``freq``, 5e-5 ppm at 144
+  symbols and 5e-4 ppm at 16.
+* ``M`` is 13889 at 144 symbols against 13888.89 exact, a relative error of
+  8e-6 (0.002 ppm at 200 ppm). At 16 symbols it is 125000 and exact.
+* The loop itself. In the tracking gear the phase accumulator gains
+  ``freq`` plus the proportional step in every block, and the proportional
+  step is the integral step times ``2^(ki - kp)``, because both take the
+  same detector total (a sparse block or a hold drops both). Over a window
+  of ``N = 2^P`` blocks the accumulator follows the input phase except for
+  the change of the sampling error, so the mean of ``freq`` differs from the
+  mean input frequency by ``(dJ - dE - 2^(ki - kp) * dF) / N``. ``dJ`` is the
+  change of the input's jitter phase across the window, ``dE`` that of the
+  sampling error, and ``dF`` that of ``freq``.
+
+The jitter term is the only large one. The 0.2 UIpp of the operating
+conditions give ``dJ`` at most 0.2 UI, which is 0.2 UI over 147,456 UI
+(1.36 ppm) at 144 symbols and over 131,072 UI (1.53 ppm) at 16, whatever the
+mode, because the window is set in blocks and a block holds the same
+number of UI at either rate. The other two terms are dither. They largely
+cancel, since the dither of ``freq`` comes from that of the sampling phase.
+We ran the loop of ``simulate`` in ``dv/model/loop.py`` with the detector
+statistics of each build, in every mode at 0 and +/-200 ppm, for 20,000 to
+100,000 blocks after settling (16 symbols on the short channel at 21 dB and
+the mid channel at 30 dB, 144 symbols on the mid channel at 30 dB and the
+long one at 21 dB). The window mean of ``freq`` stayed within 0.16 ppm of
+the offset at 16 symbols and 0.02 ppm at 144, where single blocks were up to
+12.4 ppm and 1.0 ppm off. With the jitter added the window mean stayed
+within 0.45 ppm at 16 symbols and 0.18 ppm at 144. A single block of
+``freq`` at 16 symbols then swings by up to 36 ppm, because the 2 MHz
+jitter lies inside the integral path's bandwidth there.
+
+The interface therefore promises 1 ppm for a static offset and 3 ppm with
+the jitter. That leaves room for what the model lacks, the drift of the lock
+point as the FFE and the targets adapt (0.1 UI across one window would be
+0.7 ppm at 16 symbols), and the part of the integrator's pull-in that is
+left when lock rises. The pull-in runs with a time constant of
+``2^(ki - kp)`` blocks, 256 at the reset gains, while the climb spends
+thousands of blocks in the phase and tracking gears first. Under a ramp the
+same term becomes a lag: ``dF`` is the ramp over the window, so the mean
+reads the ramp ``2^(ki - kp)`` blocks late, 8 ppm at 12 ppm/us in pam4_53g at
+144 symbols and 17 ppm in the 26.5625 GBd modes.
 
 Small-signal model
 ------------------
