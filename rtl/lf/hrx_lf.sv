@@ -96,6 +96,11 @@ module hrx_lf
       HRX_FREQ_W + PPM_SCALE_W : PPM_SHIFT + HRX_PPM_W + 1;
   localparam logic signed [HRX_PPM_W-1:0] PPM_MAX = {1'b0, {(HRX_PPM_W - 1) {1'b1}}};
   localparam logic signed [HRX_PPM_W-1:0] PPM_MIN = {1'b1, {(HRX_PPM_W - 1) {1'b0}}};
+  // The readout averages freq over a window of 2^(10 + B) locked blocks, about
+  // 140,000 UI in either build, which holds the 0.2 UIpp of jitter in the
+  // operating conditions to about 1.5 ppm
+  localparam int PPM_WINDOW_SHIFT = 10 + FD_BLOCK_SHIFT;
+  localparam int PPM_SUM_W = HRX_FREQ_W + PPM_WINDOW_SHIFT;
 
   typedef struct packed {
     hrx_mode_e mode;
@@ -625,38 +630,83 @@ module hrx_lf
     end
   end
 
-  // Status
-  // The fraction below the readout LSB is dropped after rounding
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [PPM_PRODUCT_W-1:0] ppm_product_s6;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [PPM_PRODUCT_W-PPM_SHIFT-1:0] ppm_rounded_s6;
-  logic signed [HRX_PPM_W-1:0] ppm_next_s6;
-  logic signed [HRX_PPM_W-1:0] ppm_s7;
+  // Readout window
+  logic lock_s6;
+  logic [PPM_WINDOW_SHIFT-1:0] ppm_count_s7;
+  logic [PPM_WINDOW_SHIFT-1:0] ppm_count_next_s6;
+  logic signed [PPM_SUM_W-1:0] ppm_sum_s7;
+  logic signed [PPM_SUM_W-1:0] ppm_sum_next_s6;
+  logic signed [PPM_SUM_W-1:0] ppm_total_s6;
+  logic signed [HRX_FREQ_W-1:0] ppm_mean_s7;
+  logic ppm_window_end_s6;
+  logic ppm_mean_en_s6;
+  logic ppm_averaged_s7;
 
-  assign ppm_product_s6 = PPM_PRODUCT_W'(freq_s6) * PPM_PRODUCT_W'(PPM_SCALE) +
+  assign lock_s6 = seq_lane_ctrl.lock;
+  assign ppm_total_s6 = ppm_sum_s7 + PPM_SUM_W'(freq_s6);
+  assign ppm_window_end_s6 = lock_s6 && ppm_count_s7 == {PPM_WINDOW_SHIFT{1'b1}};
+  assign ppm_mean_en_s6 = ppm_window_end_s6;
+
+  // A window that lock leaves is dropped
+  assign ppm_count_next_s6 = lock_s6 ? ppm_count_s7 + 1'b1 : '0;
+  assign ppm_sum_next_s6 = (lock_s6 && !ppm_window_end_s6) ? ppm_total_s6 : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ppm_count_s7 <= '0;
+      ppm_sum_s7   <= '0;
+    end else begin
+      ppm_count_s7 <= ppm_count_next_s6;
+      ppm_sum_s7   <= ppm_sum_next_s6;
+    end
+  end
+
+  // The mean is floored, a bias below one LSB of freq
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ppm_mean_s7 <= '0;
+      ppm_averaged_s7 <= 1'b0;
+    end else if (ppm_mean_en_s6) begin
+      ppm_mean_s7 <= HRX_FREQ_W'(ppm_total_s6 >>> PPM_WINDOW_SHIFT);
+      ppm_averaged_s7 <= 1'b1;
+    end
+  end
+
+  // Status
+  // Until the first window after reset the readout follows freq itself.
+  // The fraction below the readout LSB is dropped after rounding.
+  logic signed [HRX_FREQ_W-1:0] ppm_source_s7;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [PPM_PRODUCT_W-1:0] ppm_product_s7;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [PPM_PRODUCT_W-PPM_SHIFT-1:0] ppm_rounded_s7;
+  logic signed [HRX_PPM_W-1:0] ppm_next_s7;
+  logic signed [HRX_PPM_W-1:0] ppm_s8;
+
+  assign ppm_source_s7 = ppm_averaged_s7 ? ppm_mean_s7 : freq_s6;
+  assign ppm_product_s7 = PPM_PRODUCT_W'(ppm_source_s7) * PPM_PRODUCT_W'(PPM_SCALE) +
       PPM_PRODUCT_W'(1 << (PPM_SHIFT - 1));
-  assign ppm_rounded_s6 = ppm_product_s6[PPM_PRODUCT_W-1:PPM_SHIFT];
+  assign ppm_rounded_s7 = ppm_product_s7[PPM_PRODUCT_W-1:PPM_SHIFT];
 
   always_comb begin
-    if (ppm_rounded_s6 > (PPM_PRODUCT_W - PPM_SHIFT)'(PPM_MAX)) begin
-      ppm_next_s6 = PPM_MAX;
-    end else if (ppm_rounded_s6 < (PPM_PRODUCT_W - PPM_SHIFT)'(PPM_MIN)) begin
-      ppm_next_s6 = PPM_MIN;
+    if (ppm_rounded_s7 > (PPM_PRODUCT_W - PPM_SHIFT)'(PPM_MAX)) begin
+      ppm_next_s7 = PPM_MAX;
+    end else if (ppm_rounded_s7 < (PPM_PRODUCT_W - PPM_SHIFT)'(PPM_MIN)) begin
+      ppm_next_s7 = PPM_MIN;
     end else begin
-      ppm_next_s6 = HRX_PPM_W'(ppm_rounded_s6);
+      ppm_next_s7 = HRX_PPM_W'(ppm_rounded_s7);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ppm_s7 <= '0;
+      ppm_s8 <= '0;
     end else begin
-      ppm_s7 <= ppm_next_s6;
+      ppm_s8 <= ppm_next_s7;
     end
   end
 
-  assign lf_csr_status = '{pi_code: pi_code, freq: freq_s6, ppm: ppm_s7, sparse: lf_lvl_sparse};
+  assign lf_csr_status = '{pi_code: pi_code, freq: freq_s6, ppm: ppm_s8, sparse: lf_lvl_sparse};
 
 `ifdef FORMAL
   // Yosys takes the slew property only as an immediate assertion, so we keep

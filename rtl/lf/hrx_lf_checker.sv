@@ -3,7 +3,8 @@ module hrx_lf_checker
   import hrx_pkg::*;
 #(
     parameter int PHASE_W = 27,
-    parameter int STEP_W  = 33
+    parameter int STEP_W = 33,
+    parameter int PPM_WINDOW_SHIFT = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,7 +39,10 @@ module hrx_lf_checker
     input logic fd_change,
     input logic [3:0] fd_gap,
     input logic [3:0] fd_span,
-    input logic [3:0] fd_last_gap
+    input logic [3:0] fd_last_gap,
+    input logic lock,
+    input logic signed [HRX_FREQ_W-1:0] ppm_mean_s7,
+    input logic ppm_averaged_s7
 );
 
   localparam int WIDE_W = STEP_W + 3;
@@ -277,6 +281,61 @@ module hrx_lf_checker
       !block_sparse_s5 && !lf_lvl_sparse |=> !lf_lvl_sparse)
   else $error("lf: sparse flag rose without a sparse block");
 
+  // Readout window, counted apart from the design. Every full window of
+  // locked cycles loads the floored mean of freq, and nothing else moves it.
+  localparam int WINDOW = 1 << PPM_WINDOW_SHIFT;
+
+  longint window_sum;
+  int window_count;
+  logic window_done;
+  logic window_done_q;
+  logic signed [HRX_FREQ_W-1:0] window_mean;
+
+  assign window_done = lock && window_count == WINDOW - 1;
+
+  logic signed [HRX_FREQ_W-1:0] past_ppm_mean;
+  logic past_ppm_averaged;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_ppm_mean <= '0;
+      past_ppm_averaged <= 1'b0;
+      window_sum <= 0;
+      window_count <= 0;
+      window_done_q <= 1'b0;
+      window_mean <= '0;
+    end else begin
+      past_ppm_mean <= ppm_mean_s7;
+      past_ppm_averaged <= ppm_averaged_s7;
+      window_done_q <= window_done;
+      if (!lock || window_done) begin
+        window_sum   <= 0;
+        window_count <= 0;
+      end else begin
+        window_sum   <= window_sum + longint'(freq_s6);
+        window_count <= window_count + 1;
+      end
+      if (window_done)
+        window_mean <= HRX_FREQ_W'((window_sum + longint'(freq_s6)) >>> PPM_WINDOW_SHIFT);
+    end
+  end
+
+  a_ppm_mean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_done_q |-> ppm_averaged_s7 && ppm_mean_s7 == window_mean)
+  else $error("lf: readout mean %0d against %0d over the window", ppm_mean_s7, window_mean);
+
+  logic ppm_moved;
+
+  assign ppm_moved = ppm_mean_s7 != past_ppm_mean || ppm_averaged_s7 != past_ppm_averaged;
+
+  a_ppm_held :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && !window_done_q |-> !ppm_moved)
+  else $error("lf: readout mean moved between window ends");
+
+  c_ppm_window_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) window_count > 0 && !lock);
+
   // Cover points: the code wraps forward (127 to 0 side) and backward
   c_pi_wrap_forward :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -290,7 +349,8 @@ endmodule
 
 bind hrx_lf hrx_lf_checker #(
     .PHASE_W(PHASE_W),
-    .STEP_W (STEP_W)
+    .STEP_W(STEP_W),
+    .PPM_WINDOW_SHIFT(PPM_WINDOW_SHIFT)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -325,5 +385,8 @@ bind hrx_lf hrx_lf_checker #(
     .fd_change(fd_change_s5),
     .fd_gap(fd_gap_s6),
     .fd_span(fd_span_s6),
-    .fd_last_gap(fd_last_gap_s6)
+    .fd_last_gap(fd_last_gap_s6),
+    .lock(seq_lane_ctrl.lock),
+    .ppm_mean_s7(ppm_mean_s7),
+    .ppm_averaged_s7(ppm_averaged_s7)
 );
