@@ -50,7 +50,7 @@ TB_PLUSARGS := $(foreach knob,$(TB_KNOBS),$(if $($(knob)),+$(knob)=$($(knob))))
 TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 
 .PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds tb-sj-seeds tb-nrz-acquire \
-	tb-long-seeds tb-reach-matrix reach tb-freq-step $(TB_TESTS)
+	tb-long-seeds tb-reach-matrix reach tb-freq-step tb-ppm-sweep $(TB_TESTS)
 
 tb-build: $(TB_BIN)
 
@@ -244,3 +244,42 @@ tb-freq-step: $(TB_BIN)
 				field["after_errors"], last, failed == "" ? "" : " (" failed ")" }'; \
 	done; \
 	exit $$status
+
+# CDR_PPM against the interface's accuracy: top_acquire in every mode at
+# each offset of PPM_LIST, PPM_SEEDS seeds each from PPM_SEED on, alternating
+# the short and mid channels, and at each offset of PPM_SJ_LIST with 0.2 UIpp
+# at 2 MHz. Each run reads CDR_PPM once the lane has been locked for longer
+# than one readout window. Runs go TB_JOBS at a time.
+PPM_LIST ?= -200 -100 -20 -5 0 5 20 100 200
+PPM_SJ_LIST ?= -200 0 200
+PPM_SEEDS ?= 4
+PPM_SEED ?= 200000
+PPM_DATA_CYCLES_full := 1600
+PPM_DATA_CYCLES_reduced := 9000
+tb-ppm-sweep: $(TB_BIN)
+	@mkdir -p $(TB_DIR)/logs
+	@index=0; for mode in pam4_53g pam4_26g nrz_26g; do \
+		for ppm in $(PPM_LIST) $(addprefix sj,$(PPM_SJ_LIST)); do \
+			for n in `seq 1 $(PPM_SEEDS)`; do \
+				channel=short; [ $$((index % 2)) = 1 ] && channel=mid; \
+				echo "$$mode $$ppm $$channel $$(($(PPM_SEED) + index))"; index=$$((index + 1)); \
+			done; done; done > $(TB_DIR)/logs/ppm_sweep.list
+	@xargs -P $(TB_JOBS) -L 1 sh -c 'jitter=""; ppm=$$1; case $$1 in sj*) ppm=$${1#sj}; \
+		jitter="+SJ_UIPP=0.2 +SJ_MHZ=2";; esac; \
+		$(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$$3 +TEST=top_acquire +MODE=$$0 \
+		+PPM=$$ppm +CHANNEL=$$2 +SEED=$$3 +DATA_CYCLES=$(PPM_DATA_CYCLES_$(BUILD_SIZE)) $$jitter \
+		> $(TB_DIR)/logs/ppm_$$0_$$1_$$3.log 2>&1; true' < $(TB_DIR)/logs/ppm_sweep.list
+	@while read mode ppm channel seed; do \
+		log=$(TB_DIR)/logs/ppm_$${mode}_$${ppm}_$${seed}.log; \
+		value=`sed -n 's/^[A-Z]* acquire_ppm_readout: CDR_PPM \(-*[0-9]*\) .*/\1/p' $$log`; \
+		echo "$$mode $$ppm $$channel $$seed $${value:-none} `tail -1 $$log`"; \
+	done < $(TB_DIR)/logs/ppm_sweep.list | awk ' \
+		{ jitter = ($$2 ~ /^sj/); ppm = jitter ? substr($$2, 3) + 0 : $$2 + 0; limit = jitter ? 3.0 : 1.0; \
+		  runs++; if ($$5 == "none") { none++; printf "%s %s ppm %s seed %s: no readout, %s\n", $$1, $$2, $$3, $$4, substr($$0, index($$0, $$6)); next } \
+		  error = $$5 / 16.0 + ppm; size = error < 0 ? -error : error; \
+		  key = $$1 " " $$2; if (!(key in worst) || size > worst[key]) { worst[key] = size; at[key] = $$4 } \
+		  if (size > limit) { over++; printf "%s %s ppm %s seed %s: CDR_PPM %s, error %+.4f ppm over %.1f ppm\n", $$1, $$2, $$3, $$4, $$5, error, limit } \
+		  if (size > (jitter ? top_sj : top)) { if (jitter) top_sj = size; else top = size } } \
+		END { for (key in worst) printf "%s ppm: worst error %.4f ppm (seed %s)\n", key, worst[key], at[key] | "sort -k1,1 -k2,2n"; close("sort -k1,1 -k2,2n"); \
+		  printf "%d runs, %d without a readout, %d over the limit, worst %.4f ppm static (limit 1), %.4f ppm with jitter (limit 3)\n", runs, none, over, top, top_sj; \
+		  exit (none + over > 0) }'
