@@ -601,8 +601,11 @@ when the sinusoidal jitter of the operating conditions (0.2 UIpp at 2 MHz)
 is added. This holds in every mode and in both builds, with the reset values
 of CDR_KP and CDR_KI (lowered by 3 in the reduced build). While the
 frequency ramps, the integrator lags the transmitter by about
-``2^(CDR_KI - CDR_KP)`` blocks (256 at those values), and a window that
-holds a step or part of a ramp is not covered. The error budget is in
+``2^(CDR_KI - CDR_KP)`` blocks (256 at those values). A window that holds
+a frequency step, part of a ramp or a loss of signal is not covered. A move
+of the lock point by ``d`` UI within a window (after a commit of FFE taps or
+DETECT, say) adds up to about ``d`` divided by the window's length in UI,
+0.8 ppm for 0.1 UI in the reduced build. The error budget is in
 ``doc/units/cdr.rst``.
 
 EYE_ERR and EYE_COUNT change only when an eye scan completes. They take the
