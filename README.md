@@ -51,9 +51,10 @@ adc_sample->| tiadc  |-->|  ffe  |-->| mlse: early DFE  |-->|  out  |--> pcs_dat
   while mlse blocks are in flight.
 - Baud-rate Mueller-Muller clock recovery with transition-pattern masking,
   a 9-cycle loop, PI filter with a saturating frequency integrator, ppm
-  readout, and a PI code generator with slew limit, wrap and an eye-scan
-  offset that retraces its own path. In nrz_26g frequency acquisition runs
-  with the loop open and sizes its steps from the slip period.
+  readout averaged over a window of locked blocks, and a PI code generator
+  with slew limit, wrap and an eye-scan offset that retraces its own path.
+  In nrz_26g frequency acquisition runs with the loop open and sizes its
+  steps from the slip period.
 - Start-up sequencer with debounced signal detect, gear-shifted acquisition,
   adaptation order (levels, FFE taps, targets), lock monitor, loss-of-signal
   and loss-of-lock recovery, one acquisition watchdog and an eye-scan
@@ -96,6 +97,7 @@ review in `doc/design_review.rst`. The software register header is
 | `make tb-nrz-acquire BUILD_SIZE=reduced` | NRZ acquisition in 24 runs against its bound |
 | `make tb-long-seeds` | long-channel bring-up over 3 seeds |
 | `make tb-freq-step BUILD_SIZE=reduced` | frequency steps of 20 to 200 ppm on a locked lane, against the operating conditions and the bounds for a slipping lane |
+| `make tb-ppm-sweep BUILD_SIZE=reduced` | CDR_PPM against its accuracy in every mode at nine offsets from -200 to +200 ppm and with jitter at three, over seeds (`PPM_SEEDS`, `PPM_SEED`) |
 | `make tb-reach-matrix BUILD_SIZE=reduced` | every mode on the short, mid and long channels at +/-200 ppm from the bring-up writes alone, against the lock point (`make reach MODE=... CHANNEL=... PPM=...` for one case) |
 | `make synth` | each unit synthesized alone at full size for ASAP7 and timed at 2,604 ps (`UNIT=<name>` for one), and the lane's sum (`make synth-lane`) |
 | `make pnr UNIT=seq` | one unit through the OpenROAD flow, with the routing and timing checks at both corners |
