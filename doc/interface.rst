@@ -588,14 +588,16 @@ is the mean of the clock recovery's frequency integrator over a window of
 ``2^P`` blocks, where ``P`` is 10 plus ``floor(log2(144 / SYMBOLS))``. That
 is 1,024 blocks (147,456 UI) in the full build and 8,192 blocks (131,072 UI)
 in the reduced one. A window counts only cycles with STATUS.lock set, and the
-open window is dropped whenever lock falls. CDR_PPM takes each new mean
-``2^P + 1`` cycles after the first cycle of its window and holds it until the
-next window ends, through a loss of lock as well. Until the first window
-after lane reset has ended, CDR_PPM follows the integrator block by block,
-and no accuracy is given for that value.
+open window is dropped whenever lock falls. The first window after lock
+rises gives no mean, because the loop is still settling then. CDR_PPM takes
+the mean of every later window ``2^P + 1`` cycles after the first cycle of
+that window and holds it until the next window ends, through a loss of lock
+as well. Until the first mean after lane reset, CDR_PPM follows the
+integrator block by block, and no accuracy is given for that value.
 
-A read made after STATUS.lock has been set for ``2^P + 1`` cycles in a row
-therefore returns a mean taken under the present lock. With a static offset
+A read made after STATUS.lock has been set for ``2^(P+1) + 1`` cycles in a
+row (2,049 cycles in the full build, 16,385 in the reduced one) therefore
+returns a mean taken under the present lock. With a static offset
 within +/-200 ppm that mean is within 1 ppm of the offset, and within 3 ppm
 when the sinusoidal jitter of the operating conditions (0.2 UIpp at 2 MHz)
 is added. This holds in every mode and in both builds, with the reset values

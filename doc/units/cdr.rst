@@ -619,9 +619,11 @@ symbols and 8,192 at 16, about 140,000 UI in either build. A window counts
 the cycles with ``seq_lane_ctrl.lock`` high (LOCKED and EYE). A sum register
 of ``24 + P`` bits adds ``freq`` in each of them, and a cycle with lock low
 clears the sum and the count, so a window is always locked from end to end.
-The cycle that completes a window loads ``mean = sum >> P`` (arithmetic,
-so floored) and sets a flag that only reset clears. Then, with ``x`` the
-mean once the flag is set and ``freq`` of the previous cycle before that:
+The first window after lock rises only sets a settled flag, which a cycle
+with lock low clears. Every later window loads ``mean = sum >> P``
+(arithmetic, so floored) in the cycle that completes it and sets a second
+flag that only reset clears. Then, with ``x`` the mean once that flag is set
+and ``freq`` of the previous cycle before that:
 
 .. code-block:: text
 
@@ -636,10 +638,10 @@ of a ppm. ``freq`` spans +/-8 codes per block, which is +/-434 ppm at 144
 symbols. At 16 symbols that range reaches +/-3906 ppm and the readout
 saturates above 2048 ppm.
 
-With lock rising in cycle ``c``, the mean is loaded at the end of cycle
-``c + 2^P - 1`` and ``ppm`` shows it from cycle ``c + 2^P + 1``. The readout
-then holds until the next window ends, also while lock is low. Before the
-first window after reset it follows ``freq`` one cycle late, as the lock
+With lock rising in cycle ``c``, the first mean is loaded at the end of
+cycle ``c + 2^(P+1) - 1`` and ``ppm`` shows it from cycle ``c + 2^(P+1) + 1``.
+The readout then holds until the next window ends, also while lock is low.
+Before the first mean after reset it follows ``freq`` one cycle late, as the
 loop has it, which is useful while a lane comes up but carries the dither
 discussed next.
 
@@ -681,11 +683,13 @@ bandwidth there.
 
 The interface therefore promises 1 ppm for a static offset and 3 ppm with
 the jitter. That leaves room for what the model lacks, the drift of the lock
-point as the FFE and the targets adapt (0.1 UI across one window would be
-0.7 ppm at 16 symbols), and the part of the integrator's pull-in that is
-left when lock rises. The pull-in runs with a time constant of
-``2^(ki - kp)`` blocks, 256 at the reset gains, while the climb spends
-thousands of blocks in the phase and tracking gears first. Under a ramp the
+point as the FFE, the levels and the targets adapt (0.1 UI across one window
+would be 0.8 ppm at 16 symbols), and what is left of the integrator's
+pull-in. The pull-in runs with a time constant of ``2^(ki - kp)`` blocks,
+256 at the reset gains. Both are largest just after lock rises, which is why
+the first window is dropped. In the closed loop at 16 symbols the first
+window's mean was up to 0.81 ppm off in nrz_26g (2.1 ppm with the jitter),
+and the next window of the four worst runs within 0.44 ppm. Under a ramp the
 same term becomes a lag: ``dF`` is the ramp over the window, so the mean
 reads the ramp ``2^(ki - kp)`` blocks late, 8 ppm at 12 ppm/us in pam4_53g at
 144 symbols and 17 ppm in the 26.5625 GBd modes.

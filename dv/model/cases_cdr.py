@@ -155,32 +155,31 @@ def lf_cases(symbols):
 
 
 def readout(symbols):
-    """Readout windows: a dropped window, a full one at the high rail, the
-    sequencer's clear, a window near zero across an eye-scan hold, and the
-    mean held while lock is low."""
+    """Readout windows: a dropped window, the settling window after lock, a
+    full window at the high rail, one near zero across an eye-scan hold, and
+    the mean held while lock is low."""
     window = 1 << Lf(symbols).window_shift
-    first = 113 + window
-    clear = first + 1
-    second = clear + 1 + window
-    cycles = second + 60
+    rail = 113 + window
+    swing = rail + window
+    cycles = swing + window + 60
 
     def locked(t):
-        return 10 <= t < 110 or 113 <= t < clear or clear < t < second + 20 or second + 40 <= t
+        return 10 <= t < 110 or 113 <= t < cycles - 50 or cycles - 30 <= t
 
     def ctrl(t):
-        hold = first + 100 <= t < first + 140
-        if t == clear:
-            return pkg.seq_ctrl(cdr_gear=pkg.GEAR_FREQ, cdr_hold=1, cdr_freq_hold=1,
-                                cdr_freq_clear=1)
+        hold = swing + 100 <= t < swing + 140
         return pkg.seq_ctrl(cdr_gear=pkg.GEAR_TRACK, lock=int(locked(t)), cdr_hold=int(hold),
                             eye_active=int(hold))
 
+    # Two large negative totals bring freq from the rail to near zero
     def totals(t, rng):
-        if t < first:
+        if t < swing:
             return 2 * int(rng.integers(0, 3 * symbols))
+        if t < swing + 2:
+            return -64
         return 2 * int(rng.integers(-symbols, symbols + 1))
 
-    commits = {1: dict(cdr=dict(kp=12, ki=4, slew=8)), first: dict(cdr=dict(ki=14))}
+    commits = {1: dict(cdr=dict(kp=12, ki=4, slew=8)), swing + 2: dict(cdr=dict(ki=14))}
     return lf_build(symbols, cycles, 60, commits, ctrl, totals, lambda t, rng: symbols // 2)
 
 

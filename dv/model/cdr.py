@@ -135,6 +135,7 @@ class Lf:
         self.window_sum = 0
         self.mean = 0
         self.averaged = 0
+        self.settled = 0
         self.fd = dict(error=0, count=0, lobe=LOBE_NONE, span=0, gap=15, quiet=0, step=0,
                        kick=0, period=0, last_period=0, down=0, active=0, armed=0,
                        vote=0, side=LOBE_NONE, done=0, last_gap=0)
@@ -204,8 +205,8 @@ class Lf:
 
         self.fd = self.detect(error, count_used, freq_gear, nrz, hold, slow)
 
-        # Readout: the mean of freq over each full window under lock, and
-        # freq itself until the first window after reset
+        # Readout: the mean of freq over each full window under lock but the
+        # first after lock rises, and freq itself until the first mean after reset
         source = self.mean if self.averaged else self.freq
         ppm = (source * self.ppm_mult + (1 << 23)) >> 24
         self.ppm = max(-32768, min(32767, ppm))
@@ -213,14 +214,17 @@ class Lf:
         if ctrl["lock"]:
             total = self.window_sum + self.freq
             if self.window_count == window - 1:
-                self.mean = total >> self.window_shift
-                self.averaged = 1
+                if self.settled:
+                    self.mean = total >> self.window_shift
+                    self.averaged = 1
+                self.settled = 1
                 total = 0
             self.window_sum = total
             self.window_count = (self.window_count + 1) % window
         else:
             self.window_sum = 0
             self.window_count = 0
+            self.settled = 0
         self.hang = 8 if sparse else max(self.hang - 1, 0)
         self.phase = next_phase
         self.freq = next_freq

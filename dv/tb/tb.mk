@@ -249,13 +249,13 @@ tb-freq-step: $(TB_BIN)
 # each offset of PPM_LIST, PPM_SEEDS seeds each from PPM_SEED on, alternating
 # the short and mid channels, and at each offset of PPM_SJ_LIST with 0.2 UIpp
 # at 2 MHz. Each run reads CDR_PPM once the lane has been locked for longer
-# than one readout window. Runs go TB_JOBS at a time.
+# than two readout windows. Runs go TB_JOBS at a time.
 PPM_LIST ?= -200 -100 -20 -5 0 5 20 100 200
 PPM_SJ_LIST ?= -200 0 200
 PPM_SEEDS ?= 4
 PPM_SEED ?= 200000
-PPM_DATA_CYCLES_full := 1600
-PPM_DATA_CYCLES_reduced := 9000
+PPM_DATA_CYCLES_full := 2600
+PPM_DATA_CYCLES_reduced := 17300
 tb-ppm-sweep: $(TB_BIN)
 	@mkdir -p $(TB_DIR)/logs
 	@index=0; for mode in pam4_53g pam4_26g nrz_26g; do \

@@ -282,13 +282,15 @@ module hrx_lf_checker
   else $error("lf: sparse flag rose without a sparse block");
 
   // Readout window, counted apart from the design. Every full window of
-  // locked cycles loads the floored mean of freq, and nothing else moves it.
+  // locked cycles but the first after lock rises loads the floored mean of
+  // freq, and nothing else moves it.
   localparam int WINDOW = 1 << PPM_WINDOW_SHIFT;
 
   longint window_sum;
   int window_count;
   logic window_done;
-  logic window_done_q;
+  logic window_settled;
+  logic window_loaded;
   logic signed [HRX_FREQ_W-1:0] window_mean;
 
   assign window_done = lock && window_count == WINDOW - 1;
@@ -302,12 +304,15 @@ module hrx_lf_checker
       past_ppm_averaged <= 1'b0;
       window_sum <= 0;
       window_count <= 0;
-      window_done_q <= 1'b0;
+      window_loaded <= 1'b0;
+      window_settled <= 1'b0;
       window_mean <= '0;
     end else begin
       past_ppm_mean <= ppm_mean_s7;
       past_ppm_averaged <= ppm_averaged_s7;
-      window_done_q <= window_done;
+      window_loaded <= window_done && window_settled;
+      if (!lock) window_settled <= 1'b0;
+      else if (window_done) window_settled <= 1'b1;
       if (!lock || window_done) begin
         window_sum   <= 0;
         window_count <= 0;
@@ -315,14 +320,14 @@ module hrx_lf_checker
         window_sum   <= window_sum + longint'(freq_s6);
         window_count <= window_count + 1;
       end
-      if (window_done)
+      if (window_done && window_settled)
         window_mean <= HRX_FREQ_W'((window_sum + longint'(freq_s6)) >>> PPM_WINDOW_SHIFT);
     end
   end
 
   a_ppm_mean :
   assert property (@(posedge clk) disable iff (!rst_n)
-      window_done_q |-> ppm_averaged_s7 && ppm_mean_s7 == window_mean)
+      window_loaded |-> ppm_averaged_s7 && ppm_mean_s7 == window_mean)
   else $error("lf: readout mean %0d against %0d over the window", ppm_mean_s7, window_mean);
 
   logic ppm_moved;
@@ -330,11 +335,14 @@ module hrx_lf_checker
   assign ppm_moved = ppm_mean_s7 != past_ppm_mean || ppm_averaged_s7 != past_ppm_averaged;
 
   a_ppm_held :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid && !window_done_q |-> !ppm_moved)
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && !window_loaded |-> !ppm_moved)
   else $error("lf: readout mean moved between window ends");
 
   c_ppm_window_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) window_count > 0 && !lock);
+
+  c_ppm_window_settling :
+  cover property (@(posedge clk) disable iff (!rst_n) window_done && !window_settled);
 
   // Cover points: the code wraps forward (127 to 0 side) and backward
   c_pi_wrap_forward :
