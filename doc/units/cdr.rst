@@ -688,8 +688,11 @@ would be 0.8 ppm at 16 symbols), and what is left of the integrator's
 pull-in. The pull-in runs with a time constant of ``2^(ki - kp)`` blocks,
 256 at the reset gains. Both are largest just after lock rises, which is why
 the first window is dropped. In the closed loop at 16 symbols the first
-window's mean was up to 0.81 ppm off in nrz_26g (2.1 ppm with the jitter),
-and the next window of the four worst runs within 0.44 ppm. Under a ramp the
+window's mean was up to 0.81 ppm off in nrz_26g, and 2.1 ppm with the
+jitter. That was ``make tb-ppm-sweep BUILD_SIZE=reduced PPM_SEEDS=8
+PPM_SEED=200000`` before the window was dropped, when the sweep read
+CDR_PPM 9,000 cycles after lock. The next window of the four worst runs was
+within 0.44 ppm. Under a ramp the
 same term becomes a lag: ``dF`` is the ramp over the window, so the mean
 reads the ramp ``2^(ki - kp)`` blocks late, 8 ppm at 12 ppm/us in pam4_53g at
 144 symbols and 17 ppm in the 26.5625 GBd modes.
@@ -701,6 +704,44 @@ noise-free loop model on the mid channel at 30 dB a move of 0.1 UI takes
 840 to 3,800 blocks) and up to 3.5 ppm away at 144. A readout of single
 blocks showed all of that. Over a window the move adds only ``dE``, the
 0.1 UI itself, which is 0.8 ppm over 131,072 UI.
+
+The readout was measured in the closed loop at 16 symbols with
+``make tb-ppm-sweep BUILD_SIZE=reduced PPM_SEEDS=8 PPM_SEED=200300`` and
+again with ``PPM_SEED=200600``, 576 runs of ``top_acquire`` in all. Each
+mode ran at the nine offsets of the table with 16 seeds, alternating the
+short and mid channels at 30 dB, and at -200, 0 and +200 ppm with 0.2 UIpp
+of jitter at 2 MHz. Every run locked, and CDR_PPM was read 17,300 cycles
+after lock, so after the settling window and one full window. The table
+gives the largest error at each offset.
+
+==================  ==========  ==========  ==========
+Offset              pam4_53g    pam4_26g    nrz_26g
+==================  ==========  ==========  ==========
+-200 ppm            0.06 ppm    0.13 ppm    0.38 ppm
+-100 ppm            0.06 ppm    0.13 ppm    0.19 ppm
+-20 ppm             0.06 ppm    0.13 ppm    0.44 ppm
+-5 ppm              0.06 ppm    0.25 ppm    0.25 ppm
+0 ppm               0.06 ppm    0.13 ppm    0.19 ppm
++5 ppm              0.06 ppm    0.13 ppm    0.19 ppm
++20 ppm             0           0.13 ppm    0.06 ppm
++100 ppm            0.06 ppm    0.13 ppm    0.19 ppm
++200 ppm            0.06 ppm    0.06 ppm    0.25 ppm
+-200 ppm, jitter    0.19 ppm    0.38 ppm    0.38 ppm
+0 ppm, jitter       0.31 ppm    0.44 ppm    0.38 ppm
++200 ppm, jitter    0.25 ppm    0.38 ppm    0.44 ppm
+==================  ==========  ==========  ==========
+
+The worst error was 0.44 ppm without jitter and 0.44 ppm with it, against
+the 1 ppm and 3 ppm of the interface. The readout was not measured at 144
+symbols, where only the unit test and the loop model cover it.
+
+The soak run of seed 5116 (``make soak BUILD_SIZE=reduced SEED=5116
+MODE=pam4_26g PPM=200 SOAK_OPS=1000``, mid channel) relocks often. We ran
+it once with a print of every CDR_PPM read and of the cycles since lock rose
+added to the testbench, a change that was not kept. The 17 reads before the first mean followed ``freq`` and
+were up to 5.4 ppm off. From the first mean on, all 84 reads were within
+0.13 ppm, the 20 made after lock had been set for 16,385 cycles as well as
+those that found the mean of an earlier lock held.
 
 Small-signal model
 ------------------
