@@ -741,7 +741,9 @@ it once with a print of every CDR_PPM read and of the cycles since lock rose
 added to the testbench, a change that was not kept. The 17 reads before the first mean followed ``freq`` and
 were up to 5.4 ppm off. From the first mean on, all 84 reads were within
 0.13 ppm, the 20 made after lock had been set for 16,385 cycles as well as
-those that found the mean of an earlier lock held.
+those that found the mean of an earlier lock held. With ``CHANNEL=short``
+and ``CHANNEL=long`` the same reads were within 0.31 ppm and 0.06 ppm from
+the first mean on, and up to 7.3 ppm and 5.5 ppm off before it.
 
 Small-signal model
 ------------------
