@@ -26,7 +26,7 @@ endif
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Irtl/common \
 	--x-assign unique --x-initial unique -CFLAGS -O1
 
-.PHONY: all lint lint-header test elab formal mutants model model-acquire model-step coverage clean FORCE
+.PHONY: all lint lint-header test elab formal mutants model model-acquire model-step model-readout coverage clean FORCE
 
 all: lint test elab
 
@@ -101,6 +101,10 @@ model-acquire:
 # Frequency steps in the tracking gear, with the step assists tried for them
 model-step:
 	$(PYTHON) dv/model/step.py
+
+# CDR_PPM readout error of window means and single blocks, and a lock-point move
+model-readout:
+	$(PYTHON) dv/model/readout.py
 
 -include dv/tb/tb.mk
 

@@ -669,16 +669,17 @@ conditions give ``dJ`` at most 0.2 UI, which is 0.2 UI over 147,456 UI
 mode, because the window is set in blocks and a block holds the same
 number of UI at either rate. The other two terms are dither. They largely
 cancel, since the dither of ``freq`` comes from that of the sampling phase.
-We ran the loop of ``simulate`` in ``dv/model/loop.py`` with the detector
-statistics of each build, in every mode at 0 and +/-200 ppm, for 20,000 to
-100,000 blocks after settling. At 16 symbols that was the short, mid and
+``make model-readout`` runs the loop of ``simulate`` in
+``dv/model/loop.py`` with the detector statistics and reset gains of each
+build, in every mode at 0 and +/-200 ppm, for 40,000 blocks at 16 symbols
+and 20,000 at 144 after settling. At 16 symbols it takes the short, mid and
 long channels at 21 dB and the mid channel at 30 dB, and at 144 symbols the
 short and mid channels at 30 dB and the long one at 21 dB. The window mean
-of ``freq`` stayed within 0.16 ppm of the offset at 16 symbols and 0.02 ppm
-at 144, where single blocks were up to 12.4 ppm and 1.0 ppm off. With the
+of ``freq`` stayed within 0.15 ppm of the offset at 16 symbols and 0.02 ppm
+at 144, where single blocks were up to 13.1 ppm and 1.0 ppm off. With the
 jitter added the window mean stayed within 0.45 ppm at 16 symbols and
 0.18 ppm at 144. A single block of ``freq`` at 16 symbols then swings by up
-to 36 ppm, because the 2 MHz jitter lies inside the integral path's
+to 33 ppm, because the 2 MHz jitter lies inside the integral path's
 bandwidth there.
 
 The interface therefore promises 1 ppm for a static offset and 3 ppm with
@@ -699,11 +700,11 @@ reads the ramp ``2^(ki - kp)`` blocks late, 8 ppm at 12 ppm/us in pam4_53g at
 
 The same sum covers a move of the lock point, after a commit of FFE taps
 or DETECT for example. The integral path takes up the move, and in the
-noise-free loop model on the mid channel at 30 dB a move of 0.1 UI takes
-``freq`` up to 25 to 30 ppm away at 16 symbols (more than 1 ppm away for
-840 to 3,800 blocks) and up to 3.5 ppm away at 144. A readout of single
-blocks showed all of that. Over a window the move adds only ``dE``, the
-0.1 UI itself, which is 0.8 ppm over 131,072 UI.
+noise-free loop model on the mid channel at 30 dB (``make model-readout``)
+a move of 0.1 UI takes ``freq`` up to 26 to 31 ppm away at 16 symbols
+(more than 1 ppm away for 850 to 4,375 blocks) and up to 3.6 ppm away at
+144. A readout of single blocks showed all of that. Over a window the move
+adds only ``dE``, the 0.1 UI itself, which is 0.8 ppm over 131,072 UI.
 
 The readout was measured in the closed loop at 16 symbols with
 ``make tb-ppm-sweep BUILD_SIZE=reduced PPM_SEEDS=8 PPM_SEED=200300`` and

@@ -1,0 +1,123 @@
+"""CDR_PPM readout error in the loop model: window means of freq against single blocks."""
+
+import multiprocessing
+
+import numpy as np
+
+import channel
+import loop
+from cdr import FRAC_W, PHASE_W, Lf
+
+# Reset gains of the full build, lowered by 3 at 16 symbols as software does
+GAINS = {144: (8, 16), 16: (5, 13)}
+CASES = {16: (("short", 21.0), ("mid", 21.0), ("long", 21.0), ("mid", 30.0)),
+         144: (("short", 30.0), ("mid", 30.0), ("long", 21.0))}
+BLOCKS = {16: 40000, 144: 20000}
+
+
+def curve_for(ch, snr_db, nrz, symbols):
+    """Detector mean and spread near the lock point, at the build's block size."""
+    step = 1 / 128
+    phases = np.arange(-0.25, 0.25 + step / 2, step)
+    means, stds = [], []
+    for phase in phases:
+        totals = loop.pd_totals(ch, phase, snr_db, blocks=60 * 144 // symbols, symbols=symbols,
+                                nrz=nrz)
+        means.append(totals.mean())
+        stds.append(totals.std())
+    means = np.array(means)
+    stds = np.array(stds)
+    falling = np.nonzero((means[:-1] > 0) & (means[1:] <= 0))[0]
+    k = int(falling[np.argmin(np.abs(phases[falling]))])
+    lock = phases[k] + step * means[k] / (means[k] - means[k + 1])
+    lo, hi = max(k - 1, 0), min(k + 3, phases.size)
+    return dict(phases=phases, means=means, step=step, lock=lock,
+                noise=float(np.mean(stds[lo:hi])))
+
+
+def run(curve, symbols, baud, ppm=0.0, sj_uipp=0.0, blocks=20000, settle=4000, seed=5,
+        step_ui=0.0, noise=True, slew=8):
+    """The loop of loop.simulate, returning freq of every block in ppm.
+
+    step_ui moves the input phase by that much 100 blocks after the start.
+    """
+    kp, ki = GAINS[symbols]
+    rng = np.random.default_rng(seed)
+    total_blocks = settle + blocks
+    first = curve["phases"][0] - curve["lock"]
+    means = curve["means"]
+    last = means.size - 1
+    spread = rng.normal(0, curve["noise"], total_blocks) if noise else np.zeros(total_blocks)
+    n = np.arange(total_blocks * symbols)
+    theta = ppm * 1e-6 * n + sj_uipp / 2 * np.sin(2 * np.pi * 2e6 * n / baud + rng.uniform(0, 6.3))
+    theta = theta.reshape(total_blocks, symbols).mean(axis=1)
+    theta[100:] += step_ui
+    phase = 0
+    freq = int(round(ppm * 1e-6 * symbols * 128 * (1 << FRAC_W)))
+    code = 0
+    unwrapped = 0
+    codes = np.zeros(total_blocks + 1, dtype=np.int64)
+    freqs = np.zeros(total_blocks, dtype=np.int64)
+    pending = [0] * 5
+    limit = 6 * symbols
+    for c in range(total_blocks):
+        effective = codes[c - 2] if c >= 2 else 0
+        position = (effective / 128.0 - theta[c] - first) / curve["step"]
+        index = min(max(int(position), 0), last - 1)
+        fraction = min(max(position - index, 0.0), 1.0)
+        mean = means[index] + fraction * (means[index + 1] - means[index])
+        total = max(-limit, min(limit, int(round(mean + spread[c]))))
+        pending.append(total)
+        e = pending.pop(0)
+        target = (phase >> FRAC_W) % 128
+        diff = (target - code) % 128
+        if diff >= 64:
+            diff -= 128
+        move = max(-slew, min(slew, diff))
+        code = (code + move) % 128
+        unwrapped += move
+        phase = (phase + freq + e * (1 << (FRAC_W - kp))) % (1 << PHASE_W)
+        freq = max(-(1 << 23), min((1 << 23) - 1, freq + e * (1 << (FRAC_W - ki))))
+        codes[c + 1] = unwrapped
+        freqs[c] = freq
+    return freqs * 1e6 / (symbols * 128 * 2 ** FRAC_W)
+
+
+def case_lines(case):
+    symbols, name, snr_db = case
+    window = 1 << Lf(symbols).window_shift
+    lines = []
+    for mode, baud, nrz in loop.MODES:
+        curve = curve_for(channel.get(name, baud), snr_db, nrz, symbols)
+        for ppm, sj_uipp in ((0.0, 0.0), (200.0, 0.0), (-200.0, 0.0), (200.0, 0.2), (-200.0, 0.2)):
+            error = run(curve, symbols, baud, ppm, sj_uipp, BLOCKS[symbols])[4000:] - ppm
+            sums = np.cumsum(np.concatenate([[0.0], error]))
+            windows = (sums[window:] - sums[:-window]) / window
+            lines.append(f"readout {symbols} symbols {mode} {name} {snr_db:g} dB {ppm:+g} ppm "
+                         f"jitter {sj_uipp:g} UIpp: single block {np.max(np.abs(error)):.2f} ppm, "
+                         f"window of {window} {np.max(np.abs(windows)):.2f} ppm")
+    return lines
+
+
+def step_lines(symbols):
+    """Noise-free answer of freq to a 0.1 UI move of the lock point."""
+    lines = []
+    for mode, baud, nrz in loop.MODES:
+        curve = curve_for(channel.get("mid", baud), 30.0, nrz, symbols)
+        freq = run(curve, symbols, baud, blocks=6000, settle=0, step_ui=0.1, noise=False)
+        peak = freq[np.argmax(np.abs(freq))]
+        lines.append(f"readout {symbols} symbols {mode} mid 30 dB, lock point moved 0.1 UI: "
+                     f"freq peaks at {peak:.2f} ppm, more than 1 ppm off for "
+                     f"{int(np.sum(np.abs(freq) > 1))} blocks, sum {freq.sum() * symbols * 1e-6:.4f} UI")
+    return lines
+
+
+if __name__ == "__main__":
+    cases = [(symbols, name, snr) for symbols in (16, 144) for name, snr in CASES[symbols]]
+    with multiprocessing.Pool(2) as pool:
+        for lines in pool.imap(case_lines, cases):
+            for text in lines:
+                print(text, flush=True)
+    for symbols in (16, 144):
+        for text in step_lines(symbols):
+            print(text, flush=True)

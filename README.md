@@ -91,6 +91,7 @@ review in `doc/design_review.rst`. The software register header is
 | `make model CH=long SNR=21` | the reference model writes the channel, ADC vectors and expected outputs |
 | `make model-acquire` | acquisition in the loop model at 144 and 16 symbols |
 | `make model-step` | frequency steps in the tracking gear of the loop model, with the step assists tried for them |
+| `make model-readout` | the CDR_PPM readout error in the loop model, as window means and single blocks, at both sizes |
 | `make tb-acquire-seeds SEEDS=20` | the acquisition target over 20 seeds at +/-200 ppm |
 | `make tb-sj-seeds SEEDS=5` | the tracking target over 5 seeds |
 | `make tb-detect-ber SEED=1` | the detection measurement: dfe1 and mlse BER against SNR on the long channel |
