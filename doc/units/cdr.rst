@@ -686,17 +686,19 @@ The interface therefore promises 1 ppm for a static offset and 3 ppm with
 the jitter. That leaves room for what the model lacks, the drift of the lock
 point as the FFE, the levels and the targets adapt (0.1 UI across one window
 would be 0.8 ppm at 16 symbols), and what is left of the integrator's
-pull-in. The pull-in runs with a time constant of ``2^(ki - kp)`` blocks,
-256 at the reset gains. Both are largest just after lock rises, which is why
-the first window is dropped. In the closed loop at 16 symbols the first
-window's mean was up to 0.81 ppm off in nrz_26g, and 2.1 ppm with the
-jitter. That was ``make tb-ppm-sweep BUILD_SIZE=reduced PPM_SEEDS=8
-PPM_SEED=200000`` before the window was dropped, when the sweep read
-CDR_PPM 9,000 cycles after lock. The next window of the four worst runs was
-within 0.44 ppm. Under a ramp the
-same term becomes a lag: ``dF`` is the ramp over the window, so the mean
-reads the ramp ``2^(ki - kp)`` blocks late, 8 ppm at 12 ppm/us in pam4_53g at
-144 symbols and 17 ppm in the 26.5625 GBd modes.
+pull-in, which runs with a time constant of ``2^(ki - kp)`` blocks (256 at
+the reset gains). Under a ramp the ``dF`` term becomes a lag. ``dF`` is then
+the ramp over the window, so the mean reads the ramp ``2^(ki - kp)`` blocks
+late, 8 ppm at 12 ppm/us in pam4_53g at 144 symbols and 17 ppm in the
+26.5625 GBd modes.
+
+Lock-point drift and pull-in are largest just after lock rises, which is why
+the first window is dropped. Before it was, ``make tb-ppm-sweep
+BUILD_SIZE=reduced PPM_SEEDS=8 PPM_SEED=200000`` read that window 9,000
+cycles after lock and found it up to 0.81 ppm off in nrz_26g, and 2.1 ppm
+with the jitter. The next window of the four worst runs (``make top_acquire
+BUILD_SIZE=reduced MODE=nrz_26g DATA_CYCLES=17300`` with their seeds,
+offsets and channels) was within 0.44 ppm.
 
 The same sum covers a move of the lock point, after a commit of FFE taps
 or DETECT for example. The integral path takes up the move, and in the
