@@ -650,7 +650,7 @@ module hrx_lf
 
   // The first window after lock rises is dropped, because the lock point
   // and the integrator are still settling then. In nrz_26g at 16 symbols its
-  // mean was up to 2 ppm off where the next one was within 0.3 ppm.
+  // mean was up to 2.1 ppm off where the next one was within 0.44 ppm.
   assign ppm_settled_en_s6 = !lock_s6 || ppm_window_end_s6;
   assign ppm_mean_en_s6 = ppm_window_end_s6 && ppm_settled_s7;
 
@@ -688,7 +688,7 @@ module hrx_lf
   end
 
   // Status
-  // Until the first window after reset the readout follows freq itself.
+  // Until the first mean after reset the readout follows freq itself.
   // The fraction below the readout LSB is dropped after rounding.
   logic signed [HRX_FREQ_W-1:0] ppm_source_s7;
   /* verilator lint_off UNUSEDSIGNAL */
