@@ -607,23 +607,146 @@ Status
 ~~~~~~
 
 ``lf_csr_status`` is registered. ``pi_code`` and ``freq`` are the two
-registers, ``sparse`` is ``lf_lvl_sparse``, and ``ppm`` is computed from
-``freq`` of the previous cycle (reset 0):
+registers, ``sparse`` is ``lf_lvl_sparse``, and ``ppm`` is the frequency
+readout below.
+
+Frequency readout
+~~~~~~~~~~~~~~~~~
+
+The readout averages ``freq`` over windows of ``2^P`` blocks, with
+``P = 10 + B`` and ``B`` the detector's block shift, so 1,024 blocks at 144
+symbols and 8,192 at 16, about 140,000 UI in either build. A window counts
+the cycles with ``seq_lane_ctrl.lock`` high (LOCKED and EYE). A sum register
+of ``24 + P`` bits adds ``freq`` in each of them, and a cycle with lock low
+clears the sum and the count, so a window is always locked from end to end.
+The first window after lock rises only sets a settled flag, which a cycle
+with lock low clears. Every later window loads ``mean = sum >> P``
+(arithmetic, so floored) in the cycle that completes it and sets a second
+flag that only reset clears. Then, with ``x`` the mean once that flag is set
+and ``freq`` of the previous cycle before that:
 
 .. code-block:: text
 
-   ppm = sat16((freq * M + 2^23) >> 24)        M = round(2e6 / SYMBOLS)
+   ppm = sat16((x * M + 2^23) >> 24)        M = round(2e6 / SYMBOLS)
 
 ``>>`` is an arithmetic shift (the result rounds half up) and ``sat16``
 saturates to -32768 and 32767. One LSB of ``ppm`` is 1/16 ppm and positive
 means the far-end transmitter is slower than the ADC clock. One code per block
 is ``1e6 / (128 * SYMBOLS)`` ppm (54.25 ppm at 144 symbols), so
 ``freq / 2^20`` codes per block is ``freq * 1e6 / (SYMBOLS * 2^23)`` sixteenths
-of a ppm. ``M`` is 13889 at 144 symbols, against 13888.89 exact, a relative
-error of 8e-6 (0.0035 ppm at the 434 ppm end of the range). At 16 symbols it
-is 125000 and exact. ``freq`` spans +/-8 codes per block, which is +/-434 ppm
-at 144 symbols. At 16 symbols that range reaches +/-3906 ppm and the readout
+of a ppm. ``freq`` spans +/-8 codes per block, which is +/-434 ppm at 144
+symbols. At 16 symbols that range reaches +/-3906 ppm and the readout
 saturates above 2048 ppm.
+
+With lock rising in cycle ``c``, the first mean is loaded at the end of
+cycle ``c + 2^(P+1) - 1`` and ``ppm`` shows it from cycle ``c + 2^(P+1) + 1``.
+The readout then holds until the next window ends, also while lock is low.
+Before the first mean after reset it follows ``freq`` one cycle late, as the
+loop has it, which is useful while a lane comes up but carries the dither
+discussed next.
+
+The error of a mean against the transmitter's offset averaged over the same
+window has these parts:
+
+* Rounding of ``ppm`` is at most 1/32 ppm.
+* The floored mean is low by less than one LSB of ``freq``, 5e-5 ppm at 144
+  symbols and 5e-4 ppm at 16.
+* ``M`` is 13889 at 144 symbols against 13888.89 exact, a relative error of
+  8e-6 (0.002 ppm at 200 ppm). At 16 symbols it is 125000 and exact.
+* The loop itself. In the tracking gear the phase accumulator gains
+  ``freq`` plus the proportional step in every block, and the proportional
+  step is the integral step times ``2^(ki - kp)``, because both take the
+  same detector total (a sparse block or a hold drops both). Over a window
+  of ``N = 2^P`` blocks the accumulator follows the input phase except for
+  the change of the sampling error, so the mean of ``freq`` differs from the
+  mean input frequency by ``(dJ - dE - 2^(ki - kp) * dF) / N``. ``dJ`` is the
+  change of the input's jitter phase across the window, ``dE`` that of the
+  sampling error, and ``dF`` that of ``freq``.
+
+The jitter term is the only large one. The 0.2 UIpp of the operating
+conditions give ``dJ`` at most 0.2 UI, which is 0.2 UI over 147,456 UI
+(1.36 ppm) at 144 symbols and over 131,072 UI (1.53 ppm) at 16, whatever the
+mode, because the window is set in blocks and a block holds the same
+number of UI at either rate. The other two terms are dither. They largely
+cancel, since the dither of ``freq`` comes from that of the sampling phase.
+``make model-readout`` runs the loop of ``simulate`` in
+``dv/model/loop.py`` with the detector statistics and reset gains of each
+build, in every mode at 0 and +/-200 ppm, for 40,000 blocks at 16 symbols
+and 20,000 at 144 after settling. At 16 symbols it takes the short, mid and
+long channels at 21 dB and the mid channel at 30 dB, and at 144 symbols the
+short and mid channels at 30 dB and the long one at 21 dB. The window mean
+of ``freq`` stayed within 0.15 ppm of the offset at 16 symbols and 0.02 ppm
+at 144, where single blocks were up to 13.1 ppm and 1.0 ppm off. With the
+jitter added the window mean stayed within 0.45 ppm at 16 symbols and
+0.18 ppm at 144. A single block of ``freq`` at 16 symbols then swings by up
+to 33 ppm, because the 2 MHz jitter lies inside the integral path's
+bandwidth there.
+
+The interface therefore promises 1 ppm for a static offset and 3 ppm with
+the jitter. That leaves room for what the model lacks, the drift of the lock
+point as the FFE, the levels and the targets adapt (0.1 UI across one window
+would be 0.8 ppm at 16 symbols), and what is left of the integrator's
+pull-in, which runs with a time constant of ``2^(ki - kp)`` blocks (256 at
+the reset gains). Under a ramp the ``dF`` term becomes a lag. ``dF`` is then
+the ramp over the window, so the mean reads the ramp ``2^(ki - kp)`` blocks
+late, 8 ppm at 12 ppm/us in pam4_53g at 144 symbols and 17 ppm in the
+26.5625 GBd modes.
+
+Lock-point drift and pull-in are largest just after lock rises, which is why
+the first window is dropped. Before it was, ``make tb-ppm-sweep
+BUILD_SIZE=reduced PPM_SEEDS=8 PPM_SEED=200000`` read that window 9,000
+cycles after lock and found it up to 0.81 ppm off in nrz_26g, and 2.1 ppm
+with the jitter. The next window of the four worst runs (``make top_acquire
+BUILD_SIZE=reduced MODE=nrz_26g DATA_CYCLES=17300`` with their seeds,
+offsets and channels) was within 0.44 ppm.
+
+The same sum covers a move of the lock point, after a commit of FFE taps
+or DETECT for example. The integral path takes up the move, and in the
+noise-free loop model on the mid channel at 30 dB (``make model-readout``)
+a move of 0.1 UI takes ``freq`` up to 26 to 31 ppm away at 16 symbols
+(more than 1 ppm away for 850 to 4,375 blocks) and up to 3.6 ppm away at
+144. A readout of single blocks showed all of that. Over a window the move
+adds only ``dE``, the 0.1 UI itself, which is 0.8 ppm over 131,072 UI.
+
+The readout was measured in the closed loop at 16 symbols with
+``make tb-ppm-sweep BUILD_SIZE=reduced PPM_SEEDS=8 PPM_SEED=200300`` and
+again with ``PPM_SEED=200600``, 576 runs of ``top_acquire`` in all. Each
+mode ran at the nine offsets of the table with 16 seeds, alternating the
+short and mid channels at 30 dB, and at -200, 0 and +200 ppm with 0.2 UIpp
+of jitter at 2 MHz. Every run locked, and CDR_PPM was read 17,300 cycles
+after lock, so after the settling window and one full window. The table
+gives the largest error at each offset.
+
+==================  ==========  ==========  ==========
+Offset              pam4_53g    pam4_26g    nrz_26g
+==================  ==========  ==========  ==========
+-200 ppm            0.06 ppm    0.13 ppm    0.38 ppm
+-100 ppm            0.06 ppm    0.13 ppm    0.19 ppm
+-20 ppm             0.06 ppm    0.13 ppm    0.44 ppm
+-5 ppm              0.06 ppm    0.25 ppm    0.25 ppm
+0 ppm               0.06 ppm    0.13 ppm    0.19 ppm
++5 ppm              0.06 ppm    0.13 ppm    0.19 ppm
++20 ppm             0           0.13 ppm    0.06 ppm
++100 ppm            0.06 ppm    0.13 ppm    0.19 ppm
++200 ppm            0.06 ppm    0.06 ppm    0.25 ppm
+-200 ppm, jitter    0.19 ppm    0.38 ppm    0.38 ppm
+0 ppm, jitter       0.31 ppm    0.44 ppm    0.38 ppm
++200 ppm, jitter    0.25 ppm    0.38 ppm    0.44 ppm
+==================  ==========  ==========  ==========
+
+The worst error was 0.44 ppm without jitter and 0.44 ppm with it, against
+the 1 ppm and 3 ppm of the interface. The readout was not measured at 144
+symbols, where only the unit test and the loop model cover it.
+
+The soak run of seed 5116 (``make soak BUILD_SIZE=reduced SEED=5116
+MODE=pam4_26g PPM=200 SOAK_OPS=1000``, mid channel) relocks often. We ran
+it once with a print of every CDR_PPM read and of the cycles since lock rose
+added to the testbench, a change that was not kept. The 17 reads before the first mean followed ``freq`` and
+were up to 5.4 ppm off. From the first mean on, all 84 reads were within
+0.13 ppm, the 20 made after lock had been set for 16,385 cycles as well as
+those that found the mean of an earlier lock held. With ``CHANNEL=short``
+and ``CHANNEL=long`` the same reads were within 0.31 ppm and 0.06 ppm from
+the first mean on, and up to 7.3 ppm and 5.5 ppm off before it.
 
 Small-signal model
 ------------------

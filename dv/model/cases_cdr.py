@@ -150,7 +150,37 @@ def lf_cases(symbols):
         result[name] = cases_seq.eye_loop(symbols, cycles, seed, commits)[1]
     result["acquire"] = acquire(symbols)
     result["acquire_nrz"] = acquire_nrz(symbols)
+    result["readout"] = readout(symbols)
     return result
+
+
+def readout(symbols):
+    """Readout windows: a dropped window, the settling window after lock, a
+    full window at the high rail, one near zero across an eye-scan hold, and
+    the mean held while lock is low."""
+    window = 1 << Lf(symbols).window_shift
+    rail = 113 + window
+    swing = rail + window
+    cycles = swing + window + 60
+
+    def locked(t):
+        return 10 <= t < 110 or 113 <= t < cycles - 50 or cycles - 30 <= t
+
+    def ctrl(t):
+        hold = swing + 100 <= t < swing + 140
+        return pkg.seq_ctrl(cdr_gear=pkg.GEAR_TRACK, lock=int(locked(t)), cdr_hold=int(hold),
+                            eye_active=int(hold))
+
+    # Two large negative totals bring freq from the rail to near zero
+    def totals(t, rng):
+        if t < swing:
+            return 2 * int(rng.integers(0, 3 * symbols))
+        if t < swing + 2:
+            return -64
+        return 2 * int(rng.integers(-symbols, symbols + 1))
+
+    commits = {1: dict(cdr=dict(kp=12, ki=4, slew=8)), swing + 2: dict(cdr=dict(ki=14))}
+    return lf_build(symbols, cycles, 60, commits, ctrl, totals, lambda t, rng: symbols // 2)
 
 
 def eye_wrap(symbols):
