@@ -106,7 +106,11 @@ module hrx_mlse
   logic unused_inputs;
 
   assign unused_inputs = ^{
-      seq_lane_ctrl, mlse_cfg_epoch, ffe_mlse_side_s2.valid, ffe_mlse_side_s2.marker
+      seq_lane_ctrl,
+      mlse_cfg_epoch,
+      ffe_mlse_side_s2.valid,
+      ffe_mlse_side_s2.marker,
+      ffe_mlse_side_s2.detect
   };
 
   assign mlse_cfg_active = '{
