@@ -101,8 +101,16 @@ Output block ``b`` is the decision of input block ``b`` delayed by
 scoreboard maps each symbol to its sample, and the sample to its transmitted
 symbol through the coordinate. The channel's delay leaves an unknown integer
 offset, which is found by correlation over +/-12 symbols on the first valid
-block after each lock and then held. Every bit of every valid block is
-compared. The coordinate follows the sampling instant, so a slipped symbol
+blocks after each lock and then held. The scoreboard keeps those blocks
+until they hold at least 64 bits and one offset fits them better than every
+other, and then checks them with that offset. One block can be too short to
+tell: an nrz_26g block at 16 symbols has 16 bits, and one of the 24 wrong
+offsets matches a clean block exactly in about one lock in 2,700. Before
+the blocks were pooled, such a lock read as BER 0.5 on a lane whose every
+bit was right (``top_acquire`` seeds 48001 and 38147). Kept blocks that no
+single offset fits to within a quarter of their bits, or that are still
+tied at 256 bits or at a fall of ``pcs_valid``, count as unaligned and
+wrong. Every bit of every valid block is compared. The coordinate follows the sampling instant, so a slipped symbol
 would match its own transmitted symbol. The scoreboard therefore also keeps
 the shift between transmitted and sample index that the alignment found, and
 counts a slip on the first valid block in which any symbol comes from
@@ -141,9 +149,10 @@ one test, for example ``make test TEST=top_acquire MODE=pam4_53g PPM=200
 SEED=3``. ``make test`` runs the unit tests and the top-level tests of the
 CI lists (``make tb-tests-full`` and ``make tb-tests-reduced`` print them,
 and ``dv/run_tests.sh`` adds ``commit_tables`` in pam4_26g, ``reach`` in
-pam4_26g on the short channel, ``freq_step`` at -40 ppm, and two
-``top_acquire`` seeds that fail inside the operating conditions and are
-listed, ``acquire_hang_0ppm`` and ``nrz_valid_garbage``) at their short
+pam4_26g on the short channel, ``freq_step`` at -40 ppm, a
+``top_acquire`` seed that fails inside the operating conditions and is
+listed, ``acquire_hang_0ppm``, and the nrz_26g seed whose first block once
+misled the scoreboard's alignment, ``nrz_valid_garbage``) at their short
 defaults, as CI does, and
 ``make tb-acquire-seeds SEEDS=20`` runs the acquisition target over seeds 1
 to 20 at +200 and -200 ppm and prints the slowest lock.

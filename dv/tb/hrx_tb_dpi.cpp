@@ -21,6 +21,17 @@ namespace {
 
 constexpr int kLaneLatency = 60;
 constexpr int kAlignSearch = 12;
+// Bits an alignment must see before it is taken. One NRZ block at 16
+// symbols has only 16, and one of the 24 wrong offsets then matches a
+// clean block exactly about once in 2,700 locks.
+constexpr int kAlignBits = 64;
+constexpr int kDataWords = (2 * hrx_tb::kMaxSymbols + 31) / 32;
+
+// A valid block kept until the alignment is found
+struct HeldBlock {
+  int64_t cycle = 0;
+  svBitVecVal data[kDataWords] = {};
+};
 
 struct Bank {
   int mode = 0;
@@ -38,6 +49,7 @@ struct Scoreboard {
   int offset = 0;
   double mean_phase = 0.0;
   int last_offset = 0;
+  std::vector<HeldBlock> held;
 
   uint64_t bits = 0;
   uint64_t errors = 0;
@@ -189,6 +201,98 @@ void track_slips(int64_t cycle) {
   }
 }
 
+// Checks one valid block against the alignment of its lock
+int check_block(int64_t cycle, const svBitVecVal *data) {
+  int symbols = lane().symbols;
+  track_slips(cycle);
+
+  int checked = 0;
+  int errors = count_errors(board.bank[0], cycle, data, board.offset, board.mean_phase, &checked);
+  if (errors && board.alternate) {
+    int other = count_errors(board.bank[1], cycle, data, board.offset, board.mean_phase, &checked);
+    if (other == 0) {
+      board.bank[0] = board.bank[1];
+      board.alternate = false;
+      board.switch_cycle = cycle;
+      errors = 0;
+    }
+  }
+  board.bits += checked;
+  board.errors += errors;
+  if (errors) {
+    for (int n = 0; n < symbols; n++) {
+      // Per-position errors, one symbol at a time, for the error report
+      int64_t index = (cycle - kLaneLatency) * symbols + n - board.bank[0].main;
+      int expected = expected_symbol(board.bank[0], index, board.offset, board.mean_phase);
+      int seen = board.bank[0].mode == hrx_tb::kNrzSlow
+                     ? get_bit(data, n)
+                     : (get_bit(data, 2 * n) << 1) | get_bit(data, 2 * n + 1);
+      if (expected != seen) board.position_errors[n]++;
+    }
+    board.bad_blocks++;
+    if (board.first_error_cycle < 0) board.first_error_cycle = cycle;
+  }
+  return errors;
+}
+
+// Alignment by correlation over the integer offset, on the held blocks of
+// one lock together. The best offset is taken once they hold kAlignBits and
+// no other offset does as well. A forced call, at a fall of pcs_valid or an
+// unalign, decides on what is held. Held blocks that no single offset
+// explains to within a quarter of their bits count as unaligned and wrong.
+// Returns the errors given to the held blocks.
+int resolve_held(bool force) {
+  if (board.held.empty()) return 0;
+  const Bank &bank = board.bank[0];
+  int best_offset = 0;
+  int best_errors = -1;
+  int ties = 0;
+  int checked = 0;
+  for (int offset = -kAlignSearch; offset <= kAlignSearch; offset++) {
+    int errors = 0;
+    checked = 0;
+    for (const HeldBlock &block : board.held) {
+      int block_checked = 0;
+      errors += count_errors(bank, block.cycle, block.data, offset, board.mean_phase, &block_checked);
+      checked += block_checked;
+    }
+    if (best_errors < 0 || errors < best_errors) {
+      best_errors = errors;
+      best_offset = offset;
+      ties = 0;
+    } else if (errors == best_errors) {
+      ties++;
+    }
+  }
+
+  bool misfit = best_errors * 4 > checked;
+  if (!force && checked < kAlignBits) return 0;
+  if (!force && !misfit && ties > 0 && checked < 4 * kAlignBits) return 0;
+
+  int given = 0;
+  if (misfit || ties > 0) {
+    board.unaligned += board.held.size();
+    board.errors += checked;
+    board.bits += checked;
+    board.bad_blocks += board.held.size();
+    if (board.first_error_cycle < 0) board.first_error_cycle = board.held.front().cycle;
+    given = checked;
+  } else {
+    board.aligned = true;
+    board.offset = best_offset;
+    board.alignments++;
+    board.last_offset = best_offset;
+    int64_t shifts[hrx_tb::kMaxSymbols];
+    int64_t first = board.held.front().cycle;
+    symbol_shifts(bank, first, best_offset, board.mean_phase, shifts);
+    board.slip_base = common_shift(shifts, lane().symbols);
+    board.align_base = board.slip_base;
+    for (const HeldBlock &block : board.held) given += check_block(block.cycle, block.data);
+  }
+  board.held.clear();
+  return given;
+}
+
 }  // namespace
 
 extern "C" {
@@ -267,12 +371,16 @@ void hrx_sb_restart_bank(int mode, int gray, int precode, int main_position) {
   board.restart_pending = true;
 }
 
-void hrx_sb_unalign() { board.aligned = false; }
+void hrx_sb_unalign() {
+  resolve_held(true);
+  board.aligned = false;
+}
 
 int hrx_sb_block(long long cycle, int valid, int marker, const svBitVecVal *data,
                  const svBitVecVal *low) {
   int symbols = lane().symbols;
   if (!valid) {
+    resolve_held(true);
     if (board.restart_pending) {
       board.bank[0] = board.restart_bank;
       board.alternate = false;
@@ -289,67 +397,15 @@ int hrx_sb_block(long long cycle, int valid, int marker, const svBitVecVal *data
   board.blocks++;
   for (int b = 0; b < symbols; b++) board.lowconf += get_bit(low, b);
 
-  // Alignment once per lock, by correlation over the integer offset
-  if (!board.aligned) {
-    const Bank &bank = board.bank[0];
-    double mean_phase = block_mean_phase(bank, cycle);
-    int best_offset = 0;
-    int best_errors = -1;
-    int checked = 0;
-    for (int offset = -kAlignSearch; offset <= kAlignSearch; offset++) {
-      int errors = count_errors(bank, cycle, data, offset, mean_phase, &checked);
-      if (best_errors < 0 || errors < best_errors) {
-        best_errors = errors;
-        best_offset = offset;
-      }
-    }
-    if (best_errors * 4 > checked) {
-      board.unaligned++;
-      board.errors += checked;
-      board.bits += checked;
-      board.bad_blocks++;
-      if (board.first_error_cycle < 0) board.first_error_cycle = cycle;
-      return checked;
-    }
-    board.aligned = true;
-    board.offset = best_offset;
-    board.mean_phase = mean_phase;
-    board.alignments++;
-    board.last_offset = best_offset;
-    int64_t shifts[hrx_tb::kMaxSymbols];
-    symbol_shifts(bank, cycle, best_offset, mean_phase, shifts);
-    board.slip_base = common_shift(shifts, symbols);
-    board.align_base = board.slip_base;
-  }
-  track_slips(cycle);
+  if (board.aligned) return check_block(cycle, data);
 
-  int checked = 0;
-  int errors = count_errors(board.bank[0], cycle, data, board.offset, board.mean_phase, &checked);
-  if (errors && board.alternate) {
-    int other = count_errors(board.bank[1], cycle, data, board.offset, board.mean_phase, &checked);
-    if (other == 0) {
-      board.bank[0] = board.bank[1];
-      board.alternate = false;
-      board.switch_cycle = cycle;
-      errors = 0;
-    }
-  }
-  board.bits += checked;
-  board.errors += errors;
-  if (errors) {
-    for (int n = 0; n < symbols; n++) {
-      // Per-position errors, one symbol at a time, for the error report
-      int64_t index = (cycle - kLaneLatency) * symbols + n - board.bank[0].main;
-      int expected = expected_symbol(board.bank[0], index, board.offset, board.mean_phase);
-      int seen = board.bank[0].mode == hrx_tb::kNrzSlow
-                     ? get_bit(data, n)
-                     : (get_bit(data, 2 * n) << 1) | get_bit(data, 2 * n + 1);
-      if (expected != seen) board.position_errors[n]++;
-    }
-    board.bad_blocks++;
-    if (board.first_error_cycle < 0) board.first_error_cycle = cycle;
-  }
-  return errors;
+  // Held until the blocks since the lock carry enough bits for one offset
+  if (board.held.empty()) board.mean_phase = block_mean_phase(board.bank[0], cycle);
+  HeldBlock block;
+  block.cycle = cycle;
+  for (int w = 0; w < kDataWords; w++) block.data[w] = data[w];
+  board.held.push_back(block);
+  return resolve_held(false);
 }
 
 double hrx_sb_stat(const char *name) {

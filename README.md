@@ -174,8 +174,10 @@ A sweep of 8,168 runs of the top-level tests with seeds that CI does not
 use, at 16 symbols, found faults inside the operating conditions of
 `doc/interface.rst`, each listed in `dv/known_issues.txt` with its
 command. One pam4_53g acquisition at 0 ppm never locks
-(`acquire_hang_0ppm_reduced`). Two nrz_26g locks in about 1,800 deliver BER 0.5
-with `pcs_valid` high until a loss of signal (`nrz_valid_garbage_reduced`). Two
+(`acquire_hang_0ppm_reduced`). Two nrz_26g locks in about 1,800 that read as
+BER 0.5 carried every bit right: the scoreboard had aligned them on one
+16-bit block, which a wrong offset matched too, and it now aligns on
+64 bits or more (`doc/verification.rst`, Bring-up and scoreboard). Two
 relocks after a loss of signal miss their bound (`los-relock-late`), a
 DETECT commit in soak lost lock (`soak-slicer-lol`), and three marginal
 locks carry one wrong bit (`marginal-lock-bit`). The causes are not yet
