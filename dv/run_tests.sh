@@ -21,8 +21,9 @@ top_full=$(make -s tb-tests-full)
 top_reduced=$(make -s tb-tests-reduced)
 
 # Runs of a listed test with other knobs, as name=test:plusarg:..., for cover
-# points that no default run reaches, for the downward frequency step, and
-# for two seeds that fail inside the operating conditions
+# points that no default run reaches, for the downward frequency step, for a
+# seed that fails inside the operating conditions, and for an nrz_26g seed
+# whose first valid block matches a wrong offset as well as the right one
 variants="commit_tables_pam4_26g=commit_tables:+MODE=pam4_26g
 reach_pam4_26g_short=reach:+MODE=pam4_26g:+CHANNEL=short:+PPM=200
 freq_step_down=freq_step:+STEP_PPM=-40
