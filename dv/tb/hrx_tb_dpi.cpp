@@ -22,8 +22,8 @@ namespace {
 constexpr int kLaneLatency = 60;
 constexpr int kAlignSearch = 12;
 // Bits an alignment must see before it is taken. One NRZ block at 16
-// symbols has only 16, and one of the 24 wrong offsets then matches a
-// clean block exactly about once in 2,700 locks.
+// symbols has only 16, and on random data one of the 24 wrong offsets
+// matches a clean block exactly in about one lock in 2,700.
 constexpr int kAlignBits = 64;
 constexpr int kDataWords = (2 * hrx_tb::kMaxSymbols + 31) / 32;
 
