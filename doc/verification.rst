@@ -101,7 +101,17 @@ Output block ``b`` is the decision of input block ``b`` delayed by
 scoreboard maps each symbol to its sample, and the sample to its transmitted
 symbol through the coordinate. The channel's delay leaves an unknown integer
 offset, which is found by correlation over +/-12 symbols on the first valid
-block after each lock and then held. Every bit of every valid block is
+blocks after each lock and then held. The scoreboard keeps those blocks until
+they hold at least 64 bits and one offset fits them better than every other,
+and then checks them with that offset. One block can be too short to tell. An
+nrz_26g block at 16 symbols has 16 bits, and on random data one of the 24
+wrong offsets matches a clean block exactly in about one lock in 2,700. When
+the search took the first best offset of a single block, a match below the
+right offset won in about one lock in 5,500 and read as BER 0.5 on a lane
+whose every bit was right (``top_acquire`` seeds 48001 and 38147, offsets -11
+and -6). Kept blocks that no single offset fits to within a quarter of their
+bits, or that are still tied at 256 bits or at a fall of ``pcs_valid``, count
+as unaligned and wrong. Every bit of every valid block is
 compared. The coordinate follows the sampling instant, so a slipped symbol
 would match its own transmitted symbol. The scoreboard therefore also keeps
 the shift between transmitted and sample index that the alignment found, and
