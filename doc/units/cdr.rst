@@ -400,6 +400,19 @@ half a UI in every mode, a lobe is then reached within two kicks in
 ``pam4_53g`` and within four in ``pam4_26g``. The kick never happens outside
 ``FREQ`` or while the loop is held.
 
+At 16 symbols a single block cannot tell the dead zone from noise. On the
+mid channel in ``pam4_53g`` at 30 dB the detector's mean stays within 0.05
+per kept term over 1,024 blocks between -0.32 and -0.48 UI, against a block
+spread of about 9.5 for 11 kept terms, so one block in ten classes as a
+lobe there. A run of 64 quiet blocks then comes about once in a ``FREQ``,
+and the lane can rest on the false zero near -0.34 UI (see Lock point)
+through the whole climb. Seed 53149 of ``top_acquire`` did so on every
+climb. Below 144 symbols the dead-zone test therefore sums ``2^(B + 1)``
+blocks (16 at 16 symbols, about as many terms as the pair at 144 symbols)
+and classes the sum against its kept terms. The sum stays below that
+threshold in the dead zone by about four spreads, while a lobe clears it
+within one sum. The slip test keeps the class of the pair.
+
 The registers and their reset values are:
 
 ====================  ======================  =====  ==============================================
@@ -422,6 +435,9 @@ Register              Width                   Reset  Content
 ``fd_vote``           ``B + 2`` bits, signed  0      NRZ lobe votes, -2^B to 2^B
 ``fd_side``           2 bits                  NONE   NRZ lobe side (NONE 0, EARLY 1, LATE 2)
 ``fd_done``           1 bit                   0      NRZ steps ended in this acquisition
+``fd_zone_error``     ``14 + B`` bits, signed 0      sum of ``e`` in the present zone
+``fd_zone_count``     ``10 + B`` bits         0      sum of ``n`` in the present zone
+``fd_zone_index``     ``B + 1`` bits          0      blocks of the present zone before this one
 ====================  ======================  =====  ==============================================
 
 In every cycle, with ``e`` from the filter stage:
@@ -475,11 +491,19 @@ In every cycle, with ``e`` from the filter stage:
    ``fd_done`` the values before step 6, negated if the new ``fd_down`` (from
    step 6) is 1.
    It becomes 0 in any other case.
-8. ``fd_kick`` becomes 1 when the PAM4 rule applies, the loop is not held,
-   the class is NONE and ``fd_quiet`` is 63, and 0 otherwise.
-9. ``fd_quiet`` becomes 0 when the class is not NONE, the loop is held or
-   the gear is not ``FREQ``, and ``(fd_quiet + 1) mod 64`` otherwise.
-10. ``fd_error`` takes ``e`` and ``fd_count`` takes ``n``.
+8. The zone sums are ``ze = fd_zone_error + e`` and
+   ``zn = fd_zone_count + n``, and the zone ends when ``fd_zone_index`` is
+   ``2^(B + 1) - 1``. A zone lobe is a zone end with ``|ze| > zn``. The
+   dead-zone test sees a lobe when the class is not NONE at ``B`` = 0, and on
+   a zone lobe at larger ``B``. At the end of the cycle ``fd_zone_error`` and
+   ``fd_zone_count`` take ``ze`` and ``zn``, or 0 at a zone end, and
+   ``fd_zone_index`` adds 1 modulo ``2^(B + 1)``. They run in every cycle.
+9. ``fd_kick`` becomes 1 when the PAM4 rule applies, the loop is not held,
+   the dead-zone test sees no lobe and ``fd_quiet`` is 63, and 0 otherwise.
+10. ``fd_quiet`` becomes 0 when the dead-zone test sees a lobe, the loop is
+    held or the gear is not ``FREQ``, and ``(fd_quiet + 1) mod 64``
+    otherwise.
+11. ``fd_error`` takes ``e`` and ``fd_count`` takes ``n``.
 
 The registers other than ``fd_step``, ``fd_kick`` and ``fd_quiet`` run in
 every gear and mode. Only ``FREQ`` acts on them, apart from the class that
@@ -757,6 +781,11 @@ lock into them during ``FREQ``, and a lane that locks there samples far from
 the cursor with no bit error, because the short channel's eye is still open
 there. Error counts alone therefore do not reveal such a lane. The kick of
 an eighth of a UI (see the frequency detector) keeps the lane out of them.
+In ``pam4_53g`` the dead zone holds such zeros too. Against the reset
+targets at 16 symbols and 30 dB the model's mean on the mid channel falls
+from +1.1 at -0.41 UI to -1.8 at -0.31 UI per block, a falling zero near
+-0.34 UI with about a thirtieth of the slope at the lock point, and the
+loop holds there until a kick moves it.
 
 Acquisition
 -----------

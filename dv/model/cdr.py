@@ -115,6 +115,10 @@ class Lf:
         # NRZ classes against a quarter of the PAM4 threshold, and against an
         # eighth where the side takes more than one vote
         self.nrz_shift = 3 if block_shift > 0 else 2
+        # Below 144 symbols the dead-zone test sums 2^(B+1) blocks, because a
+        # single block classes as a lobe on noise too often there
+        self.zone_summed = block_shift > 0
+        self.zone_blocks = 1 << (block_shift + 1)
         self.reset()
 
     def reset(self):
@@ -132,7 +136,8 @@ class Lf:
         self.ppm = 0
         self.fd = dict(error=0, count=0, lobe=LOBE_NONE, span=0, gap=15, quiet=0, step=0,
                        kick=0, period=0, last_period=0, down=0, active=0, armed=0,
-                       vote=0, side=LOBE_NONE, done=0, last_gap=0)
+                       vote=0, side=LOBE_NONE, done=0, last_gap=0, zone_error=0,
+                       zone_count=0, zone_index=0)
 
     def step(self, inp):
         sparse_out = int(self.hang != 0)
@@ -287,8 +292,18 @@ class Lf:
             result["step"] = -size if result["down"] else size
         else:
             result["step"] = 0
-        result["kick"] = int(pam4_rule and not hold and lobe == LOBE_NONE and fd["quiet"] == 63)
-        if lobe != LOBE_NONE or hold or not freq_gear:
+        # Dead-zone test, on the block's own class at 144 symbols
+        zone_error = fd["zone_error"] + error
+        zone_count = fd["zone_count"] + count
+        zone_end = fd["zone_index"] == self.zone_blocks - 1
+        zone_lobe = zone_end and abs(zone_error) > zone_count
+        quiet_lobe = zone_lobe if self.zone_summed else lobe != LOBE_NONE
+        result["zone_error"] = 0 if zone_end else zone_error
+        result["zone_count"] = 0 if zone_end else zone_count
+        result["zone_index"] = (fd["zone_index"] + 1) % self.zone_blocks
+
+        result["kick"] = int(pam4_rule and not hold and not quiet_lobe and fd["quiet"] == 63)
+        if quiet_lobe or hold or not freq_gear:
             result["quiet"] = 0
         else:
             result["quiet"] = (fd["quiet"] + 1) % 64

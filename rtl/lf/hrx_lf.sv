@@ -409,9 +409,50 @@ module hrx_lf
     end
   end
 
-  assign fd_kick_next_s5 = fd_enable_s5 && !loop_hold_s5 && !fd_lobe_seen_s5 &&
+  // Dead-zone test. At 16 symbols about one block in ten of the dead zone
+  // classes as a lobe on noise alone, so 64 quiet blocks in a row hardly ever
+  // come and the phase can rest on a false zero there. Below 144 symbols the
+  // quiet count therefore restarts only on a lobe in the sum of 2^(B+1)
+  // blocks, which holds about as many terms as the pair at 144 symbols.
+  localparam bit FD_ZONE_SUMMED = FD_BLOCK_SHIFT > 0;
+  localparam int FD_ZONE_SHIFT = FD_BLOCK_SHIFT + 1;
+  localparam int FD_ZONE_ERROR_W = HRX_PD_W + FD_ZONE_SHIFT;
+  localparam int FD_ZONE_COUNT_W = HRX_PD_CNT_W + FD_ZONE_SHIFT;
+
+  logic signed [FD_ZONE_ERROR_W-1:0] fd_zone_error_s6;
+  logic signed [FD_ZONE_ERROR_W-1:0] fd_zone_error_next_s5;
+  logic [FD_ZONE_COUNT_W-1:0] fd_zone_count_s6;
+  logic [FD_ZONE_COUNT_W-1:0] fd_zone_count_next_s5;
+  logic [FD_ZONE_SHIFT-1:0] fd_zone_index_s6;
+  logic signed [FD_ZONE_ERROR_W:0] fd_zone_bound_s5;
+  logic fd_zone_end_s5;
+  logic fd_zone_lobe_s5;
+  logic fd_quiet_lobe_s5;
+
+  assign fd_zone_error_next_s5 = fd_zone_error_s6 + FD_ZONE_ERROR_W'(fd_error_s5);
+  assign fd_zone_count_next_s5 = fd_zone_count_s6 + FD_ZONE_COUNT_W'(fd_count_s5);
+  assign fd_zone_bound_s5 = (FD_ZONE_ERROR_W + 1)'(fd_zone_count_next_s5);
+  assign fd_zone_end_s5 = &fd_zone_index_s6;
+  assign fd_zone_lobe_s5 = fd_zone_end_s5 &&
+      ((FD_ZONE_ERROR_W + 1)'(fd_zone_error_next_s5) > fd_zone_bound_s5 ||
+       (FD_ZONE_ERROR_W + 1)'(fd_zone_error_next_s5) < -fd_zone_bound_s5);
+  assign fd_quiet_lobe_s5 = FD_ZONE_SUMMED ? fd_zone_lobe_s5 : fd_lobe_seen_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fd_zone_error_s6 <= '0;
+      fd_zone_count_s6 <= '0;
+      fd_zone_index_s6 <= '0;
+    end else begin
+      fd_zone_error_s6 <= fd_zone_end_s5 ? '0 : fd_zone_error_next_s5;
+      fd_zone_count_s6 <= fd_zone_end_s5 ? '0 : fd_zone_count_next_s5;
+      fd_zone_index_s6 <= fd_zone_index_s6 + 1'b1;
+    end
+  end
+
+  assign fd_kick_next_s5 = fd_enable_s5 && !loop_hold_s5 && !fd_quiet_lobe_s5 &&
       fd_quiet_s6 == FD_QUIET_LAST;
-  assign fd_quiet_next_s5 = (fd_lobe_seen_s5 || loop_hold_s5 || !gear_freq_s5) ? '0 :
+  assign fd_quiet_next_s5 = (fd_quiet_lobe_s5 || loop_hold_s5 || !gear_freq_s5) ? '0 :
       fd_quiet_s6 + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
