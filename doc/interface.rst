@@ -344,8 +344,8 @@ Other commits keep the adapted values, except that a unit whose adaptation
 is disabled in ADAPT_CTRL follows its registers at every commit. Blocks
 already in flight finish under the old bank.
 
-Every climb that follows a loss of lock or a loss of signal also starts
-from the registers. The targets and taps that the lane adapted before the
+Every climb that follows a loss of lock, a loss of signal or a timeout
+also starts from the registers. The targets and taps that the lane adapted before the
 fall may have been adapted on wrong decisions, for example after a
 transmitter phase step that the loop did not pull in, and a climb from them
 can fail or lock with errors. The reload is complete before the climb leaves
@@ -355,11 +355,14 @@ would load. The TI-ADC trims, which come from the samples alone, keep their
 values, and the frequency integrator follows its own rule (Start-up
 sequencer).
 
-A climb after a timeout keeps the targets and taps that the climb before it
-adapted. That climb started from the registers or from a lock, and a new
-climb from the registers, with the frequency integrator cleared, would
-repeat a start that has just failed to lock within the watchdog. The next
-climb therefore goes on from the state that the timed-out climb adapted.
+A timeout also moves the sampling phase by half a UI, so the climb after
+it does not repeat the start that has just failed to lock within the
+watchdog. A climb can fail because the loop rested on a false zero of the
+clock-recovery detector, where the decisions are wrong, and the targets and
+taps adapted there are then wrong as well. Half a UI from such a phase the
+detector pulls the loop towards the lock point, and the reload removes what
+the failed climb adapted. ``pi_code`` moves the 64 codes at the programmed
+slew in the cycles after the timeout.
 
 Where requests meet on one resource, the outcome is fixed as follows.
 

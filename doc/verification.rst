@@ -265,14 +265,13 @@ Test                  What it checks
                       Every valid block is checked (see below).
 ``ui_pause``          ``adc_valid`` low for 1,000 cycles while locked, relock, and a
                       timestamp still within 2 PI steps.
-``relock_reload``     The climbs after a loss of lock and a loss of signal start from the
-                      registers, and the climb after a timeout keeps the adapted state.
+``relock_reload``     The climbs after a loss of lock, a loss of signal and a timeout start
+                      from the registers.
                       Each time the live taps and targets are first shown to differ from
                       the start values, and then read in ``PHASE`` of the next climb. After
                       a fall every FFE_TAP_LIVE must equal the start tap that the test
                       works out from its own writes (see Relock reload test) and every
-                      LVL_TARGET_LIVE the LVL_TARGET it wrote or the reset value. After the
-                      timeout they must equal the values read in ``TIMEOUT`` or ``FREQ``.
+                      LVL_TARGET_LIVE the LVL_TARGET it wrote or the reset value.
                       The loss of lock must relock within the relock bound of the
                       interface specification, and the data after each relock must be
                       error-free.
@@ -1394,11 +1393,10 @@ Relock reload test
 
 ``relock_reload`` (``dv/tb/hrx_tb_tests_relock.svh``, named in
 ``TB_TESTS_RELOCK``) runs three falls on one lane in pam4_53g on the mid
-channel. Every climb that follows a loss of lock or a loss of signal must
-start from the registers, and from the end of ``FREQ`` to the start of
-``ADAPT_LVL`` the live registers show exactly the start values
-(``doc/interface.rst``, Configuration, shadows and commit). The climb after
-a timeout keeps what the timed-out climb adapted. The test polls
+channel. Every climb that follows a loss of lock, a loss of signal or a
+timeout must start from the registers, and from the end of ``FREQ`` to the
+start of ``ADAPT_LVL`` the live registers show exactly the start values
+(``doc/interface.rst``, Configuration, shadows and commit). The test polls
 STATUS until ``seq_state`` reads ``PHASE``, reads the 24 taps and 16 targets
 and reads STATUS again, which must still show ``PHASE``.
 
@@ -1424,9 +1422,9 @@ Loss of signal     New targets committed while locked (-372, -124, 124 and 372
 Timeout            Without signal, every free FFE_TAP entry is written to zero
                    and SEQ_WATCHDOG to the climb's timers plus one and a half lock
                    windows, so the climb times out in ``DETECT`` before its second
-                   good window. The taps and targets are read once the sequencer
-                   is in ``TIMEOUT`` or ``FREQ``, where nothing adapts, and the
-                   climb after the timeout must show exactly these in ``PHASE``.
+                   good window. The climb after the timeout must show the preset
+                   taps of the zeroed entries and the targets committed before the
+                   loss of signal.
                    The bring-up's watchdog is then committed in its ``PHASE``, so
                    that this climb can lock.
 =================  ===============================================================
@@ -1434,7 +1432,7 @@ Timeout            Without signal, every free FFE_TAP entry is written to zero
 Before each fall the test checks that at least one live tap and one live
 target differ from the start values, read in lock or, for the timeout, in
 ``DETECT`` of the climb that times out, so that a climb that kept the
-adapted state after a fall, or reloaded after the timeout, would fail. After each relock, ``DATA_CYCLES`` of checked
+adapted state after any of the three would fail. After each relock, ``DATA_CYCLES`` of checked
 data and every valid block since the fall must have no bit error.
 
 With ``make relock_reload BUILD_SIZE=reduced SEED=<n>`` for seeds 1 to 3,

@@ -195,7 +195,8 @@ In every cycle, with the block at s5 and its bank ``cfg``:
    codes) when ``cfg.mode`` is ``pam4_53g`` and 2^24 (16 codes) in the
    26.5625 GBd modes.
 6. ``phase`` becomes ``(phase + freq + p_step + k_step) mod 2^27``, with the
-   value of ``freq`` before this update.
+   value of ``freq`` before this update, and with 2^26 (half a UI) added
+   when ``cdr_freq_clear`` is high.
 7. ``freq`` becomes 0 when ``cdr_freq_clear`` is high (the sequencer's
    ``TIMEOUT``), whatever the gear and the holds. Otherwise it keeps its
    value when the loop is held or ``cdr_freq_hold`` is high. In the
@@ -207,7 +208,12 @@ In every cycle, with the block at s5 and its bank ``cfg``:
 
 The clear in step 7 means that a climb after a timeout starts with ``freq``
 at 0, while a climb after loss of signal, loss of lock or a restart starts
-from the value ``freq`` held (``doc/units/seq.rst``). A timed-out climb can
+from the value ``freq`` held (``doc/units/seq.rst``). The half UI of step 6
+moves a climb that timed out on a false zero of the dead zone into a lobe,
+and one that timed out near the lock point into the dead zone, which the
+kick of the PAM4 modes leaves. In ``nrz_26g`` it lands near the wrap, where
+the lobes push the phase apart. Either way the next climb does not start
+where the last one failed. A timed-out climb can
 leave ``freq`` at a rail, and at 16 symbols the rail is about 3,900 ppm, a
 UI slipped in 16 blocks. That is faster than the NRZ rule counts as a UI, so
 a climb that started there would never take a step.
@@ -400,14 +406,14 @@ half a UI in every mode, a lobe is then reached within two kicks in
 ``pam4_53g`` and within four in ``pam4_26g``. The kick never happens outside
 ``FREQ`` or while the loop is held.
 
-At 16 symbols a single block cannot tell the dead zone from noise. On the
-mid channel in ``pam4_53g`` at 30 dB the detector's mean stays within 0.05
-per kept term over 1,024 blocks between -0.32 and -0.48 UI, against a block
-spread of about 9.5 for 11 kept terms, so one block in ten classes as a
-lobe there. A run of 64 quiet blocks then comes about once in a ``FREQ``,
-and the lane can rest on the false zero near -0.34 UI (see Lock point)
-through the whole climb. Seed 53149 of ``top_acquire`` did so on every
-climb. Below 144 symbols the dead-zone test therefore sums ``2^(B + 1)``
+At 16 symbols a single block cannot tell the dead zone from noise. In
+``top_acquire`` seed 53149 (``pam4_53g``, mid channel, 0 ppm, 30 dB) the
+phase stayed 0.32 to 0.50 UI from the cursor through every climb. Over each
+1,024 blocks of ``FREQ`` the detector's mean stayed within 0.05 per kept
+term, against a block spread of about 9.5 for 11 kept terms, and 7 to 12 %
+of the blocks classed as lobes. A run of 64 quiet blocks came once in the
+9,216 blocks of the first ``FREQ`` and its kick landed at -0.31 UI, next to
+the false zero near -0.34 UI (see Lock point), where the lane then stayed. Below 144 symbols the dead-zone test therefore sums ``2^(B + 1)``
 blocks (16 at 16 symbols, about as many terms as the pair at 144 symbols)
 and classes the sum against its kept terms. The sum stays below that
 threshold in the dead zone by about four spreads, while a lobe clears it
@@ -1110,7 +1116,7 @@ Assertion                Rule
 ``a_kick_gear``          ``k_step`` is zero outside ``FREQ`` and while the loop is held
 ``a_kick_size``          ``k_step`` is 0, or 2^25 in ``pam4_53g`` and 2^24 at 26.5625 GBd
 ``a_nrz_open_phase``     in ``FREQ`` in ``nrz_26g`` the phase advances by ``freq`` and the kick
-                         only, with no proportional step
+                         only, with no proportional step, outside ``cdr_freq_clear``
 ``a_nrz_open_freq``      ``i_step`` is zero in ``FREQ`` in ``nrz_26g``
 ``a_slow_open_freq``     ``i_step`` is zero in ``FREQ`` at 26.5625 GBd
 ``a_nrz_phase_lobe``     in ``PHASE`` in ``nrz_26g`` a block whose class is EARLY or LATE leaves
@@ -1121,7 +1127,9 @@ Assertion                Rule
 ``a_freq_saturates``     a cycle without hold leaves ``freq`` at the saturated sum of ``freq``,
                          ``f_step`` and, unless sparse or a lobe hold, ``i_step``, never a
                          wrapped one
-``a_hold_phase``         while the loop is held the phase advances by ``freq`` alone
+``a_hold_phase``         while the loop is held the phase advances by ``freq`` alone, unless
+                         ``cdr_freq_clear`` is high
+``a_timeout_phase``      ``cdr_freq_clear`` advances the phase by ``freq`` and half a UI
 ``a_code_sum``           ``pi_code`` equals ``(pi_track + pi_applied) mod 128``
 ``a_offset_range``       the next ``pi_applied``, formed in 8 bits, lies in -64 to 63
 ``a_offset_return``      with ``eye_active`` low, ``pi_applied`` never grows in size or changes sign

@@ -6,9 +6,9 @@ afterwards. It debounces signal detect, walks the clock recovery and the
 adaptation through a fixed climb (frequency acquisition, phase acquisition,
 levels, FFE taps, targets, detector), declares lock when the lock monitor sees
 enough clean windows, and falls back on loss of signal, loss of lock, a
-timeout or a restarting commit. A climb after a loss of lock or a loss of
-signal has the adaptation units reload their state from the registers
-before it leaves ``FREQ``. Once locked it also runs the eye scan. It is pure control. Every cycle is one block, so all times below are in blocks and
+timeout or a restarting commit. A climb after a loss of lock, a loss of
+signal or a timeout has the adaptation units reload their state from the
+registers before it leaves ``FREQ``. Once locked it also runs the eye scan. It is pure control. Every cycle is one block, so all times below are in blocks and
 in clock cycles alike.
 
 Every output comes straight from a flop. An input seen in cycle ``c`` acts on
@@ -107,7 +107,8 @@ under Eye scan.
 
 ``TIMEOUT`` holds the loop like the waiting states and is the only state
 that raises ``cdr_freq_clear``. ``hrx_lf`` clears ``freq`` to 0 on that bit
-alone, ahead of the holds (see ``doc/units/cdr.rst``, filter stage). Every
+alone, ahead of the holds, and turns the phase by half a UI (see
+``doc/units/cdr.rst``, filter stage). Every
 climb after a timeout therefore starts with ``freq`` at 0. A climb that
 timed out may have left the integrator at a rail or at a value with no
 meaning, and with ``freq`` at its rail the phase slips a UI faster than the
@@ -118,11 +119,12 @@ acquired in lock or in the present climb and is the best start.
 Reload after a fall
 -------------------
 
-A climb that follows a loss of lock or a loss of signal starts from the
-registers, because the targets and taps adapted before the fall may have
-been adapted on wrong decisions. A one-bit register ``fall_reload_q`` is set
-at the end of every cycle that declares loss of lock or loss of signal, and
-cleared at the end of the cycle that moves from ``FREQ`` to ``PHASE``.
+A climb that follows a loss of lock, a loss of signal or a timeout starts
+from the registers, because the targets and taps adapted before the fall
+may have been adapted on wrong decisions. A one-bit register
+``fall_reload_q`` is set at the end of every cycle that declares loss of
+lock, loss of signal or a timeout, and cleared at the end of the cycle that
+moves from ``FREQ`` to ``PHASE``.
 ``seq_lane_reload`` is registered like the controls and is high in exactly
 the ``FREQ`` cycles in which ``fall_reload_q`` is set. In each of them
 ``hrx_ffe`` and ``hrx_adapt`` load the start taps of the block at s1 and
@@ -133,22 +135,24 @@ stood then, and no adaptation runs in ``FREQ``.
 
 For example, a loss of lock declared in cycle ``c`` gives ``FREQ`` and
 ``lol_event`` in cycle ``c + 1``, and ``seq_lane_reload`` is high in cycles
-``c + 1`` to ``c + TF``. After a loss of signal ``fall_reload_q`` waits
-through ``WAIT_SD``, and the reload runs in the ``FREQ`` cycles after signal
-detect returns. A restart inside such a ``FREQ`` keeps ``fall_reload_q``, so
-the restarted ``FREQ`` reloads as well. The first climb after reset, a climb
-started by a restarting commit from any other state, a climb that has passed
-``FREQ`` and a climb after a timeout do not reload. The restarting commit
-reloads by its own rule.
+``c + 1`` to ``c + TF``. After a loss of signal or a timeout
+``fall_reload_q`` waits through ``WAIT_SD``, and the reload runs in the
+``FREQ`` cycles after signal detect is present. A restart inside such a
+``FREQ`` keeps ``fall_reload_q``, so the restarted ``FREQ`` reloads as well.
+The first climb after reset, a climb started by a restarting commit from any
+other state and a climb that has passed ``FREQ`` do not reload. The
+restarting commit reloads by its own rule.
 
-A timeout does not set ``fall_reload_q``, as the interface specification
-asks. The climb that timed out started from the registers or from a lock,
-and a reload would repeat from the registers a start that has just failed
-to lock within the watchdog. Without it the next climb goes on from the
-state that the last one adapted.
-A loss of signal that comes before a timeout, in a climb that has not left
-``FREQ`` or in ``WAIT_SD``, leaves ``fall_reload_q`` set, so the climb after
-the timeout reloads.
+A climb that times out has often rested on a false zero of the clock
+recovery, where the decisions are wrong (``doc/units/cdr.rst``, Lock point),
+and the levels, taps and targets it adapted there are then wrong too. In
+``top_acquire`` seed 53149 (``pam4_53g``, mid channel, 0 ppm) the climb sat
+at -0.34 UI and its level step shrank the cursor target from 128 to 85 LSB
+while the target step gave the post-cursor 8 LSB. Kept, those targets
+raised the share of blocks that the frequency detector classes as lobes in
+the next ``FREQ`` from about one in ten to about one in five. The climb after a timeout therefore reloads, and
+``hrx_lf`` turns the phase by half a UI in the ``TIMEOUT`` cycle, so the
+climb does not repeat from the registers the start that has just failed.
 
 The reload leaves the TI-ADC trims alone, and ``freq`` follows the rule
 above, kept after loss of lock and loss of signal and cleared after a
@@ -437,8 +441,8 @@ bound above holds, and the events and the sticky timeout flag follow the
 table. ``TIMEOUT`` must hold the loop in ``FREQ`` with ``cdr_freq_clear``
 high, and no other state may raise that bit (``a_timeout_clears``,
 ``a_clear_only_timeout``). It also asserts that ``seq_lane_reload`` is high exactly in the
-``FREQ`` cycles after a ``lol_event`` or ``los_event`` up to the next
-``PHASE`` (``a_reload_after_fall``), never with an adaptation
+``FREQ`` cycles after a ``lol_event``, ``los_event`` or ``timeout_event`` up
+to the next ``PHASE`` (``a_reload_after_fall``), never with an adaptation
 enable or lock (``a_reload_frozen``), and in the last ``FREQ`` cycle of every
 such climb (``a_reload_before_phase``). A bound restarts at a load cycle,
 because a commit may change the timers. The scan's bound adds every gap cycle that waited on
@@ -465,7 +469,8 @@ filter would give: one-commit scans with bursts of 1 and 2 blocks
 (``eye_long_return``). The same runs give the ``hrx_lf`` vectors of those
 names. The case ``fall_reload`` has a loss of lock with a restart inside
 its ``FREQ``, a loss of signal from ``LOCKED``, a restart from ``LOCKED``
-and a restart during ``WAIT_SD``. The directed sequences check
+and a restart during ``WAIT_SD``, and the cases with timeouts reload after
+them. The directed sequences check
 ``seq_lane_reload`` in every cycle they check against the rule under Reload
 after a fall. They are the timing example extended by an eye
 scan, a scan with a second load in its leading gap and a hold after its
@@ -497,7 +502,8 @@ the state is ``LOCKED`` or ``TIMEOUT`` no later than ``W`` cycles after that
 start, that no climbing state is seen outside a watched climb, that lock is
 high exactly in the locked states and that ``eye_active`` comes only with
 ``EYE`` and ``cdr_hold``. It shows that ``seq_lane_reload`` is high exactly
-in the ``FREQ`` cycles from a ``lol_event`` or ``los_event`` to the next
+in the ``FREQ`` cycles from a ``lol_event``, ``los_event`` or
+``timeout_event`` to the next
 ``PHASE``, and never with an adaptation enable or lock. For the scan it shows that no burst starts and no
 scan ends after a gap cycle with ``lf_seq_eye_hold_s7`` high, and that the
 first burst comes at least five cycles after the last load. It also shows

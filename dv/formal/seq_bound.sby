@@ -1,6 +1,6 @@
 # Acquisition bound of hrx_seq: lock or timeout within the watchdog time,
-# and the reload after a loss of lock or of signal in exactly the FREQ cycles
-# of the next climb
+# and the reload after a loss of lock, a loss of signal or a timeout in
+# exactly the FREQ cycles of the next climb
 [options]
 mode prove
 
@@ -187,7 +187,7 @@ module seq_bound_top
   logic fall_seen = 1'b0;
   logic fall_mark;
 
-  assign fall_mark = fall_seen || status.lol_event || status.los_event;
+  assign fall_mark = fall_seen || status.lol_event || status.los_event || status.timeout_event;
 
   always_ff @(posedge clk) begin
     fall_seen <= rst_n && fall_mark && state != HRX_SEQ_PHASE;

@@ -195,6 +195,9 @@ class Lf:
         kick = kick_step(slow)
         k_step = kick if self.fd["kick"] and freq_gear and not hold else 0
         next_phase = (self.phase + self.freq + p_step + k_step) % (1 << PHASE_W)
+        # A timeout turns the phase by half a UI
+        if ctrl["cdr_freq_clear"]:
+            next_phase ^= 1 << (PHASE_W - 1)
         if ctrl["cdr_freq_clear"]:
             next_freq = 0
         elif hold or ctrl["cdr_freq_hold"]:

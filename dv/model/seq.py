@@ -72,8 +72,8 @@ class Seq:
         ctrl = ctrl_of(self.state, self.burst)
         status = dict(lock=ctrl["lock"], sigdet=self.present_prev, timeout=self.timeout_flag,
                       eye_active=ctrl["eye_active"], seq_state=self.state, **self.events)
-        # A climb after a loss of lock or of signal reloads the adapted state
-        # in every FREQ cycle
+        # A climb after a loss of lock, a loss of signal or a timeout reloads
+        # the adapted state in every FREQ cycle
         reload = int(self.state == S["FREQ"] and self.fall)
         return dict(seq_lane_ctrl=ctrl, seq_lane_reload=reload, seq_csr_status=status)
 
@@ -209,7 +209,7 @@ class Seq:
             lock_event=int(cause == "lock"), lol_event=int(cause == "lol"),
             los_event=int(cause == "los"), timeout_event=int(cause == "timeout"),
             eye_done_event=int(cause == "eye_done"))
-        if cause in ("lol", "los"):
+        if cause in ("lol", "los", "timeout"):
             self.fall = 1
         elif transition and nxt == S["PHASE"]:
             self.fall = 0

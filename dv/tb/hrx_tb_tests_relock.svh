@@ -382,19 +382,9 @@ task automatic test_relock_reload();
         cycle - start, short_watchdog));
   reload_check_event("relock_reload_timeout", IrqTimeout, "the watchdog expired");
 
-  // The climb after a timeout keeps what the timed-out climb adapted. No
-  // state from the timeout to PHASE adapts, so the values read now, while
-  // the sequencer is in TIMEOUT or FREQ, are the ones PHASE must show.
-  apb_read(AddrStatus, value);
-  reload_read_live();
-  check(value[11:8] == 4'(HRX_SEQ_TIMEOUT) || value[11:8] == 4'(HRX_SEQ_FREQ),
-        "relock_reload_timeout_kept_read", $sformatf(
-        "STATUS.seq_state %s when the adapted values were read after the timeout",
-        reload_state_name(value[11:8])));
-  for (int j = 0; j < 24; j++) reload_taps[j] = reload_live_taps[j];
-  for (int i = 0; i < 16; i++) reload_targets[i] = reload_live_targets[i];
-  reload_tap_source = "the taps adapted by the timed-out climb";
-  reload_target_source = "the targets adapted by the timed-out climb";
+  // The climb after a timeout drops what the timed-out climb adapted and
+  // starts from the registers committed before it
+  reload_expect();
   reload_check_climb("relock_reload_timeout", "the timeout", relock_bound());
 
   // The reset watchdog back, so that this climb can lock

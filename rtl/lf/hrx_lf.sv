@@ -515,7 +515,13 @@ module hrx_lf
   logic signed [FREQ_SUM_W-1:0] freq_chosen_s5;
 
   assign phase_base_s5 = phase_s6 + PHASE_W'(freq_s6) + k_step_s5;
-  assign phase_next_s5 = phase_base_s5 + p_step_s5;
+
+  // A timeout also turns the phase by half a UI, so the next climb cannot
+  // start where the failed one ended. Half a UI from anywhere in the dead
+  // zone lies in a lobe, and from a lock point in the dead zone, which the
+  // kick leaves. The loop is held then, so only the top bit flips.
+  assign phase_next_s5 = (phase_base_s5 + p_step_s5) ^
+      {seq_lane_ctrl.cdr_freq_clear, {(PHASE_W - 1) {1'b0}}};
   assign freq_sum_s5   = FREQ_SUM_W'(freq_s6) + FREQ_SUM_W'(f_step_s5) + FREQ_SUM_W'(i_step_s5);
   assign freq_detector_sum_s5 = FREQ_SUM_W'(freq_s6) + FREQ_SUM_W'(f_step_s5);
 

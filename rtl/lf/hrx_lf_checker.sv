@@ -170,7 +170,8 @@ module hrx_lf_checker
   end
 
   a_nrz_open_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) nrz_open |=> phase_s6 == past_phase_kicked)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nrz_open && !freq_clear |=> phase_s6 == past_phase_kicked)
   else $error("lf: proportional step in NRZ frequency acquisition");
 
   a_nrz_open_freq :
@@ -215,8 +216,15 @@ module hrx_lf_checker
 
   // Loop hold keeps only the frequency advance
   a_hold_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) loop_hold |=> phase_s6 == past_phase_free)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loop_hold && !freq_clear |=> phase_s6 == past_phase_free)
   else $error("lf: phase moved by more than the frequency while held");
+
+  // A timeout turns the phase by half a UI beside the frequency advance
+  a_timeout_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      freq_clear |=> phase_s6 == past_phase_free + (PHASE_W'(1) << (PHASE_W - 1)))
+  else $error("lf: timeout did not turn the phase by half a UI");
 
   // Eye-scan offset kept apart from the tracking code
   logic [HRX_PI_W-1:0] offset_size;

@@ -3,8 +3,8 @@
 // through a fixed climb to lock, and then watch the error rate in windows.
 // One acquisition watchdog bounds every climb however often signal detect
 // comes and goes, and the locked state hosts the eye scan. A climb after a
-// loss of lock or a loss of signal asks the adaptation units to reload their
-// state from the registers for as long as it stays in FREQ.
+// loss of lock, a loss of signal or a timeout asks the adaptation units to
+// reload their state from the registers for as long as it stays in FREQ.
 module hrx_seq
   import hrx_pkg::*;
 (
@@ -517,12 +517,12 @@ module hrx_seq
   end
 
   // A fall marks the next climb, which reloads until it leaves FREQ. A
-  // timeout does not mark it, so the climb after a timeout goes on from the
-  // state that the last one adapted and does not repeat from the registers a
-  // start that has just failed to lock within the watchdog.
+  // timeout marks it too, because the climb that timed out may have adapted
+  // on wrong decisions. hrx_lf turns the phase by half a UI at the timeout,
+  // so the reloaded climb does not repeat the start that failed.
   always_comb begin
     fall_reload_next = fall_reload_q;
-    if (lol_entry || los_entry) begin
+    if (lol_entry || los_entry || timeout_entry) begin
       fall_reload_next = 1'b1;
     end else if (state_change && state_next == HRX_SEQ_PHASE) begin
       fall_reload_next = 1'b0;

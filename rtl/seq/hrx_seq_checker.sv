@@ -366,12 +366,13 @@ module hrx_seq_checker
     seq_lane_ctrl.ffe_coarse |->
       seq_lane_ctrl.ffe_adapt && state_q inside {HRX_SEQ_ADAPT_FFE, HRX_SEQ_ADAPT_TGT});
 
-  // Reload: in every FREQ cycle of a climb that follows a loss of lock or a
-  // loss of signal, seen from the events, and never elsewhere
+  // Reload: in every FREQ cycle of a climb that follows a loss of lock, a
+  // loss of signal or a timeout, seen from the events, and never elsewhere
   logic fall_seen_q;
   logic fall_mark;
 
-  assign fall_mark = fall_seen_q || seq_csr_status.lol_event || seq_csr_status.los_event;
+  assign fall_mark = fall_seen_q || seq_csr_status.lol_event || seq_csr_status.los_event ||
+      seq_csr_status.timeout_event;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -37,8 +37,8 @@ module hrx_seq_tb;
 
   int cycle;
 
-  // A loss of lock or a loss of signal seen by expect_cycle marks the climb
-  // that follows, which must reload in FREQ until PHASE
+  // A loss of lock, a loss of signal or a timeout seen by expect_cycle marks
+  // the climb that follows, which must reload in FREQ until PHASE
   bit fall_climb;
 
   task automatic check(input logic ok, input string what);
@@ -186,7 +186,7 @@ module hrx_seq_tb;
     check(seq_csr_status.lock == row.lock && seq_csr_status.eye_active == row.eye_active,
           "status lock or eye_active");
     check(seen_events == events, $sformatf("events %b expected %b", seen_events, events));
-    if ((events & (EV_LOL | EV_LOS)) != EV_NONE) fall_climb = 1'b1;
+    if ((events & (EV_LOL | EV_LOS | EV_TIMEOUT)) != EV_NONE) fall_climb = 1'b1;
     if (state == HRX_SEQ_PHASE) fall_climb = 1'b0;
     check(seq_lane_reload == (state == HRX_SEQ_FREQ && fall_climb), $sformatf(
           "reload %b in %s after %s", seq_lane_reload, state.name(), fall_climb ? "a fall" :
