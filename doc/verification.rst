@@ -1444,14 +1444,14 @@ comparisons after the falls failed, and in seed 3 the data after the relock
 that follows the loss of lock carried 4 bit errors in 19,200 bits. A run at
 16 symbols takes about 114,000 cycles and 7 to 10 s of wall time.
 
-The climb after a timeout does not reload, because a reload would repeat
-from the registers a start that has just failed to lock within the
-watchdog. On the RTL before the NRZ lobe hold, where nrz_26g on the short
-reach at +200 ppm timed out its first climb (see Reach tests), a reload
-after the timeout made every climb time out again from the registers, 19
+The climb after a timeout reloads and starts half a UI from where the
+timed-out climb ended (``doc/units/seq.rst``, Reload after a fall). On the
+RTL before the NRZ lobe hold, where nrz_26g on the short reach at +200 ppm
+timed out its first climb (see Reach tests), a reload after the timeout
+without the half UI made every climb time out again from the registers, 19
 in all, until the testbench gave up after 8,430,304 UI (``make reach
-BUILD_SIZE=reduced MODE=nrz_26g CHANNEL=short PPM=200``). Without the
-reload the second climb locked after 811,344 UI.
+BUILD_SIZE=reduced MODE=nrz_26g CHANNEL=short PPM=200``). That run has not
+been repeated with the half UI.
 
 Frequency-step test
 ~~~~~~~~~~~~~~~~~~~

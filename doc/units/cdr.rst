@@ -419,6 +419,17 @@ and classes the sum against its kept terms. The sum stays below that
 threshold in the dead zone by about four spreads, while a lobe clears it
 within one sum. The slip test keeps the class of the pair.
 
+A kick from lock lands in the late lobe, and with the integral path closed
+in ``pam4_53g`` each pull-in moves ``freq`` by up to about 0.5 codes per
+block before the loop settles again. With the summed test the lane is
+kicked from lock every 64 to 150 blocks. On the short channel from the tap
+preset of ``doc/units/ffe.rst`` the detector's zero lies near -0.3 UI. In
+``relock_reload`` seed 215105 there (``pam4_53g``, 0 ppm) a kick came
+every 64 to 100 blocks and ran ``freq`` to its negative rail, and the
+climbs after the timeout never locked. Below 144 symbols an acquisition
+therefore kicks at most four times, which leaves the dead zone in every
+mode.
+
 The registers and their reset values are:
 
 ====================  ======================  =====  ==============================================
@@ -444,6 +455,7 @@ Register              Width                   Reset  Content
 ``fd_zone_error``     ``14 + B`` bits, signed 0      sum of ``e`` in the present zone
 ``fd_zone_count``     ``10 + B`` bits         0      sum of ``n`` in the present zone
 ``fd_zone_index``     ``B + 1`` bits          0      blocks of the present zone before this one
+``fd_kicks``          3 bits                  0      kicks since the acquisition started
 ====================  ======================  =====  ==============================================
 
 In every cycle, with ``e`` from the filter stage:
@@ -505,7 +517,9 @@ In every cycle, with ``e`` from the filter stage:
    ``fd_zone_count`` take ``ze`` and ``zn``, or 0 at a zone end, and
    ``fd_zone_index`` adds 1 modulo ``2^(B + 1)``. They run in every cycle.
 9. ``fd_kick`` becomes 1 when the PAM4 rule applies, the loop is not held,
-   the dead-zone test sees no lobe and ``fd_quiet`` is 63, and 0 otherwise.
+   the dead-zone test sees no lobe, ``fd_quiet`` is 63 and, at ``B`` > 0,
+   ``fd_kicks`` is below 4, and 0 otherwise. ``fd_kicks`` becomes 0 in an
+   entry cycle (step 6) and otherwise counts the kicks up to 4.
 10. ``fd_quiet`` becomes 0 when the dead-zone test sees a lobe, the loop is
     held or the gear is not ``FREQ``, and ``(fd_quiet + 1) mod 64``
     otherwise.

@@ -137,7 +137,7 @@ class Lf:
         self.fd = dict(error=0, count=0, lobe=LOBE_NONE, span=0, gap=15, quiet=0, step=0,
                        kick=0, period=0, last_period=0, down=0, active=0, armed=0,
                        vote=0, side=LOBE_NONE, done=0, last_gap=0, zone_error=0,
-                       zone_count=0, zone_index=0)
+                       zone_count=0, zone_index=0, kicks=0)
 
     def step(self, inp):
         sparse_out = int(self.hang != 0)
@@ -305,7 +305,11 @@ class Lf:
         result["zone_count"] = 0 if zone_end else zone_count
         result["zone_index"] = (fd["zone_index"] + 1) % self.zone_blocks
 
-        result["kick"] = int(pam4_rule and not hold and not quiet_lobe and fd["quiet"] == 63)
+        # Below 144 symbols an acquisition kicks at most four times
+        spent = self.zone_summed and fd["kicks"] == 4
+        result["kick"] = int(pam4_rule and not hold and not quiet_lobe and fd["quiet"] == 63
+                             and not spent)
+        result["kicks"] = 0 if entry else fd["kicks"] + result["kick"]
         if quiet_lobe or hold or not freq_gear:
             result["quiet"] = 0
         else:

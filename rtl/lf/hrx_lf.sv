@@ -450,8 +450,31 @@ module hrx_lf
     end
   end
 
+  // Below 144 symbols an acquisition kicks at most four times. That leaves
+  // the dead zone in every mode, and further kicks come only from a zero
+  // with a lobe beside it. Each of those drags the closed integral path
+  // through a pull-in, and every 64 blocks they ran freq to its rail on the
+  // short channel from the tap preset, whose detector zero lies near -0.3 UI.
+  localparam int FD_KICKS_W = 3;
+  localparam logic [FD_KICKS_W-1:0] FD_KICK_BUDGET = FD_KICKS_W'(4);
+
+  logic [FD_KICKS_W-1:0] fd_kicks_s6;
+  logic fd_kicks_spent_s5;
+
+  assign fd_kicks_spent_s5 = FD_ZONE_SUMMED && fd_kicks_s6 == FD_KICK_BUDGET;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fd_kicks_s6 <= '0;
+    end else if (fd_entry_s5) begin
+      fd_kicks_s6 <= '0;
+    end else if (fd_kick_next_s5 && !fd_kicks_spent_s5) begin
+      fd_kicks_s6 <= fd_kicks_s6 + 1'b1;
+    end
+  end
+
   assign fd_kick_next_s5 = fd_enable_s5 && !loop_hold_s5 && !fd_quiet_lobe_s5 &&
-      fd_quiet_s6 == FD_QUIET_LAST;
+      fd_quiet_s6 == FD_QUIET_LAST && !fd_kicks_spent_s5;
   assign fd_quiet_next_s5 = (fd_quiet_lobe_s5 || loop_hold_s5 || !gear_freq_s5) ? '0 :
       fd_quiet_s6 + 1'b1;
 
