@@ -1435,11 +1435,15 @@ target differ from the start values, read in lock or, for the timeout, in
 adapted state after any of the three would fail. After each relock, ``DATA_CYCLES`` of checked
 data and every valid block since the fall must have no bit error.
 
-With ``make relock_reload BUILD_SIZE=reduced SEED=<n>`` for seeds 1 to 3,
-all 42 checks pass. The lane relocks 348,160 UI after the fall that the
-phase step causes and 348,464 UI after signal detect returns, and the climb
-after the timeout locks 197,904 UI after the watchdog is restored, with no
-bit error after any relock. Before the reload was in the RTL, the six
+With ``make relock_reload BUILD_SIZE=reduced`` (seed 1) all 41 checks
+pass. The lane relocks 348,160 UI after the fall that the phase step causes
+and 348,464 UI after signal detect returns, and the climb after the timeout
+locks 197,648 UI after the watchdog is restored, with no bit error after any
+relock. On the short channel in ``pam4_53g`` the timeout climb starts from
+the tap preset, and in 7 of 9 runs with seeds from 200000 up the lane then
+took 660,528 to 2,974,928 UI to lock after the timeout, where the RTL that
+kept the adapted state took 197,904 in all 9 (``dv/known_issues.txt``,
+``preset-short-kicks``). Before the reload was in the RTL, the six
 comparisons after the falls failed, and in seed 3 the data after the relock
 that follows the loss of lock carried 4 bit errors in 19,200 bits. A run at
 16 symbols takes about 114,000 cycles and 7 to 10 s of wall time.

@@ -428,7 +428,10 @@ preset of ``doc/units/ffe.rst`` the detector's zero lies near -0.3 UI. In
 every 64 to 100 blocks and ran ``freq`` to its negative rail, and the
 climbs after the timeout never locked. Below 144 symbols an acquisition
 therefore kicks at most four times, which leaves the dead zone in every
-mode.
+mode. The same run then locks on the fourth climb after the timeout, but
+four kicks still start the lobe-order steps there and ``freq`` still runs
+to its rail in the climbs before (``dv/known_issues.txt``,
+``preset-short-kicks``).
 
 The registers and their reset values are:
 
