@@ -287,14 +287,13 @@ Test                   What it checks
                        tables adapting and then frozen. The sampling phase must stay
                        within 0.06 UI of the lock point, the lock and ``pcs_valid`` must
                        hold, and no bit may be wrong.
-``relock_reload``      The climbs after a loss of lock and a loss of signal start from the
-                       registers, and the climb after a timeout keeps the adapted state.
+``relock_reload``      The climbs after a loss of lock, a loss of signal and a timeout start
+                       from the registers.
                        Each time the live taps and targets are first shown to differ from
                        the start values, and then read in ``PHASE`` of the next climb. After
                        a fall every FFE_TAP_LIVE must equal the start tap that the test
                        works out from its own writes (see Relock reload test) and every
-                       LVL_TARGET_LIVE the LVL_TARGET it wrote or the reset value. After the
-                       timeout they must equal the values read in ``TIMEOUT`` or ``FREQ``.
+                       LVL_TARGET_LIVE the LVL_TARGET it wrote or the reset value.
                        The loss of lock must relock within the relock bound of the
                        interface specification, and the data after each relock must be
                        error-free.
@@ -1416,11 +1415,10 @@ Relock reload test
 
 ``relock_reload`` (``dv/tb/hrx_tb_tests_relock.svh``, named in
 ``TB_TESTS_RELOCK``) runs three falls on one lane in pam4_53g on the mid
-channel. Every climb that follows a loss of lock or a loss of signal must
-start from the registers, and from the end of ``FREQ`` to the start of
-``ADAPT_LVL`` the live registers show exactly the start values
-(``doc/interface.rst``, Configuration, shadows and commit). The climb after
-a timeout keeps what the timed-out climb adapted. The test polls
+channel. Every climb that follows a loss of lock, a loss of signal or a
+timeout must start from the registers, and from the end of ``FREQ`` to the
+start of ``ADAPT_LVL`` the live registers show exactly the start values
+(``doc/interface.rst``, Configuration, shadows and commit). The test polls
 STATUS until ``seq_state`` reads ``PHASE``, reads the 24 taps and 16 targets
 and reads STATUS again, which must still show ``PHASE``.
 
@@ -1446,9 +1444,9 @@ Loss of signal     New targets committed while locked (-372, -124, 124 and 372
 Timeout            Without signal, every free FFE_TAP entry is written to zero
                    and SEQ_WATCHDOG to the climb's timers plus one and a half lock
                    windows, so the climb times out in ``DETECT`` before its second
-                   good window. The taps and targets are read once the sequencer
-                   is in ``TIMEOUT`` or ``FREQ``, where nothing adapts, and the
-                   climb after the timeout must show exactly these in ``PHASE``.
+                   good window. The climb after the timeout must show the preset
+                   taps of the zeroed entries and the targets committed before the
+                   loss of signal.
                    The bring-up's watchdog is then committed in its ``PHASE``, so
                    that this climb can lock.
 =================  ===============================================================
@@ -1456,26 +1454,30 @@ Timeout            Without signal, every free FFE_TAP entry is written to zero
 Before each fall the test checks that at least one live tap and one live
 target differ from the start values, read in lock or, for the timeout, in
 ``DETECT`` of the climb that times out, so that a climb that kept the
-adapted state after a fall, or reloaded after the timeout, would fail. After each relock, ``DATA_CYCLES`` of checked
+adapted state after any of the three would fail. After each relock, ``DATA_CYCLES`` of checked
 data and every valid block since the fall must have no bit error.
 
-With ``make relock_reload BUILD_SIZE=reduced SEED=<n>`` for seeds 1 to 3,
-all 42 checks pass. The lane relocks 348,160 UI after the fall that the
-phase step causes and 348,464 UI after signal detect returns, and the climb
-after the timeout locks 197,904 UI after the watchdog is restored, with no
-bit error after any relock. Before the reload was in the RTL, the six
+With ``make relock_reload BUILD_SIZE=reduced`` (seed 1) all 41 checks
+pass. The lane relocks 348,160 UI after the fall that the phase step causes
+and 348,464 UI after signal detect returns, and the climb after the timeout
+locks 197,648 UI after the watchdog is restored, with no bit error after any
+relock. On the short channel in ``pam4_53g`` the timeout climb starts from
+the tap preset, and in 7 of 9 runs with seeds from 200000 up the lane then
+took 660,528 to 2,974,928 UI to lock after the timeout, where the RTL that
+kept the adapted state took 197,904 in all 9 (``dv/known_issues.txt``,
+``preset-short-kicks``). Before the reload was in the RTL, the six
 comparisons after the falls failed, and in seed 3 the data after the relock
 that follows the loss of lock carried 4 bit errors in 19,200 bits. A run at
 16 symbols takes about 114,000 cycles and 7 to 10 s of wall time.
 
-The climb after a timeout does not reload, because a reload would repeat
-from the registers a start that has just failed to lock within the
-watchdog. On the RTL before the NRZ lobe hold, where nrz_26g on the short
-reach at +200 ppm timed out its first climb (see Reach tests), a reload
-after the timeout made every climb time out again from the registers, 19
+The climb after a timeout reloads and starts half a UI from where the
+timed-out climb ended (``doc/units/seq.rst``, Reload after a fall). On the
+RTL before the NRZ lobe hold, where nrz_26g on the short reach at +200 ppm
+timed out its first climb (see Reach tests), a reload after the timeout
+without the half UI made every climb time out again from the registers, 19
 in all, until the testbench gave up after 8,430,304 UI (``make reach
-BUILD_SIZE=reduced MODE=nrz_26g CHANNEL=short PPM=200``). Without the
-reload the second climb locked after 811,344 UI.
+BUILD_SIZE=reduced MODE=nrz_26g CHANNEL=short PPM=200``). That run has not
+been repeated with the half UI.
 
 Frequency-step test
 ~~~~~~~~~~~~~~~~~~~

@@ -195,7 +195,8 @@ In every cycle, with the block at s5 and its bank ``cfg``:
    codes) when ``cfg.mode`` is ``pam4_53g`` and 2^24 (16 codes) in the
    26.5625 GBd modes.
 6. ``phase`` becomes ``(phase + freq + p_step + k_step) mod 2^27``, with the
-   value of ``freq`` before this update.
+   value of ``freq`` before this update, and with 2^26 (half a UI) added
+   when ``cdr_freq_clear`` is high.
 7. ``freq`` becomes 0 when ``cdr_freq_clear`` is high (the sequencer's
    ``TIMEOUT``), whatever the gear and the holds. Otherwise it keeps its
    value when the loop is held or ``cdr_freq_hold`` is high. In the
@@ -207,7 +208,12 @@ In every cycle, with the block at s5 and its bank ``cfg``:
 
 The clear in step 7 means that a climb after a timeout starts with ``freq``
 at 0, while a climb after loss of signal, loss of lock or a restart starts
-from the value ``freq`` held (``doc/units/seq.rst``). A timed-out climb can
+from the value ``freq`` held (``doc/units/seq.rst``). The half UI of step 6
+moves a climb that timed out on a false zero of the dead zone into a lobe,
+and one that timed out near the lock point into the dead zone, which the
+kick of the PAM4 modes leaves. In ``nrz_26g`` it lands near the wrap, where
+the lobes push the phase apart. Either way the next climb does not start
+where the last one failed. A timed-out climb can
 leave ``freq`` at a rail, and at 16 symbols the rail is about 3,900 ppm, a
 UI slipped in 16 blocks. That is faster than the NRZ rule counts as a UI, so
 a climb that started there would never take a step.
@@ -400,6 +406,33 @@ half a UI in every mode, a lobe is then reached within two kicks in
 ``pam4_53g`` and within four in ``pam4_26g``. The kick never happens outside
 ``FREQ`` or while the loop is held.
 
+At 16 symbols a single block cannot tell the dead zone from noise. In
+``top_acquire`` seed 53149 (``pam4_53g``, mid channel, 0 ppm, 30 dB) the
+phase stayed 0.32 to 0.50 UI from the cursor through every climb. Over each
+1,024 blocks of ``FREQ`` the detector's mean stayed within 0.05 per kept
+term, against a block spread of about 9.5 for 11 kept terms, and 7 to 12 %
+of the blocks classed as lobes. A run of 64 quiet blocks came once in the
+9,216 blocks of the first ``FREQ`` and its kick landed at -0.31 UI, next to
+the false zero near -0.34 UI (see Lock point), where the lane then stayed. Below 144 symbols the dead-zone test therefore sums ``2^(B + 1)``
+blocks (16 at 16 symbols, about as many terms as the pair at 144 symbols)
+and classes the sum against its kept terms. The sum stays below that
+threshold in the dead zone by about four spreads, while a lobe clears it
+within one sum. The slip test keeps the class of the pair.
+
+A kick from lock lands in the late lobe, and with the integral path closed
+in ``pam4_53g`` each pull-in moves ``freq`` by up to about 0.5 codes per
+block before the loop settles again. With the summed test the lane is
+kicked from lock every 64 to 150 blocks. On the short channel from the tap
+preset of ``doc/units/ffe.rst`` the detector's zero lies near -0.3 UI. In
+``relock_reload`` seed 215105 there (``pam4_53g``, 0 ppm) a kick came
+every 64 to 100 blocks and ran ``freq`` to its negative rail, and the
+climbs after the timeout never locked. Below 144 symbols an acquisition
+therefore kicks at most four times, which leaves the dead zone in every
+mode. The same run then locks on the fourth climb after the timeout, but
+four kicks still start the lobe-order steps there and ``freq`` still runs
+to its rail in the climbs before (``dv/known_issues.txt``,
+``preset-short-kicks``).
+
 The registers and their reset values are:
 
 ====================  ======================  =====  ==============================================
@@ -422,6 +455,10 @@ Register              Width                   Reset  Content
 ``fd_vote``           ``B + 2`` bits, signed  0      NRZ lobe votes, -2^B to 2^B
 ``fd_side``           2 bits                  NONE   NRZ lobe side (NONE 0, EARLY 1, LATE 2)
 ``fd_done``           1 bit                   0      NRZ steps ended in this acquisition
+``fd_zone_error``     ``14 + B`` bits, signed 0      sum of ``e`` in the present zone
+``fd_zone_count``     ``10 + B`` bits         0      sum of ``n`` in the present zone
+``fd_zone_index``     ``B + 1`` bits          0      blocks of the present zone before this one
+``fd_kicks``          3 bits                  0      kicks since the acquisition started
 ====================  ======================  =====  ==============================================
 
 In every cycle, with ``e`` from the filter stage:
@@ -475,11 +512,21 @@ In every cycle, with ``e`` from the filter stage:
    ``fd_done`` the values before step 6, negated if the new ``fd_down`` (from
    step 6) is 1.
    It becomes 0 in any other case.
-8. ``fd_kick`` becomes 1 when the PAM4 rule applies, the loop is not held,
-   the class is NONE and ``fd_quiet`` is 63, and 0 otherwise.
-9. ``fd_quiet`` becomes 0 when the class is not NONE, the loop is held or
-   the gear is not ``FREQ``, and ``(fd_quiet + 1) mod 64`` otherwise.
-10. ``fd_error`` takes ``e`` and ``fd_count`` takes ``n``.
+8. The zone sums are ``ze = fd_zone_error + e`` and
+   ``zn = fd_zone_count + n``, and the zone ends when ``fd_zone_index`` is
+   ``2^(B + 1) - 1``. A zone lobe is a zone end with ``|ze| > zn``. The
+   dead-zone test sees a lobe when the class is not NONE at ``B`` = 0, and on
+   a zone lobe at larger ``B``. At the end of the cycle ``fd_zone_error`` and
+   ``fd_zone_count`` take ``ze`` and ``zn``, or 0 at a zone end, and
+   ``fd_zone_index`` adds 1 modulo ``2^(B + 1)``. They run in every cycle.
+9. ``fd_kick`` becomes 1 when the PAM4 rule applies, the loop is not held,
+   the dead-zone test sees no lobe, ``fd_quiet`` is 63 and, at ``B`` > 0,
+   ``fd_kicks`` is below 4, and 0 otherwise. ``fd_kicks`` becomes 0 in an
+   entry cycle (step 6) and otherwise counts the kicks up to 4.
+10. ``fd_quiet`` becomes 0 when the dead-zone test sees a lobe, the loop is
+    held or the gear is not ``FREQ``, and ``(fd_quiet + 1) mod 64``
+    otherwise.
+11. ``fd_error`` takes ``e`` and ``fd_count`` takes ``n``.
 
 The registers other than ``fd_step``, ``fd_kick`` and ``fd_quiet`` run in
 every gear and mode. Only ``FREQ`` acts on them, apart from the class that
@@ -880,6 +927,11 @@ lock into them during ``FREQ``, and a lane that locks there samples far from
 the cursor with no bit error, because the short channel's eye is still open
 there. Error counts alone therefore do not reveal such a lane. The kick of
 an eighth of a UI (see the frequency detector) keeps the lane out of them.
+In ``pam4_53g`` the dead zone holds such zeros too. Against the reset
+targets at 16 symbols and 30 dB the model's mean on the mid channel falls
+from +1.1 at -0.41 UI to -1.8 at -0.31 UI per block, a falling zero near
+-0.34 UI with about a thirtieth of the slope at the lock point, and the
+loop holds there until a kick moves it.
 
 Acquisition
 -----------
@@ -1204,7 +1256,7 @@ Assertion                Rule
 ``a_kick_gear``          ``k_step`` is zero outside ``FREQ`` and while the loop is held
 ``a_kick_size``          ``k_step`` is 0, or 2^25 in ``pam4_53g`` and 2^24 at 26.5625 GBd
 ``a_nrz_open_phase``     in ``FREQ`` in ``nrz_26g`` the phase advances by ``freq`` and the kick
-                         only, with no proportional step
+                         only, with no proportional step, outside ``cdr_freq_clear``
 ``a_nrz_open_freq``      ``i_step`` is zero in ``FREQ`` in ``nrz_26g``
 ``a_slow_open_freq``     ``i_step`` is zero in ``FREQ`` at 26.5625 GBd
 ``a_nrz_phase_lobe``     in ``PHASE`` in ``nrz_26g`` a block whose class is EARLY or LATE leaves
@@ -1215,7 +1267,9 @@ Assertion                Rule
 ``a_freq_saturates``     a cycle without hold leaves ``freq`` at the saturated sum of ``freq``,
                          ``f_step`` and, unless sparse or a lobe hold, ``i_step``, never a
                          wrapped one
-``a_hold_phase``         while the loop is held the phase advances by ``freq`` alone
+``a_hold_phase``         while the loop is held the phase advances by ``freq`` alone, unless
+                         ``cdr_freq_clear`` is high
+``a_timeout_phase``      ``cdr_freq_clear`` advances the phase by ``freq`` and half a UI
 ``a_code_sum``           ``pi_code`` equals ``(pi_track + pi_applied) mod 128``
 ``a_offset_range``       the next ``pi_applied``, formed in 8 bits, lies in -64 to 63
 ``a_offset_return``      with ``eye_active`` low, ``pi_applied`` never grows in size or changes sign

@@ -414,9 +414,73 @@ module hrx_lf
     end
   end
 
-  assign fd_kick_next_s5 = fd_enable_s5 && !loop_hold_s5 && !fd_lobe_seen_s5 &&
-      fd_quiet_s6 == FD_QUIET_LAST;
-  assign fd_quiet_next_s5 = (fd_lobe_seen_s5 || loop_hold_s5 || !gear_freq_s5) ? '0 :
+  // Dead-zone test. At 16 symbols about one block in ten of the dead zone
+  // classes as a lobe on noise alone, so 64 quiet blocks in a row hardly ever
+  // come and the phase can rest on a false zero there. Below 144 symbols the
+  // quiet count therefore restarts only on a lobe in the sum of 2^(B+1)
+  // blocks, which holds about as many terms as the pair at 144 symbols.
+  localparam bit FD_ZONE_SUMMED = FD_BLOCK_SHIFT > 0;
+  localparam int FD_ZONE_SHIFT = FD_BLOCK_SHIFT + 1;
+  localparam int FD_ZONE_ERROR_W = HRX_PD_W + FD_ZONE_SHIFT;
+  localparam int FD_ZONE_COUNT_W = HRX_PD_CNT_W + FD_ZONE_SHIFT;
+
+  logic signed [FD_ZONE_ERROR_W-1:0] fd_zone_error_s6;
+  logic signed [FD_ZONE_ERROR_W-1:0] fd_zone_error_next_s5;
+  logic [FD_ZONE_COUNT_W-1:0] fd_zone_count_s6;
+  logic [FD_ZONE_COUNT_W-1:0] fd_zone_count_next_s5;
+  logic [FD_ZONE_SHIFT-1:0] fd_zone_index_s6;
+  logic signed [FD_ZONE_ERROR_W:0] fd_zone_bound_s5;
+  logic fd_zone_end_s5;
+  logic fd_zone_lobe_s5;
+  logic fd_quiet_lobe_s5;
+
+  assign fd_zone_error_next_s5 = fd_zone_error_s6 + FD_ZONE_ERROR_W'(fd_error_s5);
+  assign fd_zone_count_next_s5 = fd_zone_count_s6 + FD_ZONE_COUNT_W'(fd_count_s5);
+  assign fd_zone_bound_s5 = (FD_ZONE_ERROR_W + 1)'(fd_zone_count_next_s5);
+  assign fd_zone_end_s5 = &fd_zone_index_s6;
+  assign fd_zone_lobe_s5 = fd_zone_end_s5 &&
+      ((FD_ZONE_ERROR_W + 1)'(fd_zone_error_next_s5) > fd_zone_bound_s5 ||
+       (FD_ZONE_ERROR_W + 1)'(fd_zone_error_next_s5) < -fd_zone_bound_s5);
+  assign fd_quiet_lobe_s5 = FD_ZONE_SUMMED ? fd_zone_lobe_s5 : fd_lobe_seen_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fd_zone_error_s6 <= '0;
+      fd_zone_count_s6 <= '0;
+      fd_zone_index_s6 <= '0;
+    end else begin
+      fd_zone_error_s6 <= fd_zone_end_s5 ? '0 : fd_zone_error_next_s5;
+      fd_zone_count_s6 <= fd_zone_end_s5 ? '0 : fd_zone_count_next_s5;
+      fd_zone_index_s6 <= fd_zone_index_s6 + 1'b1;
+    end
+  end
+
+  // Below 144 symbols an acquisition kicks at most four times. That leaves
+  // the dead zone in every mode, and further kicks come only from a zero
+  // with a lobe beside it. Each of those drags the closed integral path
+  // through a pull-in, and every 64 blocks they ran freq to its rail on the
+  // short channel from the tap preset, whose detector zero lies near -0.3 UI.
+  localparam int FD_KICKS_W = 3;
+  localparam logic [FD_KICKS_W-1:0] FD_KICK_BUDGET = FD_KICKS_W'(4);
+
+  logic [FD_KICKS_W-1:0] fd_kicks_s6;
+  logic fd_kicks_spent_s5;
+
+  assign fd_kicks_spent_s5 = FD_ZONE_SUMMED && fd_kicks_s6 == FD_KICK_BUDGET;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fd_kicks_s6 <= '0;
+    end else if (fd_entry_s5) begin
+      fd_kicks_s6 <= '0;
+    end else if (fd_kick_next_s5 && !fd_kicks_spent_s5) begin
+      fd_kicks_s6 <= fd_kicks_s6 + 1'b1;
+    end
+  end
+
+  assign fd_kick_next_s5 = fd_enable_s5 && !loop_hold_s5 && !fd_quiet_lobe_s5 &&
+      fd_quiet_s6 == FD_QUIET_LAST && !fd_kicks_spent_s5;
+  assign fd_quiet_next_s5 = (fd_quiet_lobe_s5 || loop_hold_s5 || !gear_freq_s5) ? '0 :
       fd_quiet_s6 + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -479,7 +543,13 @@ module hrx_lf
   logic signed [FREQ_SUM_W-1:0] freq_chosen_s5;
 
   assign phase_base_s5 = phase_s6 + PHASE_W'(freq_s6) + k_step_s5;
-  assign phase_next_s5 = phase_base_s5 + p_step_s5;
+
+  // A timeout also turns the phase by half a UI, so the next climb cannot
+  // start where the failed one ended. Half a UI from anywhere in the dead
+  // zone lies in a lobe, and from a lock point in the dead zone, which the
+  // kick leaves. The loop is held then, so only the top bit flips.
+  assign phase_next_s5 = (phase_base_s5 + p_step_s5) ^
+      {seq_lane_ctrl.cdr_freq_clear, {(PHASE_W - 1) {1'b0}}};
   assign freq_sum_s5   = FREQ_SUM_W'(freq_s6) + FREQ_SUM_W'(f_step_s5) + FREQ_SUM_W'(i_step_s5);
   assign freq_detector_sum_s5 = FREQ_SUM_W'(freq_s6) + FREQ_SUM_W'(f_step_s5);
 
