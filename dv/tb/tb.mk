@@ -50,7 +50,7 @@ TB_PLUSARGS := $(foreach knob,$(TB_KNOBS),$(if $($(knob)),+$(knob)=$($(knob))))
 TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 
 .PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds tb-sj-seeds tb-nrz-acquire \
-	tb-long-seeds tb-reach-matrix reach tb-freq-step $(TB_TESTS)
+	tb-long-seeds tb-reach-matrix reach tb-freq-step tb-sweep tb-sweep-list $(TB_TESTS)
 
 tb-build: $(TB_BIN)
 
@@ -244,3 +244,17 @@ tb-freq-step: $(TB_BIN)
 				field["after_errors"], last, failed == "" ? "" : " (" failed ")" }'; \
 	done; \
 	exit $$status
+
+# Seed sweep: SWEEP_RUNS runs from seed SWEEP_FIRST, SWEEP_JOBS at a time,
+# each seed drawing its test and knobs inside the operating conditions
+# (dv/sweep.sh). A line per failing run with its make command, a tally by
+# test and class, and a failure if any run fails. tb-sweep-list prints the
+# commands alone.
+SWEEP_FIRST ?= 1000000
+SWEEP_RUNS ?= 21
+SWEEP_JOBS ?= 2
+tb-sweep: $(TB_BIN)
+	@bash dv/sweep.sh $(TB_BIN) $(BUILD_SIZE) $(SWEEP_FIRST) $(SWEEP_RUNS) $(SWEEP_JOBS) $(BUILD)
+
+tb-sweep-list:
+	@bash dv/sweep.sh $(TB_BIN) $(BUILD_SIZE) $(SWEEP_FIRST) $(SWEEP_RUNS) $(SWEEP_JOBS) $(BUILD) 1
