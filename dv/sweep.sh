@@ -89,8 +89,11 @@ knobs() {
     ppm=$(((cell / 9 - 1) * 200))
   fi
 
-  # commit_tables commits MODE to nrz_26g, which restarts only from PAM4
-  [ "$test" = commit_tables ] && mode=$((mode % 2))
+  # commit_tables commits MODE to nrz_26g, which restarts only from PAM4,
+  # commit_precode needs precoding to change the data, and the PRBS checks of
+  # soak take the transmitter to send PRBS31
+  case $test in commit_tables | commit_precode) mode=$((mode % 2)) ;; esac
+  [ "$test" = soak ] && prbs=$((prbs / 2 * 3))
 
   # Precoding and Gray coding are PAM4 only
   if [ "$mode" = 2 ]; then
