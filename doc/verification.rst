@@ -1590,6 +1590,118 @@ Step       Outcome         Figures
 ``freq_step`` is not in the 144-symbol CI list, because its run time in the
 CI's ``-O0`` build has not been measured.
 
+Seed sweep
+----------
+
+CI runs each top-level test with one seed and one set of knobs. The seed
+sweep runs 21 of the tests over many seeds instead, and each seed draws its
+own mode, reach, offset and coding inside the operating conditions of
+``doc/interface.rst``. It finds the faults that a few fixed seeds miss, and
+it is a make target outside CI::
+
+    make tb-sweep BUILD_SIZE=reduced SWEEP_FIRST=1000000 SWEEP_RUNS=3000 SWEEP_JOBS=3
+
+``dv/sweep.sh`` does the work. Seed ``s`` runs the test at entry
+``s mod 21`` of the list below, so any 21 consecutive seeds run every test
+once. The knobs come from a 32-bit hash of the seed, so a seed gives the
+same run on every machine, and the testbench gets the seed both as ``SEED``
+and as Verilator's seed, as ``make <test>`` gives it. The runs go
+``SWEEP_JOBS`` at a time, each under a time limit of ``SWEEP_TIMEOUT``
+seconds (900 at 16 symbols and 14,400 at 144). ``make tb-sweep-list`` with
+the same variables prints the commands without running them.
+
+The tests, in the order of ``s mod 21``, are ``top_acquire``,
+``pi_wrap_ramp``, ``freq_step``, ``los_relock``, ``sigdet_flap``,
+``reset_lane``, ``reset_apb``, ``commit_back2back``, ``commit_inflight``,
+``commit_detect``, ``commit_precode``, ``commit_ffe_main``, ``mode_switch``,
+``ui_pause``, ``detect_switch``, ``commit_tables``, ``mon_prbs_los``,
+``long_bringup``, ``soak``, ``relock_reload`` and ``eye_long_dwell``. Each
+of them checks behaviour that must hold for any seed inside the conditions.
+The other twelve are left out. ``top_sj`` and ``detect_short`` measure the
+tracking and detection targets. ``adapt_converge``, ``single_level``,
+``mon_hist_snr``, ``mon_bringup``, ``eye_lock_mask``, ``hist_after_reset``
+and ``ts_relock`` compare a figure with the model or a loop-model bound,
+with tolerances set for their default knobs. ``pi_wrap`` and ``phase_step``
+step the transmitter outside the conditions, and ``mlse_fullscale`` sends
+long runs of one level, which the conditions do not cover.
+
+==============  ==============================================================
+Knob            Draw
+==============  ==============================================================
+``MODE``        pam4_53g, pam4_26g or nrz_26g. ``commit_tables`` and
+                ``commit_precode`` take a PAM4 mode, because the first
+                commits MODE to nrz_26g and expects a restart, and precoding
+                changes nothing in NRZ. ``mode_switch`` draws ``FROM`` and a
+                different ``TO``.
+``CHANNEL``     short, mid or long (``long_bringup`` loads long itself)
+``PPM``         0 in one seed of eight, +200 or -200 in one of eight, and
+                otherwise a whole number from -200 to +200. ``pi_wrap_ramp``
+                needs at least 20 ppm to wrap at and takes 100 where 0 was
+                drawn.
+``STEP_PPM``    ``freq_step`` only, 1 to 40 ppm either way, turned round
+                where the offset after the step would pass 200 ppm
+``DETECT``      slicer, dfe1 or mlse (``detect_switch`` sets its own)
+``PRECODE``     0 or 1, PAM4 only
+``GRAY``        1 in three seeds of four, PAM4 only
+``PRBS``        0 to 3. ``soak`` takes 0 or 3, because its PRBS checks expect
+                PRBS31 from the transmitter.
+``SOAK_OPS``    400 for ``soak``
+==============  ==============================================================
+
+The SNR stays at 30 dB, the main position at 4 and every other knob at the
+testbench's default. The jitter condition is left to ``top_sj`` and
+``make tb-sj-seeds``.
+
+At 144 symbols (``BUILD_SIZE=full``) the sweep uses the same draws, except
+that mode, reach and offset step through 27 cells: cell
+``floor(s / 21) mod 27`` gives the mode as ``cell mod 3``, the reach as
+``floor(cell / 3) mod 3`` and the offset as ``(floor(cell / 9) - 1) * 200``
+ppm. So 567 consecutive seeds run every test once in each of the three
+modes, the three reaches and -200, 0 and +200 ppm.
+
+Each run gets a class from its exit code and its log. A failing run whose
+FAIL lines fit more than one class takes the first of data, hang and other.
+
+=======  ====================================================================
+Class    Rule
+=======  ====================================================================
+pass     exit code 0, the last line ``N passed, 0 failed`` with ``N`` above
+         0, and no FAIL line
+data     a failed data or slip check (its name ends in ``_data``, ``_slip``,
+         ``_no_slip``, ``_first_blocks``, ``_edge``, ``_stream`` or
+         ``_clean``, but not ``_offset_data``) that reports a nonzero count
+         of bit errors or of slipped or lost symbols. The scoreboard only
+         compares blocks with ``pcs_valid`` high, so this is wrong data
+         with ``pcs_valid`` high.
+hang     the testbench's cycle watchdog, or a failed lock or relock check
+         (a name ending in ``_lock`` or ``_relock``, except the PRBS
+         checker's lock and the lock after an eye scan in ``soak``, and
+         ``flap_late_signal`` and ``flap_recover``)
+other    any other failure, shown with its first FAIL line
+crash    no final count line, a count that disagrees with the exit code or
+         the FAIL lines, an exit by a signal, or the time limit
+=======  ====================================================================
+
+The target prints a line per failing run with its class, the make command
+that repeats it and the FAIL line that decided the class, then a table of
+runs per test and class with the run time, and it fails when any run is
+not a pass. The logs of the failing runs and ``results.tsv``, one line per
+run, stay in ``$(BUILD)/tb_<size>/sweep_<first>_<runs>``.
+
+Seeds are kept apart so that a release sweep runs seeds that no fix or test
+has been tuned on.
+
+======================  ==================================================
+Seeds                   Use
+======================  ==================================================
+below 200,000           CI, the measurement targets and the first sweep,
+                        whose seeds ``dv/known_issues.txt`` names
+200,000 to 399,999      fixes and their tests, never in a release sweep
+900,000 to 909,999      the pilot sweep below
+1,000,000 to 1,099,999  the release sweep at 16 symbols
+2,000,000 to 2,000,999  the release sweep at 144 symbols
+======================  ==================================================
+
 CI runs
 -------
 

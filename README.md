@@ -97,6 +97,7 @@ review in `doc/design_review.rst`. The software register header is
 | `make tb-long-seeds` | long-channel bring-up over 3 seeds |
 | `make tb-freq-step BUILD_SIZE=reduced` | frequency steps of 20 to 200 ppm on a locked lane, against the operating conditions and the bounds for a slipping lane |
 | `make tb-reach-matrix BUILD_SIZE=reduced` | every mode on the short, mid and long channels at +/-200 ppm from the bring-up writes alone, against the lock point (`make reach MODE=... CHANNEL=... PPM=...` for one case) |
+| `make tb-sweep BUILD_SIZE=reduced SWEEP_FIRST=1000000 SWEEP_RUNS=3000 SWEEP_JOBS=3` | the seed sweep: 21 top-level tests over consecutive seeds with knobs drawn inside the operating conditions, a line per failing run with its command and a tally by test and class (`doc/verification.rst`, Seed sweep) |
 | `make synth` | each unit synthesized alone at full size for ASAP7 and timed at 2,604 ps (`UNIT=<name>` for one), and the lane's sum (`make synth-lane`) |
 | `make pnr UNIT=seq` | one unit through the OpenROAD flow, with the routing and timing checks at both corners |
 | `make gate` | the small build's netlist from X in Icarus, and one closed-loop test on it (`GATE_SIZE=reduced` for the reduced build) |
