@@ -1668,15 +1668,17 @@ Class    Rule
 pass     exit code 0, the last line ``N passed, 0 failed`` with ``N`` above
          0, and no FAIL line
 data     a failed data or slip check (its name ends in ``_data``, ``_slip``,
-         ``_no_slip``, ``_first_blocks``, ``_edge``, ``_stream`` or
-         ``_clean``, but not ``_offset_data``) that reports a nonzero count
+         ``_no_slip``, ``_first_blocks``, ``_edge``, ``_stream``,
+         ``_clean`` or ``_since_relock``, but not ``_offset_data``) that
+         reports a nonzero count
          of bit errors or of slipped or lost symbols. The scoreboard only
          compares blocks with ``pcs_valid`` high, so this is wrong data
          with ``pcs_valid`` high.
 hang     the testbench's cycle watchdog, or a failed lock or relock check
          (a name ending in ``_lock`` or ``_relock``, except the PRBS
-         checker's lock and the lock after an eye scan in ``soak``, and
-         ``flap_late_signal`` and ``flap_recover``)
+         checker's lock, the lock after an eye scan in ``soak`` and the
+         data check ``_since_relock``, and ``flap_late_signal`` and
+         ``flap_recover``)
 other    any other failure, shown with its first FAIL line
 crash    no final count line, a count that disagrees with the exit code or
          the FAIL lines, an exit by a signal, or the time limit

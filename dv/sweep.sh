@@ -140,11 +140,13 @@ classify() {
       fails++
       name = $2; sub(/:$/, "", name)
       if (first == "") first = $0
-      if (name ~ /(_data|_slip|_no_slip|_first_blocks|_edge|_stream|_clean)$/ && name !~ /_offset_data$/ &&
+      if (name ~ /(_data|_slip|_no_slip|_first_blocks|_edge|_stream|_clean|_since_relock)$/ &&
+          name !~ /_offset_data$/ &&
           $0 ~ /(^|[^0-9.])[1-9][0-9]* (bit errors|errors|slipped symbols|symbols lost)/) {
         if (data == "") data = $0
       }
-      if (name == "watchdog" || name ~ /_relock$/ || name ~ /^flap_(late_signal|recover)$/ ||
+      if (name == "watchdog" || (name ~ /_relock$/ && name !~ /_since_relock$/) ||
+          name ~ /^flap_(late_signal|recover)$/ ||
           (name ~ /_lock$/ && name !~ /(prbs|soak_eye|irq_los)_lock$/)) {
         if (hang == "") hang = $0
       }
@@ -178,7 +180,8 @@ run_one() {
   result=$(classify "$rc" "$log")
   printf '%s\t%s\t%s\tmake %s BUILD_SIZE=%s BUILD=%s %s\t%s\n' "$seed" "$test" "$result" "$test" "$size" \
     "$build" "${line#* }" $((SECONDS - start)) >"$log.result"
-  case "$result" in pass*) rm -f "$log" ;; esac
+  echo "$rc" >"$log.rc"
+  case "$result" in pass*) rm -f "$log" "$log.rc" ;; esac
 }
 
 if [ "$list_only" = 1 ]; then
