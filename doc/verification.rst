@@ -1628,10 +1628,11 @@ long runs of one level, which the conditions do not cover.
 ==============  ==============================================================
 Knob            Draw
 ==============  ==============================================================
-``MODE``        pam4_53g, pam4_26g or nrz_26g. ``commit_tables`` and
-                ``commit_precode`` take a PAM4 mode, because the first
-                commits MODE to nrz_26g and expects a restart, and precoding
-                changes nothing in NRZ. ``mode_switch`` draws ``FROM`` and a
+``MODE``        pam4_53g, pam4_26g or nrz_26g. ``commit_tables``,
+                ``commit_precode`` and ``commit_inflight`` take a PAM4 mode,
+                because the first commits MODE to nrz_26g and expects a
+                restart, and the other two commit precoding, which changes
+                nothing in NRZ. ``mode_switch`` draws ``FROM`` and a
                 different ``TO``.
 ``CHANNEL``     short, mid or long (``long_bringup`` loads long itself)
 ``PPM``         0 in one seed of eight, +200 or -200 in one of eight, and
@@ -1657,7 +1658,9 @@ that mode, reach and offset step through 27 cells: cell
 ``floor(s / 21) mod 27`` gives the mode as ``cell mod 3``, the reach as
 ``floor(cell / 3) mod 3`` and the offset as ``(floor(cell / 9) - 1) * 200``
 ppm. So 567 consecutive seeds run every test once in each of the three
-modes, the three reaches and -200, 0 and +200 ppm.
+modes, the three reaches and -200, 0 and +200 ppm. The 144-symbol sweep has
+not been run. Its testbench is best built with ``TB_OPT=-O1``, which runs
+several times faster than the CI's ``-O0`` build.
 
 Each run gets a class from its exit code and its log. A failing run whose
 FAIL lines fit more than one class takes the first of data, hang and other.

@@ -90,9 +90,9 @@ knobs() {
   fi
 
   # commit_tables commits MODE to nrz_26g, which restarts only from PAM4,
-  # commit_precode needs precoding to change the data, and the PRBS checks of
-  # soak take the transmitter to send PRBS31
-  case $test in commit_tables | commit_precode) mode=$((mode % 2)) ;; esac
+  # commit_precode and commit_inflight need precoding to change the data, and
+  # the PRBS checks of soak take the transmitter to send PRBS31
+  case $test in commit_tables | commit_precode | commit_inflight) mode=$((mode % 2)) ;; esac
   [ "$test" = soak ] && prbs=$((prbs / 2 * 3))
 
   # Precoding and Gray coding are PAM4 only
