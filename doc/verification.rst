@@ -1670,13 +1670,13 @@ Class    Rule
 =======  ====================================================================
 pass     exit code 0, the last line ``N passed, 0 failed`` with ``N`` above
          0, and no FAIL line
-data     a failed data or slip check (its name ends in ``_data``, ``_slip``,
-         ``_no_slip``, ``_first_blocks``, ``_edge``, ``_stream``,
-         ``_clean`` or ``_since_relock``, but not ``_offset_data``) that
-         reports a nonzero count
-         of bit errors or of slipped or lost symbols. The scoreboard only
-         compares blocks with ``pcs_valid`` high, so this is wrong data
-         with ``pcs_valid`` high.
+data     a failed check that reports a nonzero count of bit errors or of
+         slipped or lost symbols, or of errors in a check whose name ends
+         in ``_data``, ``_slip``, ``_no_slip``, ``_first_blocks``,
+         ``_edge``, ``_stream``, ``_clean`` or ``_since_relock``. The
+         check ``_offset_data``, which asks for errors, is left out. The
+         scoreboard only compares blocks with ``pcs_valid`` high, so this
+         is wrong data with ``pcs_valid`` high.
 hang     the testbench's cycle watchdog, or a failed lock or relock check
          (a name ending in ``_lock`` or ``_relock``, except the PRBS
          checker's lock, the lock after an eye scan in ``soak`` and the

@@ -140,9 +140,10 @@ classify() {
       fails++
       name = $2; sub(/:$/, "", name)
       if (first == "") first = $0
-      if (name ~ /(_data|_slip|_no_slip|_first_blocks|_edge|_stream|_clean|_since_relock)$/ &&
-          name !~ /_offset_data$/ &&
-          $0 ~ /(^|[^0-9.])[1-9][0-9]* (bit errors|errors|slipped symbols|symbols lost)/) {
+      if (name !~ /_offset_data$/ &&
+          ($0 ~ /(^|[^0-9.])[1-9][0-9]* (bit errors|slipped symbols|symbols lost)/ ||
+           (name ~ /(_data|_slip|_no_slip|_first_blocks|_edge|_stream|_clean|_since_relock)$/ &&
+            $0 ~ /(^|[^0-9.])[1-9][0-9]* errors/))) {
         if (data == "") data = $0
       }
       if (name == "watchdog" || (name ~ /_relock$/ && name !~ /_since_relock$/) ||
