@@ -1707,6 +1707,59 @@ below 200,000           CI, the measurement targets and the first sweep,
 2,000,000 to 2,000,999  the release sweep at 144 symbols
 ======================  ==================================================
 
+Pilot sweep
+~~~~~~~~~~~
+
+We ran 3,000 runs from seed 900,000 at 16 symbols on the RTL of a4f9d99,
+three at a time, in five parts: ``make tb-sweep BUILD_SIZE=reduced
+SWEEP_FIRST=900000 SWEEP_RUNS=1000 SWEEP_JOBS=3``, then ``SWEEP_FIRST`` of
+901000, 901500, 902000 and 902500 with ``SWEEP_RUNS=500``. They took 14,633 s
+of run time. The first part ran before ``commit_inflight`` was kept to PAM4
+and before epoch-edge errors of ``detect_switch`` counted as data, so the
+table below classes its failing runs again by the rules above. Its own tally
+had one data run fewer and one other run more.
+
+=====  =====  ====  ====  =====  =====
+Runs   Pass   Data  Hang  Other  Crash
+=====  =====  ====  ====  =====  =====
+3,000  2,875  4     2     119    0
+=====  =====  ====  ====  =====  =====
+
+==============================================  ====  =====  ===================================================
+Failure                                         Runs  Class  Example and remark
+==============================================  ====  =====  ===================================================
+``relock_reload_timeout_after_data``            1     data   seed 902893 (pam4_53g, short, -39 ppm, mlse): after
+                                                             the forced timeout the lane relocks only after
+                                                             330,599 cycles and then passes 166 bit errors in
+                                                             19,456 bits with ``pcs_valid`` high
+``commit_detect_dfe1_data``,                    2     data   seeds 900258 and 900977, pam4_26g: 2 and 1 bit
+``detect_switch_1_dfe1``                                     errors in dfe1 after a DETECT commit, on locks at
+                                                             -0.19 and +0.37 UI from the cursor
+``reset_apb_before_data``                       1     data   seed 901095: one wrong bit right after a lock that
+                                                             needed extra DETECT windows (``marginal-lock-bit``)
+``long_bringup_lock``                           2     hang   seeds 901169 and 901736, pam4_26g at +200 and +194
+                                                             ppm: the first climb times out
+``relock_reload_lol_fall``                      39    other  the 0.55 UI phase step, outside the conditions,
+                                                             leaves the lane locked in every nrz_26g run and in
+                                                             three PAM4 runs (seed 900079)
+``relock_reload_los_targets``                   31    other  every run with DETECT slicer: LVL_TARGET_LIVE reads
+                                                             the slicer form, whose targets do not depend on the
+                                                             previous symbol, against the written targets
+                                                             (seed 900058)
+``soak_cdr_ppm``, ``acquire_ppm_readout``       30    other  CDR_PPM up to 14.06 ppm off in soak (seed 900204)
+                                                             and 9.0 ppm off at -25 ppm (seed 902979,
+                                                             ``ppm-readout-low``)
+``commit_inflight_switch``                      18    other  the first part's nrz_26g runs, where precoding
+                                                             changes nothing (seed 900152)
+``freq_step_settle``                            1     other  seed 901616, nrz_26g, a step of -17 ppm: no bit
+                                                             error, but the phase stays within 0.06 UI for only
+                                                             the last 8 of the 64 blocks asked for
+==============================================  ====  =====  ===================================================
+
+No run crashed, and none of the listed faults at 0 ppm or in nrz_26g
+(``acquire_hang_0ppm_reduced``, ``nrz_valid_garbage_reduced``,
+``los-relock-late``, ``soak-slicer-lol``) came up in these seeds.
+
 CI runs
 -------
 
