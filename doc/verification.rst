@@ -1740,12 +1740,12 @@ Failure                                         Runs  Class  Example and remark
 ``long_bringup_lock``                           2     hang   seeds 901169 and 901736, pam4_26g at +200 and +194
                                                              ppm: the first climb times out
 ``relock_reload_lol_fall``                      39    other  the 0.55 UI phase step, outside the conditions,
-                                                             leaves the lane locked in every nrz_26g run and in
-                                                             three PAM4 runs (seed 900079)
-``relock_reload_los_targets``                   31    other  every run with DETECT slicer: LVL_TARGET_LIVE reads
-                                                             the slicer form, whose targets do not depend on the
-                                                             previous symbol, against the written targets
-                                                             (seed 900058)
+                                                             leaves the lane locked in all 36 nrz_26g runs and
+                                                             in three pam4_26g runs (seed 900079)
+``relock_reload_los_targets``                   31    other  every PAM4 run with DETECT slicer that got this
+                                                             far: LVL_TARGET_LIVE reads the slicer form, whose
+                                                             targets do not depend on the previous symbol,
+                                                             against the written targets (seed 900058)
 ``soak_cdr_ppm``, ``acquire_ppm_readout``       30    other  CDR_PPM up to 14.06 ppm off in soak (seed 900204)
                                                              and 9.0 ppm off at -25 ppm (seed 902979,
                                                              ``ppm-readout-low``)
