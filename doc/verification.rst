@@ -1767,6 +1767,176 @@ against +200 (seed 5116, not    up to 12 ppm per block    ``doc/interface.rst``
 reproduced)                     at 16 symbols             asks, not in this RTL
 ==============================  ========================  ======================  ================================
 
+Seed sweep
+----------
+
+CI runs each top-level test with one seed and one set of knobs. The seed
+sweep runs 21 of the tests over many seeds instead, and each seed draws its
+own mode, reach, offset and coding inside the operating conditions of
+``doc/interface.rst``. It finds the faults that a few fixed seeds miss, and
+it is a make target outside CI::
+
+    make tb-sweep BUILD_SIZE=reduced SWEEP_FIRST=1000000 SWEEP_RUNS=3000 SWEEP_JOBS=3
+
+``dv/sweep.sh`` does the work. Seed ``s`` runs the test at entry
+``s mod 21`` of the list below, so any 21 consecutive seeds run every test
+once. The knobs come from a 32-bit hash of the seed, so a seed gives the
+same run on every machine, and the testbench gets the seed both as ``SEED``
+and as Verilator's seed, as ``make <test>`` gives it. The runs go
+``SWEEP_JOBS`` at a time, each under a time limit of ``SWEEP_TIMEOUT``
+seconds (900 at 16 symbols and 14,400 at 144). ``make tb-sweep-list`` with
+the same variables prints the commands without running them.
+
+The tests, in the order of ``s mod 21``, are ``top_acquire``,
+``pi_wrap_ramp``, ``freq_step``, ``los_relock``, ``sigdet_flap``,
+``reset_lane``, ``reset_apb``, ``commit_back2back``, ``commit_inflight``,
+``commit_detect``, ``commit_precode``, ``commit_ffe_main``, ``mode_switch``,
+``ui_pause``, ``detect_switch``, ``commit_tables``, ``mon_prbs_los``,
+``long_bringup``, ``soak``, ``relock_reload`` and ``eye_long_dwell``. Each
+of them checks behaviour that must hold for any seed inside the conditions.
+The other twelve are left out. ``top_sj`` and ``detect_short`` measure the
+tracking and detection targets. ``adapt_converge``, ``single_level``,
+``mon_hist_snr``, ``mon_bringup``, ``eye_lock_mask``, ``hist_after_reset``
+and ``ts_relock`` compare a figure with the model or a loop-model bound,
+with tolerances set for their default knobs. ``pi_wrap`` and ``phase_step``
+step the transmitter outside the conditions, and ``mlse_fullscale`` sends
+long runs of one level, which the conditions do not cover.
+
+==============  ==============================================================
+Knob            Draw
+==============  ==============================================================
+``MODE``        pam4_53g, pam4_26g or nrz_26g. ``commit_tables``,
+                ``commit_precode`` and ``commit_inflight`` take a PAM4 mode,
+                because the first commits MODE to nrz_26g and expects a
+                restart, and the other two commit precoding, which changes
+                nothing in NRZ. ``mode_switch`` draws ``FROM`` and a
+                different ``TO``.
+``CHANNEL``     short, mid or long (``long_bringup`` loads long itself)
+``PPM``         0 in one seed of eight, +200 or -200 in one of eight, and
+                otherwise a whole number from -200 to +200. ``pi_wrap_ramp``
+                needs at least 20 ppm to wrap at and takes 100 where 0 was
+                drawn.
+``STEP_PPM``    ``freq_step`` only, 1 to 40 ppm either way, turned round
+                where the offset after the step would pass 200 ppm
+``DETECT``      slicer, dfe1 or mlse (``detect_switch`` sets its own)
+``PRECODE``     0 or 1, PAM4 only
+``GRAY``        1 in three seeds of four, PAM4 only
+``PRBS``        0 to 3. ``soak`` takes 0 or 3, because its PRBS checks expect
+                PRBS31 from the transmitter.
+``SOAK_OPS``    400 for ``soak``
+==============  ==============================================================
+
+The SNR stays at 30 dB, the main position at 4 and every other knob at the
+testbench's default. The jitter condition is left to ``top_sj`` and
+``make tb-sj-seeds``.
+
+At 144 symbols (``BUILD_SIZE=full``) the sweep uses the same draws, except
+that mode, reach and offset step through 27 cells: cell
+``floor(s / 21) mod 27`` gives the mode as ``cell mod 3``, the reach as
+``floor(cell / 3) mod 3`` and the offset as ``(floor(cell / 9) - 1) * 200``
+ppm. So 567 consecutive seeds run every test once in each of the three
+modes, the three reaches and -200, 0 and +200 ppm. The 144-symbol sweep has
+not been run. Its testbench is best built with ``TB_OPT=-O1``, which runs
+several times faster than the CI's ``-O0`` build.
+
+Each run gets a class from its exit code and its log. A failing run whose
+FAIL lines fit more than one class takes the first of data, hang and other.
+
+=======  ====================================================================
+Class    Rule
+=======  ====================================================================
+pass     exit code 0, the last line ``N passed, 0 failed`` with ``N`` above
+         0, and no FAIL line
+data     a failed check that reports a nonzero count of bit errors or of
+         slipped or lost symbols, or of errors in a check whose name ends
+         in ``_data``, ``_slip``, ``_no_slip``, ``_first_blocks``,
+         ``_edge``, ``_stream``, ``_clean`` or ``_since_relock``. The
+         check ``_offset_data``, which asks for errors, is left out. The
+         scoreboard only compares blocks with ``pcs_valid`` high, so this
+         is wrong data with ``pcs_valid`` high.
+hang     the testbench's cycle watchdog, or a failed lock or relock check
+         (a name ending in ``_lock`` or ``_relock``, except the PRBS
+         checker's lock, the lock after an eye scan in ``soak`` and the
+         data check ``_since_relock``, and ``flap_late_signal`` and
+         ``flap_recover``)
+other    any other failure, shown with its first FAIL line
+crash    no final count line, a count that disagrees with the exit code or
+         the FAIL lines, an exit by a signal, or the time limit
+=======  ====================================================================
+
+The target prints a line per failing run with its class, the make command
+that repeats it and the FAIL line that decided the class, then a table of
+runs per test and class with the run time, and it fails when any run is
+not a pass. The logs of the failing runs and ``results.tsv``, one line per
+run, stay in ``$(BUILD)/tb_<size>/sweep_<first>_<runs>``.
+
+Seeds are kept apart so that a release sweep runs seeds that no fix or test
+has been tuned on.
+
+======================  ==================================================
+Seeds                   Use
+======================  ==================================================
+below 200,000           CI, the measurement targets and the first sweep,
+                        whose seeds ``dv/known_issues.txt`` names
+200,000 to 399,999      fixes and their tests, never in a release sweep
+900,000 to 909,999      the pilot sweep below
+1,000,000 to 1,099,999  the release sweep at 16 symbols
+2,000,000 to 2,000,999  the release sweep at 144 symbols
+======================  ==================================================
+
+Pilot sweep
+~~~~~~~~~~~
+
+We ran 3,000 runs from seed 900,000 at 16 symbols on the RTL of a4f9d99,
+three at a time, in five parts: ``make tb-sweep BUILD_SIZE=reduced
+SWEEP_FIRST=900000 SWEEP_RUNS=1000 SWEEP_JOBS=3``, then ``SWEEP_FIRST`` of
+901000, 901500, 902000 and 902500 with ``SWEEP_RUNS=500``. They took 14,633 s
+of run time. The first part ran before ``commit_inflight`` was kept to PAM4
+and before epoch-edge errors of ``detect_switch`` counted as data, so the
+table below classes its failing runs again by the rules above. Its own tally
+had one data run fewer and one other run more.
+
+=====  =====  ====  ====  =====  =====
+Runs   Pass   Data  Hang  Other  Crash
+=====  =====  ====  ====  =====  =====
+3,000  2,875  4     2     119    0
+=====  =====  ====  ====  =====  =====
+
+==============================================  ====  =====  ===================================================
+Failure                                         Runs  Class  Example and remark
+==============================================  ====  =====  ===================================================
+``relock_reload_timeout_after_data``            1     data   seed 902893 (pam4_53g, short, -39 ppm, mlse): after
+                                                             the forced timeout the lane relocks only after
+                                                             330,599 cycles and then passes 166 bit errors in
+                                                             19,456 bits with ``pcs_valid`` high
+``commit_detect_dfe1_data``,                    2     data   seeds 900258 and 900977, pam4_26g: 2 and 1 bit
+``detect_switch_1_dfe1``                                     errors in dfe1 after a DETECT commit, on locks at
+                                                             -0.19 and +0.37 UI from the cursor
+``reset_apb_before_data``                       1     data   seed 901095: one wrong bit right after a lock that
+                                                             needed extra DETECT windows (``marginal-lock-bit``)
+``long_bringup_lock``                           2     hang   seeds 901169 and 901736, pam4_26g at +200 and +194
+                                                             ppm: the first climb times out
+``relock_reload_lol_fall``                      39    other  the 0.55 UI phase step, outside the conditions,
+                                                             leaves the lane locked in all 36 nrz_26g runs and
+                                                             in three pam4_26g runs (seed 900079)
+``relock_reload_los_targets``                   31    other  every PAM4 run with DETECT slicer that got this
+                                                             far: LVL_TARGET_LIVE reads the slicer form, whose
+                                                             targets do not depend on the previous symbol,
+                                                             against the written targets (seed 900058)
+``soak_cdr_ppm``, ``acquire_ppm_readout``       30    other  CDR_PPM up to 14.06 ppm off in soak (seed 900204)
+                                                             and 9.0 ppm off at -25 ppm (seed 902979,
+                                                             ``ppm-readout-low``)
+``commit_inflight_switch``                      18    other  the first part's nrz_26g runs, where precoding
+                                                             changes nothing (seed 900152)
+``freq_step_settle``                            1     other  seed 901616, nrz_26g, a step of -17 ppm: no bit
+                                                             error, but the phase stays within 0.06 UI for only
+                                                             the last 8 of the 64 blocks asked for
+==============================================  ====  =====  ===================================================
+
+No run crashed, and none of the listed faults at 0 ppm or in nrz_26g
+(``acquire_hang_0ppm_reduced``, ``nrz_valid_garbage_reduced``,
+``los-relock-late``, ``soak-slicer-lol``) came up in these seeds.
+
 CI runs
 -------
 

@@ -52,7 +52,7 @@ TB_PLUSARGS := $(foreach knob,$(TB_KNOBS),$(if $($(knob)),+$(knob)=$($(knob))))
 TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 
 .PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds tb-sj-seeds tb-nrz-acquire \
-	tb-long-seeds tb-reach-matrix reach tb-freq-step tb-ppm-sweep $(TB_TESTS)
+	tb-long-seeds tb-reach-matrix reach tb-freq-step tb-ppm-sweep tb-sweep tb-sweep-list $(TB_TESTS)
 
 tb-build: $(TB_BIN)
 
@@ -285,3 +285,17 @@ tb-ppm-sweep: $(TB_BIN)
 		END { for (key in worst) printf "%s ppm: worst error %.4f ppm (seed %s)\n", key, worst[key], at[key] | "sort -k1,1 -k2,2n"; close("sort -k1,1 -k2,2n"); \
 		  printf "%d runs, %d without a readout, %d over the limit, worst %.4f ppm static (limit 1), %.4f ppm with jitter (limit 3)\n", runs, none, over, top, top_sj; \
 		  exit (none + over > 0) }'
+
+# Seed sweep: SWEEP_RUNS runs from seed SWEEP_FIRST, SWEEP_JOBS at a time,
+# each seed drawing its test and knobs inside the operating conditions
+# (dv/sweep.sh). A line per failing run with its make command, a tally by
+# test and class, and a failure if any run fails. tb-sweep-list prints the
+# commands alone.
+SWEEP_FIRST ?= 1000000
+SWEEP_RUNS ?= 21
+SWEEP_JOBS ?= 2
+tb-sweep: $(TB_BIN)
+	@bash dv/sweep.sh $(TB_BIN) $(BUILD_SIZE) $(SWEEP_FIRST) $(SWEEP_RUNS) $(SWEEP_JOBS) $(BUILD)
+
+tb-sweep-list:
+	@bash dv/sweep.sh $(TB_BIN) $(BUILD_SIZE) $(SWEEP_FIRST) $(SWEEP_RUNS) $(SWEEP_JOBS) $(BUILD) 1
