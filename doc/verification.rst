@@ -1733,39 +1733,46 @@ The variants give the Verilator seed that ``make`` gives a run, which is
 the model seed, because several of them pass with the values that
 ``+verilator+rand+reset+2`` draws under seed 1.
 
-==============================  ========================  ======================  ================================
-Case                            Cause                     Fix                     Test (variant)
-==============================  ========================  ======================  ================================
-pam4_53g, mid, 0 ppm, dfe1,     open                      none yet                ``acquire_hang_0ppm``,
-PRBS15, seed 53149: every                                                         ``false_zone``
-climb times out in ``DETECT``
-at -0.34 to -0.40 UI
-Relock after a loss of signal   open                      none yet                ``los_relock_late_pam4``,
-misses its bound, the first                                                       ``los_relock_late_nrz``,
-climb sitting at -0.35 to                                                         ``false_zone``
--0.49 UI: soak seed 45106
-(op 101) and 53142 (op 47)
-nrz_26g locks and delivers BER  open                      none yet                ``nrz_valid_garbage``,
-0.5 with ``pcs_valid`` high:                                                      ``nrz_valid_garbage_short``
-seed 48001 (mid, +200 ppm,
-dfe1), 38147 (short,
--200 ppm, slicer)
-A DETECT commit of slicer with  open                      none yet                ``soak_slicer_lol``,
-the tables frozen walks the                                                       ``commit_detect_all``
-phase and loses lock: soak
-seed 33130 (nrz_26g, mid,
--161 ppm, op 69)
-One wrong bit right after       open                      none yet                ``lock_bit_acquire``,
-``pcs_valid`` rises:                                                              ``lock_bit_relock_short``,
-``top_acquire`` seed 516,                                                         ``lock_bit_relock_mid``
-``relock_reload`` seeds 7314
-and 58126
-CDR_PPM up to 8.25 ppm off      The readout shows         A window mean of        every lock (``check_ppm_readout``),
-below 20 ppm, and a soak        ``freq`` of the previous  ``freq``, as the        ``acquire_minus_200ppm``,
-transient of -180.94 ppm        cycle, which dithers by   readout contract of     ``false_zone`` at 0 ppm
-against +200 (seed 5116, not    up to 12 ppm per block    ``doc/interface.rst``
-reproduced)                     at 16 symbols             asks, not in this RTL
-==============================  ========================  ======================  ================================
+=============================  ==============================  ==============================  ===============================
+Case                           Cause                           Fix                             Test (variant)
+=============================  ==============================  ==============================  ===============================
+pam4_53g, mid, 0 ppm, dfe1,    The detector's mean crosses     Below 144 symbols the quiet     ``acquire_hang_0ppm``,
+PRBS15, seed 53149: every      zero near -0.34 UI inside the   count restarts only on a lobe   ``false_zone``
+climb times out in ``DETECT``  dead zone, and at 16 symbols    of a sum of 16 blocks, with at
+at -0.34 to -0.40 UI           noise classed 7 to 12 % of      most four kicks per climb. A
+                               blocks as lobes, so the kick    timeout reloads the start
+                               (64 quiet blocks) fired once    presets and turns the phase by
+                               in 9,216. Targets adapted       half a UI (``hrx_lf``,
+                               there shrank the cursor         ``hrx_seq``)
+                               target from 128 to 85 LSB,
+                               and the next climb kept them
+Relock after a loss of signal  pam4_53g: as above. nrz_26g:    pam4_53g: as above. nrz_26g:    ``los_relock_late_pam4``,
+misses its bound: soak seeds   the phase stands still in       none yet (listed)               ``los_relock_late_nrz``,
+45106 (op 101) and 53142       ``FREQ`` with freq kept, and                                    ``false_zone``
+(op 47)                        the NRZ lobe votes turn on
+                               noise, stepping freq by 2^20
+                               four times beyond what the
+                               NRZ rule can count back
+nrz_26g reads BER 0.5 with     No lane fault. The scoreboard   The scoreboard aligns on at     ``nrz_valid_garbage``,
+``pcs_valid`` high: seeds      aligned on one 16-bit block,    least 64 bits and one best      ``nrz_valid_garbage_short``
+48001 and 38147                which a wrong offset matched    offset
+                               too (-11 and -6)
+A DETECT commit of slicer      The early DFE sliced with the   The early DFE slices with the   ``soak_slicer_lol``,
+with the tables frozen walks   table form of the block's       dfe1 form in every setting,     ``commit_detect_all``
+the phase and loses lock:      detect field, so in slicer      slicer blocks are decided
+soak seed 33130                mode the error signs came       again at s4 from the level
+                               from level means that hold      means, and the branch targets
+                               the first post-cursor           adapt in every setting
+One wrong bit right after      The loop walked off the false   Lock waits TA blocks after the  ``lock_bit_acquire``,
+``pcs_valid`` rises: seeds     lock point inside ``DETECT``    last bad window of ``DETECT``   ``lock_bit_relock_short``,
+516, 7314 and 58126            and locked two windows later,   (``hrx_seq``). 58126 still      ``lock_bit_relock_mid``
+                               while the targets adapted       fails (listed)
+                               there still drifted
+CDR_PPM up to 8.25 ppm off     The readout showed ``freq``     A window mean of ``freq``       every lock
+below 20 ppm                   of one block, which dithers     over locked blocks, with its    (``check_ppm_readout``),
+                               by up to 13 ppm at 16 symbols   contract in                     ``acquire_minus_200ppm``
+                                                               ``doc/interface.rst``
+=============================  ==============================  ==============================  ===============================
 
 Seed sweep
 ----------

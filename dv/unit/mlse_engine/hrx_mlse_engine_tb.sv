@@ -464,6 +464,29 @@ module hrx_mlse_engine_tb
     entry.margin = block_s4.margin;
     entry.side = block_s4.side;
     entry.dec = mlse_pd_dec_s4;
+
+    // Slicer blocks are decided again at s4 against the level means of the
+    // block's mode, with the early error signs kept
+    if (block_s4.side.detect == HRX_DETECT_SLICER) begin
+      for (int k = 0; k < SYMBOLS; k++) begin
+        int scaled;
+        int distance;
+        int level;
+        bit close;
+        scaled = int'(block_s4.y[k]) * (1 << HRX_TGT_FRAC);
+        level = 0;
+        close = 1'b0;
+        for (int j = 0; j < HRX_THRESHOLDS / 4; j++) begin
+          distance = scaled - int'(lvl_mlse_tbl[hrx_lvl_form(HRX_DETECT_SLICER, block_s4.mode)].thr[j]);
+          if (distance >= 0) level++;
+          if (distance < int'(block_s4.margin) * (1 << HRX_TGT_FRAC) &&
+              -distance < int'(block_s4.margin) * (1 << HRX_TGT_FRAC)) close = 1'b1;
+        end
+        entry.dec[k].sym = HRX_SYM_W'(level);
+        entry.dec[k].lowconf = close;
+      end
+    end
+
     if (block_s4.side.detect == HRX_DETECT_MLSE) begin
       for (int engine = 0; engine < ENGINES; engine++) begin
         viterbi(x, live, target, nrz, int'(block_s4.margin) << HRX_LOWCONF_PM_SHIFT, engine,

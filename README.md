@@ -117,16 +117,24 @@ flow scripts in `$FLOW_HOME`) must be on the path.
 
 ## Status
 
-This is not release 1.0. The release needs every plain unit routed clean,
-and the detector window (`mlse_window`) failed both of its layout attempts
-(`pnr-partial`). Its second attempt failed in clock tree synthesis: the
-flops that its input ports feed fail hold by up to 875 ps, because the
-SDC's minimum input delay of 0 ps meets a clock tree that reaches them up
-to 1,045 ps late, and the hold buffers then piled at the input pins could
-not all be placed (`doc/synthesis.rst`, Window hold). Every feature above
-is in the RTL, and every unit meets 2,604 ps at full size before placement.
+This is not release 1.0. Faults inside the operating conditions are still
+listed (see below), the detector window (`mlse_window`) has not yet routed
+with the port budgets, and the FFE, the engine, the early DFE and the
+detector's level have no routed layout. Every feature above is in the RTL.
 
-The netlist of the 16-symbol reduced build of the RTL that ships (709,229
+The layout table and the gate-level figures below were measured on the RTL
+of 06ed7e5. Since then the FFE selects its tap word a cycle early into one
+copy per 12 slices, the early DFE is split into groups of 16 symbols that
+register their table form a cycle early and always slices with the dfe1
+form, slicer blocks are decided again at s4, the sequencer locks only TA
+blocks after the last bad DETECT window and reloads and turns the phase by
+half a UI after a timeout, the dead-zone kick of the 16-symbol build counts
+sums of 16 blocks, and CDR_PPM is a window mean. Only `ffe_slice` and
+`mlse_step`, whose RTL did not change, have been laid out again, with the
+same figures. The large units now time their ports from their own clock
+tree (`doc/synthesis.rst`, Port budgets).
+
+The netlist of the 16-symbol reduced build of the RTL of 06ed7e5 (709,229
 cells, 41,532 flops, 4 RAM macros, 92,124.1 um2) leaves reset from X in
 Icarus with every control output known over 400 edges, and passes
 `top_acquire` with PASS, FAIL and RESULT lines equal to the RTL's: lock at
@@ -142,8 +150,9 @@ sub-units as macros, all from `syn/pnr/config.mk` and one SDC
 (`doc/synthesis.rst`). ASAP7, 2,604 ps, slack in ps after detailed routing
 at the slow (WC) and fast (BC) corners. Every routed unit has no DRC
 violation and no unrouted net. The RTL column names the commit the run was
-made on. 06ed7e5 is the RTL that ships, and later commits change only
-comments in it. The runs on older RTL (`tiadc`,
+made on. The runs on 06ed7e5 and on older RTL are listed as they stood,
+and the RTL that ships has changed since in the FFE, the detector, the
+sequencer and the loop filter. The runs on older RTL (`tiadc`,
 `mon`, `lvl`) differ from it only in one bit of the sequencer's control
 port that they do not read.
 
