@@ -38,6 +38,7 @@ nrz_valid_garbage=top_acquire:+SEED=48001:+MODE=nrz_26g:+CHANNEL=mid:+PPM=200:+D
 nrz_valid_garbage_short=top_acquire:+SEED=38147:+MODE=nrz_26g:+CHANNEL=short:+PPM=-200:+DETECT=slicer:+verilator+seed+38147
 los_relock_late_pam4=soak:+SEED=45106:+MODE=pam4_53g:+CHANNEL=mid:+PPM=200:+PRECODE=1:+SOAK_OPS=101:+verilator+seed+45106
 los_relock_late_nrz=soak:+SEED=53142:+MODE=nrz_26g:+CHANNEL=short:+PPM=200:+SOAK_OPS=47:+verilator+seed+53142
+long_26g_first_climb=long_bringup:+SEED=901169:+MODE=pam4_26g:+PPM=200:+DETECT=mlse:+PRECODE=0:+GRAY=0:+PRBS=1:+verilator+seed+901169
 soak_slicer_lol=soak:+SEED=33130:+MODE=nrz_26g:+CHANNEL=mid:+PPM=-161:+SOAK_OPS=73:+verilator+seed+33130
 lock_bit_acquire=top_acquire:+SEED=516:+CHANNEL=mid:+PPM=0:+verilator+seed+516
 lock_bit_relock_short=relock_reload:+SEED=7314:+CHANNEL=short:+PPM=0:+verilator+seed+7314
@@ -46,7 +47,7 @@ top_reduced="$top_reduced commit_tables_pam4_26g reach_pam4_26g_short freq_step_
 top_reduced="$top_reduced false_zone_pam4_26g false_zone_nrz_26g"
 top_reduced="$top_reduced commit_detect_all_pam4_26g commit_detect_all_nrz_26g acquire_minus_200ppm"
 top_reduced="$top_reduced acquire_hang_0ppm nrz_valid_garbage nrz_valid_garbage_short"
-top_reduced="$top_reduced los_relock_late_pam4 los_relock_late_nrz soak_slicer_lol"
+top_reduced="$top_reduced los_relock_late_pam4 los_relock_late_nrz long_26g_first_climb soak_slicer_lol"
 top_reduced="$top_reduced lock_bit_acquire lock_bit_relock_short lock_bit_relock_mid"
 
 known() {

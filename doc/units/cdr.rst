@@ -380,6 +380,28 @@ about 186 blocks and 2^19 (27 ppm). The remaining 10 ppm slips a UI in about
 blocks into ``FREQ``. Had the first step gone the wrong way, the next UI would
 have taken about 22 blocks, so the detector reverses and steps 2^22 back.
 
+Noise can still step ``freq`` when the phase hardly moves. After a loss of
+signal the climb keeps ``freq`` at the offset, so in ``FREQ`` the phase can
+rest near the NRZ lock crossing, where the lobe votes can turn on noise and
+each turn passes for a slipped UI. In ``pam4_26g`` on the long channel, where
+the proportional path stays closed, the slips into EARLY can outnumber those
+into LATE against the sign of the error. In ``long_bringup`` seed 901169
+(+200 ppm, where ``freq`` settles near -430,000) there were 114 slips into
+EARLY against 79 into LATE, and ``FREQ`` ended with ``freq`` at +2,359,296
+(about +1,100 ppm), after which ``PHASE`` ran it to its rail and the climb
+timed out. In NRZ an error beyond about 980 ppm at 16 symbols slips a UI in
+fewer blocks than the rule counts, so no later step can bring ``freq`` back.
+
+A step of the detector therefore never carries ``freq`` past +/-300 ppm (the
+offset range plus a margin of 100 ppm), which is ``FD_FREQ_BOUND``, 644,245
+LSBs at 16 symbols and 5,798,205 at 144. A step that would is cut to end at
+the bound, and the NRZ direction turns back towards zero, because a
+``freq`` that far out can only be too far out. The error left after
+``FREQ`` is then at most 500 ppm, which the NRZ rule still measures and
+``PHASE`` pulls in. Seed 901169 above then locks on its first climb
+(``make long_bringup BUILD_SIZE=reduced SEED=901169 MODE=pam4_26g PPM=200
+DETECT=mlse PRECODE=0 GRAY=0 PRBS=1``).
+
 The period and the direction must be measured in the present acquisition.
 A period left from an earlier acquisition, or one counted from reset, could
 size the first step at 2^22 in the wrong direction. The start of every
@@ -509,9 +531,13 @@ In every cycle, with ``e`` from the filter stage:
    ``-2^(19 - B)`` for a slip into LATE. Under the NRZ rule it becomes, on a
    measured rise with ``fd_done`` 0 and ``fd_period`` below ``2^(8 + B) - 1``,
    ``2^(26 - max(floor(log2 fd_period), 4))`` with ``fd_period`` and
-   ``fd_done`` the values before step 6, negated if the new ``fd_down`` (from
-   step 6) is 1.
-   It becomes 0 in any other case.
+   ``fd_done`` the values before step 6, negated if ``fd_down`` as step 6
+   sets it is 1.
+   It becomes 0 in any other case. A positive step that would take ``freq``
+   (the value of this cycle) above ``FD_FREQ_BOUND`` becomes
+   ``FD_FREQ_BOUND - freq``, or 0 when ``freq`` is already there, and sets
+   ``fd_down`` to 1 outside an entry cycle. A negative step below
+   ``-FD_FREQ_BOUND`` is cut in the same way and clears ``fd_down``.
 8. The zone sums are ``ze = fd_zone_error + e`` and
    ``zn = fd_zone_count + n``, and the zone ends when ``fd_zone_index`` is
    ``2^(B + 1) - 1``. A zone lobe is a zone end with ``|ze| > zn``. The

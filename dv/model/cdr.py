@@ -113,6 +113,9 @@ class Lf:
         self.period_max = (1 << (8 + block_shift)) - 1
         self.period_min = 8 << block_shift
         self.vote_max = 1 << block_shift
+        # The detector's steps keep freq within +/-300 ppm, the offset range
+        # plus a margin, in freq LSBs of 2^-27 UI per block
+        self.freq_bound = (300 * symbols * (1 << 27)) // 1000000
         # NRZ classes against a quarter of the PAM4 threshold, and against an
         # eighth where the side takes more than one vote
         self.nrz_shift = 3 if block_shift > 0 else 2
@@ -313,12 +316,21 @@ class Lf:
         # The NRZ step is 2^(26 - floor(log2 P)) for a UI slipped in P blocks,
         # with floor(log2 P) taken as at least 4
         if pam4_rule and slip:
-            result["step"] = (1 if lobe == LOBE_EARLY else -1) << self.step_shift
+            step = (1 if lobe == LOBE_EARLY else -1) << self.step_shift
         elif nrz_rule and stepped:
             size = 1 << (26 - max(4, fd["period"].bit_length() - 1))
-            result["step"] = -size if result["down"] else size
+            step = -size if result["down"] else size
         else:
-            result["step"] = 0
+            step = 0
+        # A step past the bound stops at it, and turns the NRZ direction back
+        bound = self.freq_bound
+        if step > 0 and self.freq + step > bound:
+            step = max(bound - self.freq, 0)
+            result["down"] = 0 if entry else 1
+        elif step < 0 and self.freq + step < -bound:
+            step = min(-bound - self.freq, 0)
+            result["down"] = 0
+        result["step"] = step
         # Dead-zone test, on the block's own class at 144 symbols
         zone_error = fd["zone_error"] + error
         zone_count = fd["zone_count"] + count

@@ -72,6 +72,11 @@ module hrx_lf
   // so it is noise flickering the class at a crossing and is not counted
   localparam logic [FD_PERIOD_W-1:0] FD_NRZ_PERIOD_MIN = FD_PERIOD_W'(8 << FD_BLOCK_SHIFT);
   localparam int FD_NRZ_SHIFT_TOP = PHASE_W - 1;
+  // The detector's steps keep freq within the offset range of +/-200 ppm
+  // plus a margin of 100 ppm, in freq LSBs of 2^-PHASE_W UI per block
+  localparam longint FD_FREQ_BOUND_PPM = 300;
+  localparam logic signed [HRX_FREQ_W-1:0] FD_FREQ_BOUND = HRX_FREQ_W'(
+      (FD_FREQ_BOUND_PPM * SYMBOLS * (longint'(1) << PHASE_W)) / 1000000);
   // The NRZ lobe side turns when the votes, which saturate at +/-2^B, reach
   // the new lobe's rail, so a class flickering at a crossing cannot fake a slip
   localparam int FD_VOTE_W = FD_BLOCK_SHIFT + 2;
@@ -333,6 +338,10 @@ module hrx_lf
   logic [FD_PERIOD_W-1:0] fd_last_period_next_s5;
   logic fd_down_s6;
   logic fd_down_next_s5;
+  logic fd_down_rule_s5;
+  logic fd_step_over_s5;
+  logic fd_step_under_s5;
+  logic signed [HRX_FREQ_W-1:0] freq_s6;
   logic fd_done_s6;
   logic fd_done_next_s5;
   logic fd_nrz_stepped_s5;
@@ -381,14 +390,19 @@ module hrx_lf
     if (fd_entry_s5) begin
       fd_period_next_s5 = '0;
       fd_last_period_next_s5 = '0;
-      fd_down_next_s5 = 1'b0;
+      fd_down_rule_s5 = 1'b0;
     end else begin
       fd_period_next_s5 = fd_rise_s5 ? '0 : (fd_period_s6 == FD_PERIOD_MAX) ? fd_period_s6 :
           fd_period_s6 + 1'b1;
       fd_last_period_next_s5 = fd_measured_s5 ? fd_period_s6 : fd_last_period_s6;
-      fd_down_next_s5 = fd_down_s6 ^ (fd_measured_s5 && fd_period_s6 < fd_last_period_s6);
+      fd_down_rule_s5 = fd_down_s6 ^ (fd_measured_s5 && fd_period_s6 < fd_last_period_s6);
     end
   end
+
+  // A step cut at the bound turns the NRZ direction back towards zero,
+  // because freq beyond the offset range can only be too far out
+  assign fd_down_next_s5 = fd_entry_s5 ? 1'b0 : fd_step_over_s5 ? 1'b1 :
+      fd_step_under_s5 ? 1'b0 : fd_down_rule_s5;
 
   // floor(log2) of the slipped UI's length, at least FD_NRZ_LOG_MIN
   logic [$clog2(FD_PERIOD_W)-1:0] fd_period_log_s5;
@@ -403,14 +417,36 @@ module hrx_lf
 
   assign fd_nrz_step_s5 = HRX_FREQ_W'(1) << (FD_NRZ_SHIFT_TOP - int'(fd_period_log_s5));
 
+  logic signed [HRX_FREQ_W-1:0] fd_step_rule_s5;
+  logic signed [HRX_FREQ_W+1:0] fd_step_target_s5;
+
   always_comb begin
     if (fd_enable_s5 && fd_slip_s5) begin
-      fd_step_next_s5 = (fd_class_s5 == FD_EARLY) ? HRX_FREQ_W'(1) <<< FD_STEP_SHIFT :
+      fd_step_rule_s5 = (fd_class_s5 == FD_EARLY) ? HRX_FREQ_W'(1) <<< FD_STEP_SHIFT :
           -(HRX_FREQ_W'(1) <<< FD_STEP_SHIFT);
     end else if (gear_freq_s5 && fd_nrz_s5 && fd_nrz_stepped_s5) begin
-      fd_step_next_s5 = fd_down_next_s5 ? -fd_nrz_step_s5 : fd_nrz_step_s5;
+      fd_step_rule_s5 = fd_down_rule_s5 ? -fd_nrz_step_s5 : fd_nrz_step_s5;
     end else begin
-      fd_step_next_s5 = '0;
+      fd_step_rule_s5 = '0;
+    end
+  end
+
+  // Step bound. Votes and slips that noise gives while the phase hardly moves
+  // can otherwise step freq past the range where a UI still takes the blocks
+  // the rules count, and FREQ could not bring it back.
+  assign fd_step_target_s5 = (HRX_FREQ_W + 2)'(freq_s6) + (HRX_FREQ_W + 2)'(fd_step_rule_s5);
+  assign fd_step_over_s5 = fd_step_rule_s5 > 0 &&
+      fd_step_target_s5 > (HRX_FREQ_W + 2)'(FD_FREQ_BOUND);
+  assign fd_step_under_s5 = fd_step_rule_s5 < 0 &&
+      fd_step_target_s5 < -(HRX_FREQ_W + 2)'(FD_FREQ_BOUND);
+
+  always_comb begin
+    if (fd_step_over_s5) begin
+      fd_step_next_s5 = (freq_s6 < FD_FREQ_BOUND) ? FD_FREQ_BOUND - freq_s6 : '0;
+    end else if (fd_step_under_s5) begin
+      fd_step_next_s5 = (freq_s6 > -FD_FREQ_BOUND) ? -FD_FREQ_BOUND - freq_s6 : '0;
+    end else begin
+      fd_step_next_s5 = fd_step_rule_s5;
     end
   end
 
@@ -535,7 +571,6 @@ module hrx_lf
   // Phase accumulator and frequency integrator
   logic [PHASE_W-1:0] phase_s6;
   logic [PHASE_W-1:0] phase_next_s5;
-  logic signed [HRX_FREQ_W-1:0] freq_s6;
   logic signed [HRX_FREQ_W-1:0] freq_next_s5;
   logic [PHASE_W-1:0] phase_base_s5;
   logic signed [FREQ_SUM_W-1:0] freq_sum_s5;

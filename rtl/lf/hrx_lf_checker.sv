@@ -4,7 +4,8 @@ module hrx_lf_checker
 #(
     parameter int PHASE_W = 27,
     parameter int STEP_W = 33,
-    parameter int PPM_WINDOW_SHIFT = 10
+    parameter int PPM_WINDOW_SHIFT = 10,
+    parameter logic signed [HRX_FREQ_W-1:0] FD_FREQ_BOUND = {1'b0, {(HRX_FREQ_W - 1) {1'b1}}}
 ) (
     input logic clk,
     input logic rst_n,
@@ -202,6 +203,17 @@ module hrx_lf_checker
       fd_change && (fd_gap < fd_span || fd_gap < fd_last_gap))
   else $error("lf: pam4_26g frequency step without a slip");
 
+  // A detector step never carries freq outwards past the bound
+  logic signed [WIDE_W-1:0] fd_step_target;
+
+  assign fd_step_target = freq_wide + WIDE_W'(fd_step_next);
+
+  a_step_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fd_step_next != '0 |-> (fd_step_next < 0 || fd_step_target <= WIDE_W'(FD_FREQ_BOUND)) &&
+      (fd_step_next > 0 || fd_step_target >= -WIDE_W'(FD_FREQ_BOUND)))
+  else $error("lf: frequency step past the bound");
+
   // NRZ phase acquisition leaves freq alone while the block pair is in a
   // lobe, and the hold never reaches another gear or mode
   a_nrz_phase_lobe :
@@ -366,7 +378,8 @@ endmodule
 bind hrx_lf hrx_lf_checker #(
     .PHASE_W(PHASE_W),
     .STEP_W(STEP_W),
-    .PPM_WINDOW_SHIFT(PPM_WINDOW_SHIFT)
+    .PPM_WINDOW_SHIFT(PPM_WINDOW_SHIFT),
+    .FD_FREQ_BOUND(FD_FREQ_BOUND)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
