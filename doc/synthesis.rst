@@ -719,6 +719,16 @@ arcs of the window's abstract. A larger reach of detailed placement would
 likely legalize the piles too, but it would keep the 69,819 buffers and
 add more than 1.2 ns to every data input at WC.
 
+With the port budgets of this configuration the window ran again
+(``make pnr UNIT=mlse_window``, RTL of the window unchanged since 06ed7e5).
+After clock tree synthesis the tree reached its flops about 380 ps after the
+port at WC and 200 ps at BC, hold repair found 2,347 endpoints with -207 ps
+at worst and fixed them all with 5,015 buffers (2.5 % of the area), and
+detailed placement legalized every cell. The report after the tree has no
+setup violation (worst slack +1,122.2 ps at WC) and no hold violation. The
+run was still in global routing when it was stopped at the end of the
+session, so it is not counted as an attempt.
+
 Engine placement
 ~~~~~~~~~~~~~~~~
 

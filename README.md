@@ -236,13 +236,13 @@ These known issues stand too (`dv/known_issues.txt`):
 ## Measured results
 
 Each figure names the command that measured it. A figure marked
-"(RTL of <commit>)" was measured on the RTL of that commit, before the last
-RTL changes, and every other figure is on the RTL that ships or on that of
-f1c7fa7. The two differ only in how the sequencer orders the clear of the
-frequency integrator after a timeout (now its own field, `cdr_freq_clear`),
-and `top_acquire`, `relock_reload`, `soak`, `mode_switch` and `sigdet_flap`
-at 16 symbols (ten runs, each passing, six of them with the design's own
-acquisition watchdog expiring on purpose) printed the same logs on both.
+"(RTL of <commit>)" was measured on the RTL of that commit, and every other
+figure without a mark was measured on the RTL of 06ed7e5 or f1c7fa7, before
+this release's changes to the FFE, the detector, the sequencer and the loop
+filter (see Status). None of the target measurements at 144 symbols
+(acquisition over 20 seeds, tracking over 5 seeds, the reach matrix,
+`ts_relock RELOCKS=50` and detection) has been run again on the RTL that
+ships, beyond the single runs of the CI list at 144 symbols.
 Where the last
 column gives a target, it is the specification's. Its other entries are
 limits of the interface specification or of a unit document, or a test's
@@ -266,6 +266,7 @@ tolerance, and each names its source.
 | Timestamp error over 50 relocks in each mode, main positions 4 and 9, 144 symbols | `make ts_relock RELOCKS=50 BUILD_SIZE=full` | 306 captures, worst 0.00 PI steps, LATENCY_UI constant (RTL of 256124a) | 2 PI steps |
 | SNR at BER 1e-4, long channel, closed loop, 2,000,000 symbols per point, 144 symbols, seeds 1 to 3 | `make tb-detect-ber BUILD_SIZE=full SEED=<n>` | gain of mlse over dfe1 1.01, 0.80 and 0.84 dB (seed 1 mlse 18.89 dB and dfe1 19.90 dB, RTL of 2c87fff) | at least 1.0 dB, missed |
 | Same, 16 symbols | `make tb-detect-ber BUILD_SIZE=reduced SEED=<n>` | 1.02, 0.86 and 0.90 dB (RTL of 2c87fff) | at least 1.0 dB, missed |
+| CDR_PPM against the transmitter's offset, every mode at -200, -100, -20, -5, 0, +5, +20, +100 and +200 ppm and with 0.2 UIpp at 2 MHz at -200, 0 and +200 ppm, 8 seeds each, 16 symbols | `make tb-ppm-sweep BUILD_SIZE=reduced PPM_SEEDS=8 PPM_SEED=200300` | 288 runs, worst error 0.375 ppm static and 0.4375 ppm with the jitter (RTL of 28c9105) | 1 ppm static, 3 ppm with the jitter (`doc/interface.rst`, CDR_PPM) |
 | Windowed fixed-point MLSE against a full-length float Viterbi, long channel, 18.81 dB | `make model` | 3 of 1,000,080 symbols differ | at most 1e-5 |
 | FFE against its float twin on the same taps | `make model` | within 0.500 LSB | 1 LSB |
 | Tracking error predicted by the loop model, pam4_53g, mid channel | `make model` | 0.064 UI at 25 dB, 0.082 UI at 21 dB | 0.06 UI |
