@@ -1727,8 +1727,8 @@ Faults inside the operating conditions
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Each seed below that was reproduced runs in CI at 16 symbols as a variant
-of ``dv/run_tests.sh`` and is listed in ``dv/known_issues.txt`` while it
-fails. The soak seeds run only up to the operation that fails.
+of ``dv/run_tests.sh``, and every one of them passes on the RTL that ships
+(``bash dv/run_tests.sh``, its 16-symbol list). The soak seeds run only up to the operation that fails.
 The variants give the Verilator seed that ``make`` gives a run, which is
 the model seed, because several of them pass with the values that
 ``+verilator+rand+reset+2`` draws under seed 1.
@@ -1747,12 +1747,12 @@ at -0.34 to -0.40 UI           noise classed 7 to 12 % of      most four kicks p
                                target from 128 to 85 LSB,
                                and the next climb kept them
 Relock after a loss of signal  pam4_53g: as above. nrz_26g:    pam4_53g: as above. nrz_26g:    ``los_relock_late_pam4``,
-misses its bound: soak seeds   the phase stands still in       none yet (listed)               ``los_relock_late_nrz``,
+misses its bound: soak seeds   the phase stands still in       the detector's steps are        ``los_relock_late_nrz``,
 45106 (op 101) and 53142       ``FREQ`` with freq kept, and                                    ``false_zone``
-(op 47)                        the NRZ lobe votes turn on
-                               noise, stepping freq by 2^20
-                               four times beyond what the
-                               NRZ rule can count back
+(op 47)                        the NRZ lobe votes turn on      bounded to +/-300 ppm. The
+                               noise, stepping freq by 2^20    seed passed on the RTL before
+                               four times beyond what the      the bound too, so the runaway
+                               NRZ rule can count back         is not shown again
 nrz_26g reads BER 0.5 with     No lane fault. The scoreboard   The scoreboard aligns on at     ``nrz_valid_garbage``,
 ``pcs_valid`` high: seeds      aligned on one 16-bit block,    least 64 bits and one best      ``nrz_valid_garbage_short``
 48001 and 38147                which a wrong offset matched    offset
@@ -1765,13 +1765,22 @@ soak seed 33130                mode the error signs came       again at s4 from 
                                the first post-cursor           adapt in every setting
 One wrong bit right after      The loop walked off the false   Lock waits TA blocks after the  ``lock_bit_acquire``,
 ``pcs_valid`` rises: seeds     lock point inside ``DETECT``    last bad window of ``DETECT``   ``lock_bit_relock_short``,
-516, 7314 and 58126            and locked two windows later,   (``hrx_seq``). 58126 still      ``lock_bit_relock_mid``
-                               while the targets adapted       fails (listed)
-                               there still drifted
+516, 7314 and 58126            and locked two windows later,   (``hrx_seq``). 58126 passes     ``lock_bit_relock_mid``
+                               while the targets adapted       once the climb no longer rests
+                               there still drifted             on the false point (above)
 CDR_PPM up to 8.25 ppm off     The readout showed ``freq``     A window mean of ``freq``       every lock
 below 20 ppm                   of one block, which dithers     over locked blocks, with its    (``check_ppm_readout``),
                                by up to 13 ppm at 16 symbols   contract in                     ``acquire_minus_200ppm``
                                                                ``doc/interface.rst``
+pam4_26g, long, +200 ppm,      In ``FREQ`` the PAM4 slip rule  The frequency detector's steps  ``long_26g_first_climb``
+bring-up writes alone: the     counted more slips against the  end at +/-300 ppm
+first climb times out (sweep   sign of the error, and freq
+seeds 901169, 901736)          ran to +1,100 ppm
+pam4_53g, short, -39 ppm,      From the tap preset after the   The bound above (the run        ``timeout_relock_short``
+relock after a timeout hangs   timeout, four kicks and the     passes). Other climbs from the
+(sweep seed 902893)            closed integral path ran freq   preset on the short channel
+                               to its negative rail in         are listed
+                               ``FREQ``, in every climb        (``preset-short-kicks``)
 =============================  ==============================  ==============================  ===============================
 
 Seed sweep
