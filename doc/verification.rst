@@ -1728,7 +1728,8 @@ Faults inside the operating conditions
 
 Each seed below that was reproduced runs in CI at 16 symbols as a variant
 of ``dv/run_tests.sh``, and every one of them passes on the RTL that ships
-(``bash dv/run_tests.sh``, its 16-symbol list). The soak seeds run only up to the operation that fails.
+(each run with the arguments that ``dv/run_tests.sh`` gives it). The soak
+seeds run only up to the operation that failed.
 The variants give the Verilator seed that ``make`` gives a run, which is
 the model seed, because several of them pass with the values that
 ``+verilator+rand+reset+2`` draws under seed 1.
