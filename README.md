@@ -117,7 +117,8 @@ flow scripts in `$FLOW_HOME`) must be on the path.
 
 ## Status
 
-This is not release 1.0. Faults inside the operating conditions are still
+This is not release 1.0. The release sweep has not run on this RTL, slow
+relocks from the tap preset inside the operating conditions are still
 listed (see below), the detector window (`mlse_window`) has not yet routed
 with the port budgets, and the FFE, the engine, the early DFE and the
 detector's level have no routed layout. Every feature above is in the RTL.
@@ -183,17 +184,20 @@ check, because Yosys collects its control delay line into one memory of
 are now placed in chain order by script, which met setup, and its hold
 failed for the window's reason (`doc/synthesis.rst`, Engine placement).
 
-A sweep of 8,168 runs of the top-level tests with seeds that CI does not
-use, at 16 symbols, found faults inside the operating conditions of
-`doc/interface.rst`, each listed in `dv/known_issues.txt` with its
-command. One pam4_53g acquisition at 0 ppm never locks
-(`acquire_hang_0ppm_reduced`). Two nrz_26g locks in about 1,800 deliver BER 0.5
-with `pcs_valid` high until a loss of signal (`nrz_valid_garbage_reduced`). Two
-relocks after a loss of signal miss their bound (`los-relock-late`). The
-causes of these are not yet found. A lock that follows a walk of the loop
-from the false lock point near half a UI can carry one wrong bit, because
-the branch targets adapted there take longer to follow than the lock waits
-(`marginal-lock-bit`, one seed of three left). Three cases outside the
+A sweep of 8,168 runs of the top-level tests at 16 symbols, and a pilot of
+the new `make tb-sweep` over 3,000 more, found faults inside the operating
+conditions of `doc/interface.rst`: a false lock point near half a UI that a
+climb could not leave, a DETECT commit that moved the phase, one wrong bit
+after a lock that walked off that point, a CDR_PPM readout that showed one
+block, and frequency-detector steps that ran away. Each has its cause and
+fix in `doc/verification.rst` (Faults inside the operating conditions), and
+each reproduced seed runs in CI and passes. The two nrz_26g locks that read
+BER 0.5 carried every bit right, and the scoreboard's alignment was fixed.
+The release sweep of 8,000 runs at 16 symbols and 200 at 144 has not been
+run on this RTL. Climbs from the tap preset
+on the short channel after a timeout can still take millions of UI
+(`preset-short-kicks`), and no lock check catches wrong decisions without a
+pattern checker (`wrong-data-lock-check`). Three cases outside the
 conditions reach the PCS as wrong data with `pcs_valid` high:
 
 * A frequency step beyond the 40 ppm of the conditions at 144 symbols
