@@ -1954,6 +1954,21 @@ No run crashed, and none of the listed faults at 0 ppm or in nrz_26g
 (``acquire_hang_0ppm_reduced``, ``nrz_valid_garbage_reduced``,
 ``los-relock-late``, ``soak-slicer-lol``) came up in these seeds.
 
+Release range, in part
+~~~~~~~~~~~~~~~~~~~~~~
+
+On the RTL that ships, the release range has run only in part, because the
+session's machine was shared with layouts. ``make tb-sweep
+BUILD_SIZE=reduced SWEEP_FIRST=1000000 SWEEP_RUNS=2100 SWEEP_JOBS=2`` was
+stopped after its first 441 runs, of which 436 passed. Two ``relock_reload``
+runs on the short channel in pam4_53g hung after the forced timeout (seeds
+1000144 and 1000165, ``preset-short-kicks``), one ``long_bringup`` in
+pam4_53g on the long channel at 0 ppm missed its first climb (seed 1000184,
+``sweep-long-53g-climb``), and two ``relock_reload`` runs kept lock over the
+phase step outside the operating conditions (``relock-reload-stimulus``). No
+run delivered wrong data. The 8,000 runs at 16 symbols and the 200 at 144
+symbols that a release needs have not run.
+
 CI runs
 -------
 
