@@ -67,6 +67,24 @@ def s_curve(ch, snr_db, span=0.25, step=1 / 128, nrz=False):
                 noise=float(np.mean(stds[lo:hi])), step=step)
 
 
+def code_step(phase, code, slew):
+    """The PI code generator: one slew-limited step of the code towards the
+    phase accumulator's code, modulo 128. Returns the new code and the move."""
+    target = (phase >> FRAC_W) % 128
+    diff = (target - code) % 128
+    if diff >= 64:
+        diff -= 128
+    move = max(-slew, min(slew, diff))
+    return (code + move) % 128, move
+
+
+def curve_mean(means, position, last):
+    """The S-curve's mean detector sum, interpolated at a position in steps."""
+    index = min(max(int(position), 0), last - 1)
+    fraction = min(max(position - index, 0.0), 1.0)
+    return means[index] + fraction * (means[index + 1] - means[index])
+
+
 def simulate(curve, kp, ki, slew=8, ppm=200.0, sj_uipp=0.2, sj_hz=2e6, baud=channel.BAUD,
              symbols=144, settle=6000, blocks=20000, seed=7):
     """Time-domain loop with the fixed-point filter, slew limit and 9-cycle delay.
@@ -100,21 +118,14 @@ def simulate(curve, kp, ki, slew=8, ppm=200.0, sj_uipp=0.2, sj_hz=2e6, baud=chan
     for c in range(total_blocks):
         effective = codes[c - 2] if c >= 2 else 0
         position = (effective / 128.0 - theta_mean[c] - first) / step_ui
-        index = min(max(int(position), 0), last - 1)
-        fraction = min(max(position - index, 0.0), 1.0)
-        mean = means[index] + fraction * (means[index + 1] - means[index])
+        mean = curve_mean(means, position, last)
         total = int(round(mean + noise[c]))
         total = max(-limit, min(limit, total))
 
         # The block at s0 in cycle c is filtered in cycle c + 5
         pending.append(total)
         e = pending.pop(0)
-        target = (phase >> FRAC_W) % 128
-        diff = (target - code) % 128
-        if diff >= 64:
-            diff -= 128
-        move = max(-slew, min(slew, diff))
-        code = (code + move) % 128
+        code, move = code_step(phase, code, slew)
         unwrapped += move
         phase = (phase + freq + e * (1 << (FRAC_W - kp_eff))) % (1 << PHASE_W)
         freq = max(-(1 << 23), min((1 << 23) - 1, freq + e * (1 << (FRAC_W - ki_eff))))
@@ -323,12 +334,7 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
         theta += drift
 
         # Code generator, then the filter stage
-        target = (phase >> FRAC_W) % 128
-        diff = (target - code) % 128
-        if diff >= 64:
-            diff -= 128
-        move = max(-slew, min(slew, diff))
-        code = (code + move) % 128
+        code, move = code_step(phase, code, slew)
         unwrapped += move
         codes.append(unwrapped)
 

@@ -63,18 +63,11 @@ def run(curve, symbols, baud, ppm=0.0, sj_uipp=0.0, blocks=20000, settle=4000, s
     for c in range(total_blocks):
         effective = codes[c - 2] if c >= 2 else 0
         position = (effective / 128.0 - theta[c] - first) / curve["step"]
-        index = min(max(int(position), 0), last - 1)
-        fraction = min(max(position - index, 0.0), 1.0)
-        mean = means[index] + fraction * (means[index + 1] - means[index])
+        mean = loop.curve_mean(means, position, last)
         total = max(-limit, min(limit, int(round(mean + spread[c]))))
         pending.append(total)
         e = pending.pop(0)
-        target = (phase >> FRAC_W) % 128
-        diff = (target - code) % 128
-        if diff >= 64:
-            diff -= 128
-        move = max(-slew, min(slew, diff))
-        code = (code + move) % 128
+        code, move = loop.code_step(phase, code, slew)
         unwrapped += move
         phase = (phase + freq + e * (1 << (FRAC_W - kp))) % (1 << PHASE_W)
         freq = max(-(1 << 23), min((1 << 23) - 1, freq + e * (1 << (FRAC_W - ki))))

@@ -5,7 +5,7 @@ import numpy as np
 import adc
 import channel
 from cdr import FRAC_W
-from loop import detector_block, full_s_curve
+from loop import code_step, detector_block, full_s_curve
 
 
 def block_scale(symbols):
@@ -117,12 +117,7 @@ def run_track(curve, ppm_before, ppm_after, symbols=144, step_block=300, blocks=
         e, n = pending.pop(0)
 
         # Code generator, then the filter stage
-        target = (phase >> FRAC_W) % 128
-        diff = (target - code) % 128
-        if diff >= 64:
-            diff -= 128
-        move = max(-slew, min(slew, diff))
-        code = (code + move) % 128
+        code, move = code_step(phase, code, slew)
         unwrapped += move
         codes.append(unwrapped)
 
