@@ -104,10 +104,11 @@ detector's average output peaks at a few hundred per block, so at the
 default gain the proportional step holds only about one code per block
 (54 ppm), while 200 ppm needs 3.7. Frequency acquisition therefore cannot
 rest on the PI filter alone. In the FREQ gear a rotational frequency
-detector in ``hrx_lf`` watches which lobe of the detector's S-curve each
-block falls on, steps the frequency integrator by about 27 ppm on
-every slip through the lock point, and kicks the phase by a quarter UI (an
-eighth in pam4_26g) when it sits in the dead zone between the lobes. The
+detector in ``hrx_lf`` (its submodule ``hrx_lf_fd``) watches which lobe of
+the detector's S-curve each block falls on, steps the frequency integrator
+by about 27 ppm on every slip through the lock point, and kicks the phase
+by a quarter UI (an eighth in pam4_26g) when it sits in the dead zone
+between the lobes. The
 nrz_26g S-curve has no dead zone, so there FREQ opens the loop and the
 detector steps by the rate at which the phase slips, and PHASE leaves the
 integrator alone while a block pair sits in a lobe. The TRACK gear is

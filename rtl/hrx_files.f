@@ -26,6 +26,8 @@ rtl/lvl/hrx_lvl_error.sv
 rtl/lvl/hrx_lvl_sign_sum.sv
 rtl/lvl/hrx_lvl.sv
 rtl/pd/hrx_pd.sv
+rtl/lf/hrx_lf_fd.sv
+rtl/lf/hrx_lf_ppm.sv
 rtl/lf/hrx_lf.sv
 rtl/adapt/hrx_adapt.sv
 rtl/out/hrx_out_ts.sv

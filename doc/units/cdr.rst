@@ -167,6 +167,28 @@ Port                    Dir  Type                    Use
 The module has one parameter, ``SYMBOLS`` (default 144), which sets the ppm
 constant and the frequency detector's block shift ``B``.
 
+The frequency detector and the readout window are submodules of ``hrx_lf``,
+and both take ``SYMBOLS`` from it.
+
+===============  ==========  ===============================================================
+Module           Instance    Work
+===============  ==========  ===============================================================
+``hrx_lf``                   configuration copy, sparse test, gear shifts, proportional and
+                             integral steps, phase accumulator, frequency integrator, sparse
+                             flag, code generator and status
+``hrx_lf_fd``    ``u_fd``    frequency detector: lobe class, slip test, NRZ slip period and
+                             votes, step bound, dead-zone test and kick budget
+``hrx_lf_ppm``   ``u_ppm``   readout window and its scaling to ``CDR_PPM``
+===============  ==========  ===============================================================
+
+The detector gets the block at s5 together with the loop's holds, gear and
+mode in one ``hrx_lf_fd_t`` (``lf_fd_block_s5``), and ``freq``
+(``lf_fd_freq_s6``). It returns the registered step and kick
+(``fd_lf_step_s6``, ``fd_lf_kick_s6``) and the lobe flag of the block pair
+(``fd_lf_lobe_s5``), which the NRZ lobe hold reads. The kick's size is set in
+``hrx_lf``. The readout gets ``seq_lane_ctrl.lock`` and ``freq`` and returns
+the registered readout (``ppm_lf_readout_s8``).
+
 Filter stage (s5 to s6)
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1257,8 +1279,10 @@ of 144 symbols.
 Checks
 ------
 
-Bound checkers (``hrx_pd_checker``, ``hrx_lf_checker``) hold these
-assertions in simulation.
+Bound checkers hold these assertions in simulation. ``hrx_pd_checker`` and
+``hrx_lf_checker`` take the rules of their units, ``hrx_lf_fd_checker`` the
+slip rules (``a_fast_slip``, ``a_slow_slip``) and ``hrx_lf_ppm_checker`` those
+of the readout window.
 
 =======================  ============================================================================
 Assertion                Rule

@@ -6,11 +6,13 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL hrx_pkg.sv hrx_cfg_copy.sv hrx_lf.sv --top hrx_lf
+read_slang -D FORMAL hrx_pkg.sv hrx_cfg_copy.sv hrx_lf_fd.sv hrx_lf_ppm.sv hrx_lf.sv --top hrx_lf
 prep -top hrx_lf
 async2sync
 
 [files]
 rtl/common/hrx_pkg.sv
 rtl/common/hrx_cfg_copy.sv
+rtl/lf/hrx_lf_fd.sv
+rtl/lf/hrx_lf_ppm.sv
 rtl/lf/hrx_lf.sv

@@ -20,7 +20,7 @@ adapt: depth 16
 abc bmc3
 
 [script]
-lf: read_slang hrx_pkg.sv hrx_cfg_copy.sv hrx_lf.sv saturation.sv --top saturation_lf
+lf: read_slang hrx_pkg.sv hrx_cfg_copy.sv hrx_lf_fd.sv hrx_lf_ppm.sv hrx_lf.sv saturation.sv --top saturation_lf
 lf: prep -top saturation_lf
 lvl: read_slang hrx_pkg.sv hrx_cfg_copy.sv hrx_lvl_error.sv hrx_lvl_sign_sum.sv hrx_lvl.sv saturation.sv --top saturation_lvl
 lvl: prep -top saturation_lvl
@@ -33,6 +33,8 @@ async2sync
 [files]
 rtl/common/hrx_pkg.sv
 rtl/common/hrx_cfg_copy.sv
+rtl/lf/hrx_lf_fd.sv
+rtl/lf/hrx_lf_ppm.sv
 rtl/lf/hrx_lf.sv
 rtl/lvl/hrx_lvl_error.sv
 rtl/lvl/hrx_lvl_sign_sum.sv

@@ -143,6 +143,17 @@ package hrx_pkg;
     logic [HRX_PD_CNT_W-1:0] count_carry;
   } hrx_pd_cs_t;
 
+  // Block at s5 and the loop's view of it, from hrx_lf to its frequency detector
+  typedef struct packed {
+    logic signed [HRX_PD_W-1:0] error;
+    logic [HRX_PD_CNT_W-1:0] count;
+    logic block_hold;
+    logic loop_hold;
+    logic gear_freq;
+    logic nrz;
+    logic slow;
+  } hrx_lf_fd_t;
+
   // Sequencer commands to the datapath
   typedef struct packed {
     hrx_gear_e cdr_gear;

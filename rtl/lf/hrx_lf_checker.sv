@@ -3,9 +3,7 @@ module hrx_lf_checker
   import hrx_pkg::*;
 #(
     parameter int PHASE_W = 27,
-    parameter int STEP_W = 33,
-    parameter int PPM_WINDOW_SHIFT = 10,
-    parameter logic signed [HRX_FREQ_W-1:0] FD_FREQ_BOUND = {1'b0, {(HRX_FREQ_W - 1) {1'b1}}}
+    parameter int STEP_W = 33
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,15 +33,7 @@ module hrx_lf_checker
     input logic gear_phase,
     input logic nrz_mode,
     input logic lobe_seen,
-    input logic integral_lobe_hold,
-    input logic signed [HRX_FREQ_W-1:0] fd_step_next,
-    input logic fd_change,
-    input logic [3:0] fd_gap,
-    input logic [3:0] fd_span,
-    input logic [3:0] fd_last_gap,
-    input logic lock,
-    input logic signed [HRX_FREQ_W-1:0] ppm_mean_s7,
-    input logic ppm_averaged_s7
+    input logic integral_lobe_hold
 );
 
   localparam int WIDE_W = STEP_W + 3;
@@ -189,31 +179,6 @@ module hrx_lf_checker
   assert property (@(posedge clk) disable iff (!rst_n) gear_freq && slow_mode |-> i_step_s5 == '0)
   else $error("lf: integral step in FREQ at 26.5625 GBd");
 
-  // PAM4 steps follow a slip. At 53.125 GBd the gap must be shorter than the
-  // lobe before it, and at 26.5625 GBd it may instead be shorter than the gap
-  // before the last change.
-  a_fast_slip :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gear_freq && !slow_mode && fd_step_next != '0 |-> fd_change && fd_gap < fd_span)
-  else $error("lf: pam4_53g frequency step without a slip");
-
-  a_slow_slip :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gear_freq && slow_mode && !nrz_mode && fd_step_next != '0 |->
-      fd_change && (fd_gap < fd_span || fd_gap < fd_last_gap))
-  else $error("lf: pam4_26g frequency step without a slip");
-
-  // A detector step never carries freq outwards past the bound
-  logic signed [WIDE_W-1:0] fd_step_target;
-
-  assign fd_step_target = freq_wide + WIDE_W'(fd_step_next);
-
-  a_step_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fd_step_next != '0 |-> (fd_step_next < 0 || fd_step_target <= WIDE_W'(FD_FREQ_BOUND)) &&
-      (fd_step_next > 0 || fd_step_target >= -WIDE_W'(FD_FREQ_BOUND)))
-  else $error("lf: frequency step past the bound");
-
   // NRZ phase acquisition leaves freq alone while the block pair is in a
   // lobe, and the hold never reaches another gear or mode
   a_nrz_phase_lobe :
@@ -301,69 +266,6 @@ module hrx_lf_checker
       !block_sparse_s5 && !lf_lvl_sparse |=> !lf_lvl_sparse)
   else $error("lf: sparse flag rose without a sparse block");
 
-  // Readout window, counted apart from the design. Every full window of
-  // locked cycles but the first after lock rises loads the floored mean of
-  // freq, and nothing else moves it.
-  localparam int WINDOW = 1 << PPM_WINDOW_SHIFT;
-
-  longint window_sum;
-  int window_count;
-  logic window_done;
-  logic window_settled;
-  logic window_loaded;
-  logic signed [HRX_FREQ_W-1:0] window_mean;
-
-  assign window_done = lock && window_count == WINDOW - 1;
-
-  logic signed [HRX_FREQ_W-1:0] past_ppm_mean;
-  logic past_ppm_averaged;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      past_ppm_mean <= '0;
-      past_ppm_averaged <= 1'b0;
-      window_sum <= 0;
-      window_count <= 0;
-      window_loaded <= 1'b0;
-      window_settled <= 1'b0;
-      window_mean <= '0;
-    end else begin
-      past_ppm_mean <= ppm_mean_s7;
-      past_ppm_averaged <= ppm_averaged_s7;
-      window_loaded <= window_done && window_settled;
-      if (!lock) window_settled <= 1'b0;
-      else if (window_done) window_settled <= 1'b1;
-      if (!lock || window_done) begin
-        window_sum   <= 0;
-        window_count <= 0;
-      end else begin
-        window_sum   <= window_sum + longint'(freq_s6);
-        window_count <= window_count + 1;
-      end
-      if (window_done && window_settled)
-        window_mean <= HRX_FREQ_W'((window_sum + longint'(freq_s6)) >>> PPM_WINDOW_SHIFT);
-    end
-  end
-
-  a_ppm_mean :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      window_loaded |-> ppm_averaged_s7 && ppm_mean_s7 == window_mean)
-  else $error("lf: readout mean %0d against %0d over the window", ppm_mean_s7, window_mean);
-
-  logic ppm_moved;
-
-  assign ppm_moved = ppm_mean_s7 != past_ppm_mean || ppm_averaged_s7 != past_ppm_averaged;
-
-  a_ppm_held :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid && !window_loaded |-> !ppm_moved)
-  else $error("lf: readout mean moved between window ends");
-
-  c_ppm_window_dropped :
-  cover property (@(posedge clk) disable iff (!rst_n) window_count > 0 && !lock);
-
-  c_ppm_window_settling :
-  cover property (@(posedge clk) disable iff (!rst_n) window_done && !window_settled);
-
   // Cover points: the code wraps forward (127 to 0 side) and backward
   c_pi_wrap_forward :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -377,9 +279,7 @@ endmodule
 
 bind hrx_lf hrx_lf_checker #(
     .PHASE_W(PHASE_W),
-    .STEP_W(STEP_W),
-    .PPM_WINDOW_SHIFT(PPM_WINDOW_SHIFT),
-    .FD_FREQ_BOUND(FD_FREQ_BOUND)
+    .STEP_W(STEP_W)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -408,14 +308,6 @@ bind hrx_lf hrx_lf_checker #(
     .lf_lvl_sparse(lf_lvl_sparse),
     .gear_phase(seq_lane_ctrl.cdr_gear == HRX_GEAR_PHASE),
     .nrz_mode(fd_nrz_s5),
-    .lobe_seen(fd_lobe_seen_s5),
-    .integral_lobe_hold(integral_lobe_hold_s5),
-    .fd_step_next(fd_step_next_s5),
-    .fd_change(fd_change_s5),
-    .fd_gap(fd_gap_s6),
-    .fd_span(fd_span_s6),
-    .fd_last_gap(fd_last_gap_s6),
-    .lock(seq_lane_ctrl.lock),
-    .ppm_mean_s7(ppm_mean_s7),
-    .ppm_averaged_s7(ppm_averaged_s7)
+    .lobe_seen(fd_lf_lobe_s5),
+    .integral_lobe_hold(integral_lobe_hold_s5)
 );

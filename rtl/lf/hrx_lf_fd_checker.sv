@@ -1,0 +1,67 @@
+// Bound assertions of the frequency detector
+module hrx_lf_fd_checker
+  import hrx_pkg::*;
+#(
+    parameter logic signed [HRX_FREQ_W-1:0] FD_FREQ_BOUND = {1'b0, {(HRX_FREQ_W - 1) {1'b1}}}
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic signed [HRX_FREQ_W-1:0] freq_s6,
+    input logic gear_freq,
+    input logic slow_mode,
+    input logic nrz_mode,
+    input logic signed [HRX_FREQ_W-1:0] fd_step_next,
+    input logic fd_change,
+    input logic [3:0] fd_gap,
+    input logic [3:0] fd_span,
+    input logic [3:0] fd_last_gap
+);
+
+  localparam int WIDE_W = HRX_FREQ_W + 2;
+
+  logic signed [WIDE_W-1:0] freq_wide;
+
+  assign freq_wide = WIDE_W'(freq_s6);
+
+  // PAM4 steps follow a slip. At 53.125 GBd the gap must be shorter than the
+  // lobe before it, and at 26.5625 GBd it may instead be shorter than the gap
+  // before the last change.
+  a_fast_slip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gear_freq && !slow_mode && fd_step_next != '0 |-> fd_change && fd_gap < fd_span)
+  else $error("lf: pam4_53g frequency step without a slip");
+
+  a_slow_slip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gear_freq && slow_mode && !nrz_mode && fd_step_next != '0 |->
+      fd_change && (fd_gap < fd_span || fd_gap < fd_last_gap))
+  else $error("lf: pam4_26g frequency step without a slip");
+
+  // A detector step never carries freq outwards past the bound
+  logic signed [WIDE_W-1:0] fd_step_target;
+
+  assign fd_step_target = freq_wide + WIDE_W'(fd_step_next);
+
+  a_step_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fd_step_next != '0 |-> (fd_step_next < 0 || fd_step_target <= WIDE_W'(FD_FREQ_BOUND)) &&
+      (fd_step_next > 0 || fd_step_target >= -WIDE_W'(FD_FREQ_BOUND)))
+  else $error("lf: frequency step past the bound");
+
+endmodule
+
+bind hrx_lf_fd hrx_lf_fd_checker #(
+    .FD_FREQ_BOUND(FD_FREQ_BOUND)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .freq_s6(freq_s6),
+    .gear_freq(gear_freq_s5),
+    .slow_mode(slow_mode_s5),
+    .nrz_mode(fd_nrz_s5),
+    .fd_step_next(fd_step_next_s5),
+    .fd_change(fd_change_s5),
+    .fd_gap(fd_gap_s6),
+    .fd_span(fd_span_s6),
+    .fd_last_gap(fd_last_gap_s6)
+);
