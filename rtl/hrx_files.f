@@ -5,6 +5,7 @@ rtl/common/hrx_clock_gate.sv
 rtl/common/hrx_ram_sp.sv
 rtl/common/hrx_cfg_copy.sv
 rtl/mon/hrx_mon_pkg.sv
+rtl/csr/hrx_csr_shadow.sv
 rtl/csr/hrx_csr.sv
 rtl/seq/hrx_seq.sv
 rtl/tiadc/hrx_tiadc.sv

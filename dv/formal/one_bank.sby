@@ -11,7 +11,7 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang hrx_pkg.sv hrx_mon_pkg.sv hrx_sync.sv hrx_reset_sync.sv hrx_csr.sv one_bank.sv --top hrx_csr_one_bank
+read_slang hrx_pkg.sv hrx_mon_pkg.sv hrx_sync.sv hrx_reset_sync.sv hrx_csr_shadow.sv hrx_csr.sv one_bank.sv --top hrx_csr_one_bank
 prep -top hrx_csr_one_bank
 async2sync
 dffunmap
@@ -21,5 +21,6 @@ rtl/common/hrx_pkg.sv
 rtl/mon/hrx_mon_pkg.sv
 rtl/common/hrx_sync.sv
 rtl/common/hrx_reset_sync.sv
+rtl/csr/hrx_csr_shadow.sv
 rtl/csr/hrx_csr.sv
 dv/formal/one_bank.sv

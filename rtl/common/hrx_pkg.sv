@@ -415,6 +415,16 @@ package hrx_pkg;
     return {detect == HRX_DETECT_SLICER, mode == HRX_MODE_NRZ_26G};
   endfunction
 
+  // Sign extension of a register field of the given width to the APB word
+  function automatic logic [HRX_APB_DW-1:0] hrx_sext(input logic [HRX_APB_DW-1:0] value,
+                                                     input int width);
+    logic [HRX_APB_DW-1:0] result;
+    for (int b = 0; b < HRX_APB_DW; b++) begin
+      result[b] = (b < width) ? value[b] : value[width-1];
+    end
+    return result;
+  endfunction
+
   // Reset configuration of a build. The lock-monitor window grows by
   // floor(log2(144 / symbols)) so that a window holds about as many symbols
   // as 2^6 blocks of 144 (2^9 blocks of 16), and min_trans shrinks by the

@@ -4,7 +4,7 @@
 // loads from the shadows on one edge, and the epoch toggles on the same edge,
 // once no earlier commit is still on its way to the PCS port and neither
 // domain is about to enter reset. The APB side and the lane side reset
-// separately.
+// separately. The shadow bank and its decode sit in hrx_csr_shadow.
 module hrx_csr
   import hrx_pkg::*;
   import hrx_mon_pkg::*;
@@ -69,35 +69,7 @@ module hrx_csr
   localparam logic [HRX_APB_AW-1:0] ADDR_IRQ_ENABLE = 12'h014;
   localparam logic [HRX_APB_AW-1:0] ADDR_IRQ_SET = 12'h018;
 
-  // Shadowed configuration
-  localparam logic [HRX_APB_AW-1:0] ADDR_MODE = 12'h040;
-  localparam logic [HRX_APB_AW-1:0] ADDR_DETECT = 12'h044;
-  localparam logic [HRX_APB_AW-1:0] ADDR_LANE_CTRL = 12'h048;
-  localparam logic [HRX_APB_AW-1:0] ADDR_FFE_MAIN = 12'h04C;
-  localparam logic [HRX_APB_AW-1:0] ADDR_FFE_PRE1 = 12'h050;
-  localparam logic [HRX_APB_AW-1:0] ADDR_CDR_KP = 12'h054;
-  localparam logic [HRX_APB_AW-1:0] ADDR_CDR_KI = 12'h058;
-  localparam logic [HRX_APB_AW-1:0] ADDR_CDR_CTRL = 12'h05C;
-  localparam logic [HRX_APB_AW-1:0] ADDR_CDR_PDMASK = 12'h060;
-  localparam logic [HRX_APB_AW-1:0] ADDR_ADAPT_CTRL = 12'h064;
-  localparam logic [HRX_APB_AW-1:0] ADDR_ADAPT_MU = 12'h068;
-  localparam logic [HRX_APB_AW-1:0] ADDR_SEQ_SD = 12'h06C;
-  localparam logic [HRX_APB_AW-1:0] ADDR_SEQ_FREQ = 12'h070;
-  localparam logic [HRX_APB_AW-1:0] ADDR_SEQ_PHASE = 12'h074;
-  localparam logic [HRX_APB_AW-1:0] ADDR_SEQ_ADAPT = 12'h078;
-  localparam logic [HRX_APB_AW-1:0] ADDR_SEQ_WATCHDOG = 12'h07C;
-  localparam logic [HRX_APB_AW-1:0] ADDR_LOCK_CTRL = 12'h080;
-  localparam logic [HRX_APB_AW-1:0] ADDR_LOCK_LIMIT = 12'h084;
-  localparam logic [HRX_APB_AW-1:0] ADDR_TS_CTRL = 12'h088;
-  localparam logic [HRX_APB_AW-1:0] ADDR_EYE_PI_OFFSET = 12'h08C;
-  localparam logic [HRX_APB_AW-1:0] ADDR_EYE_LVL_OFFSET = 12'h090;
-  localparam logic [HRX_APB_AW-1:0] ADDR_EYE_CTRL = 12'h094;
-  localparam logic [HRX_APB_AW-1:0] ADDR_MON_CTRL = 12'h098;
-  localparam logic [HRX_APB_AW-1:0] ADDR_FFE_TAP = 12'h100;
-  localparam logic [HRX_APB_AW-1:0] ADDR_LVL_TARGET = 12'h180;
-
   // Lane-side registers
-  localparam logic [HRX_APB_AW-1:0] ADDR_LANE_BASE = 12'h200;
   localparam logic [HRX_APB_AW-1:0] ADDR_TS_CAPTURE = 12'h200;
   localparam logic [HRX_APB_AW-1:0] ADDR_UI_COUNT_LO = 12'h204;
   localparam logic [HRX_APB_AW-1:0] ADDR_UI_COUNT_HI = 12'h208;
@@ -138,176 +110,6 @@ module hrx_csr
     APB_DONE
   } apb_state_e;
 
-  // Sign extension of register fields
-  function automatic logic [HRX_APB_DW-1:0] sext(input logic [HRX_APB_DW-1:0] value,
-                                                 input int width);
-    logic [HRX_APB_DW-1:0] result;
-    for (int b = 0; b < HRX_APB_DW; b++) begin
-      result[b] = (b < width) ? value[b] : value[width-1];
-    end
-    return result;
-  endfunction
-
-  // Register image of a shadow address
-  function automatic logic [HRX_APB_DW-1:0] shadow_image(input hrx_cfg_t cfg,
-                                                         input logic [HRX_APB_AW-1:0] addr);
-    logic [HRX_APB_DW-1:0] image;
-    image = '0;
-    unique case (addr)
-      ADDR_MODE: image[1:0] = cfg.lane.mode;
-      ADDR_DETECT: image[1:0] = cfg.lane.detect;
-      ADDR_LANE_CTRL: begin
-        image[0] = cfg.lane.precode;
-        image[1] = cfg.lane.gray;
-        image[15:8] = cfg.lane.lowconf_margin;
-      end
-      ADDR_FFE_MAIN: begin
-        image = sext(HRX_APB_DW'(cfg.ffe.main_tap), HRX_TAP_W) << 16;
-        image[4:0] = cfg.ffe.main_pos;
-      end
-      ADDR_FFE_PRE1: image = sext(HRX_APB_DW'(cfg.ffe.pre1_tap), HRX_TAP_W);
-      ADDR_CDR_KP: image[4:0] = cfg.cdr.kp;
-      ADDR_CDR_KI: image[4:0] = cfg.cdr.ki;
-      ADDR_CDR_CTRL: begin
-        image[3:0]   = cfg.cdr.acq_gear;
-        image[11:8]  = cfg.cdr.slew;
-        image[23:16] = cfg.cdr.min_trans;
-      end
-      ADDR_CDR_PDMASK: image[15:0] = cfg.cdr.pd_mask;
-      ADDR_ADAPT_CTRL: begin
-        image[0] = cfg.adapt.tiadc_offset_en;
-        image[1] = cfg.adapt.tiadc_gain_en;
-        image[2] = cfg.adapt.tiadc_skew_en;
-        image[3] = cfg.adapt.lvl_en;
-        image[4] = cfg.adapt.ffe_en;
-        image[5] = cfg.adapt.tgt_en;
-        image[8] = cfg.adapt.ffe_sign_sign;
-        image[15:12] = cfg.adapt.decim;
-      end
-      ADDR_ADAPT_MU: begin
-        image[3:0]   = cfg.adapt.mu_tiadc;
-        image[7:4]   = cfg.adapt.mu_lvl;
-        image[11:8]  = cfg.adapt.mu_ffe;
-        image[15:12] = cfg.adapt.mu_tgt;
-        image[19:16] = cfg.adapt.mu_skew;
-        image[23:20] = cfg.adapt.leak;
-      end
-      ADDR_SEQ_SD: image[15:0] = cfg.seq.sd_debounce;
-      ADDR_SEQ_FREQ: image[19:0] = cfg.seq.t_freq;
-      ADDR_SEQ_PHASE: image[19:0] = cfg.seq.t_phase;
-      ADDR_SEQ_ADAPT: image[19:0] = cfg.seq.t_adapt;
-      ADDR_SEQ_WATCHDOG: image[23:0] = cfg.seq.watchdog;
-      ADDR_LOCK_CTRL: begin
-        image[3:0]   = cfg.seq.lock_window;
-        image[7:4]   = cfg.seq.lock_good;
-        image[11:8]  = cfg.seq.lock_fail;
-        image[23:16] = cfg.seq.lock_err_mag;
-      end
-      ADDR_LOCK_LIMIT: image[15:0] = cfg.seq.lock_limit;
-      ADDR_TS_CTRL: image[HRX_TS_DELAY_W-1:0] = cfg.ts.ts_pi_delay;
-      ADDR_EYE_PI_OFFSET: image = sext(HRX_APB_DW'(cfg.mon.pi_offset), HRX_PI_W);
-      ADDR_EYE_LVL_OFFSET: image = sext(HRX_APB_DW'(cfg.mon.lvl_offset), HRX_Y_W);
-      ADDR_EYE_CTRL: begin
-        image[0] = cfg.mon.eye_en;
-        image[15:8] = cfg.mon.burst;
-        image[31:16] = cfg.mon.dwell;
-      end
-      ADDR_MON_CTRL: begin
-        image[1:0] = cfg.mon.prbs;
-        image[2]   = cfg.mon.prbs_raw;
-        image[7:4] = cfg.mon.snr_window;
-      end
-      default: begin
-        if (addr[11:7] == ADDR_FFE_TAP[11:7] && int'(addr[6:2]) < HRX_FFE_TAPS) begin
-          image = sext(HRX_APB_DW'(cfg.ffe.tap[addr[6:2]]), HRX_TAP_W);
-        end else if (addr[11:6] == ADDR_LVL_TARGET[11:6]) begin
-          image = sext(HRX_APB_DW'(cfg.adapt.target[addr[5:2]]), HRX_TGT_W);
-        end
-      end
-    endcase
-    return image;
-  endfunction
-
-  // Shadow bank with one register image written back
-  function automatic hrx_cfg_t shadow_update(input hrx_cfg_t cfg, input logic [HRX_APB_AW-1:0] addr,
-                                             input logic [HRX_APB_DW-1:0] image);
-    hrx_cfg_t result;
-    result = cfg;
-    unique case (addr)
-      ADDR_MODE: result.lane.mode = hrx_mode_e'(image[1:0]);
-      ADDR_DETECT: result.lane.detect = hrx_detect_e'(image[1:0]);
-      ADDR_LANE_CTRL: begin
-        result.lane.precode = image[0];
-        result.lane.gray = image[1];
-        result.lane.lowconf_margin = image[15:8];
-      end
-      ADDR_FFE_MAIN: begin
-        result.ffe.main_pos = image[4:0];
-        result.ffe.main_tap = image[24:16];
-      end
-      ADDR_FFE_PRE1: result.ffe.pre1_tap = image[HRX_TAP_W-1:0];
-      ADDR_CDR_KP: result.cdr.kp = image[4:0];
-      ADDR_CDR_KI: result.cdr.ki = image[4:0];
-      ADDR_CDR_CTRL: begin
-        result.cdr.acq_gear = image[3:0];
-        result.cdr.slew = image[11:8];
-        result.cdr.min_trans = image[23:16];
-      end
-      ADDR_CDR_PDMASK: result.cdr.pd_mask = image[15:0];
-      ADDR_ADAPT_CTRL: begin
-        result.adapt.tiadc_offset_en = image[0];
-        result.adapt.tiadc_gain_en = image[1];
-        result.adapt.tiadc_skew_en = image[2];
-        result.adapt.lvl_en = image[3];
-        result.adapt.ffe_en = image[4];
-        result.adapt.tgt_en = image[5];
-        result.adapt.ffe_sign_sign = image[8];
-        result.adapt.decim = image[15:12];
-      end
-      ADDR_ADAPT_MU: begin
-        result.adapt.mu_tiadc = image[3:0];
-        result.adapt.mu_lvl = image[7:4];
-        result.adapt.mu_ffe = image[11:8];
-        result.adapt.mu_tgt = image[15:12];
-        result.adapt.mu_skew = image[19:16];
-        result.adapt.leak = image[23:20];
-      end
-      ADDR_SEQ_SD: result.seq.sd_debounce = image[15:0];
-      ADDR_SEQ_FREQ: result.seq.t_freq = image[19:0];
-      ADDR_SEQ_PHASE: result.seq.t_phase = image[19:0];
-      ADDR_SEQ_ADAPT: result.seq.t_adapt = image[19:0];
-      ADDR_SEQ_WATCHDOG: result.seq.watchdog = image[23:0];
-      ADDR_LOCK_CTRL: begin
-        result.seq.lock_window = image[3:0];
-        result.seq.lock_good = image[7:4];
-        result.seq.lock_fail = image[11:8];
-        result.seq.lock_err_mag = image[23:16];
-      end
-      ADDR_LOCK_LIMIT: result.seq.lock_limit = image[15:0];
-      ADDR_TS_CTRL: result.ts.ts_pi_delay = image[HRX_TS_DELAY_W-1:0];
-      ADDR_EYE_PI_OFFSET: result.mon.pi_offset = image[HRX_PI_W-1:0];
-      ADDR_EYE_LVL_OFFSET: result.mon.lvl_offset = image[HRX_Y_W-1:0];
-      ADDR_EYE_CTRL: begin
-        result.mon.eye_en = image[0];
-        result.mon.burst  = image[15:8];
-        result.mon.dwell  = image[31:16];
-      end
-      ADDR_MON_CTRL: begin
-        result.mon.prbs = hrx_prbs_e'(image[1:0]);
-        result.mon.prbs_raw = image[2];
-        result.mon.snr_window = image[7:4];
-      end
-      default: begin
-        if (addr[11:7] == ADDR_FFE_TAP[11:7] && int'(addr[6:2]) < HRX_FFE_TAPS) begin
-          result.ffe.tap[addr[6:2]] = image[HRX_TAP_W-1:0];
-        end else if (addr[11:6] == ADDR_LVL_TARGET[11:6]) begin
-          result.adapt.target[addr[5:2]] = image[HRX_TGT_W-1:0];
-        end
-      end
-    endcase
-    return result;
-  endfunction
-
   // APB state and response
   apb_state_e apb_state_q;
   logic apb_access;
@@ -332,13 +134,11 @@ module hrx_csr
   logic decode_lane_writable;
   logic [HRX_APB_DW-1:0] decode_rdata;
   logic [HRX_APB_DW-1:0] decode_shadow_image;
-  logic [4:0] decode_merged_low;
   logic [HRX_APB_DW-1:0] decode_status;
   logic [HRX_APB_DW-1:0] decode_lane_rdata;
 
   // Shadow bank, interrupts and held commit
   hrx_cfg_t shadow_cfg_q;
-  logic shadow_we;
   logic [IRQ_BITS-1:0] irq_status_q;
   logic [IRQ_BITS-1:0] irq_status_d;
   logic [IRQ_BITS-1:0] irq_enable_q;
@@ -442,35 +242,25 @@ module hrx_csr
 
   // Address decode
   assign decode_aligned = paddr[1:0] == 2'b00;
-  assign decode_shadow_image = shadow_image(shadow_cfg_q, paddr);
-  assign decode_merged_low = pstrb[0] ? pwdata[4:0] : decode_shadow_image[4:0];
 
-  always_comb begin
-    decode_shadow = 1'b0;
-    unique case (paddr)
-      ADDR_MODE, ADDR_DETECT, ADDR_LANE_CTRL, ADDR_FFE_MAIN, ADDR_FFE_PRE1, ADDR_CDR_KP,
-          ADDR_CDR_KI, ADDR_CDR_CTRL, ADDR_CDR_PDMASK, ADDR_ADAPT_CTRL, ADDR_ADAPT_MU,
-          ADDR_SEQ_SD, ADDR_SEQ_FREQ, ADDR_SEQ_PHASE, ADDR_SEQ_ADAPT, ADDR_SEQ_WATCHDOG,
-          ADDR_LOCK_CTRL, ADDR_LOCK_LIMIT, ADDR_TS_CTRL, ADDR_EYE_PI_OFFSET,
-          ADDR_EYE_LVL_OFFSET, ADDR_EYE_CTRL, ADDR_MON_CTRL:
-      decode_shadow = 1'b1;
-      default: begin
-        decode_shadow = (paddr[11:7] == ADDR_FFE_TAP[11:7] && int'(paddr[6:2]) < HRX_FFE_TAPS &&
-                         decode_aligned) ||
-            (paddr[11:6] == ADDR_LVL_TARGET[11:6] && decode_aligned);
-      end
-    endcase
-  end
-
-  always_comb begin
-    decode_reserved = 1'b0;
-    unique case (paddr)
-      ADDR_MODE: decode_reserved = decode_merged_low[1:0] == 2'd3;
-      ADDR_DETECT: decode_reserved = decode_merged_low[1:0] == 2'd3;
-      ADDR_FFE_MAIN: decode_reserved = int'(decode_merged_low) >= HRX_FFE_TAPS;
-      default: decode_reserved = 1'b0;
-    endcase
-  end
+  hrx_csr_shadow #(
+      .SYMBOLS(SYMBOLS)
+  ) u_shadow (
+      .clk(clk),
+      .apb_rst_n(apb_rst_n),
+      .paddr(paddr),
+      .pwdata_low(pwdata[4:0]),
+      .pstrb_low(pstrb[0]),
+      .decode_aligned(decode_aligned),
+      .decode_shadow(decode_shadow),
+      .decode_reserved(decode_reserved),
+      .decode_shadow_image(decode_shadow_image),
+      .apb_write_en(apb_write_en),
+      .apb_addr_q(apb_addr_q),
+      .apb_wdata_q(apb_wdata_q),
+      .apb_wmask(apb_wmask),
+      .shadow_cfg_q(shadow_cfg_q)
+  );
 
   // STATUS shows zero in the lane fields from the cycle the lane reset is
   // requested, the same window in which lane-side registers answer PSLVERR.
@@ -525,8 +315,8 @@ module hrx_csr
       ADDR_UI_COUNT_HI: decode_lane_rdata = out_csr_ts.ui_count[63:32];
       ADDR_PI_PHASE: decode_lane_rdata = HRX_APB_DW'(out_csr_ts.pi_phase);
       ADDR_LATENCY_UI: decode_lane_rdata = HRX_APB_DW'(out_csr_ts.latency_ui);
-      ADDR_CDR_FREQ: decode_lane_rdata = sext(HRX_APB_DW'(lf_csr_status.freq), HRX_FREQ_W);
-      ADDR_CDR_PPM: decode_lane_rdata = sext(HRX_APB_DW'(lf_csr_status.ppm), HRX_PPM_W);
+      ADDR_CDR_FREQ: decode_lane_rdata = hrx_sext(HRX_APB_DW'(lf_csr_status.freq), HRX_FREQ_W);
+      ADDR_CDR_PPM: decode_lane_rdata = hrx_sext(HRX_APB_DW'(lf_csr_status.ppm), HRX_PPM_W);
       ADDR_PI_CODE: decode_lane_rdata = {23'd0, lf_csr_status.sparse, 1'b0, lf_csr_status.pi_code};
       ADDR_CNT_CTRL: decode_lane_rdata = '0;
       ADDR_PRBS_ERR_LO: decode_lane_rdata = mon_csr_status.prbs_err[31:0];
@@ -536,7 +326,7 @@ module hrx_csr
       ADDR_LOWCONF_COUNT: decode_lane_rdata = mon_csr_status.lowconf;
       ADDR_SYMERR_COUNT: decode_lane_rdata = mon_csr_status.symerr;
       ADDR_PRBS_STATUS: decode_lane_rdata = HRX_APB_DW'(mon_csr_status.prbs_lock);
-      ADDR_SNR: decode_lane_rdata = sext(HRX_APB_DW'(mon_csr_status.snr), HRX_SNR_W);
+      ADDR_SNR: decode_lane_rdata = hrx_sext(HRX_APB_DW'(mon_csr_status.snr), HRX_SNR_W);
       ADDR_EYE_ERR: decode_lane_rdata = mon_csr_status.eye_err;
       ADDR_EYE_COUNT: decode_lane_rdata = mon_csr_status.eye_count;
       ADDR_HIST_CTRL: decode_lane_rdata = HRX_APB_DW'(mon_csr_status.hist_clearing);
@@ -546,13 +336,13 @@ module hrx_csr
         decode_lane_reg = 1'b0;
         if (paddr[11:7] == ADDR_FFE_TAP_LIVE[11:7] && int'(paddr[6:2]) < HRX_FFE_TAPS) begin
           decode_lane_reg   = 1'b1;
-          decode_lane_rdata = sext(HRX_APB_DW'(ffe_csr_taps[paddr[6:2]]), HRX_TAP_W);
+          decode_lane_rdata = hrx_sext(HRX_APB_DW'(ffe_csr_taps[paddr[6:2]]), HRX_TAP_W);
         end else if (paddr[11:6] == ADDR_LVL_TARGET_LIVE[11:6]) begin
           decode_lane_reg   = 1'b1;
-          decode_lane_rdata = sext(HRX_APB_DW'(lvl_csr_tbl.target[paddr[5:2]]), HRX_TGT_W);
+          decode_lane_rdata = hrx_sext(HRX_APB_DW'(lvl_csr_tbl.target[paddr[5:2]]), HRX_TGT_W);
         end else if (paddr[11:6] == ADDR_LVL_THR_LIVE[11:6] && int'(paddr[5:2]) < HRX_THRESHOLDS) begin
           decode_lane_reg   = 1'b1;
-          decode_lane_rdata = sext(HRX_APB_DW'(lvl_csr_tbl.thr[paddr[5:2]]), HRX_TGT_W);
+          decode_lane_rdata = hrx_sext(HRX_APB_DW'(lvl_csr_tbl.thr[paddr[5:2]]), HRX_TGT_W);
         end else if (paddr[11:8] == ADDR_TRIM_LIVE[11:8] && int'(paddr[7:2]) < ADC_SLICES) begin
           decode_lane_reg = 1'b1;
           decode_lane_rdata[5:0] = tiadc_csr_trim[paddr[7:2]].offset;
@@ -587,7 +377,6 @@ module hrx_csr
   assign decode_hist_wait = ~pwrite & (paddr == ADDR_HIST_DATA) & ~decode_error;
 
   // Write effects, all on the edge that completes the transfer
-  assign shadow_we = apb_write_en && apb_addr_q >= ADDR_MODE && apb_addr_q < ADDR_LANE_BASE;
   assign commit_write = apb_write_en && apb_addr_q == ADDR_COMMIT && apb_wmask[0] && apb_wdata_q[0];
   assign ts_capture_write = apb_write_en && apb_addr_q == ADDR_TS_CAPTURE && apb_wmask[0] &&
       apb_wdata_q[0];
@@ -626,20 +415,6 @@ module hrx_csr
     csr_mon_req.hist_addr = (mon_csr_status.hist_addr & ~hist_addr_mask) |
         (apb_wdata_q[HRX_HIST_ADDR_W-1:0] & hist_addr_mask);
     csr_mon_req.hist_read = hist_read_q;
-  end
-
-  // Shadow bank
-  always_ff @(posedge clk or negedge apb_rst_n) begin
-    if (!apb_rst_n) begin
-      shadow_cfg_q <= hrx_cfg_default(SYMBOLS);
-    end else if (shadow_we) begin
-      shadow_cfg_q <= shadow_update(
-          shadow_cfg_q,
-          apb_addr_q,
-          (shadow_image(
-              shadow_cfg_q, apb_addr_q) & ~apb_wmask) | (apb_wdata_q & apb_wmask)
-      );
-    end
   end
 
   // Held commit request
