@@ -577,6 +577,13 @@ register, the configuration copy and its s4 stage for the slicer are reset. The 
 so ``valid`` is low on ``mlse_pd_side_s4`` in cycle 0 and on
 ``mlse_out_side_s56`` in cycles 0 to 52.
 
+The form and margin registers of the DFE groups are reset too, to the dfe1
+form of the reset mode (form 0, pam4_53g) and the reset
+``LANE_CTRL.lowconf_margin`` of 8. That is what the configuration copy gives
+at s2 while it is held in reset, so the block at s3 in cycle 0, the FFE's
+reset sideband, is sliced in its own form. From then on the registers load
+on every edge, and every later block brings its own form and margin from s2.
+
 The decision and sample registers (``mlse_pd_dec_s4``, ``mlse_lvl_y_s4`` and
 the 52 decision stages) have no reset, which saves about 30,000 reset flops
 at 144 symbols. Their contents are undefined until the first block after
@@ -585,13 +592,6 @@ reset reaches them: ``mlse_pd_dec_s4`` and ``mlse_lvl_y_s4`` in cycle 0 and
 sideband ``valid``, which is reset, and every one of these registers is
 loaded on every edge, so no undefined value survives the first pass of a
 block.
-
-The form and margin registers of the DFE groups have no reset either, and
-they load on every edge, in reset too. A reset value could not know the
-detect field of the first block after reset, which is at s2 in the last
-cycle of reset. In the lane that block is the FFE's reset sideband, and the
-groups take its form (slicer, pam4_53g) and the default margin from the
-configuration copy, which is held in reset.
 
 The engine registers have no reset either. An mlse block opens the engine
 clock gate from the cycle it is at s3, so every register that its decisions

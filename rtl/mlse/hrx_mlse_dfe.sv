@@ -60,6 +60,7 @@ module hrx_mlse_dfe
         .HYPOTHESES(HYPOTHESES)
     ) u_group (
         .clk(clk),
+        .rst_n(rst_n),
         .y(ffe_mlse_y_s3[g*GROUP+:GROUP]),
         .tbl_forms(lvl_mlse_tbl),
         .form_s2(form_s2),

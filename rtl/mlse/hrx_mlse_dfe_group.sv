@@ -12,6 +12,7 @@ module hrx_mlse_dfe_group
     parameter int BOUND_W = HRX_TGT_W + 2
 ) (
     input  logic                                                                clk,
+    input  logic                                                                rst_n,
     input  hrx_y_t         [         GROUP-1:0]                                 y,
     input  hrx_lvl_forms_t                                                      tbl_forms,
     input  logic           [HRX_LVL_FORM_W-1:0]                                 form_s2,
@@ -24,6 +25,11 @@ module hrx_mlse_dfe_group
 
   typedef logic [HRX_THRESHOLDS-1:0][BOUND_W-1:0] bound_t;
 
+  localparam logic [HRX_LVL_FORMS-1:0] FORM_RESET = HRX_LVL_FORMS'(1) << hrx_lvl_form(
+      HRX_DETECT_DFE1, HRX_CFG_DEFAULT.lane.mode
+  );
+  localparam logic [7:0] MARGIN_RESET = HRX_CFG_DEFAULT.lane.lowconf_margin;
+
   logic [HRX_LVL_FORMS-1:0] form_onehot_s3;
   logic [7:0] margin_s3;
   hrx_lvl_tbl_t tbl_s3;
@@ -32,12 +38,18 @@ module hrx_mlse_dfe_group
   bound_t bound_high;
   logic [GROUP-1:0][HYPOTHESES-1:0][HYPOTHESES-1:0] dec_map;
 
-  // These load on every edge, in reset too, so the first block after reset
-  // is sliced in the form that ffe_mlse_side_s2 gave while the lane was in
-  // reset. A reset value would not know that block's detect field.
-  always_ff @(posedge clk) begin
-    form_onehot_s3 <= HRX_LVL_FORMS'(1) << form_s2;
-    margin_s3 <= margin_s2;
+  // Form and margin of the block at s3. The reset values are what the
+  // configuration copy shows at s2 while it is held in reset, so the block
+  // at s3 in the first cycle after reset meets its own form, and every later
+  // block loads its own on the edge that brings it to s3.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      form_onehot_s3 <= FORM_RESET;
+      margin_s3 <= MARGIN_RESET;
+    end else begin
+      form_onehot_s3 <= HRX_LVL_FORMS'(1) << form_s2;
+      margin_s3 <= margin_s2;
+    end
   end
 
   // Table and bounds of the block at s3
