@@ -1852,8 +1852,7 @@ that mode, reach and offset step through 27 cells: cell
 ``floor(s / 21) mod 27`` gives the mode as ``cell mod 3``, the reach as
 ``floor(cell / 3) mod 3`` and the offset as ``(floor(cell / 9) - 1) * 200``
 ppm. So 567 consecutive seeds run every test once in each of the three
-modes, the three reaches and -200, 0 and +200 ppm. The 144-symbol sweep has
-not been run. Its testbench is best built with ``TB_OPT=-O1``, which runs
+modes, the three reaches and -200, 0 and +200 ppm. Its testbench is best built with ``TB_OPT=-O1``, which runs
 several times faster than the CI's ``-O0`` build.
 
 Each run gets a class from its exit code and its log. A failing run whose
@@ -1954,20 +1953,94 @@ No run crashed, and none of the listed faults at 0 ppm or in nrz_26g
 (``acquire_hang_0ppm_reduced``, ``nrz_valid_garbage_reduced``,
 ``los-relock-late``, ``soak-slicer-lol``) came up in these seeds.
 
-Release range, in part
-~~~~~~~~~~~~~~~~~~~~~~
+Release range
+~~~~~~~~~~~~~
 
-On the RTL that ships, the release range has run only in part, because the
-session's machine was shared with layouts. ``make tb-sweep
-BUILD_SIZE=reduced SWEEP_FIRST=1000000 SWEEP_RUNS=2100 SWEEP_JOBS=2`` was
-stopped after its first 441 runs, of which 436 passed. Two ``relock_reload``
-runs on the short channel in pam4_53g hung after the forced timeout (seeds
-1000144 and 1000165, ``preset-short-kicks``), one ``long_bringup`` in
-pam4_53g on the long channel at 0 ppm missed its first climb (seed 1000184,
-``sweep-long-53g-climb``), and two ``relock_reload`` runs kept lock over the
-phase step outside the operating conditions (``relock-reload-stimulus``). No
-run delivered wrong data. The 8,000 runs at 16 symbols and the 200 at 144
-symbols that a release needs have not run.
+The release range ran in full on the RTL of b7e9fa8. The RTL that ships
+differs from it by the move of the frequency detector and the readout
+window out of ``hrx_lf`` and of the shadow bank out of ``hrx_csr``, whose
+unit vectors and CI runs are unchanged cycle for cycle, and by the
+asynchronous reset of the early DFE group's form and margin registers,
+which only the first block after a lane reset can see. The sweep has not
+run again on it.
+
+At 16 symbols ``make tb-sweep BUILD_SIZE=reduced SWEEP_FIRST=1000000
+SWEEP_RUNS=8000 SWEEP_JOBS=4`` took 23,938 s of run time. At 144 symbols
+``make tb-sweep BUILD_SIZE=full BUILD=build_full TB_OPT=-O1
+SWEEP_FIRST=2000000 SWEEP_RUNS=567 SWEEP_JOBS=2`` ran every test once in
+each of the 27 cells of mode, reach and offset, in 4,045 s. The per-run
+results file of both was not kept, so the seeds below are the ones that
+were written down, not every failing seed.
+
+=======  =====  =====  ====  ====  =====  =====
+Size     Runs   Pass   Data  Hang  Other  Crash
+=======  =====  =====  ====  ====  =====  =====
+16       8,000  7,828  18    12    142    0
+144      567    483    23    14    47     0
+=======  =====  =====  ====  ====  =====  =====
+
+A release has no wrong data and no hang inside the operating conditions, so
+this is not a release tally. The failures, by size:
+
+==============================================  ====  =====  ===================================================
+Failure at 16 symbols                           Runs  Class  Example and cause
+==============================================  ====  =====  ===================================================
+``relock_reload_timeout_after_data``            6     data   pam4_53g: bit errors after the relock that follows
+                                                             the forced timeout (``preset-short-kicks``)
+``pi_wrap_ramp_data``,                          5     data   pam4_26g: seed 1005271 (short, -149 ppm) 614,138
+``pi_wrap_ramp_before_data``                                 errors, seed 1003213 (mid, -200 ppm) 4,396
+                                                             (``ramp-26g-data``)
+``detect_switch`` data checks                   6     data   pam4_26g with the 53.125 GBd trellis taps
+                                                             (``detect-switch-26g``)
+``soak_all_data``                               1     data   seed 1005120, nrz_26g, mid, +154 ppm: 1,010 errors
+                                                             (``soak-26g-data``)
+``relock_reload`` watchdog                      9     hang   pam4_53g on the short channel after the forced
+                                                             timeout, seeds 1000144 and 1000165
+                                                             (``preset-short-kicks``)
+``flap_late_signal``                            1     hang   seed 1001977, pam4_26g, short, -63 ppm
+                                                             (``soak-26g-data``)
+``long_bringup_lock``                           1     hang   seed 1000184, pam4_53g, 0 ppm
+                                                             (``sweep-long-53g-climb``)
+``soak_relock``                                 1     hang   seed 1001529, pam4_26g, long, -169 ppm
+                                                             (``soak-26g-data``)
+``relock_reload_lol_fall``                      136   other  the phase step outside the conditions leaves the
+                                                             lane locked (``relock-reload-stimulus``)
+``freq_step_settle``                            5     other  the test's own settle rule
+                                                             (``freq-step-settle-nrz``)
+``lock_ppm_readout``                            1     other  seed 1000661 (``commit_ffe_main``, pam4_26g, short,
+                                                             -183 ppm) reads 1.06 ppm off after the FFE_MAIN
+                                                             commit's relock (``ppm-readout-sweep``)
+==============================================  ====  =====  ===================================================
+
+==============================================  ====  =====  ===================================================
+Failure at 144 symbols                          Runs  Class  Example and cause
+==============================================  ====  =====  ===================================================
+``pi_wrap_ramp_data``                           16    data   9 in pam4_26g and 7 in nrz_26g
+                                                             (``ramp-26g-data``)
+``acquire_data``                                1     data   seed 2000292, nrz_26g, mid, +200 ppm, slicer:
+                                                             1,315 errors (``soak-26g-data``)
+``commit_after_data``,                          2     data   one run each (``soak-26g-data``)
+``commit_detect_slicer_data``
+``soak`` data checks                            3     data   seed 2000247 (nrz_26g, short, +200 ppm) slipped
+                                                             20 symbols (``soak-26g-data``)
+``relock_reload_timeout_after_data``            1     data   pam4_53g (``preset-short-kicks``)
+``detect_switch`` watchdog                      6     hang   pam4_26g (``detect-switch-26g``)
+``long_bringup_lock``                           6     hang   pam4_26g at +200 and -200 ppm, seed 2000288:
+                                                             the first climb misses (``sweep-long-53g-climb``)
+``relock_reload`` watchdog                      2     hang   after the forced timeout (``preset-short-kicks``)
+``relock_reload_lol_fall``                      9     other  ``relock-reload-stimulus``
+``relock_reload_timeout_adapted``               15    other  7 in pam4_53g and 8 in pam4_26g: in ``DETECT`` of
+                                                             the climb that times out the live taps or targets
+                                                             still equal the start values when read, not traced
+                                                             (``sweep-144-adapted``)
+``lock_ppm_readout``,                           13    other  seed 2000234 (``reset_lane``, nrz_26g, +200 ppm)
+``acquire_ppm_readout``                                      reads -197.75, seed 2000315 (``freq_step``,
+                                                             pam4_53g, a step to +163 ppm) reads -164.56
+                                                             (``ppm-readout-sweep``)
+``freq_step_settle``                            6     other  ``freq-step-settle-nrz``
+``pi_wrap_ramp_valid``,                         4     other  ``pcs_valid`` fell during the ramp or the step,
+``freq_step_valid``                                          two runs each (``ramp-26g-data``)
+==============================================  ====  =====  ===================================================
 
 CI runs
 -------
