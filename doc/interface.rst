@@ -156,6 +156,14 @@ it fell when every ``DETECT`` window is good, and at most
 names of the Start-up sequencer document. A climb that does not lock ends in
 a timeout within the watchdog, and the next climb starts without software.
 
+The climb that follows a timeout is held to the same bound. Under a static
+offset within the conditions it locks on that climb, on every reach and
+whether the free FFE taps start from their preset or from FFE_TAP, and
+``pcs_valid`` rises within the relock bound of the table below, counted from
+the cycle in which IRQ_STATUS.timeout is set. Signal detect is still present
+after the timeout, so the climb starts at once. The count runs from the
+timeout even when software changes SEQ_WATCHDOG during the climb.
+
 After a bad ``DETECT`` window the lane locks, and ``pcs_valid`` rises, no
 earlier than ``TA`` blocks after that window ended. The taps and targets
 were then adapted while the loop sat at another phase, and this gives them

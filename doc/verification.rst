@@ -282,7 +282,8 @@ Test                   What it checks
 ``false_zone``         Four climbs that start -0.42, -0.35, -0.49 and +0.5 UI from the lock
                        point, the first from power-up and the others after a loss of
                        signal. Each must lock on that climb within the acquisition bound
-                       and carry every bit. See False-zone and DETECT-commit tests.
+                       and carry every bit, and a climb after a timeout within the relock
+                       bound. See False-zone and DETECT-commit tests.
 ``commit_detect_all``  DETECT commits through every ordered pair of detectors, with the
                        tables adapting and then frozen. The sampling phase must stay
                        within 0.06 UI of the lock point, the lock and ``pcs_valid`` must
@@ -295,8 +296,9 @@ Test                   What it checks
                        works out from its own writes (see Relock reload test) and every
                        LVL_TARGET_LIVE the LVL_TARGET it wrote or the reset value.
                        The loss of lock must relock within the relock bound of the
-                       interface specification, and the data after each relock must be
-                       error-free.
+                       interface specification, the climb after the timeout within the
+                       same bound counted from the timeout, and the data after each
+                       relock must be error-free.
 =====================  ==========================================================================
 
 ``ts_relock``, ``mode_switch`` and ``commit_ffe_main`` compare every block
@@ -607,28 +609,30 @@ accesses do not delay the window. The tolerance is the specification's
 alone and ``phi_L`` are printed beside it, but nothing is checked against
 them.
 
-=======================  ========================================================================
-Check                    Rule
-=======================  ========================================================================
-``reach_model``          the table has the mode and channel and was made at the run's SNR, main
-                         position and detector
-``reach_idle``           STATUS shows WAIT_SD and no lock before signal detect
-``reach_lock``           lock before the testbench's watchdog leaves too little time for the
-                         data runs
-``reach_first_climb``    no loss of lock, loss of signal or timeout before the lock event
-``reach_bound``          signal detect to lock within ``SD + 3 + TF + TP + 3 TA + LG * 2^LW``
-                         blocks (the clean climb) in the PAM4 modes, and within the NRZ
-                         acquisition bound of ``doc/units/cdr.rst`` in nrz_26g, both from the
-                         registers as programmed
-``reach_settle_*``       ``DATA_CYCLES`` times ``144 / SYMBOLS`` blocks after lock without a bit
-                         error or a ``pcs_valid`` drop
-``reach_settled_*``      the same again
-``reach_no_relock``      no lock, loss of lock, loss of signal or timeout event since lock
-``reach_idle_outputs``   zero data, flags and marker in every block with ``pcs_valid`` low
-``reach_all_data``       no bit error in any valid block since signal detect
-``reach_phase_span``     the mean covers at least 1,000 blocks from lock and every sample of each
-``reach_phase``          mean sampling phase from lock within ``ReachTolerance`` of ``phi_A``
-=======================  ========================================================================
+================================  ========================================================================
+Check                             Rule
+================================  ========================================================================
+``reach_model``                   the table has the mode and channel and was made at the run's SNR, main
+                                  position and detector
+``reach_idle``                    STATUS shows WAIT_SD and no lock before signal detect
+``reach_lock``                    lock before the testbench's watchdog leaves too little time for the
+                                  data runs
+``reach_first_climb``             no loss of lock, loss of signal or timeout before the lock event
+``reach_timeout_relock_bound``    after a timeout, ``pcs_valid`` up within ``TF + TP + 3 TA + 16 * 2^LW``
+                                  blocks of the cycle in which IRQ_STATUS.timeout sets
+``reach_bound``                   signal detect to lock within ``SD + 3 + TF + TP + 3 TA + LG * 2^LW``
+                                  blocks (the clean climb) in the PAM4 modes, and within the NRZ
+                                  acquisition bound of ``doc/units/cdr.rst`` in nrz_26g, both from the
+                                  registers as programmed
+``reach_settle_*``                ``DATA_CYCLES`` times ``144 / SYMBOLS`` blocks after lock without a bit
+                                  error or a ``pcs_valid`` drop
+``reach_settled_*``               the same again
+``reach_no_relock``               no lock, loss of lock, loss of signal or timeout event since lock
+``reach_idle_outputs``            zero data, flags and marker in every block with ``pcs_valid`` low
+``reach_all_data``                no bit error in any valid block since signal detect
+``reach_phase_span``              the mean covers at least 1,000 blocks from lock and every sample of each
+``reach_phase``                   mean sampling phase from lock within ``ReachTolerance`` of ``phi_A``
+================================  ========================================================================
 
 The NRZ acquisition bound is stated for the short and mid reaches only, and
 the test applies it to the long reach as well. Every run prints one line
@@ -1448,7 +1452,11 @@ Timeout            Without signal, every free FFE_TAP entry is written to zero
                    taps of the zeroed entries and the targets committed before the
                    loss of signal.
                    The bring-up's watchdog is then committed in its ``PHASE``, so
-                   that this climb can lock.
+                   that this climb can lock. ``pcs_valid`` must be back within the
+                   relock bound of the loss of lock, counted from the rise of
+                   ``irq`` with only the timeout interrupt enabled, which is the
+                   cycle IRQ_STATUS.timeout sets, and not from the restored
+                   watchdog (``relock_reload_timeout_relock_bound``).
 =================  ===============================================================
 
 Before each fall the test checks that at least one live tap and one live
@@ -1457,15 +1465,15 @@ target differ from the start values, read in lock or, for the timeout, in
 adapted state after any of the three would fail. After each relock, ``DATA_CYCLES`` of checked
 data and every valid block since the fall must have no bit error.
 
-With ``make relock_reload BUILD_SIZE=reduced`` (seed 1) all 41 checks
+With ``make relock_reload BUILD_SIZE=reduced`` (seed 1) all 43 checks
 pass. The lane relocks 348,160 UI after the fall that the phase step causes
-and 348,464 UI after signal detect returns, and the climb after the timeout
-locks 197,648 UI after the watchdog is restored, with no bit error after any
-relock. On the short channel in ``pam4_53g`` the timeout climb starts from
-the tap preset, and in 7 of 9 runs with seeds from 200000 up the lane then
-took 660,528 to 2,974,928 UI to lock after the timeout, where the RTL that
-kept the adapted state took 197,904 in all 9 (``dv/known_issues.txt``,
-``preset-short-kicks``). Before the reload was in the RTL, the six
+and 348,464 UI after signal detect returns, and ``pcs_valid`` is back
+348,192 UI after the timeout, against the bound of 462,848 UI, with no bit
+error after any relock. On the short channel in ``pam4_53g`` the timeout
+climb starts from the tap preset, and there the climb after the timeout
+often misses the bound. ``lock_bit_relock_short`` (seed 7314) is back only
+after 3,125,472 UI, so it fails in CI (``dv/known_issues.txt``,
+``preset-short-kicks``, which lists the other seeds). Before the reload was in the RTL, the six
 comparisons after the falls failed, and in seed 3 the data after the relock
 that follows the loss of lock carried 4 bit errors in 19,200 bits. A run at
 16 symbols takes about 114,000 cycles and 7 to 10 s of wall time.
@@ -1643,7 +1651,13 @@ lock. ``START_UI`` runs one climb from that phase instead. For each climb:
   acquisition bound of ``doc/units/cdr.rst`` and the relock bound of
   ``doc/interface.rst`` seen from signal detect,
 * 300 cycles of checked data must follow with no bit error, no slip and no
-  fall of ``pcs_valid``, and the CDR_PPM readout must pass its check.
+  fall of ``pcs_valid``, and the CDR_PPM readout must pass its check,
+* if a climb ends in a timeout, the one after it must bring ``pcs_valid``
+  up within ``TF + TP + 3 TA + 16 * 2^LW`` blocks of the cycle in which
+  IRQ_STATUS.timeout sets (``<climb>_timeout_relock_bound``). The test waits
+  for the watchdog and that bound, so that a first climb that the watchdog
+  ends is followed far enough to be measured. ``reach`` makes the same
+  check.
 
 ``commit_detect_all`` locks the lane and commits DETECT six times, which
 takes it from the bring-up's detector through each of the six ordered pairs
@@ -1857,7 +1871,8 @@ not been run. Its testbench is best built with ``TB_OPT=-O1``, which runs
 several times faster than the CI's ``-O0`` build.
 
 Each run gets a class from its exit code and its log. A failing run whose
-FAIL lines fit more than one class takes the first of data, hang and other.
+FAIL lines fit more than one class takes the first of data, hang, late and
+other.
 
 =======  ====================================================================
 Class    Rule
@@ -1876,6 +1891,8 @@ hang     the testbench's cycle watchdog, or a failed lock or relock check
          checker's lock, the lock after an eye scan in ``soak`` and the
          data check ``_since_relock``, and ``flap_late_signal`` and
          ``flap_recover``)
+late     a relock that came after its bound (a name ending in
+         ``_relock_bound``), such as the climb after a timeout
 other    any other failure, shown with its first FAIL line
 crash    no final count line, a count that disagrees with the exit code or
          the FAIL lines, an exit by a signal, or the time limit

@@ -132,7 +132,8 @@ knobs() {
 }
 
 # Class of a finished run from its exit code and log: pass, data (wrong data
-# with pcs_valid high), hang, other or crash, with a detail
+# with pcs_valid high), hang, late (a relock that came after its bound),
+# other or crash, with a detail
 classify() {
   local rc=$1 log=$2
   awk -v rc="$rc" '
@@ -151,6 +152,7 @@ classify() {
           (name ~ /_lock$/ && name !~ /(prbs|soak_eye|irq_los)_lock$/)) {
         if (hang == "") hang = $0
       }
+      if (name ~ /_relock_bound$/ && late == "") late = $0
     }
     { last = $0 }
     END {
@@ -162,6 +164,7 @@ classify() {
       } else if (rc == 0) printf "pass\t%s\n", last
       else if (data != "") printf "data\t%s\n", substr(data, 1, 240)
       else if (hang != "") printf "hang\t%s\n", substr(hang, 1, 240)
+      else if (late != "") printf "late\t%s\n", substr(late, 1, 240)
       else printf "other\t%s\n", substr(first, 1, 240)
     }' "$log"
 }
@@ -222,19 +225,20 @@ for seed in $(seq "$first" $((first + runs - 1))); do
 done >"$results"
 awk -F '\t' '$3 != "pass" { printf "%-5s %s\n      %s\n", toupper($3), $5, $4 }' "$results"
 awk -F '\t' -v tests="${tests[*]}" '
-  BEGIN { n = split(tests, order, " "); split("pass data hang other crash", classes, " ") }
+  BEGIN { n = split(tests, order, " "); split("pass data hang late other crash", classes, " ") }
   { runs[$2]++; count[$2, $3]++; total[$3]++; all++; seconds[$2] += $6; busy += $6 }
   END {
-    printf "\n%-17s %6s %6s %6s %6s %6s %6s %9s\n", "test", "runs", "pass", "data", "hang", "other", "crash", "seconds"
+    printf "\n%-17s %6s %6s %6s %6s %6s %6s %6s %9s\n", "test", "runs", "pass", "data", "hang", "late", "other",
+      "crash", "seconds"
     for (i = 1; i <= n; i++) {
       t = order[i]
       if (!(t in runs)) continue
       printf "%-17s %6d", t, runs[t]
-      for (c = 1; c <= 5; c++) printf " %6d", count[t, classes[c]]
+      for (c = 1; c <= 6; c++) printf " %6d", count[t, classes[c]]
       printf " %9d\n", seconds[t]
     }
     printf "%-17s %6d", "all", all
-    for (c = 1; c <= 5; c++) printf " %6d", total[classes[c]]
+    for (c = 1; c <= 6; c++) printf " %6d", total[classes[c]]
     printf " %9d\n", busy
     exit total["pass"] != all
   }' "$results"

@@ -156,16 +156,47 @@ task automatic reach_bound(output longint blocks);
   blocks += windows * (longint'(1) << value[3:0]);
 endtask
 
+// Blocks from a timeout to the rise of pcs_valid when the climb after it
+// locks at the last DETECT window, from the registers as programmed
+task automatic reach_relock_bound(output longint blocks);
+  logic [31:0] value;
+  apb_read(AddrSeqFreq, value);
+  blocks = longint'(value[19:0]);
+  apb_read(AddrSeqPhase, value);
+  blocks += longint'(value[19:0]);
+  apb_read(AddrSeqAdapt, value);
+  blocks += 3 * longint'(value[19:0]);
+  apb_read(AddrLockCtrl, value);
+  blocks += longint'(LockDetectWindows) * (longint'(1) << value[3:0]);
+endtask
+
+// The climb after a timeout locks within the relock bound, counted from the
+// cycle in which IRQ_STATUS.timeout set to the rise of pcs_valid
+task automatic reach_check_timeout_relock(input string name, input longint timeout_cycle,
+                                          input bit locked, output longint relock_blocks);
+  longint bound_blocks;
+  for (int i = 0; i < 8 && locked && !pcs_valid; i++) @(negedge clk);
+  relock_blocks = locked && pcs_valid ? pcs_rise_cycle - timeout_cycle : -1;
+  reach_relock_bound(bound_blocks);
+  check(relock_blocks >= 0 && relock_blocks <= bound_blocks, {name, "_timeout_relock_bound"},
+        $sformatf("pcs_valid %s after the timeout, bound %0d blocks (%0d UI)",
+                  relock_blocks < 0 ? "not back" : $sformatf(
+                      "back %0d blocks (%0d UI)", relock_blocks, relock_blocks * SYMBOLS),
+                  bound_blocks, bound_blocks * SYMBOLS));
+endtask
+
 // Waits for lock and counts the climbs: every lol, los or timeout event
-// before the lock event ends one climb and starts the next
+// before the lock event ends one climb and starts the next. The cycle in
+// which IRQ_STATUS.timeout was first set is returned, or -1.
 task automatic reach_wait_lock(input longint limit, output bit locked, output longint lock_cycle,
-                               output int climbs);
+                               output int climbs, output longint timeout_cycle);
   logic [31:0] events;
   logic [31:0] value;
   longint start;
   start = cycle;
   locked = 1'b0;
   lock_cycle = -1;
+  timeout_cycle = -1;
   climbs = 1;
   while (!locked && cycle - start < limit) begin
     @(negedge clk);
@@ -190,6 +221,7 @@ task automatic reach_wait_lock(input longint limit, output bit locked, output lo
     apb_read(AddrIrqStatus, events);
     apb_write(AddrIrqStatus, events & 32'h7F);
     climbs += int'(events[1]) + int'(events[2]) + int'(events[3]);
+    if (events[IrqTimeout] && timeout_cycle < 0) timeout_cycle = lock_cycle;
     locked = events[IrqLock];
     if (!locked) begin
       apb_read(AddrCdrPpm, value);
@@ -254,6 +286,8 @@ task automatic test_reach();
   longint lock_symbols;
   longint bound_blocks;
   longint after_lock;
+  longint timeout_cycle;
+  longint relock_blocks;
   int climbs;
   int sparse_reads;
   real settled;
@@ -301,7 +335,8 @@ task automatic test_reach();
   after_lock = 2 * longint'(data_cycles) * BlockScale + 2000;
   scoreboard_on = 1'b1;
   signal_on();
-  reach_wait_lock(watchdog_cycles - cycle - after_lock, locked, lock_cycle, climbs);
+  reach_wait_lock(watchdog_cycles - cycle - after_lock, locked, lock_cycle, climbs, timeout_cycle);
+  if (timeout_cycle >= 0) reach_check_timeout_relock("reach", timeout_cycle, locked, relock_blocks);
   lock_symbols = locked ? (lock_cycle - sigdet_cycle) * SYMBOLS : -1;
   if (locked) begin
     check(1'b1, "reach_lock", $sformatf(

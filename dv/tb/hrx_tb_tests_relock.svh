@@ -252,6 +252,8 @@ task automatic test_relock_reload();
   longint relock;
   longint start;
   longint short_watchdog;
+  longint timeout_cycle;
+  longint timeout_relock;
   logic [31:0] value;
   real errors_before;
   real bits_before;
@@ -362,6 +364,8 @@ task automatic test_relock_reload();
   reload_expect();
   wait_cycles(2 * CommitFlightCycles);
   apb_write(AddrIrqStatus, 32'h7F);
+  apb_write(AddrIrqEnable, 32'h1 << IrqTimeout);
+  irq_rise_cycle = -1;
   signal_on();
   start = cycle;
   while (cycle - start < short_watchdog + 64) begin
@@ -380,7 +384,9 @@ task automatic test_relock_reload();
   check(value[ReloadStatusTimeout] && !value[0], "relock_reload_timeout_status", $sformatf(
         "STATUS 0x%08h %0d cycles after signal detect returned, watchdog %0d blocks", value,
         cycle - start, short_watchdog));
+  timeout_cycle = irq_rise_cycle;
   reload_check_event("relock_reload_timeout", IrqTimeout, "the watchdog expired");
+  apb_write(AddrIrqEnable, 32'h1 << IrqLock);
 
   // The climb after a timeout drops what the timed-out climb adapted and
   // starts from the registers committed before it
@@ -398,12 +404,23 @@ task automatic test_relock_reload();
   check(locked, "relock_reload_timeout_relock", $sformatf(
         "%s %0d cycles (%0d UI) after the watchdog was restored in PHASE",
         locked ? lock_word : no_lock_word, lock_cycle - start, (lock_cycle - start) * ui));
-  timeout_text = locked ? $sformatf("%0d", (lock_cycle - start) * ui) : "none";
+
+  // Same bound as the relock after a loss of lock, from the timeout on
+  for (int i = 0; i < 8 && locked && !pcs_valid; i++) @(negedge clk);
+  timeout_relock = -1;
+  if (locked && pcs_valid && timeout_cycle >= 0) timeout_relock = pcs_rise_cycle - timeout_cycle;
+  check(timeout_relock >= 0 && timeout_relock <= relock_bound(),
+        "relock_reload_timeout_relock_bound", $sformatf(
+        "pcs_valid %s after the timeout, bound %0d cycles (%0d UI)",
+        timeout_relock < 0 ? "not back" :
+            $sformatf("back %0d cycles (%0d UI)", timeout_relock, timeout_relock * ui),
+        relock_bound(), relock_bound() * ui));
+  timeout_text = timeout_relock < 0 ? "none" : $sformatf("%0d", timeout_relock * ui);
   if (locked) reload_check_data("relock_reload_timeout_after", errors_before, bits_before);
 
   $display(
-      "RESULT relock_reload lol_relock_ui=%s los_relock_ui=%s timeout_relock_ui=%s mismatches=%0d cycles=%0d",
-      lol_text, los_text, timeout_text, reload_mismatches, cycle);
+      "RESULT relock_reload lol_relock_ui=%s los_relock_ui=%s timeout_relock_ui=%s relock_bound_ui=%0d mismatches=%0d cycles=%0d",
+      lol_text, los_text, timeout_text, relock_bound() * ui, reload_mismatches, cycle);
 endtask
 
 `HRX_TB_TEST(relock_reload)

@@ -60,11 +60,19 @@ task automatic zone_climb(input string name, input real lock_point, input real s
   longint lock_cycle;
   longint lock_symbols;
   longint debounce;
+  longint wait_blocks;
+  longint timeout_cycle;
+  longint relock_blocks;
   logic [31:0] value;
   real seen;
   int climbs;
   apb_read(AddrSeqSd, value);
   debounce = longint'(value[15:0]);
+
+  // Long enough for a first climb that the watchdog ends and the climb after it
+  apb_read(AddrSeqWatchdog, value);
+  wait_blocks = longint'(value[23:0]) + bound_blocks + 64;
+  if (wait_blocks < 2 * bound_blocks) wait_blocks = 2 * bound_blocks;
   apb_write(AddrIrqStatus, 32'h7F);
   zone_place(zone_wrap(lock_point + start), debounce + 8);
   signal_on();
@@ -77,11 +85,13 @@ task automatic zone_climb(input string name, input real lock_point, input real s
         "climb starts %0.3f UI from the lock point %0.3f UI, placed at %0.3f UI", seen, lock_point,
         start));
 
-  reach_wait_lock(2 * bound_blocks, locked, lock_cycle, climbs);
+  reach_wait_lock(wait_blocks, locked, lock_cycle, climbs, timeout_cycle);
   lock_symbols = (lock_cycle - sigdet_cycle) * SYMBOLS;
-  $display("RESULT zone mode=%s channel=%s ppm=%0.1f start_ui=%0.3f seen_ui=%0.3f lock_ui=%0d climbs=%0d bound_ui=%0d",
+  relock_blocks = -1;
+  if (timeout_cycle >= 0) reach_check_timeout_relock(name, timeout_cycle, locked, relock_blocks);
+  $display("RESULT zone mode=%s channel=%s ppm=%0.1f start_ui=%0.3f seen_ui=%0.3f lock_ui=%0d climbs=%0d bound_ui=%0d timeout_relock_ui=%0d",
            mode_name(tx_mode), channel_name, ppm, start, seen, locked ? lock_symbols : -1, climbs,
-           bound_blocks * SYMBOLS);
+           bound_blocks * SYMBOLS, relock_blocks < 0 ? -1 : relock_blocks * SYMBOLS);
   new_point = lock_point;
   check(locked, {name, "_lock"}, $sformatf(
         "%s %0d UI after signal detect, climb %0d, data phase %0.3f UI",
