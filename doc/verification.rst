@@ -1791,11 +1791,12 @@ pam4_26g, long, +200 ppm,      In ``FREQ`` the PAM4 slip rule  The frequency det
 bring-up writes alone: the     counted more slips against the  end at +/-300 ppm
 first climb times out (sweep   sign of the error, and freq
 seeds 901169, 901736)          ran to +1,100 ppm
-pam4_53g, short, -39 ppm,      From the tap preset after the   The bound above (the run        ``timeout_relock_short``
-relock after a timeout hangs   timeout, four kicks and the     passes). Other climbs from the
-(sweep seed 902893)            closed integral path ran freq   preset on the short channel
-                               to its negative rail in         are listed
-                               ``FREQ``, in every climb        (``preset-short-kicks``)
+pam4_53g, short, -39 ppm,      From the tap preset after the   The bound above. The relock     ``timeout_relock_short``
+relock after a timeout hangs   timeout, four kicks and the     after the timeout still misses
+(sweep seed 902893)            closed integral path ran freq   the relock bound, as other
+                               to its negative rail in         climbs from the preset on the
+                               ``FREQ``, in every climb        short channel do
+                                                               (``preset-short-kicks``)
 =============================  ==============================  ==============================  ===============================
 
 Seed sweep
