@@ -299,6 +299,14 @@ Test                   What it checks
                        interface specification, the climb after the timeout within the
                        same bound counted from the timeout, and the data after each
                        relock must be error-free.
+``wrong_lock``         A lock on wrong decisions made by register writes, in each mode
+                       (``wrong_lock_pam4_26g``, ``wrong_lock_nrz_26g``). With LOCK_LIMIT
+                       and the error magnitude opened and level and target adaptation off,
+                       a commit of the live targets must keep the lock with clean data, and
+                       a commit of zero targets must take ``pcs_valid`` low within
+                       ``12 + (LF + 1) * 2^LW`` blocks of the COMMIT write, clear
+                       STATUS.lock, set IRQ_STATUS.lol and leave the next climb to time
+                       out. Written back, the registers must let the lane relock.
 =====================  ==========================================================================
 
 ``ts_relock``, ``mode_switch`` and ``commit_ffe_main`` compare every block

@@ -22,14 +22,17 @@ top_reduced=$(make -s tb-tests-reduced)
 
 # Runs of a listed test with other knobs, as name=test:plusarg:..., for cover
 # points that no default run reaches, for the downward frequency step, for
-# the other modes of the false-zone and DETECT-commit tests, for the readout
-# at -200 ppm, and for seeds that fail inside the operating conditions. A
-# seed run gives the Verilator seed that make gives it, which is the seed.
+# the other modes of the false-zone, wrong-lock and DETECT-commit tests, for
+# the readout at -200 ppm, and for seeds that fail inside the operating
+# conditions. A seed run gives the Verilator seed that make gives it, which
+# is the seed.
 variants="commit_tables_pam4_26g=commit_tables:+MODE=pam4_26g
 reach_pam4_26g_short=reach:+MODE=pam4_26g:+CHANNEL=short:+PPM=200
 freq_step_down=freq_step:+STEP_PPM=-40
 false_zone_pam4_26g=false_zone:+MODE=pam4_26g
 false_zone_nrz_26g=false_zone:+MODE=nrz_26g
+wrong_lock_pam4_26g=wrong_lock:+MODE=pam4_26g
+wrong_lock_nrz_26g=wrong_lock:+MODE=nrz_26g
 commit_detect_all_pam4_26g=commit_detect_all:+MODE=pam4_26g
 commit_detect_all_nrz_26g=commit_detect_all:+MODE=nrz_26g
 acquire_minus_200ppm=top_acquire:+PPM=-200
@@ -45,7 +48,7 @@ lock_bit_relock_short=relock_reload:+SEED=7314:+CHANNEL=short:+PPM=0:+verilator+
 lock_bit_relock_mid=relock_reload:+SEED=58126:+CHANNEL=mid:+PPM=200:+verilator+seed+58126
 timeout_relock_short=relock_reload:+SEED=902893:+MODE=pam4_53g:+CHANNEL=short:+PPM=-39:+DETECT=mlse:+PRECODE=1:+GRAY=1:+PRBS=1:+verilator+seed+902893"
 top_reduced="$top_reduced commit_tables_pam4_26g reach_pam4_26g_short freq_step_down"
-top_reduced="$top_reduced false_zone_pam4_26g false_zone_nrz_26g"
+top_reduced="$top_reduced false_zone_pam4_26g false_zone_nrz_26g wrong_lock_pam4_26g wrong_lock_nrz_26g"
 top_reduced="$top_reduced commit_detect_all_pam4_26g commit_detect_all_nrz_26g acquire_minus_200ppm"
 top_reduced="$top_reduced acquire_hang_0ppm nrz_valid_garbage nrz_valid_garbage_short"
 top_reduced="$top_reduced los_relock_late_pam4 los_relock_late_nrz long_26g_first_climb soak_slicer_lol"

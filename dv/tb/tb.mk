@@ -28,6 +28,8 @@ TB_TESTS_FREQ := freq_step
 TB_TESTS += $(TB_TESTS_FREQ)
 TB_TESTS_ZONE := false_zone commit_detect_all
 TB_TESTS += $(TB_TESTS_ZONE)
+TB_TESTS_LOCK := wrong_lock
+TB_TESTS += $(TB_TESTS_LOCK)
 
 # Sizes in CI. Tests that measure a target run at 144 symbols, where the
 # targets are defined. Every other test checks behaviour that does not depend
