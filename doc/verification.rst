@@ -1704,6 +1704,17 @@ Run, 16 symbols                 Result
 ``commit_detect_all_nrz_26g``   As above, 0.0539 UI, CDR_PPM -94.75 ppm. 1.4 s.
 ==============================  ===========================================================
 
+On the RTL of d4393fc, ``false_zone`` and its two variants again lock every
+climb on the first climb, so none of them reaches the check of the climb
+after a timeout, and neither do ``false_zone`` with ``CHANNEL=short`` in the
+three modes or ``reach`` in nrz_26g on the short reach at +200 and -200 ppm
+(``make false_zone BUILD_SIZE=reduced CHANNEL=short MODE=<mode>``, ``make
+reach BUILD_SIZE=reduced MODE=nrz_26g CHANNEL=short PPM=<ppm>``).
+The check does fire when the climbs cannot lock. With ``SNR=14``, far
+outside the conditions, ``false_zone`` with ``START_UI=0`` times out six
+climbs and fails ``false_zone_0_timeout_relock_bound`` (``make false_zone
+BUILD_SIZE=reduced SNR=14 START_UI=0``).
+
 Neither test reproduces a fault of the sweep at seed 1. ``false_zone``
 with ``SEED=53149 PRBS=2``, and with ``START_UI=-0.341``, the phase from
 which seed 53149 of ``top_acquire`` starts its first climb, also locked on
