@@ -151,8 +151,9 @@ one test, for example ``make test TEST=top_acquire MODE=pam4_53g PPM=200
 SEED=3``. ``make test`` runs the unit tests and the top-level tests of the
 CI lists (``make tb-tests-full`` and ``make tb-tests-reduced`` print them,
 and ``dv/run_tests.sh`` adds ``commit_tables`` in pam4_26g, ``reach`` in
-pam4_26g on the short channel, ``freq_step`` at -40 ppm, ``false_zone`` and
-``commit_detect_all`` in the two 26.5625 GBd modes, ``top_acquire`` at
+pam4_26g on the short channel, ``freq_step`` at -40 ppm, ``false_zone``,
+``wrong_lock`` and ``commit_detect_all`` in the two 26.5625 GBd modes,
+``top_acquire`` at
 -200 ppm, and the seeds that fail inside the operating conditions and are
 listed, as in Faults inside the operating conditions) at their short
 defaults, as CI does, and
@@ -299,7 +300,8 @@ Test                   What it checks
                        interface specification, the climb after the timeout within the
                        same bound counted from the timeout, and the data after each
                        relock must be error-free.
-``wrong_lock``         A lock on wrong decisions made by register writes, in each mode
+``wrong_lock``         A lock on wrong decisions made by register writes
+                       (``dv/tb/hrx_tb_tests_lock.svh``, ``TB_TESTS_LOCK``), in each mode
                        (``wrong_lock_pam4_26g``, ``wrong_lock_nrz_26g``). With LOCK_LIMIT
                        and the error magnitude opened and level and target adaptation off,
                        a commit of the live targets must keep the lock with clean data, and
