@@ -1479,11 +1479,12 @@ With ``make relock_reload BUILD_SIZE=reduced`` (seed 1) all 43 checks
 pass. The lane relocks 348,160 UI after the fall that the phase step causes
 and 348,464 UI after signal detect returns, and ``pcs_valid`` is back
 348,192 UI after the timeout, against the bound of 462,848 UI, with no bit
-error after any relock. On the short channel in ``pam4_53g`` the timeout
-climb starts from the tap preset, and there the climb after the timeout
-often misses the bound. ``lock_bit_relock_short`` (seed 7314) is back only
-after 3,125,472 UI, so it fails in CI (``dv/known_issues.txt``,
-``preset-short-kicks``, which lists the other seeds). Before the reload was in the RTL, the six
+error after any relock. On the short channel the timeout climb starts from
+the tap preset, and there the climb after the timeout often misses the
+bound, in 3 of 4 sweep seeds in ``pam4_53g`` and 2 of 8 in ``pam4_26g``.
+``lock_bit_relock_short`` (seed 7314) is back only after 3,125,472 UI, so
+it fails in CI (``dv/known_issues.txt``, ``preset-short-kicks``, which
+lists the seeds). Before the reload was in the RTL, the six
 comparisons after the falls failed, and in seed 3 the data after the relock
 that follows the loss of lock carried 4 bit errors in 19,200 bits. A run at
 16 symbols takes about 114,000 cycles and 7 to 10 s of wall time.
