@@ -284,7 +284,7 @@ exercises the failing case, the last column says so.
        a UI.
      - ``make tb-reach-matrix BUILD_SIZE=reduced``, CI run
        ``reach_pam4_26g_short``, ``unit_lf`` acquisition vectors, the
-       checker's ``a_slow_open_freq`` and ``a_kick_size``
+       checker's ``a_freq_open`` and ``a_kick_size``
    * - 25
      - nrz_26g at 16 symbols from the bring-up writes alone, short and mid
        channels at +200 ppm. About 40 % of blocks are sparse, a sparse block

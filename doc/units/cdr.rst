@@ -210,7 +210,8 @@ In every cycle, with the block at s5 and its bank ``cfg``:
 4. The shifts follow the gear (below). ``p_step = e * 2^(20 - kp_eff)`` and
    ``i_step = e * 2^(20 - ki_eff)``, exact integers. In gear ``FREQ``
    ``i_step`` is 0 when ``cfg.mode`` is ``pam4_26g`` or ``nrz_26g`` (the
-   26.5625 GBd modes), and ``p_step`` is 0 as well when it is ``nrz_26g``.
+   26.5625 GBd modes) and in every mode below 144 symbols, and ``p_step`` is
+   0 as well when ``cfg.mode`` is ``nrz_26g``.
 5. The frequency step ``f_step`` is ``fd_step`` when the gear is ``FREQ``,
    and 0 in the other gears. The kick ``k_step`` is 0 unless ``fd_kick`` is
    1, the gear is ``FREQ`` and the loop is not held. It is then 2^25 (32
@@ -248,9 +249,9 @@ but a sparse block takes it. In ``nrz_26g`` at 16 symbols about 40 % of blocks a
 a ``min_trans`` of 8. If those blocks dropped the detector's steps, the
 slip-rate rule below would lose about as many steps as it takes, read the
 UI after a lost step as the result of that step, turn the wrong way and run
-``freq`` towards its rail. In ``FREQ`` at 26.5625 GBd only the frequency
-detector moves ``freq``, and in ``nrz_26g`` the whole loop is open (see
-below).
+``freq`` towards its rail. In ``FREQ`` at 26.5625 GBd, and in every mode
+below 144 symbols, only the frequency detector moves ``freq``, and in
+``nrz_26g`` the whole loop is open (see below).
 
 The lobe hold keeps NRZ phase acquisition from gathering a frequency error
 while a lobe pulls the phase in. Until ``ADAPT_LVL`` the error signs are
@@ -317,15 +318,27 @@ stays between the thresholds, so the detector is silent.
 While the phase slips, the integral path adds the S-curve's mean over a UI,
 which has the sign of the stronger lobe whatever the sign of the frequency
 error. At 16 symbols this adds several times the detector's 27 ppm step per
-slipped UI. In ``pam4_53g`` the early lobe is high enough (about 1.8 per
-kept term in the model at 30 dB) for the proportional path to hold 200 ppm
-at 16 symbols, so the phase hardly slips. At 26.5625 GBd the early lobe
-reaches only about 1.3 per kept term and the phase slips. A closed integral
-path would then run ``freq`` the wrong way to its rail on the mid and long
-channels, and no climb would lock. In ``FREQ`` at 26.5625 GBd the integral
-path is therefore open and only the detector moves ``freq``, while the
-proportional path stays closed in ``pam4_26g``. ``PHASE`` closes the
-integral path again and pulls in what the proportional path held.
+slipped UI. At 26.5625 GBd the early lobe reaches only about 1.3 per kept
+term and the phase slips, and a closed integral path would run ``freq`` the
+wrong way to its rail on the mid and long channels. In ``pam4_53g`` the
+programmed taps give an early lobe of about 1.8 per kept term (the model at
+30 dB), but the tap preset of ``doc/units/ffe.rst`` over-equalizes the short
+channel. Against the targets of ``FREQ`` its S-curve then has a
+falling zero near -0.25 UI with an early lobe of only about 0.35 per kept
+term beside a late lobe of about -1.4. Any pull-in from the late side, the
+kick's included, gathers a negative ``freq`` that the weak early lobe cannot
+hold, the phase slips earlier through the late lobe again, and the integral
+path ran ``freq`` past -2,000 ppm within about 6,000 blocks of ``FREQ`` in
+``relock_reload`` seeds 7314 and 1000144 at 16 symbols. ``FREQ``
+therefore keeps the integral path open at 26.5625 GBd, and in ``pam4_53g``
+below 144 symbols, where one LSB of ``freq`` is nine times as many ppm as at
+144. Only the detector moves ``freq`` there, while the proportional path
+stays closed in the PAM4 modes. ``PHASE`` closes the integral path again and
+pulls in what the proportional path held. At 144 symbols ``pam4_53g`` keeps
+the integral path closed, because the loop model then acquires better with
+it (108 of 108 runs of the table under Acquisition, against 104 with it
+open, from ``acquisition_report()`` in ``dv/model/loop.py``). No failure
+from the preset is known at that size.
 
 The NRZ S-curve has no dead zone. Its lobes meet at the lock point and again
 at the wrap, 0.38 to 0.45 UI from it on the model's channels. On the short
@@ -463,19 +476,13 @@ and classes the sum against its kept terms. The sum stays below that
 threshold in the dead zone by about four spreads, while a lobe clears it
 within one sum. The slip test keeps the class of the pair.
 
-A kick from lock lands in the late lobe, and with the integral path closed
-in ``pam4_53g`` each pull-in moves ``freq`` by up to about 0.5 codes per
-block before the loop settles again. With the summed test the lane is
-kicked from lock every 64 to 150 blocks. On the short channel from the tap
-preset of ``doc/units/ffe.rst`` the detector's zero lies near -0.3 UI. In
-``relock_reload`` seed 215105 there (``pam4_53g``, 0 ppm) a kick came
-every 64 to 100 blocks and ran ``freq`` to its negative rail, and the
-climbs after the timeout never locked. Below 144 symbols an acquisition
-therefore kicks at most four times, which leaves the dead zone in every
-mode. The same run then locks on the fourth climb after the timeout, but
-four kicks still start the lobe-order steps there and ``freq`` still runs
-to its rail in the climbs before (``dv/known_issues.txt``,
-``preset-short-kicks``).
+A kick from lock lands in the late lobe, and the proportional path pulls
+it back. With the summed test the lane is kicked from lock every 64 to 150
+blocks, and on the short channel from the tap preset, where the detector's
+zero lies near -0.25 UI, every 64 to 100 blocks. Below 144 symbols an
+acquisition therefore kicks at most four times, which leaves the dead zone
+in every mode. Because the integral path is open in ``FREQ`` at that size,
+a pull-in no longer moves ``freq``.
 
 The registers and their reset values are:
 
@@ -1308,7 +1315,7 @@ Assertion                Rule
 ``a_nrz_open_phase``     in ``FREQ`` in ``nrz_26g`` the phase advances by ``freq`` and the kick
                          only, with no proportional step, outside ``cdr_freq_clear``
 ``a_nrz_open_freq``      ``i_step`` is zero in ``FREQ`` in ``nrz_26g``
-``a_slow_open_freq``     ``i_step`` is zero in ``FREQ`` at 26.5625 GBd
+``a_freq_open``          ``i_step`` is zero in ``FREQ`` at 26.5625 GBd and below 144 symbols
 ``a_nrz_phase_lobe``     in ``PHASE`` in ``nrz_26g`` a block whose class is EARLY or LATE leaves
                          ``freq`` unchanged
 ``a_lobe_hold_scope``    the lobe hold acts only in ``PHASE`` in ``nrz_26g``

@@ -143,8 +143,10 @@ module saturation_lf
       default: ki_raised = int'(bank_cdr.ki);
     endcase
     ki_eff = (ki_raised < 0) ? 0 : (ki_raised > 20) ? 20 : ki_raised;
-    // Frequency acquisition at 26.5625 GBd opens the integral path
-    if (seq_lane_ctrl.cdr_gear == HRX_GEAR_FREQ && bank_slow) step_integral = '0;
+    // Frequency acquisition opens the integral path at 26.5625 GBd, and in
+    // every mode below 144 symbols
+    if (seq_lane_ctrl.cdr_gear == HRX_GEAR_FREQ && (bank_slow || BLOCK_SHIFT > 0))
+      step_integral = '0;
     else if (lobe_hold) step_integral = '0;
     else step_integral = WIDE_W'(error) <<< (20 - ki_eff);
     if (seq_lane_ctrl.cdr_gear != HRX_GEAR_FREQ) step_detector = '0;

@@ -194,9 +194,11 @@ class Lf:
         slow = block_cfg["lane"]["mode"] != pkg.MODE_PAM4_53G
         count_used = count if not (sparse or hold) else 0
         # NRZ frequency acquisition opens the proportional path, and both
-        # 26.5625 GBd modes open the integral path
+        # 26.5625 GBd modes open the integral path, as every mode does below
+        # 144 symbols
         p_step = 0 if freq_gear and nrz else error * (1 << (FRAC_W - kp_eff))
-        i_step = 0 if freq_gear and slow else error * (1 << (FRAC_W - ki_eff))
+        freq_open = freq_gear and (slow or self.symbols < 144)
+        i_step = 0 if freq_open else error * (1 << (FRAC_W - ki_eff))
         # NRZ phase acquisition integrates only blocks near a crossing
         if nrz and gear == pkg.GEAR_PHASE and self.lobe_class(error, count_used, nrz) != LOBE_NONE:
             i_step = 0

@@ -345,11 +345,11 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
         f_step = fd.step if freq_gear and steps else 0
         k_step = kick_step(slow or nrz) if freq_gear and fd.kick else 0
         # NRZ frequency acquisition opens the proportional path, both
-        # 26.5625 GBd modes open the integral path, and NRZ phase acquisition
-        # integrates only blocks near a crossing
+        # 26.5625 GBd modes and every mode below 144 symbols open the integral
+        # path, and NRZ phase acquisition integrates only blocks near a crossing
         open_gear = detector and gear == GEAR_FREQ
         p_e = 0 if nrz and open_gear else e
-        i_e = 0 if (slow or nrz) and open_gear else e
+        i_e = 0 if (slow or nrz or symbols < 144) and open_gear else e
         if nrz and gear == GEAR_PHASE and fd.lf.lobe_class(e, n, nrz) != cdr.LOBE_NONE:
             i_e = 0
         phase = (phase + freq + p_e * (1 << (FRAC_W - kp_eff)) + k_step) % (1 << PHASE_W)

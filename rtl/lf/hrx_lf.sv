@@ -2,12 +2,13 @@
 // The filter stage finishes the detector's carry-save sum and feeds it through
 // a proportional path and a saturating frequency integrator into a phase
 // accumulator. In the FREQ gear the frequency detector (hrx_lf_fd) steps the
-// integrator and kicks the phase, and at 26.5625 GBd only the detector moves
-// the integrator there. In NRZ the PHASE gear integrates only blocks near a
-// crossing. The code stage keeps a tracking code that follows the
-// accumulator's integer part the short way round and a linear eye-scan offset
-// beside it, and pi_code is their sum modulo 128, moved by at most the
-// programmed slew per cycle. The CDR_PPM readout window is in hrx_lf_ppm.
+// integrator and kicks the phase, and at 26.5625 GBd or below 144 symbols only
+// the detector moves the integrator there. In NRZ the PHASE gear integrates
+// only blocks near a crossing. The code stage keeps a tracking code that
+// follows the accumulator's integer part the short way round and a linear
+// eye-scan offset beside it, and pi_code is their sum modulo 128, moved by at
+// most the programmed slew per cycle. The CDR_PPM readout window is in
+// hrx_lf_ppm.
 module hrx_lf
   import hrx_pkg::*;
 #(
@@ -49,6 +50,8 @@ module hrx_lf
   // modes kick by an eighth.
   localparam int FD_KICK_SHIFT = PHASE_W - 2;
   localparam int FD_KICK_SLOW_SHIFT = PHASE_W - 3;
+
+  localparam bit FREQ_OPEN_FAST = SYMBOLS < 144;
 
   typedef struct packed {
     hrx_mode_e mode;
@@ -171,11 +174,13 @@ module hrx_lf
 
   // NRZ frequency acquisition runs with the proportional and integral paths
   // open, so the phase slips at exactly the frequency error the detector
-  // measures. At 26.5625 GBd the S-curve's lobes are unequal, and while the
-  // phase slips the integral path would follow their mean and run freq to a
-  // rail, so FREQ keeps it open in pam4_26g as well.
+  // measures. Where one lobe of the S-curve is much weaker than the other, the
+  // integral path follows the stronger lobe while the phase slips or a kick
+  // is pulled in, and runs freq to a rail. FREQ therefore keeps it open at
+  // 26.5625 GBd, and below 144 symbols in pam4_53g too, where the tap preset
+  // leaves the short reach such a curve.
   assign nrz_open_s5 = gear_freq_s5 && fd_nrz_s5;
-  assign freq_open_s5 = gear_freq_s5 && slow_mode_s5;
+  assign freq_open_s5 = gear_freq_s5 && (slow_mode_s5 || FREQ_OPEN_FAST);
 
   // Only the bits the phase keeps modulo 2^27 are formed
   assign p_shifted_s5 = PHASE_W'(STEP_W'(pd_total_s5) <<< kp_left_s5);

@@ -336,9 +336,9 @@ module hrx_lf_fd
 
   // Below 144 symbols an acquisition kicks at most four times. That leaves
   // the dead zone in every mode, and further kicks come only from a zero
-  // with a lobe beside it. Each of those drags the closed integral path
-  // through a pull-in, and every 64 blocks they ran freq to its rail on the
-  // short channel from the tap preset, whose detector zero lies near -0.3 UI.
+  // with a lobe beside it, which the summed test takes for the dead zone.
+  // On the short reach from the tap preset that zero lies near -0.25 UI and
+  // the lane would be kicked from it every 64 to 100 blocks.
   localparam int FD_KICKS_W = 3;
   localparam logic [FD_KICKS_W-1:0] FD_KICK_BUDGET = FD_KICKS_W'(4);
 
