@@ -338,7 +338,10 @@ pulls in what the proportional path held. At 144 symbols ``pam4_53g`` keeps
 the integral path closed, because the loop model then acquires better with
 it (108 of 108 runs of the table under Acquisition, against 104 with it
 open, from ``acquisition_report()`` in ``dv/model/loop.py``). No failure
-from the preset is known at that size.
+from the preset is known at that size. At 16 symbols a negative offset from
+the preset on the short channel still has to be held by the weak early lobe,
+and the climb after a timeout then often locks only on a later climb
+(``dv/known_issues.txt``, ``preset-short-kicks``).
 
 The NRZ S-curve has no dead zone. Its lobes meet at the lock point and again
 at the wrap, 0.38 to 0.45 UI from it on the model's channels. On the short
