@@ -329,18 +329,23 @@ term beside a late lobe of about -1.4. Any pull-in from the late side, the
 kick's included, gathers a negative ``freq`` that the weak early lobe cannot
 hold, the phase slips earlier through the late lobe again, and the integral
 path ran ``freq`` past -2,000 ppm within about 6,000 blocks of ``FREQ`` in
-``relock_reload`` seeds 7314 and 1000144 at 16 symbols. ``FREQ``
-therefore keeps the integral path open at 26.5625 GBd, and in ``pam4_53g``
-below 144 symbols, where one LSB of ``freq`` is nine times as many ppm as at
-144. Only the detector moves ``freq`` there, while the proportional path
-stays closed in the PAM4 modes. ``PHASE`` closes the integral path again and
-pulls in what the proportional path held. At 144 symbols ``pam4_53g`` keeps
-the integral path closed, because the loop model then acquires better with
-it (108 of 108 runs of the table under Acquisition, against 104 with it
-open, from ``acquisition_report()`` in ``dv/model/loop.py``). No failure
-from the preset is known at that size. At 16 symbols a negative offset from
-the preset on the short channel still has to be held by the weak early lobe,
-and the climb after a timeout then often locks only on a later climb
+``relock_reload`` seeds 7314 and 1000144 at 16 symbols.
+
+``FREQ`` therefore keeps the integral path open at 26.5625 GBd, and in
+``pam4_53g`` below 144 symbols, where one LSB of ``freq`` is nine times as
+many ppm as at 144. Only the detector moves ``freq`` there, while the
+proportional path stays closed in the PAM4 modes. ``PHASE`` closes the
+integral path again and pulls in what the proportional path held. At 144
+symbols ``pam4_53g`` keeps the integral path closed, because the loop model
+then acquires better with it (108 of 108 runs of the table under
+Acquisition, against 104 with it open, from ``acquisition_report()`` in
+``dv/model/loop.py``), and no failure from the preset is known at that size.
+At 16 symbols the same report passes all 108 runs either way. With the path
+open no run ends ``FREQ`` within 40 ppm of the offset (93 did with it
+closed), because the proportional path holds the offset on a lobe until
+``PHASE`` pulls it in, as in ``pam4_26g``. A negative offset from the preset
+on the short channel still has to be held by the weak early lobe, and the
+climb after a timeout then often locks only on a later climb
 (``dv/known_issues.txt``, ``preset-short-kicks``).
 
 The NRZ S-curve has no dead zone. Its lobes meet at the lock point and again
