@@ -185,6 +185,95 @@ within 1 ppm, and to within 3 ppm with the sinusoidal jitter on top, as
 described under Lane side. A window that holds a frequency step or part of
 a ramp is not covered.
 
+Lock criteria
+-------------
+
+The sequencer's lock monitor judges the lane in windows of ``2^LW`` blocks
+(LOCK_CTRL.window) while it climbs through ``DETECT`` and while it is locked
+in ``LOCKED``. A window is good when it passes both checks below and bad
+otherwise. In ``DETECT`` the lane locks at the end of the ``LG``-th good
+window in a row, and in ``LOCKED`` it declares loss of lock at the end of the
+``LF``-th bad window in a row (LOCK_CTRL). No window is judged in ``EYE``.
+The counting rules are in ``doc/units/seq.rst`` (Lock monitor).
+
+Both checks use the early decisions of the 1-tap DFE and the adapted branch
+targets ``t(a, p)`` that LVL_TARGET_LIVE reads, and only valid blocks count.
+
+The error check passes when the window holds at most LOCK_LIMIT large
+errors. A decision has a large error when its FFE output lies more than
+LOCK_CTRL.lock_err_mag LSBs from the target of its branch.
+
+The error check cannot see a lock whose targets have followed wrong
+decisions, because the errors are taken against those same targets. The
+level check looks for such a lock in the shape of the targets and in the
+use of each level, with no pattern checker. It takes the level means
+``m_a = floor((t(a, 0) + t(a, 1) + t(a, 2) + t(a, 3)) / 4)`` for the levels
+``a`` = 0 to 3, the outer span ``S = m_3 - m_0``, and the number ``n_a`` of
+early decisions at level ``a`` in the valid blocks of the window, with
+``N = n_0 + n_1 + n_2 + n_3``. The window fails the level check when one of
+these rules fails.
+
+=======  ========  =========================================  ======================
+Rule     Modes     Passes when                                Judged
+=======  ========  =========================================  ======================
+span     all       ``S >= 1``                                 in every cycle of the
+                                                              window
+spacing  PAM4      ``8 (m_1 - m_0) >= S``,                    in every cycle of the
+                   ``8 (m_2 - m_1) >= S`` and                 window
+                   ``8 (m_3 - m_2) >= S``
+use      PAM4      ``16 n_a >= N`` for every level            at the window end
+use      nrz_26g   ``8 n_0 >= N`` and ``8 n_3 >= N``          at the window end
+=======  ========  =========================================  ======================
+
+The factors 8 and 16 are fixed, and no register changes them or turns the
+check off. A linear transmitter gives inner spacings of ``S / 3``, so the
+spacing rule leaves room for strong level compression. Random or scrambled
+data decides each PAM4 level in a quarter of the symbols and each NRZ level
+in half of them, so the use rule passes down to a quarter of that share. In
+a window of 8,192 symbols a PAM4 level needs 512 decisions where 2,048 are
+expected. A lock with a level missing, two levels merged, the levels out of
+order or the decisions piled on one side fails. Traffic that leaves a level
+unused for most of a window, such as a long idle run of one level, fails the
+use rule too, so the lane needs scrambled or random data to lock and to stay
+locked. A short run does no harm, and a run of 2,000 symbols of one level
+inside a window of the reset size still leaves every level above its bound.
+
+A bad window in ``DETECT`` counts like any other bad window. It breaks the
+good run and delays the lock by the settle time of Operating conditions.
+A lane whose level check keeps failing never locks, and ``DETECT`` ends in
+a timeout after 16 windows. In ``LOCKED`` the bad windows lead to loss of
+lock as in Operating conditions, and the climb that follows starts from the
+registers.
+
+Take ``b`` as the first block of a commit that reloads the targets, for
+example one with level and target adaptation off (Configuration, shadows
+and commit). The level means
+of that block's targets are judged from cycle ``b + 8``, and its decisions
+are counted from cycle ``b + 9``. If every window from then on fails the
+level check, loss of lock is declared no later than cycle
+``b + 8 + (LF + 1) * 2^LW``, and ``pcs_valid`` is low from cycle
+``b + 10 + (LF + 1) * 2^LW`` at the latest. With the reset LOCK_CTRL that is
+``b + 266`` blocks in the full build and ``b + 2,058`` in the reduced one.
+
+Software can make the lane hold a wrong lock and so test the check with
+register writes alone. On a locked lane it writes, and then commits in one
+commit:
+
+* LOCK_LIMIT to 65535 and LOCK_CTRL.lock_err_mag to 255, keeping the window,
+  good and fail fields, so that the error check passes every window,
+* ADAPT_CTRL with ``lvl_en`` and ``tgt_en`` both 0, so that the targets
+  follow LVL_TARGET at the commit and stay there,
+* all 16 LVL_TARGET entries to 0.
+
+Every threshold of the early DFE is then 0, so only levels 0 and 3 are
+decided and half of the PAM4 symbols are wrong. NRZ decisions stay right,
+but the span is 0 in every mode. The level check therefore fails every
+window, STATUS.lock falls within the
+bound above, IRQ_STATUS.lol is set, and every later climb ends in a timeout
+until the targets are written back. The same writes with LVL_TARGET loaded
+from LVL_TARGET_LIVE instead keep the lock, because the targets then stay
+where the lane adapted them.
+
 Blocks, symbols and bits
 ------------------------
 
