@@ -233,6 +233,8 @@ module saturation_lvl
   logic [SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_adapt_err_s5;
   logic [7:0] lvl_seq_errors_s5;
   logic lvl_seq_valid_s5;
+  hrx_level_count_t lvl_seq_levels_s5;
+  logic lvl_seq_spacing_ok;
 
   hrx_lvl #(
       .SYMBOLS(SYMBOLS)
@@ -250,7 +252,9 @@ module saturation_lvl
       .lvl_csr_tbl(lvl_csr_tbl),
       .lvl_adapt_err_s5(lvl_adapt_err_s5),
       .lvl_seq_errors_s5(lvl_seq_errors_s5),
-      .lvl_seq_valid_s5(lvl_seq_valid_s5)
+      .lvl_seq_valid_s5(lvl_seq_valid_s5),
+      .lvl_seq_levels_s5(lvl_seq_levels_s5),
+      .lvl_seq_spacing_ok(lvl_seq_spacing_ok)
   );
 
   // Reset in the first cycle

@@ -32,6 +32,8 @@ module seq_bound_top
     input logic eye_en,
     input logic [7:0] errors,
     input logic errors_valid,
+    input hrx_level_count_t levels,
+    input logic spacing_ok,
     input logic eye_hold
 );
 
@@ -89,6 +91,8 @@ module seq_bound_top
       .tiadc_seq_side_s1(side),
       .lvl_seq_errors_s5(errors),
       .lvl_seq_valid_s5(errors_valid),
+      .lvl_seq_levels_s5(levels),
+      .lvl_seq_spacing_ok(spacing_ok),
       .lf_seq_eye_hold_s7(eye_hold),
       .seq_lane_ctrl(ctrl),
       .seq_lane_reload(reload),

@@ -18,6 +18,7 @@ def ports(symbols):
               ("lf_lvl_sparse", 1), ("seq_lane_reload", 1)]
     outputs = [("lvl_mlse_tbl", pkg.Array(pkg.LVL_TBL, 4)), ("lvl_csr_tbl", pkg.LVL_TBL),
                ("lvl_seq_errors_s5", 8), ("lvl_seq_valid_s5", 1),
+               ("lvl_seq_levels_s5", pkg.Array(8, 4)), ("lvl_seq_spacing_ok", 1),
                ("lvl_adapt_err_s5", pkg.Array(pkg.ERR_W, symbols))]
     return inputs, outputs
 
@@ -118,6 +119,35 @@ def cases(symbols):
          138: dict(lane=dict(detect=pkg.DETECT_DFE1))},
         lambda t: pkg.seq_ctrl(lvl_adapt=int(not 100 <= t < 130), tgt_adapt=int(t >= 8)),
         lambda t: int(t == 75), invalid=[(150, 152)], reload=lambda t: int(t in marks))
+
+    # Targets written with adaptation off for the level check: all zero,
+    # merged inner levels, the inner spacing at its bound and one below it,
+    # crossed levels, then NRZ, where only the span counts, and a restart
+    # that reloads the reset targets with adaptation on
+    rng = np.random.default_rng(66)
+    y = np.concatenate([cases_mlse.synthetic_y(rng, 150, symbols, main=32, post=6, noise=3.0),
+                        cases_mlse.synthetic_y(rng, 70, symbols, main=31, post=4, noise=3.0,
+                                               nrz=True)])
+
+    def levels(means):
+        return [means[i // 4] for i in range(16)]
+
+    frozen = dict(lvl_en=0, tgt_en=0)
+    result["level_check"] = build(
+        symbols, 220, 66, y,
+        {2: dict(adapt=dict(mu_lvl=4, mu_tgt=5)),
+         20: dict(adapt=dict(frozen, target=[0] * 16)),
+         40: dict(adapt=dict(target=levels([-384, -20, 20, 384]))),
+         60: dict(adapt=dict(target=levels([-384, -288, 128, 384]))),
+         80: dict(adapt=dict(target=levels([-384, -289, 128, 384]))),
+         100: dict(adapt=dict(target=levels([-384, 128, -128, 384]))),
+         120: dict(adapt=dict(target=levels([-384, -128, 128, 384]))),
+         150: dict(lane=dict(mode=pkg.MODE_NRZ_26G),
+                   adapt=dict(target=levels([-384, 300, -300, 384]))),
+         170: dict(adapt=dict(target=levels([384, -128, 128, -384]))),
+         190: dict(lane=dict(mode=pkg.MODE_PAM4_53G),
+                   adapt=dict(lvl_en=1, tgt_en=1, target=levels(pkg.TGT_LVL)))},
+        lambda t: pkg.seq_ctrl(lvl_adapt=1, tgt_adapt=1), lambda t: 0, invalid=[(30, 32)])
     return result
 
 

@@ -15,7 +15,8 @@ LF_LAG = 4
 def ports():
     inputs = [("sigdet_async", 1), ("adc_valid", 1), ("csr_lane_cfg", pkg.CFG),
               ("tiadc_seq_side_s1", pkg.SIDE), ("lvl_seq_errors_s5", 8),
-              ("lvl_seq_valid_s5", 1), ("lf_seq_eye_hold_s7", 1)]
+              ("lvl_seq_valid_s5", 1), ("lvl_seq_levels_s5", pkg.Array(8, 4)),
+              ("lvl_seq_spacing_ok", 1), ("lf_seq_eye_hold_s7", 1)]
     outputs = [("seq_lane_ctrl", pkg.SEQ_CTRL), ("seq_lane_reload", 1),
                ("seq_csr_status", pkg.SEQ_STATUS)]
     return inputs, outputs
@@ -25,7 +26,12 @@ SMALL = dict(seq=dict(sd_debounce=4, t_freq=6, t_phase=5, t_adapt=3, watchdog=12
                       lock_window=2, lock_good=2, lock_fail=2, lock_limit=20))
 
 
-def build(cycles, seed, commits, sigdet, valid, errors, hold=lambda t: 0):
+# Decisions per level of a 16-symbol block with every level in use
+BALANCED = [4, 4, 4, 4]
+
+
+def build(cycles, seed, commits, sigdet, valid, errors, hold=lambda t: 0,
+          levels=lambda t: BALANCED, spacing=lambda t: 1, block_valid=None):
     rng = np.random.default_rng(seed)
     schedule = stim.Schedule(commits, 0)
     out = []
@@ -33,7 +39,9 @@ def build(cycles, seed, commits, sigdet, valid, errors, hold=lambda t: 0):
         cfg, _, epoch = schedule.at(t)
         out.append(dict(sigdet_async=sigdet(t), adc_valid=valid(t), csr_lane_cfg=cfg,
                         tiadc_seq_side_s1=pkg.side(valid=valid(t), epoch=epoch),
-                        lvl_seq_errors_s5=errors(t, rng), lvl_seq_valid_s5=valid(t),
+                        lvl_seq_errors_s5=errors(t, rng),
+                        lvl_seq_valid_s5=(block_valid or valid)(t),
+                        lvl_seq_levels_s5=list(levels(t)), lvl_seq_spacing_ok=spacing(t),
                         lf_seq_eye_hold_s7=hold(t)))
     return out
 
@@ -62,7 +70,8 @@ def eye_loop(symbols, cycles, seed, commits):
         hold = lf_model.step(lf_inp)["lf_seq_eye_hold_s7"]
         seq_inp = dict(sigdet_async=1, adc_valid=1, csr_lane_cfg=cfg,
                        tiadc_seq_side_s1=pkg.side(epoch=seq_epoch), lvl_seq_errors_s5=0,
-                       lvl_seq_valid_s5=1, lf_seq_eye_hold_s7=hold)
+                       lvl_seq_valid_s5=1, lvl_seq_levels_s5=list(BALANCED),
+                       lvl_seq_spacing_ok=1, lf_seq_eye_hold_s7=hold)
         seq_model.step(seq_inp)
         seq_stimulus.append(seq_inp)
         lf_stimulus.append(lf_inp)
@@ -169,6 +178,32 @@ def cases():
         lambda t: 0 if 215 <= t < 220 else 1,
         lambda t: 0 if t in (100, 101) else 1,
         lambda t, rng: int(rng.integers(30, 80)) if 50 <= t < 70 else 0)
+
+    # The level check with no large errors: a lone spacing drop costs one
+    # window, a longer one loses the lock, a missing level keeps DETECT from
+    # locking until the watchdog, and the use rule at its bound and one over
+    # it in PAM4 and in NRZ, where invalid blocks do not count
+    def level_use(t):
+        if 110 <= t < 200:
+            return [6, 5, 0, 5]
+        if 200 <= t < 260:
+            return [1, 5, 5, 5]
+        if 260 <= t < 300:
+            return [1, 5, 5, 6]
+        if 300 <= t < 380:
+            return [2, 0, 0, 14]
+        if 380 <= t < 420:
+            return [2, 0, 0, 15] if t % 2 else [0, 0, 0, 16]
+        if 420 <= t:
+            return [3, 0, 0, 13] if t % 3 else [0, 0, 0, 16]
+        return BALANCED
+
+    result["level_check"] = build(
+        480, 91,
+        {0: merge(SMALL, dict(seq=dict(watchdog=90))), 300: dict(lane=dict(mode=pkg.MODE_NRZ_26G))},
+        lambda t: 1, lambda t: 1, lambda t, rng: 0,
+        levels=level_use, spacing=lambda t: int(t not in (60, 61) and not 80 <= t < 95),
+        block_valid=lambda t: 0 if 420 <= t and t % 3 == 0 else 1)
     return result
 
 

@@ -9,6 +9,10 @@ INT_FRAC = 12
 FORMS = 4
 FORMS_KIND = pkg.Array(pkg.LVL_TBL, FORMS)
 
+# Level check of the lock monitor: inner spacings of the level means against
+# the outer span (doc/interface.rst, Lock criteria)
+SPACING_SHIFT = 3
+
 
 def form_of(detect, mode):
     return 2 * int(detect == pkg.DETECT_SLICER) + int(mode == pkg.MODE_NRZ_26G)
@@ -30,6 +34,17 @@ def make_form(upper, form):
             else:
                 thr.append((target[4 * j + p] + target[4 * (j + 1) + p]) // 2)
     return dict(target=target, thr=thr)
+
+
+def spacing_ok(table, mode):
+    """The spacing rules on the level means, which the slicer form holds."""
+    mean = [table[form_of(pkg.DETECT_SLICER, pkg.MODE_PAM4_53G)]["target"][4 * a]
+            for a in range(4)]
+    span = mean[3] - mean[0]
+    ok = span >= 1
+    if mode != pkg.MODE_NRZ_26G:
+        ok = ok and all((mean[a + 1] - mean[a]) << SPACING_SHIFT >= span for a in range(3))
+    return int(ok)
 
 
 def make_table(integrators, lane=None):
@@ -57,6 +72,8 @@ class Lvl:
         self.errors = 0
         self.err_valid = 0
         self.err_s5 = [0] * self.symbols
+        self.levels = [0] * 4
+        self.spacing = spacing_ok(self.table, self.cfg["lane"]["mode"])
 
     def step(self, inp):
         view = self.table[self.view_form]
@@ -64,6 +81,7 @@ class Lvl:
                                      for f in self.table],
                        lvl_csr_tbl=dict(target=list(view["target"]), thr=list(view["thr"])),
                        lvl_seq_errors_s5=self.errors, lvl_seq_valid_s5=self.err_valid,
+                       lvl_seq_levels_s5=list(self.levels), lvl_seq_spacing_ok=self.spacing,
                        lvl_adapt_err_s5=list(self.err_s5))
         side = inp["mlse_pd_side_s4"]
         live = inp["csr_lane_cfg"]
@@ -74,6 +92,7 @@ class Lvl:
         # per-branch form of the s5 block's mode
         next_table = make_table(self.integ)
         next_view = form_of(pkg.DETECT_DFE1, copy_cfg["lane"]["mode"])
+        next_spacing = spacing_ok(self.table, copy_cfg["lane"]["mode"])
 
         # Integrators: a reload marked on the s5 block or the sequencer's
         # reload, both from the bank of the s5 block, else the s6 update
@@ -116,6 +135,8 @@ class Lvl:
         self.errors = count
         self.err_valid = side["valid"]
         self.err_s5 = errors
+        self.levels = [sum(1 for k in range(self.symbols) if dec[k]["sym"] == a)
+                       for a in range(4)]
 
         if load:
             self.cfg = {k: (dict(v) if isinstance(v, dict) else v) for k, v in live.items()}
@@ -124,6 +145,7 @@ class Lvl:
         self.s5 = dict(valid=side["valid"], errors=errors, decided=decided, reload=reload)
         self.integ = next_integ
         self.table = next_table
+        self.spacing = next_spacing
         self.view_form = next_view
         return outputs
 

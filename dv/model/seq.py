@@ -8,6 +8,11 @@ S = pkg.SEQ_STATES
 CLIMB = [S["FREQ"], S["PHASE"], S["ADAPT_LVL"], S["ADAPT_FFE"], S["ADAPT_TGT"], S["DETECT"]]
 LOCKED_STATES = [S["LOCKED"], S["EYE"]]
 
+# Level use of a window: every level in use takes at least 1/16 (PAM4) or
+# 1/8 (NRZ) of the decisions (doc/interface.rst, Lock criteria)
+USE_SHIFT_PAM4 = 4
+USE_SHIFT_NRZ = 3
+
 # hrx_lf copies the bank at s5, four cycles after the sequencer at s1, and a
 # scan's first burst waits for it. The leading gap is at least three cycles.
 COPY_LAG = 4
@@ -55,6 +60,8 @@ class Seq:
         self.wd_count = 0
         self.win_count = 0
         self.err_sum = 0
+        self.level_sum = [0] * 4
+        self.spacing_bad = 0
         self.good_run = 0
         self.bad_run = 0
         self.windows = 0
@@ -99,7 +106,15 @@ class Seq:
             e = inp["lvl_seq_errors_s5"] if inp["lvl_seq_valid_s5"] else 0
             total = min(self.err_sum + e, (1 << 17) - 1)
             window_end = self.win_count >= (1 << cfg["lock_window"]) - 1
-            good = total <= cfg["lock_limit"]
+            levels = inp["lvl_seq_levels_s5"] if inp["lvl_seq_valid_s5"] else [0] * 4
+            level_sum = [s + n for s, n in zip(self.level_sum, levels)]
+            used = sum(level_sum)
+            if self.cfg["lane"]["mode"] == pkg.MODE_NRZ_26G:
+                rare = any(level_sum[a] << USE_SHIFT_NRZ < used for a in (0, 3))
+            else:
+                rare = any(n << USE_SHIFT_PAM4 < used for n in level_sum)
+            spacing_bad = self.spacing_bad or not inp["lvl_seq_spacing_ok"]
+            good = total <= cfg["lock_limit"] and not rare and not spacing_bad
 
         # Eye scan evaluation: a gap ends once it is long enough, hrx_lf has
         # released the loop and, before the first burst, its copy holds the bank
@@ -169,9 +184,13 @@ class Seq:
         # Lock monitor registers
         if transition or not monitoring:
             self.win_count = self.err_sum = self.good_run = self.bad_run = self.windows = 0
+            self.level_sum = [0] * 4
+            self.spacing_bad = 0
         elif window_end:
             self.win_count = 0
             self.err_sum = 0
+            self.level_sum = [0] * 4
+            self.spacing_bad = 0
             if good:
                 self.good_run = min(self.good_run + 1, 15)
                 self.bad_run = 0
@@ -182,6 +201,8 @@ class Seq:
         else:
             self.win_count = min(self.win_count + 1, (1 << 16) - 1)
             self.err_sum = total
+            self.level_sum = level_sum
+            self.spacing_bad = int(spacing_bad)
 
         # Eye-scan registers, a scan opens with a settle gap
         if transition:

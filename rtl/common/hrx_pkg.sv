@@ -21,6 +21,15 @@ package hrx_pkg;
   localparam int HRX_THRESHOLDS = 12;
   localparam int HRX_ERR_W = HRX_TGT_W + 1;
 
+  // Level check of the lock monitor. An inner spacing of the level means
+  // must be at least 1/8 of the outer span, and every level in use must take
+  // at least 1/16 (PAM4) or 1/8 (NRZ) of the early decisions of a window.
+  localparam int HRX_LEVELS = 4;
+  localparam int HRX_LEVEL_COUNT_W = 8;
+  localparam int HRX_LOCK_SPACING_SHIFT = 3;
+  localparam int HRX_LOCK_USE_SHIFT_PAM4 = 4;
+  localparam int HRX_LOCK_USE_SHIFT_NRZ = 3;
+
   // Viterbi engines: window steps around the decided symbols, branch-metric
   // quantization and modulo path metrics
   localparam int HRX_STATES = 4;
@@ -104,6 +113,7 @@ package hrx_pkg;
   typedef logic signed [HRX_TGT_W-1:0] hrx_tgt_t;
   typedef logic signed [HRX_TRIM_W-1:0] hrx_trim_code_t;
   typedef logic [HRX_PI_W-1:0] hrx_pi_t;
+  typedef logic [HRX_LEVELS-1:0][HRX_LEVEL_COUNT_W-1:0] hrx_level_count_t;
 
   // Per-block sideband, carried beside every block from s0 to the PCS port
   typedef struct packed {

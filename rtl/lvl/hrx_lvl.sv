@@ -9,7 +9,9 @@
 // The error of one symbol and the sign sum of one branch are modules of their
 // own, so synthesis maps each once and links the slices and the 17 trees as
 // blocks. A commit that asks for it and the sequencer's reload put the
-// integrators back on the targets of the registers.
+// integrators back on the targets of the registers. For the lock monitor's
+// level check we also count the decisions of each level at s5 and flag level
+// means whose spacing no working lock would give.
 module hrx_lvl
   import hrx_pkg::*;
 #(
@@ -28,6 +30,8 @@ module hrx_lvl
     output hrx_lvl_tbl_t                                lvl_csr_tbl,
     output logic           [        7:0]                lvl_seq_errors_s5,
     output logic                                        lvl_seq_valid_s5,
+    output hrx_level_count_t                            lvl_seq_levels_s5,
+    output logic                                        lvl_seq_spacing_ok,
     output logic           [SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_adapt_err_s5
 );
 
@@ -122,6 +126,45 @@ module hrx_lvl
   endfunction
 
   localparam hrx_lvl_forms_t TBL_RESET = lvl_forms(INT_RESET);
+
+  // The slicer form of PAM4 holds the level means
+  localparam logic [HRX_LVL_FORM_W-1:0] MEAN_FORM = hrx_lvl_form(
+      HRX_DETECT_SLICER, HRX_MODE_PAM4_53G
+  );
+  localparam int SPAN_W = HRX_TGT_W + 1 + HRX_LOCK_SPACING_SHIFT;
+
+  typedef logic signed [SPAN_W-1:0] lvl_span_t;
+  typedef hrx_tgt_t [HRX_LEVELS-1:0] lvl_mean_t;
+
+  // Every p of a level holds the same mean, so one of the four is enough
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic lvl_mean_t lvl_means(input hrx_lvl_tbl_t tbl);
+    lvl_mean_t mean;
+    for (int a = 0; a < HRX_LEVELS; a++) begin
+      mean[a] = tbl.target[HYPOTHESES*a];
+    end
+    return mean;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic lvl_spacing_ok(input lvl_mean_t mean, input hrx_mode_e mode);
+    lvl_span_t span;
+    lvl_span_t gap;
+    logic ok;
+    span = SPAN_W'(mean[HRX_LEVELS-1]) - SPAN_W'(mean[0]);
+    ok = span > 0;
+    if (mode != HRX_MODE_NRZ_26G) begin
+      for (int a = 0; a < HRX_LEVELS - 1; a++) begin
+        gap = SPAN_W'(mean[a+1]) - SPAN_W'(mean[a]);
+        ok = ok && ((gap <<< HRX_LOCK_SPACING_SHIFT) >= span);
+      end
+    end
+    return ok;
+  endfunction
+
+  localparam logic SPACING_RESET = lvl_spacing_ok(
+      lvl_means(TBL_RESET[MEAN_FORM]), HRX_CFG_DEFAULT.lane.mode
+  );
   localparam logic [HRX_LVL_FORM_W-1:0] FORM_RESET = hrx_lvl_form(
       HRX_DETECT_DFE1, HRX_CFG_DEFAULT.lane.mode
   );
@@ -140,6 +183,10 @@ module hrx_lvl
   logic [SYMBOLS-1:0][1:0] lvl_sign_s4;
   lvl_count_t lvl_large_count_s4;
   logic [HRX_SYM_W-1:0] lvl_last_sym;
+
+  // Decisions per level of the block at s4
+  logic [HRX_LEVELS-1:0][SYMBOLS-1:0][1:0] lvl_level_term_s4;
+  lvl_count_t [HRX_LEVELS-1:0] lvl_level_count_s4;
 
   // Register view of the block at s5
   logic [HRX_LVL_FORM_W-1:0] lvl_csr_form;
@@ -182,7 +229,8 @@ module hrx_lvl
           seq_lane_ctrl,
           lvl_cfg_copy,
           lvl_cfg_epoch,
-          lvl_large_count_s4
+          lvl_large_count_s4,
+          lvl_level_count_s4
       };
 
   hrx_cfg_copy #(
@@ -237,6 +285,24 @@ module hrx_lvl
       .sum (lvl_large_count_s4)
   );
 
+  // Level use, again as +1 terms
+  always_comb begin
+    for (int a = 0; a < HRX_LEVELS; a++) begin
+      for (int k = 0; k < SYMBOLS; k++) begin
+        lvl_level_term_s4[a][k] = {1'b0, mlse_pd_dec_s4[k].sym == HRX_SYM_W'(a)};
+      end
+    end
+  end
+
+  for (genvar a = 0; a < HRX_LEVELS; a++) begin : g_level
+    hrx_lvl_sign_sum #(
+        .SYMBOLS(SYMBOLS)
+    ) u_level_count (
+        .term(lvl_level_term_s4[a]),
+        .sum (lvl_level_count_s4[a])
+    );
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lvl_last_sym <= '0;
@@ -245,6 +311,7 @@ module hrx_lvl
       lvl_sign_s5 <= '0;
       lvl_seq_errors_s5 <= '0;
       lvl_seq_valid_s5 <= 1'b0;
+      lvl_seq_levels_s5 <= '0;
       lvl_adapt_err_s5 <= '0;
     end else begin
       lvl_last_sym <= mlse_pd_dec_s4[SYMBOLS-1].sym;
@@ -255,6 +322,9 @@ module hrx_lvl
       lvl_sign_s5 <= lvl_sign_s4;
       lvl_seq_errors_s5 <= 8'(lvl_large_count_s4);
       lvl_seq_valid_s5 <= mlse_pd_side_s4.valid;
+      for (int a = 0; a < HRX_LEVELS; a++) begin
+        lvl_seq_levels_s5[a] <= HRX_LEVEL_COUNT_W'(lvl_level_count_s4[a]);
+      end
       lvl_adapt_err_s5 <= lvl_err_s4;
     end
   end
@@ -383,5 +453,16 @@ module hrx_lvl
   end
 
   assign lvl_csr_tbl = lvl_mlse_tbl[lvl_csr_form];
+
+  // Spacing of the level means in the table register, judged by the mode of
+  // the block at s5
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lvl_seq_spacing_ok <= SPACING_RESET;
+    end else begin
+      lvl_seq_spacing_ok <= lvl_spacing_ok(lvl_means(lvl_mlse_tbl[MEAN_FORM]),
+                                           lvl_cfg_copy.lane.mode);
+    end
+  end
 
 endmodule

@@ -1,6 +1,7 @@
 // Start-up sequencer and lock supervisor of the lane.
 // We debounce signal detect, walk the clock recovery and the adaptation
-// through a fixed climb to lock, and then watch the error rate in windows.
+// through a fixed climb to lock, and then watch the error rate, the spacing
+// of the adapted levels and the use of each level in windows.
 // One acquisition watchdog bounds every climb however often signal detect
 // comes and goes, and the locked state hosts the eye scan. A climb after a
 // loss of lock, a loss of signal or a timeout asks the adaptation units to
@@ -19,6 +20,8 @@ module hrx_seq
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [7:0] lvl_seq_errors_s5,
     input logic lvl_seq_valid_s5,
+    input hrx_level_count_t lvl_seq_levels_s5,
+    input logic lvl_seq_spacing_ok,
     input logic lf_seq_eye_hold_s7,
     output hrx_seq_ctrl_t seq_lane_ctrl,
     output logic seq_lane_reload,
@@ -30,6 +33,8 @@ module hrx_seq
   localparam int WATCHDOG_W = $bits(HRX_CFG_DEFAULT.seq.watchdog);
   localparam int WINDOW_W = 1 << $bits(HRX_CFG_DEFAULT.seq.lock_window);
   localparam int ERR_SUM_W = $bits(HRX_CFG_DEFAULT.seq.lock_limit) + 1;
+  localparam int LEVEL_SUM_W = WINDOW_W + HRX_LEVEL_COUNT_W;
+  localparam int USE_W = LEVEL_SUM_W + HRX_LOCK_USE_SHIFT_PAM4;
   localparam int RUN_W = $bits(HRX_CFG_DEFAULT.seq.lock_good);
   localparam int EYE_COUNT_W = $bits(HRX_CFG_DEFAULT.mon.burst);
   localparam int DWELL_W = $bits(HRX_CFG_DEFAULT.mon.dwell);
@@ -239,6 +244,15 @@ module hrx_seq
   logic monitor_active;
   logic window_end;
   logic window_bad;
+  logic [HRX_LEVELS-1:0][LEVEL_SUM_W-1:0] level_sum_q;
+  logic [HRX_LEVELS-1:0][LEVEL_SUM_W-1:0] level_sum_next;
+  logic [HRX_LEVELS-1:0][LEVEL_SUM_W-1:0] level_sum_block;
+  logic [USE_W-1:0] level_total;
+  logic level_rare;
+  logic spacing_bad_q;
+  logic spacing_bad_next;
+  logic errors_bad;
+  logic levels_bad;
   logic detect_settled;
   logic lock_found;
   logic lock_lost;
@@ -299,7 +313,31 @@ module hrx_seq
   assign err_sum_block = err_sum_total[ERR_SUM_W] ? '1 : err_sum_total[ERR_SUM_W-1:0];
   assign window_last = (WINDOW_W'(1) << cfg_q.seq.lock_window) - 1'b1;
   assign window_end = window_count_q >= window_last;
-  assign window_bad = err_sum_block > (ERR_SUM_W)'(cfg_q.seq.lock_limit);
+  assign errors_bad = err_sum_block > (ERR_SUM_W)'(cfg_q.seq.lock_limit);
+
+  // Level use of the window so far. A window never holds more than 2^15
+  // blocks of at most 255 decisions, so the sums do not overflow.
+  always_comb begin
+    level_total = '0;
+    level_rare  = 1'b0;
+    for (int a = 0; a < HRX_LEVELS; a++) begin
+      level_sum_block[a] = level_sum_q[a] +
+          (lvl_seq_valid_s5 ? LEVEL_SUM_W'(lvl_seq_levels_s5[a]) : '0);
+      level_total = level_total + USE_W'(level_sum_block[a]);
+    end
+    for (int a = 0; a < HRX_LEVELS; a++) begin
+      if (cfg_q.mode != HRX_MODE_NRZ_26G) begin
+        level_rare = level_rare ||
+            ((USE_W'(level_sum_block[a]) << HRX_LOCK_USE_SHIFT_PAM4) < level_total);
+      end else if (a == 0 || a == HRX_LEVELS - 1) begin
+        level_rare = level_rare ||
+            ((USE_W'(level_sum_block[a]) << HRX_LOCK_USE_SHIFT_NRZ) < level_total);
+      end
+    end
+  end
+
+  assign levels_bad = level_rare || spacing_bad_q || !lvl_seq_spacing_ok;
+  assign window_bad = errors_bad || levels_bad;
   // A bad window in DETECT means the taps and targets were adapted at another
   // phase, and they need time to follow the loop once it has moved. So after
   // one we lock no earlier than TA blocks after the last bad window ended,
@@ -461,9 +499,13 @@ module hrx_seq
     good_run_next = good_run_q;
     bad_run_next = bad_run_q;
     detect_windows_next = detect_windows_q;
+    level_sum_next = level_sum_q;
+    spacing_bad_next = spacing_bad_q;
     if (state_change) begin
       window_count_next = '0;
       err_sum_next = '0;
+      level_sum_next = '0;
+      spacing_bad_next = 1'b0;
       good_run_next = '0;
       bad_run_next = '0;
       detect_windows_next = '0;
@@ -471,6 +513,8 @@ module hrx_seq
       if (window_end) begin
         window_count_next = '0;
         err_sum_next = '0;
+        level_sum_next = '0;
+        spacing_bad_next = 1'b0;
         if (window_bad) begin
           good_run_next = '0;
           bad_run_next  = (&bad_run_q) ? bad_run_q : bad_run_q + 1'b1;
@@ -482,6 +526,8 @@ module hrx_seq
       end else begin
         window_count_next = window_count_q + 1'b1;
         err_sum_next = err_sum_block;
+        level_sum_next = level_sum_block;
+        spacing_bad_next = spacing_bad_q || !lvl_seq_spacing_ok;
       end
     end
   end
@@ -547,6 +593,8 @@ module hrx_seq
       good_run_q <= '0;
       bad_run_q <= '0;
       detect_windows_q <= '0;
+      level_sum_q <= '0;
+      spacing_bad_q <= 1'b0;
       eye_pending_q <= 1'b0;
       eye_burst_q <= 1'b0;
       eye_count_q <= '0;
@@ -562,6 +610,8 @@ module hrx_seq
       good_run_q <= good_run_next;
       bad_run_q <= bad_run_next;
       detect_windows_q <= detect_windows_next;
+      level_sum_q <= level_sum_next;
+      spacing_bad_q <= spacing_bad_next;
       eye_pending_q <= eye_pending_next;
       eye_burst_q <= eye_burst_next;
       eye_count_q <= eye_count_next;

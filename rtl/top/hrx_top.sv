@@ -106,6 +106,8 @@ module hrx_top
   hrx_pd_cs_t pd_lf_cs_s5;
   logic [7:0] lvl_seq_errors_s5;
   logic lvl_seq_valid_s5;
+  hrx_level_count_t lvl_seq_levels_s5;
+  logic lvl_seq_spacing_ok;
   logic lf_lvl_sparse;
   logic lf_seq_eye_hold_s7;
   logic [SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_adapt_err_s5;
@@ -176,6 +178,8 @@ module hrx_top
       .tiadc_seq_side_s1(tiadc_ffe_side_s1),
       .lvl_seq_errors_s5(lvl_seq_errors_s5),
       .lvl_seq_valid_s5(lvl_seq_valid_s5),
+      .lvl_seq_levels_s5(lvl_seq_levels_s5),
+      .lvl_seq_spacing_ok(lvl_seq_spacing_ok),
       .lf_seq_eye_hold_s7(lf_seq_eye_hold_s7),
       .seq_lane_ctrl(seq_lane_ctrl),
       .seq_lane_reload(seq_lane_reload),
@@ -255,6 +259,8 @@ module hrx_top
       .lvl_csr_tbl(lvl_csr_tbl),
       .lvl_seq_errors_s5(lvl_seq_errors_s5),
       .lvl_seq_valid_s5(lvl_seq_valid_s5),
+      .lvl_seq_levels_s5(lvl_seq_levels_s5),
+      .lvl_seq_spacing_ok(lvl_seq_spacing_ok),
       .lvl_adapt_err_s5(lvl_adapt_err_s5)
   );
 

@@ -25,6 +25,10 @@ module hrx_lvl_miter
   logic [7:0] mutant_errors;
   logic original_valid;
   logic mutant_valid;
+  hrx_level_count_t original_levels;
+  hrx_level_count_t mutant_levels;
+  logic original_spacing;
+  logic mutant_spacing;
 
   hrx_lvl #(
       .SYMBOLS(SYMBOLS)
@@ -42,6 +46,8 @@ module hrx_lvl_miter
       .lvl_csr_tbl(original_csr_tbl),
       .lvl_seq_errors_s5(original_errors),
       .lvl_seq_valid_s5(original_valid),
+      .lvl_seq_levels_s5(original_levels),
+      .lvl_seq_spacing_ok(original_spacing),
       .lvl_adapt_err_s5(original_err)
   );
 
@@ -61,6 +67,8 @@ module hrx_lvl_miter
       .lvl_csr_tbl(mutant_csr_tbl),
       .lvl_seq_errors_s5(mutant_errors),
       .lvl_seq_valid_s5(mutant_valid),
+      .lvl_seq_levels_s5(mutant_levels),
+      .lvl_seq_spacing_ok(mutant_spacing),
       .lvl_adapt_err_s5(mutant_err)
   );
 
@@ -85,6 +93,8 @@ module hrx_lvl_miter
       assert (original_err == mutant_err);
       assert (original_errors == mutant_errors);
       assert (original_valid == mutant_valid);
+      assert (original_levels == mutant_levels);
+      assert (original_spacing == mutant_spacing);
     end
   end
 

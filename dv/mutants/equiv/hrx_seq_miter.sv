@@ -10,6 +10,8 @@ module hrx_seq_miter
     input hrx_side_t tiadc_seq_side_s1,
     input logic [7:0] lvl_seq_errors_s5,
     input logic lvl_seq_valid_s5,
+    input hrx_level_count_t lvl_seq_levels_s5,
+    input logic lvl_seq_spacing_ok,
     input logic lf_seq_eye_hold_s7
 );
 
@@ -29,6 +31,8 @@ module hrx_seq_miter
       .tiadc_seq_side_s1(tiadc_seq_side_s1),
       .lvl_seq_errors_s5(lvl_seq_errors_s5),
       .lvl_seq_valid_s5(lvl_seq_valid_s5),
+      .lvl_seq_levels_s5(lvl_seq_levels_s5),
+      .lvl_seq_spacing_ok(lvl_seq_spacing_ok),
       .lf_seq_eye_hold_s7(lf_seq_eye_hold_s7),
       .seq_lane_ctrl(original_ctrl),
       .seq_lane_reload(original_reload),
@@ -44,6 +48,8 @@ module hrx_seq_miter
       .tiadc_seq_side_s1(tiadc_seq_side_s1),
       .lvl_seq_errors_s5(lvl_seq_errors_s5),
       .lvl_seq_valid_s5(lvl_seq_valid_s5),
+      .lvl_seq_levels_s5(lvl_seq_levels_s5),
+      .lvl_seq_spacing_ok(lvl_seq_spacing_ok),
       .lf_seq_eye_hold_s7(lf_seq_eye_hold_s7),
       .seq_lane_ctrl(mutant_ctrl),
       .seq_lane_reload(mutant_reload),
@@ -96,11 +102,14 @@ module hrx_seq_miter
       u_original.err_sum_q == u_mutant.err_sum_q &&
       u_original.good_run_q == u_mutant.good_run_q &&
       u_original.bad_run_q == u_mutant.bad_run_q &&
-      u_original.detect_windows_q == u_mutant.detect_windows_q;
+      u_original.detect_windows_q == u_mutant.detect_windows_q &&
+      u_original.level_sum_q == u_mutant.level_sum_q &&
+      u_original.spacing_bad_q == u_mutant.spacing_bad_q;
 
   assign monitor_clear = u_original.window_count_q == '0 && u_original.err_sum_q == '0 &&
       u_original.good_run_q == '0 && u_original.bad_run_q == '0 &&
-      u_original.detect_windows_q == '0;
+      u_original.detect_windows_q == '0 && u_original.level_sum_q == '0 &&
+      u_original.spacing_bad_q == 1'b0;
 
   assign eye_equal = u_original.eye_burst_q == u_mutant.eye_burst_q &&
       u_original.eye_count_q == u_mutant.eye_count_q &&

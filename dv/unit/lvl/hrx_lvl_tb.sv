@@ -27,6 +27,8 @@ module hrx_lvl_tb
     COL_CSR_TBL,
     COL_ERRORS_S5,
     COL_VALID_S5,
+    COL_LEVELS_S5,
+    COL_SPACING,
     COL_ERR_S5,
     COL_COUNT
   } column_e;
@@ -45,6 +47,8 @@ module hrx_lvl_tb
       "lvl_csr_tbl",
       "lvl_seq_errors_s5",
       "lvl_seq_valid_s5",
+      "lvl_seq_levels_s5",
+      "lvl_seq_spacing_ok",
       "lvl_adapt_err_s5"
   };
 
@@ -61,6 +65,8 @@ module hrx_lvl_tb
   hrx_lvl_tbl_t lvl_csr_tbl;
   logic [7:0] lvl_seq_errors_s5;
   logic lvl_seq_valid_s5;
+  hrx_level_count_t lvl_seq_levels_s5;
+  logic lvl_seq_spacing_ok;
   logic [SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_adapt_err_s5;
 
   hrx_lvl #(
@@ -79,6 +85,8 @@ module hrx_lvl_tb
       .lvl_csr_tbl(lvl_csr_tbl),
       .lvl_seq_errors_s5(lvl_seq_errors_s5),
       .lvl_seq_valid_s5(lvl_seq_valid_s5),
+      .lvl_seq_levels_s5(lvl_seq_levels_s5),
+      .lvl_seq_spacing_ok(lvl_seq_spacing_ok),
       .lvl_adapt_err_s5(lvl_adapt_err_s5)
   );
 
@@ -88,6 +96,8 @@ module hrx_lvl_tb
       COL_CSR_TBL: return wide_t'(lvl_csr_tbl);
       COL_ERRORS_S5: return wide_t'(lvl_seq_errors_s5);
       COL_VALID_S5: return wide_t'(lvl_seq_valid_s5);
+      COL_LEVELS_S5: return wide_t'(lvl_seq_levels_s5);
+      COL_SPACING: return wide_t'(lvl_seq_spacing_ok);
       COL_ERR_S5: return wide_t'(lvl_adapt_err_s5);
       default: return '0;
     endcase
@@ -175,6 +185,8 @@ module hrx_lvl_tb
         $bits(hrx_lvl_forms_t),
         $bits(hrx_lvl_tbl_t),
         8,
+        1,
+        $bits(hrx_level_count_t),
         1,
         $bits(lvl_adapt_err_s5)
     };

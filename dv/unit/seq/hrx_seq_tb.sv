@@ -15,6 +15,8 @@ module hrx_seq_tb;
   hrx_side_t tiadc_seq_side_s1;
   logic [7:0] lvl_seq_errors_s5;
   logic lvl_seq_valid_s5;
+  hrx_level_count_t lvl_seq_levels_s5;
+  logic lvl_seq_spacing_ok;
   logic lf_seq_eye_hold_s7;
   hrx_seq_ctrl_t seq_lane_ctrl;
   logic seq_lane_reload;
@@ -29,6 +31,8 @@ module hrx_seq_tb;
       .tiadc_seq_side_s1(tiadc_seq_side_s1),
       .lvl_seq_errors_s5(lvl_seq_errors_s5),
       .lvl_seq_valid_s5(lvl_seq_valid_s5),
+      .lvl_seq_levels_s5(lvl_seq_levels_s5),
+      .lvl_seq_spacing_ok(lvl_seq_spacing_ok),
       .lf_seq_eye_hold_s7(lf_seq_eye_hold_s7),
       .seq_lane_ctrl(seq_lane_ctrl),
       .seq_lane_reload(seq_lane_reload),
@@ -66,6 +70,8 @@ module hrx_seq_tb;
     tiadc_seq_side_s1 = '0;
     lvl_seq_errors_s5 = '0;
     lvl_seq_valid_s5 = 1'b0;
+    lvl_seq_levels_s5 = {HRX_LEVELS{8'd4}};
+    lvl_seq_spacing_ok = 1'b1;
     lf_seq_eye_hold_s7 = 1'b0;
     cycle = 0;
     fall_climb = 1'b0;
@@ -81,6 +87,8 @@ module hrx_seq_tb;
         "tiadc_seq_side_s1": return $bits(hrx_side_t);
         "lvl_seq_errors_s5": return $bits(lvl_seq_errors_s5);
         "lvl_seq_valid_s5": return 1;
+        "lvl_seq_levels_s5": return $bits(hrx_level_count_t);
+        "lvl_seq_spacing_ok": return 1;
         "lf_seq_eye_hold_s7": return 1;
         "seq_lane_ctrl": return $bits(hrx_seq_ctrl_t);
         "seq_lane_reload": return 1;
@@ -101,6 +109,8 @@ module hrx_seq_tb;
         "tiadc_seq_side_s1": tiadc_seq_side_s1 = value[$bits(hrx_side_t)-1:0];
         "lvl_seq_errors_s5": lvl_seq_errors_s5 = value[7:0];
         "lvl_seq_valid_s5": lvl_seq_valid_s5 = value[0];
+        "lvl_seq_levels_s5": lvl_seq_levels_s5 = value[$bits(hrx_level_count_t)-1:0];
+        "lvl_seq_spacing_ok": lvl_seq_spacing_ok = value[0];
         "lf_seq_eye_hold_s7": lf_seq_eye_hold_s7 = value[0];
         default: ;
       endcase
@@ -618,6 +628,10 @@ module hrx_seq_tb;
       adc_valid = ($urandom_range(0, 299) != 0);
       lvl_seq_valid_s5 = ($urandom_range(0, 9) != 0);
       lvl_seq_errors_s5 = ($urandom_range(0, 15) == 0) ? 8'($urandom_range(0, 255)) : 8'd0;
+      lvl_seq_spacing_ok = ($urandom_range(0, 299) != 0);
+      for (int a = 0; a < HRX_LEVELS; a++) begin
+        lvl_seq_levels_s5[a] = ($urandom_range(0, 49) == 0) ? 8'd0 : 8'($urandom_range(3, 5));
+      end
       if ($urandom_range(0, 149) == 0) begin
         cfg.seq.sd_debounce = 16'($urandom_range(0, 4));
         cfg.seq.t_freq = 20'($urandom_range(0, 6));
