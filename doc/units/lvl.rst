@@ -11,7 +11,9 @@ the per-branch form of that block's mode, whatever its detect setting, and
 ``hrx_mlse`` slices slicer blocks a second time with the level-mean form. The
 unit also computes the error of every early decision against its target, one stage
 after the decisions (s5), counts the large ones for the sequencer's lock
-monitor and passes the errors on to the tap adaptation.
+monitor and passes the errors on to the tap adaptation. For the lock
+monitor's level check it also counts the decisions of each level and flags
+level means whose spacing no working lock gives.
 
 All targets, thresholds and errors are in quarter LSBs of the FFE output
 (``HRX_TGT_FRAC = 2``). Cycle ``t = 0`` below is the first cycle after the
@@ -36,6 +38,8 @@ Port                    Dir    Type                          Use
 ``lvl_csr_tbl``         out    ``hrx_lvl_tbl_t``             register view of the table (see Table)
 ``lvl_seq_errors_s5``   out    8 bits                        large errors of the block at s5, registered
 ``lvl_seq_valid_s5``    out    logic                         the block at s5 was valid, registered
+``lvl_seq_levels_s5``   out    ``hrx_level_count_t``         decisions at each level of the block at s5, registered
+``lvl_seq_spacing_ok``  out    logic                         the level means pass the spacing rules, registered
 ``lvl_adapt_err_s5``    out    see below                     error of every symbol of the block at s5, registered
 ======================  =====  ============================  ==================================================
 
@@ -92,6 +96,31 @@ three are 0 in cycle 0.
 
 Note that the table used here is one cycle newer than the one that made the
 decisions. The difference is at most one adaptation step.
+
+Level check
+-----------
+
+Two more outputs feed the level check of the sequencer's lock monitor
+(``doc/interface.rst``, Lock criteria).
+
+In cycle ``t + 1`` element ``a`` of ``lvl_seq_levels_s5`` is the number of
+symbols of the block at s4 in cycle ``t`` with ``d_k = a``. The four counts
+add up to ``SYMBOLS``. Like the error count, they are given for invalid
+blocks too and are 0 in cycle 0.
+
+``lvl_seq_spacing_ok`` judges the level means ``m_a``, the targets of form 2
+(see Table), of the table register. In cycle ``u + 1`` it is 1 when, with the
+table register of cycle ``u`` and the mode of the block at s5 in cycle
+``u``, ``S = m_3 - m_0 >= 1`` and, in the PAM4 modes,
+``8 (m_{a+1} - m_a) >= S`` for ``a`` = 0, 1 and 2. It resets to the value
+of the reset table, which is 1. For example, the reset targets give
+``S = 768`` and inner spacings of 256, and the rule would still pass with
+the inner levels at -288 and 128, but not at -289 and 128.
+
+A commit that reloads the targets (the first block at s5 in cycle ``t``)
+changes the table at the end of cycle ``t + 1`` and the flag at the end of
+cycle ``t + 2``. The early DFE slices with the new table from cycle
+``t + 2``, so the counts follow in cycle ``t + 4``.
 
 Adaptation
 ----------
@@ -239,15 +268,17 @@ Module                 Instances                              Work
 =====================  =====================================  ===========================================================
 ``hrx_lvl_error``      ``g_symbol[k].u_error``, one a symbol  target select by ``4 d_k + q_k``, error ``e_k``, large-error
                                                               compare and error sign
-``hrx_lvl_sign_sum``   ``g_branch[b].u_sign_sum`` (16) and    balanced adder tree over ``SYMBOLS`` 2-bit signed terms
-                       ``u_large_count``
+``hrx_lvl_sign_sum``   ``g_branch[b].u_sign_sum`` (16),       balanced adder tree over ``SYMBOLS`` 2-bit signed terms
+                       ``u_large_count`` and
+                       ``g_level[a].u_level_count`` (4)
 =====================  =====================================  ===========================================================
 
 The branch decode stays in ``hrx_lvl``. At s5 the sign ``g_k`` goes to tree
 ``4 d_k + q_k`` and a zero term to the other 15, so tree ``b`` gives
 ``N(a, p)`` for ``b = 4a + p``. The large-error count uses the same tree, with
-every large error as a +1 term and the rest as 0. The row sums ``R(a)`` add
-four branch sums each.
+every large error as a +1 term and the rest as 0, and so do the four level
+counts, with a +1 term for every decision at their level. The row sums
+``R(a)`` add four branch sums each.
 
 Timing
 ------
@@ -255,10 +286,11 @@ Timing
 ===========  ======================================================================
 Register     Work before it
 ===========  ======================================================================
-s5           16:1 target select, error, large-error compare and count
+s5           16:1 target select, error, large-error compare and count, level counts
 s6           per-branch sign sums (balanced trees of 2-bit terms), level sums, shifts
 integrators  three-input 29-bit add, saturation
 table        target rows, midpoints, four forms
+spacing      three subtractions and four compares on the level means
 ===========  ======================================================================
 
 The sums and the integrator update sit in separate stages because together
@@ -274,7 +306,11 @@ through their own timing models, see Synthesis and timing). The worst path
 runs from ``lvl_sym_s5`` through the branch decode, one sign tree
 (1,361 ps of it), the row sum and the step shift into ``lvl_row_step_s6``.
 The large-error count (``lvl_seq_errors_s5``), which goes through an error
-slice and a tree in the s4 stage, follows with 240 ps of slack.
+slice and a tree in the s4 stage, follows with 240 ps of slack. These
+figures predate the level counts and the spacing flag, which have not been
+synthesized yet. A level count is a 2-bit compare and the same tree, so its
+path is shorter than the large-error count's, and the flag starts and ends
+at a register.
 
 Tap adaptation
 --------------
@@ -301,10 +337,21 @@ asserts:
   saturates instead of wrapping, and holds when nothing is enabled,
 * after a cycle with ``seq_lane_reload`` high every integrator holds the
   target of the copy (``lvl_sequencer_reload``),
+* the four level counts of a valid block add up to ``SYMBOLS``
+  (``lvl_level_total``),
+* the spacing flag follows the rule above, recomputed from the per-branch
+  targets of form 0 (``lvl_spacing_rule``),
 * the outputs are never unknown after reset.
+
+It covers a failing spacing flag and a valid block with no decision at
+levels 1 and 2.
 
 Tests
 -----
 
 ``dv/unit/lvl/hrx_lvl_tb.sv`` replays ``dv/tests/cases/lvl/*_s<SYMBOLS>.vec``
-and compares every output bit that a vector line gives.
+and compares every output bit that a vector line gives. The case
+``level_check`` writes targets with adaptation off, all zero, with the
+inner levels merged, with an inner spacing at its bound and one LSB below
+it, and with crossed levels, then restarts into NRZ, where only the span
+counts, and back into PAM4 on NRZ traffic.

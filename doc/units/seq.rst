@@ -29,6 +29,8 @@ Port                     Dir  Type                  Use
 ``tiadc_seq_side_s1``    in   ``hrx_side_t``        sideband of the block at s1, only its epoch is used
 ``lvl_seq_errors_s5``    in   8 bits                large-error count of the block at s5
 ``lvl_seq_valid_s5``     in   logic                 the block at s5 was valid
+``lvl_seq_levels_s5``    in   4 x 8 bits            early decisions at each level in the block at s5
+``lvl_seq_spacing_ok``   in   logic                 the level means of ``hrx_lvl``'s table pass the spacing rules
 ``lf_seq_eye_hold_s7``   in   logic                 ``hrx_lf`` still has an eye-scan offset applied or holds the loop after one
 ``seq_lane_ctrl``        out  ``hrx_seq_ctrl_t``    gears, holds, adaptation enables, lock, eye scan
 ``seq_lane_reload``      out  logic                 reload of the adapted state, to ``hrx_ffe``, ``hrx_adapt`` and ``hrx_lvl``
@@ -274,20 +276,40 @@ Lock monitor
 
 The monitor runs in ``DETECT`` and ``LOCKED``. It counts blocks in a window
 (``win_count``, 16 bits), sums the error counts of the valid blocks of the
-window (``err_sum``, 17 bits) and keeps a good run, a bad run and a count of
-finished windows in ``DETECT`` (4 bits each, saturating at 15). All of these
-are cleared by every transition and stay at 0 outside the two states.
+window (``err_sum``, 17 bits), sums the decisions of each level over the
+valid blocks (``level_sum``, four of 24 bits), remembers whether the
+spacing flag was low in the window (``spacing_bad``) and keeps a good run,
+a bad run and a count of finished windows in ``DETECT`` (4 bits each,
+saturating at 15). All of these are cleared by every transition and stay at
+0 outside the two states.
 
 In a cycle of ``DETECT`` or ``LOCKED`` without a transition:
 
 * ``e = lvl_seq_errors_s5`` if ``lvl_seq_valid_s5`` is high, else 0.
 * ``sum = min(err_sum + e, 2^17 - 1)``.
+* ``n_a = level_sum[a] + lvl_seq_levels_s5[a]`` if ``lvl_seq_valid_s5`` is
+  high, else ``level_sum[a]``, and ``N = n_0 + n_1 + n_2 + n_3``. A window
+  of at most ``2^15`` blocks of at most 255 symbols never overflows them.
+* The use rule fails when ``16 n_a < N`` for any level in the PAM4 modes,
+  or when ``8 n_0 < N`` or ``8 n_3 < N`` in nrz_26g, with the mode of our
+  copy.
 * The window ends when ``win_count >= 2^LW - 1``. It is bad when
-  ``sum > lock_limit`` and good otherwise.
-* At a window end, ``win_count`` and ``err_sum`` return to 0. A good window
-  adds 1 to the good run and clears the bad run, a bad window adds 1 to the
-  bad run and clears the good run, and the finished-window count adds 1.
-* Otherwise ``win_count`` adds 1 and ``err_sum`` takes ``sum``.
+  ``sum > lock_limit``, when the use rule fails, or when
+  ``lvl_seq_spacing_ok`` is low in this cycle or ``spacing_bad`` is set,
+  and good otherwise.
+* At a window end, ``win_count``, ``err_sum``, ``level_sum`` and
+  ``spacing_bad`` return to 0. A good window adds 1 to the good run and
+  clears the bad run, a bad window adds 1 to the bad run and clears the
+  good run, and the finished-window count adds 1.
+* Otherwise ``win_count`` adds 1, ``err_sum`` takes ``sum``, ``level_sum``
+  takes the ``n_a`` and ``spacing_bad`` is set if ``lvl_seq_spacing_ok`` is
+  low.
+
+The error test sees wrong decisions only when they land far from the
+adapted targets, and targets adapted on wrong decisions move with them. The
+level test is there for that case. ``doc/interface.rst`` (Lock criteria)
+gives its reasons and thresholds, and ``doc/units/lvl.rst`` (Level check)
+the counts and the flag.
 
 The lock test in ``DETECT`` is a good window with ``good_run + 1 >= LG``
 (before the update) that is also settled. A window is settled when no window
@@ -310,8 +332,9 @@ of its 16th window. Because every transition clears the monitor, the first
 window after entering ``DETECT``, after ``EYE`` or after a restart starts
 with the first cycle of the new state. The monitor is masked in ``EYE``.
 
-The errors arrive at s5, five cycles after their block was on
-``adc_sample``. We take them as they come and do not try to line them up with
+The errors and decision counts arrive at s5, five cycles after their block
+was on ``adc_sample``, and the spacing flag a cycle after the table it
+judges. We take them as they come and do not try to line them up with
 state changes.
 
 Eye scan
@@ -452,7 +475,12 @@ above, ``16 * 2^LW`` for ``DETECT``, the scan length above for ``EYE``,
 ``W`` for ``WAIT_SD`` while the watchdog runs, one cycle for ``RESET`` and
 ``TIMEOUT``), every climbing state runs under the watchdog, the watchdog
 bound above holds, and the events and the sticky timeout flag follow the
-table. ``TIMEOUT`` must hold the loop in ``FREQ`` with ``cdr_freq_clear``
+table. It keeps its own level sums and spacing flag per window and asserts
+that a window end which breaks a level rule is bad (``a_level_rule_bad``)
+and that one which breaks none is bad exactly when its errors are
+(``a_level_rule_kept``). It covers windows made bad by the level test
+alone in ``LOCKED`` and in ``DETECT``. ``TIMEOUT`` must hold the loop in
+``FREQ`` with ``cdr_freq_clear``
 high, and no other state may raise that bit (``a_timeout_clears``,
 ``a_clear_only_timeout``). It also asserts that ``seq_lane_reload`` is high exactly in the
 ``FREQ`` cycles after a ``lol_event``, ``los_event`` or ``timeout_event`` up
@@ -481,7 +509,13 @@ with the ``hrx_lf`` model, so that ``lf_seq_eye_hold_s7`` is the one the loop
 filter would give: one-commit scans with bursts of 1 and 2 blocks
 (``eye_short``) and bursts of 16 at offsets of -64, 56, 8 and 63
 (``eye_long_return``). The same runs give the ``hrx_lf`` vectors of those
-names. The case ``fall_reload`` has a loss of lock with a restart inside
+names. The case ``level_check`` runs the level test with no large
+errors: a lone drop of the spacing flag that costs one window, a longer
+one that loses the lock, a missing level that keeps ``DETECT`` from locking
+until it runs out of windows, and the use rule at its bound and one decision
+over it, in PAM4 and in NRZ, with lopsided invalid blocks that do not count.
+The other cases see balanced counts and the spacing flag high. The case
+``fall_reload`` has a loss of lock with a restart inside
 its ``FREQ``, a loss of signal from ``LOCKED``, a restart from ``LOCKED``
 and a restart during ``WAIT_SD``, and the cases with timeouts reload after
 them. The directed sequences check
@@ -498,12 +532,15 @@ cycles (timeouts exactly ``W + 1`` cycles after signal detect), restarting
 commits every 8 cycles (the same timeout), the reset debounce with a pin
 drop, one-block windows at and just over ``lock_limit``, a window whose sum
 only the saturation keeps over the limit, and 40,000 cycles of random inputs
-and commits under the checker, which must reach more than 10 reload cycles. In the random run ``lf_seq_eye_hold_s7`` is
+and commits under the checker, which must reach more than 10 reload cycles.
+The random run drops the spacing flag on one cycle in 300 and gives each
+level 3 to 5 decisions a block, or none in one block in 50. In the random run ``lf_seq_eye_hold_s7`` is
 high in every burst and for up to 30 cycles after it, and on 1 % of the
 other cycles.
 
 The SymbiYosys proof ``seq_bound`` runs on ``hrx_seq`` with
-``sigdet_async``, ``adc_valid``, the error count and its valid, the epoch,
+``sigdet_async``, ``adc_valid``, the error count and its valid, the level
+counts, the spacing flag, the epoch,
 ``mon.eye_en``, ``lane.mode``, ``ffe.main_pos`` and ``lf_seq_eye_hold_s7``
 free in every cycle. The hold is assumed to stay high for at most 73
 cycles in a row outside ``cdr_hold``, the bound given under Eye scan. The

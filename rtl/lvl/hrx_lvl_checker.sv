@@ -16,6 +16,8 @@ module hrx_lvl_checker
     input hrx_lvl_tbl_t                                    lvl_csr_tbl,
     input logic           [            7:0]                lvl_seq_errors_s5,
     input logic                                            lvl_seq_valid_s5,
+    input hrx_level_count_t                                lvl_seq_levels_s5,
+    input logic                                            lvl_seq_spacing_ok,
     input logic           [    SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_adapt_err_s5,
     input hrx_mode_e                                       lvl_copy_mode,
     input logic           [HRX_TARGETS-1:0][    INT_W-1:0] lvl_integrator,
@@ -89,6 +91,65 @@ module hrx_lvl_checker
 
   lvl_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) lvl_seq_errors_s5 <= 8'(SYMBOLS));
+
+  // Every symbol of a block is decided at exactly one level
+  logic [HRX_LEVEL_COUNT_W+1:0] level_total;
+
+  always_comb begin
+    level_total = '0;
+    for (int a = 0; a < HRX_LEVELS; a++) begin
+      level_total = level_total + (HRX_LEVEL_COUNT_W + 2)'(lvl_seq_levels_s5[a]);
+    end
+  end
+
+  lvl_level_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && lvl_seq_valid_s5 |-> level_total == (HRX_LEVEL_COUNT_W + 2)'(SYMBOLS));
+
+  // Spacing rule recomputed from the per-branch targets of form 0 and the
+  // mode of the block at s5, one cycle earlier
+  localparam int MEAN_W = HRX_TGT_W + 2;
+  localparam int SPAN_W = MEAN_W + HRX_LOCK_SPACING_SHIFT + 1;
+
+  logic spacing_expected;
+  logic spacing_expected_q;
+
+  always_comb begin
+    logic signed [MEAN_W-1:0] sum;
+    logic signed [SPAN_W-1:0] mean[HRX_LEVELS];
+    logic signed [SPAN_W-1:0] span;
+    for (int a = 0; a < HRX_LEVELS; a++) begin
+      sum = '0;
+      for (int p = 0; p < HYPOTHESES; p++) begin
+        sum = sum + MEAN_W'(lvl_mlse_tbl[0].target[HYPOTHESES*a+p]);
+      end
+      mean[a] = SPAN_W'(sum >>> 2);
+    end
+    span = mean[HRX_LEVELS-1] - mean[0];
+    spacing_expected = span >= 1;
+    if (lvl_copy_mode != HRX_MODE_NRZ_26G) begin
+      for (int a = 0; a + 1 < HRX_LEVELS; a++) begin
+        if ((mean[a+1] - mean[a]) * (1 <<< HRX_LOCK_SPACING_SHIFT) < span) begin
+          spacing_expected = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    spacing_expected_q <= spacing_expected;
+  end
+
+  lvl_spacing_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started |-> lvl_seq_spacing_ok == spacing_expected_q);
+
+  lvl_spacing_fails :
+  cover property (@(posedge clk) disable iff (!rst_n) started && !lvl_seq_spacing_ok);
+
+  lvl_level_unused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lvl_seq_valid_s5 && lvl_seq_levels_s5[1] == '0 && lvl_seq_levels_s5[2] == '0);
 
   lvl_table_form :
   assert property (@(posedge clk) disable iff (!rst_n) table_consistent)
@@ -198,6 +259,8 @@ bind hrx_lvl hrx_lvl_checker #(
     .lvl_csr_tbl(lvl_csr_tbl),
     .lvl_seq_errors_s5(lvl_seq_errors_s5),
     .lvl_seq_valid_s5(lvl_seq_valid_s5),
+    .lvl_seq_levels_s5(lvl_seq_levels_s5),
+    .lvl_seq_spacing_ok(lvl_seq_spacing_ok),
     .lvl_adapt_err_s5(lvl_adapt_err_s5),
     .lvl_copy_mode(lvl_cfg_copy.lane.mode),
     .lvl_integrator(lvl_integrator),

@@ -22,7 +22,13 @@ module hrx_seq_checker
     input logic [WATCHDOG_W-1:0] watchdog_count_q,
     input logic watchdog_expired,
     input logic window_end,
-    input logic window_bad
+    input logic window_bad,
+    input logic state_change,
+    input hrx_mode_e cfg_mode,
+    input logic lvl_seq_valid_s5,
+    input hrx_level_count_t lvl_seq_levels_s5,
+    input logic lvl_seq_spacing_ok,
+    input logic errors_bad
 );
 
   localparam int COUNT_W = WATCHDOG_W + 2;
@@ -438,7 +444,67 @@ module hrx_seq_checker
     end
   end
 
+  // Level check of the windows, with sums of our own. A window that breaks
+  // a spacing or use rule is bad, and one that breaks neither is bad only
+  // through its errors.
+  localparam int LEVEL_SUM_W = 32;
+
+  logic monitoring;
+  logic [HRX_LEVELS-1:0][LEVEL_SUM_W-1:0] use_q;
+  logic [HRX_LEVELS-1:0][LEVEL_SUM_W-1:0] use_now;
+  logic [LEVEL_SUM_W-1:0] use_total;
+  logic spacing_low_q;
+  logic level_rule_broken;
+
+  assign monitoring = state_q inside {HRX_SEQ_DETECT, HRX_SEQ_LOCKED};
+
+  always_comb begin
+    use_total = '0;
+    for (int a = 0; a < HRX_LEVELS; a++) begin
+      use_now[a] = use_q[a] + (lvl_seq_valid_s5 ? LEVEL_SUM_W'(lvl_seq_levels_s5[a]) : '0);
+      use_total = use_total + use_now[a];
+    end
+    level_rule_broken = spacing_low_q || !lvl_seq_spacing_ok;
+    if (cfg_mode == HRX_MODE_NRZ_26G) begin
+      level_rule_broken = level_rule_broken || use_now[0] * 8 < use_total ||
+          use_now[HRX_LEVELS-1] * 8 < use_total;
+    end else begin
+      for (int a = 0; a < HRX_LEVELS; a++) begin
+        level_rule_broken = level_rule_broken || use_now[a] * 16 < use_total;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      use_q <= '0;
+      spacing_low_q <= 1'b0;
+    end else if (state_change || !monitoring || window_end) begin
+      use_q <= '0;
+      spacing_low_q <= 1'b0;
+    end else begin
+      use_q <= use_now;
+      spacing_low_q <= spacing_low_q || !lvl_seq_spacing_ok;
+    end
+  end
+
+  a_level_rule_bad :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    monitoring && window_end && level_rule_broken |-> window_bad);
+
+  a_level_rule_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    monitoring && window_end && !level_rule_broken |-> window_bad == errors_bad);
+
   // Cover points
+  c_level_window_bad :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    state_q == HRX_SEQ_LOCKED && window_end && window_bad && !errors_bad);
+
+  c_level_detect_bad :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    state_q == HRX_SEQ_DETECT && window_end && window_bad && !errors_bad);
+
   c_los_while_locked :
   cover property (@(posedge clk) disable iff (!rst_n) seq_csr_status.los_event && $past(locked));
 
@@ -471,5 +537,11 @@ bind hrx_seq hrx_seq_checker u_checker (
     .watchdog_count_q(watchdog_count_q),
     .watchdog_expired(watchdog_expired),
     .window_end(window_end),
-    .window_bad(window_bad)
+    .window_bad(window_bad),
+    .state_change(state_change),
+    .cfg_mode(cfg_q.mode),
+    .lvl_seq_valid_s5(lvl_seq_valid_s5),
+    .lvl_seq_levels_s5(lvl_seq_levels_s5),
+    .lvl_seq_spacing_ok(lvl_seq_spacing_ok),
+    .errors_bad(errors_bad)
 );
