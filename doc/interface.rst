@@ -208,10 +208,10 @@ decisions, because the errors are taken against those same targets. The
 level check looks for such a lock in the shape of the targets and in the
 use of each level, with no pattern checker. It takes the level means
 ``m_a = floor((t(a, 0) + t(a, 1) + t(a, 2) + t(a, 3)) / 4)`` for the levels
-``a`` = 0 to 3, the outer span ``S = m_3 - m_0``, and the number ``n_a`` of
-early decisions at level ``a`` in the valid blocks of the window, with
-``N = n_0 + n_1 + n_2 + n_3``. The window fails the level check when one of
-these rules fails.
+``a`` = 0 to 3 (quarter LSBs of the FFE output, like LVL_TARGET), the outer
+span ``S = m_3 - m_0``, and the number ``n_a`` of early decisions at level
+``a`` in the valid blocks of the window, with ``N = n_0 + n_1 + n_2 + n_3``.
+The window fails the level check when one of these rules fails.
 
 =======  ========  =========================================  ======================
 Rule     Modes     Passes when                                Judged
@@ -230,8 +230,9 @@ check off. A linear transmitter gives inner spacings of ``S / 3``, so the
 spacing rule leaves room for strong level compression. Random or scrambled
 data decides each PAM4 level in a quarter of the symbols and each NRZ level
 in half of them, so the use rule passes down to a quarter of that share. In
-a window of 8,192 symbols a PAM4 level needs 512 decisions where 2,048 are
-expected. A lock with a level missing, two levels merged, the levels out of
+the reset window of the reduced build (8,192 symbols) a PAM4 level needs 512
+decisions where 2,048 are expected. A window without a valid block passes
+the use rule. A lock with a level missing, two levels merged, the levels out of
 order or the decisions piled on one side fails. Traffic that leaves a level
 unused for most of a window, such as a long idle run of one level, fails the
 use rule too, so the lane needs scrambled or random data to lock and to stay
@@ -247,9 +248,9 @@ registers.
 
 Take ``b`` as the first block of a commit that reloads the targets, for
 example one with level and target adaptation off (Configuration, shadows
-and commit). The level means
-of that block's targets are judged from cycle ``b + 8``, and its decisions
-are counted from cycle ``b + 9``. If every window from then on fails the
+and commit). The level means of that block's targets are judged from cycle
+``b + 8``, and the decisions made with them are counted from cycle
+``b + 9``. If every window from then on fails the
 level check, loss of lock is declared no later than cycle
 ``b + 8 + (LF + 1) * 2^LW``, and ``pcs_valid`` is low from cycle
 ``b + 10 + (LF + 1) * 2^LW`` at the latest. With the reset LOCK_CTRL that is
@@ -268,9 +269,8 @@ commit:
 Every threshold of the early DFE is then 0, so only levels 0 and 3 are
 decided and half of the PAM4 symbols are wrong. NRZ decisions stay right,
 but the span is 0 in every mode. The level check therefore fails every
-window, STATUS.lock falls within the
-bound above, IRQ_STATUS.lol is set, and every later climb ends in a timeout
-until the targets are written back. The same writes with LVL_TARGET loaded
+window, STATUS.lock falls within the bound above, IRQ_STATUS.lol is set, and
+every later climb ends in a timeout until software writes usable targets. The same writes with LVL_TARGET loaded
 from LVL_TARGET_LIVE instead keep the lock, because the targets then stay
 where the lane adapted them.
 

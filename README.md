@@ -56,9 +56,10 @@ adc_sample->| tiadc  |-->|  ffe  |-->| mlse: early DFE  |-->|  out  |--> pcs_dat
   In nrz_26g frequency acquisition runs with the loop open and sizes its
   steps from the slip period.
 - Start-up sequencer with debounced signal detect, gear-shifted acquisition,
-  adaptation order (levels, FFE taps, targets), lock monitor, loss-of-signal
-  and loss-of-lock recovery, one acquisition watchdog and an eye-scan
-  schedule of bursts.
+  adaptation order (levels, FFE taps, targets), a lock monitor that judges
+  the errors and the spacing and use of the levels, loss-of-signal and
+  loss-of-lock recovery, one acquisition watchdog and an eye-scan schedule
+  of bursts.
 - Monitor with per-level histograms in single-port RAMs (the PDK's
   256 x 32 macro in synthesis and layout), an SNR estimate in
   dB, a PRBS7/15/31 checker aware of Gray coding and precoding, saturating
@@ -196,8 +197,10 @@ BER 0.5 carried every bit right, and the scoreboard's alignment was fixed.
 The release sweep of 8,000 runs at 16 symbols and 200 at 144 has not been
 run on this RTL. Climbs from the tap preset
 on the short channel after a timeout can still take millions of UI
-(`preset-short-kicks`), and no lock check catches wrong decisions without a
-pattern checker (`wrong-data-lock-check`). Three cases outside the
+(`preset-short-kicks`). The lock monitor's level check fails a lock with a
+level missing, merged or lopsided, but no check without a pattern checker
+catches a lock whose decisions are wrong only now and then
+(`wrong-data-lock-check`). Three cases outside the
 conditions reach the PCS as wrong data with `pcs_valid` high:
 
 * A frequency step beyond the 40 ppm of the conditions at 144 symbols
