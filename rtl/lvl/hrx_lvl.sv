@@ -17,22 +17,22 @@ module hrx_lvl
 #(
     parameter int SYMBOLS = 144
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  hrx_side_t                                   mlse_pd_side_s4,
-    input  hrx_dec_t       [SYMBOLS-1:0]                mlse_pd_dec_s4,
-    input  hrx_y_t         [SYMBOLS-1:0]                mlse_lvl_y_s4,
-    input  hrx_cfg_t                                    csr_lane_cfg,
-    input  hrx_seq_ctrl_t                               seq_lane_ctrl,
-    input  logic                                        lf_lvl_sparse,
-    input  logic                                        seq_lane_reload,
-    output hrx_lvl_forms_t                              lvl_mlse_tbl,
-    output hrx_lvl_tbl_t                                lvl_csr_tbl,
-    output logic           [        7:0]                lvl_seq_errors_s5,
-    output logic                                        lvl_seq_valid_s5,
-    output hrx_level_count_t                            lvl_seq_levels_s5,
-    output logic                                        lvl_seq_spacing_ok,
-    output logic           [SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_adapt_err_s5
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  hrx_side_t                                     mlse_pd_side_s4,
+    input  hrx_dec_t         [SYMBOLS-1:0]                mlse_pd_dec_s4,
+    input  hrx_y_t           [SYMBOLS-1:0]                mlse_lvl_y_s4,
+    input  hrx_cfg_t                                      csr_lane_cfg,
+    input  hrx_seq_ctrl_t                                 seq_lane_ctrl,
+    input  logic                                          lf_lvl_sparse,
+    input  logic                                          seq_lane_reload,
+    output hrx_lvl_forms_t                                lvl_mlse_tbl,
+    output hrx_lvl_tbl_t                                  lvl_csr_tbl,
+    output logic             [        7:0]                lvl_seq_errors_s5,
+    output logic                                          lvl_seq_valid_s5,
+    output hrx_level_count_t                              lvl_seq_levels_s5,
+    output logic                                          lvl_seq_spacing_ok,
+    output logic             [SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_adapt_err_s5
 );
 
   localparam int HYPOTHESES = 1 << HRX_SYM_W;
@@ -152,11 +152,11 @@ module hrx_lvl
     lvl_span_t gap;
     logic ok;
     span = SPAN_W'(mean[HRX_LEVELS-1]) - SPAN_W'(mean[0]);
-    ok = span > 0;
+    ok   = span > 0;
     if (mode != HRX_MODE_NRZ_26G) begin
       for (int a = 0; a < HRX_LEVELS - 1; a++) begin
         gap = SPAN_W'(mean[a+1]) - SPAN_W'(mean[a]);
-        ok = ok && ((gap <<< HRX_LOCK_SPACING_SHIFT) >= span);
+        ok  = ok && ((gap <<< HRX_LOCK_SPACING_SHIFT) >= span);
       end
     end
     return ok;
@@ -460,8 +460,8 @@ module hrx_lvl
     if (!rst_n) begin
       lvl_seq_spacing_ok <= SPACING_RESET;
     end else begin
-      lvl_seq_spacing_ok <= lvl_spacing_ok(lvl_means(lvl_mlse_tbl[MEAN_FORM]),
-                                           lvl_cfg_copy.lane.mode);
+      lvl_seq_spacing_ok <=
+          lvl_spacing_ok(lvl_means(lvl_mlse_tbl[MEAN_FORM]), lvl_cfg_copy.lane.mode);
     end
   end
 

@@ -8,24 +8,24 @@ module hrx_lvl_checker
     parameter int SUM_W = 29,
     parameter int HYPOTHESES = 4
 ) (
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input logic                                            mlse_pd_valid_s4,
-    input hrx_tgt_t       [HRX_TARGETS-1:0]                lvl_copy_target,
-    input hrx_lvl_forms_t                                  lvl_mlse_tbl,
-    input hrx_lvl_tbl_t                                    lvl_csr_tbl,
-    input logic           [            7:0]                lvl_seq_errors_s5,
-    input logic                                            lvl_seq_valid_s5,
-    input hrx_level_count_t                                lvl_seq_levels_s5,
-    input logic                                            lvl_seq_spacing_ok,
-    input logic           [    SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_adapt_err_s5,
-    input hrx_mode_e                                       lvl_copy_mode,
-    input logic           [HRX_TARGETS-1:0][    INT_W-1:0] lvl_integrator,
-    input logic           [ HYPOTHESES-1:0][    SUM_W-1:0] lvl_row_step_s6,
-    input logic           [HRX_TARGETS-1:0][    SUM_W-1:0] lvl_branch_step_s6,
-    input logic                                            lvl_update,
-    input logic                                            lvl_reload,
-    input logic                                            seq_lane_reload
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              mlse_pd_valid_s4,
+    input hrx_tgt_t         [HRX_TARGETS-1:0]                lvl_copy_target,
+    input hrx_lvl_forms_t                                    lvl_mlse_tbl,
+    input hrx_lvl_tbl_t                                      lvl_csr_tbl,
+    input logic             [            7:0]                lvl_seq_errors_s5,
+    input logic                                              lvl_seq_valid_s5,
+    input hrx_level_count_t                                  lvl_seq_levels_s5,
+    input logic                                              lvl_seq_spacing_ok,
+    input logic             [    SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_adapt_err_s5,
+    input hrx_mode_e                                         lvl_copy_mode,
+    input logic             [HRX_TARGETS-1:0][    INT_W-1:0] lvl_integrator,
+    input logic             [ HYPOTHESES-1:0][    SUM_W-1:0] lvl_row_step_s6,
+    input logic             [HRX_TARGETS-1:0][    SUM_W-1:0] lvl_branch_step_s6,
+    input logic                                              lvl_update,
+    input logic                                              lvl_reload,
+    input logic                                              seq_lane_reload
 );
 
   localparam int LEVEL_THRESHOLDS = HRX_THRESHOLDS / HYPOTHESES;
@@ -116,7 +116,7 @@ module hrx_lvl_checker
 
   always_comb begin
     logic signed [MEAN_W-1:0] sum;
-    logic signed [SPAN_W-1:0] mean[HRX_LEVELS];
+    logic signed [SPAN_W-1:0] mean [HRX_LEVELS];
     logic signed [SPAN_W-1:0] span;
     for (int a = 0; a < HRX_LEVELS; a++) begin
       sum = '0;

@@ -338,6 +338,7 @@ module hrx_seq
 
   assign levels_bad = level_rare || spacing_bad_q || !lvl_seq_spacing_ok;
   assign window_bad = errors_bad || levels_bad;
+
   // A bad window in DETECT means the taps and targets were adapted at another
   // phase, and they need time to follow the loop once it has moved. So after
   // one we lock no earlier than TA blocks after the last bad window ended,

@@ -462,7 +462,7 @@ module hrx_seq_checker
     use_total = '0;
     for (int a = 0; a < HRX_LEVELS; a++) begin
       use_now[a] = use_q[a] + (lvl_seq_valid_s5 ? LEVEL_SUM_W'(lvl_seq_levels_s5[a]) : '0);
-      use_total = use_total + use_now[a];
+      use_total  = use_total + use_now[a];
     end
     level_rule_broken = spacing_low_q || !lvl_seq_spacing_ok;
     if (cfg_mode == HRX_MODE_NRZ_26G) begin
