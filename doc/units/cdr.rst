@@ -830,8 +830,8 @@ Offset              pam4_53g    pam4_26g    nrz_26g
 ==================  ==========  ==========  ==========
 
 The worst error was 0.44 ppm without jitter and 0.44 ppm with it, against
-the 1 ppm and 3 ppm of the interface. The readout was not measured at 144
-symbols, where only the unit test and the loop model cover it.
+the 1 ppm and 3 ppm of the interface. This sweep did not run at 144
+symbols.
 
 The soak run of seed 5116 (``make soak BUILD_SIZE=reduced SEED=5116
 MODE=pam4_26g PPM=200 SOAK_OPS=1000``, mid channel) relocks often. We ran
@@ -842,6 +842,34 @@ were up to 5.4 ppm off. From the first mean on, all 84 reads were within
 those that found the mean of an earlier lock held. With ``CHANNEL=short``
 and ``CHANNEL=long`` the same reads were within 0.31 ppm and 0.06 ppm from
 the first mean on, and up to 7.3 ppm and 5.5 ppm off before it.
+
+At 144 symbols the release seed sweep read CDR_PPM outside the interface's
+limit in 13 of 567 runs. We ran its examples again on the shipping RTL with
+``TB_OPT=-O1``. The readout meets its own contract in each of them, and every
+miss comes from the loop moving inside the averaged window:
+
+* After lock rises, the lock point still moves while the FFE, the targets
+  and the TI-ADC trims settle, and at 144 symbols that outlasts the dropped
+  window of 1,024 blocks. ``reset_lane`` seed 2000234 (nrz_26g, short,
+  +200 ppm) reads 2.25 ppm off after its relock. ``top_acquire`` with the
+  same knobs, read after 2,200 to 6,200 data cycles in steps of 1,000, is
+  0.19, 0.75, 2.00, 0.88 and 0.06 ppm off. With the FFE, the target or the
+  TI-ADC adaptation off, the three middle reads stay within 0.25 ppm. At 16
+  symbols the dropped window lasts 8,192 blocks and hides this settling.
+* After a frequency step the integrator pulls in with its time constant of
+  256 blocks, and the window after the step carries that. In
+  ``make model-readout`` a window must start at least 578 blocks after a
+  step of 40 ppm to be within 1 ppm at 144 symbols, and 67 blocks at 16.
+  The interface leaves out only the window that holds the step, so it gives
+  no figure for the next one. ``freq_step`` seed 2000315 read 1.56 ppm off
+  there.
+* In pam4_26g with PRBS7, Gray coding and precoding the lock point can walk
+  without bound while the lane stays locked, and it stops with the TI-ADC
+  offset adaptation off. At 16 symbols ``commit_ffe_main`` seed 1000661 read
+  1.06 ppm off after a walk of about 0.2 UI within the window.
+
+These cases are listed in ``dv/known_issues.txt`` and the first and last run
+in CI as seed variants.
 
 Small-signal model
 ------------------

@@ -36,10 +36,11 @@ def curve_for(ch, snr_db, nrz, symbols):
 
 
 def run(curve, symbols, baud, ppm=0.0, sj_uipp=0.0, blocks=20000, settle=4000, seed=5,
-        step_ui=0.0, noise=True, slew=8):
+        step_ui=0.0, noise=True, slew=8, step_ppm=0.0):
     """The loop of loop.simulate, returning freq of every block in ppm.
 
-    step_ui moves the input phase by that much 100 blocks after the start.
+    step_ui moves the input phase and step_ppm its frequency by that much
+    100 blocks after the start.
     """
     kp, ki = GAINS[symbols]
     rng = np.random.default_rng(seed)
@@ -50,6 +51,7 @@ def run(curve, symbols, baud, ppm=0.0, sj_uipp=0.0, blocks=20000, settle=4000, s
     spread = rng.normal(0, curve["noise"], total_blocks) if noise else np.zeros(total_blocks)
     n = np.arange(total_blocks * symbols)
     theta = ppm * 1e-6 * n + sj_uipp / 2 * np.sin(2 * np.pi * 2e6 * n / baud + rng.uniform(0, 6.3))
+    theta += step_ppm * 1e-6 * np.maximum(n - 100 * symbols, 0)
     theta = theta.reshape(total_blocks, symbols).mean(axis=1)
     theta[100:] += step_ui
     phase = 0
@@ -105,6 +107,24 @@ def step_lines(symbols):
     return lines
 
 
+def freq_step_lines(symbols):
+    """Noise-free window means after a step of -40 ppm, by where the window starts."""
+    window = 1 << Lf(symbols).window_shift
+    lines = []
+    for mode, baud, nrz in loop.MODES:
+        curve = curve_for(channel.get("mid", baud), 30.0, nrz, symbols)
+        freq = run(curve, symbols, baud, ppm=200.0, blocks=100 + 2 * window, settle=0, noise=False,
+                   step_ppm=-40.0)
+        sums = np.cumsum(np.concatenate([[0.0], freq[100:] - 160.0]))
+        means = (sums[window:] - sums[:-window]) / window
+        late = np.nonzero(np.abs(means) > 1.0)[0]
+        start = int(late.max()) + 1 if late.size else 0
+        lines.append(f"readout {symbols} symbols {mode} mid 30 dB, step from +200 to +160 ppm: "
+                     f"window from the step {means[0]:+.2f} ppm off, from 256 blocks after it "
+                     f"{means[256]:+.2f} ppm, within 1 ppm from {start} blocks after it")
+    return lines
+
+
 if __name__ == "__main__":
     cases = [(symbols, name, snr) for symbols in (16, 144) for name, snr in CASES[symbols]]
     with multiprocessing.Pool(2) as pool:
@@ -112,5 +132,5 @@ if __name__ == "__main__":
             for text in lines:
                 print(text, flush=True)
     for symbols in (16, 144):
-        for text in step_lines(symbols):
+        for text in step_lines(symbols) + freq_step_lines(symbols):
             print(text, flush=True)
