@@ -855,7 +855,8 @@ miss comes from the loop moving inside the averaged window:
   same knobs, read after 2,200 to 6,200 data cycles in steps of 1,000, is
   0.19, 0.75, 2.00, 0.88 and 0.06 ppm off. With the FFE, the target or the
   TI-ADC adaptation off, the three middle reads stay within 0.25 ppm. At 16
-  symbols the dropped window lasts 8,192 blocks and hides this settling.
+  symbols the dropped window lasts 8,192 blocks, which is likely why the
+  same settling has not shown there.
 * After a frequency step the integrator pulls in with its time constant of
   256 blocks, and the window after the step carries that. In
   ``make model-readout`` a window must start at least 578 blocks after a
