@@ -844,9 +844,12 @@ and ``CHANNEL=long`` the same reads were within 0.31 ppm and 0.06 ppm from
 the first mean on, and up to 7.3 ppm and 5.5 ppm off before it.
 
 At 144 symbols the release seed sweep read CDR_PPM outside the interface's
-limit in 13 of 567 runs. We ran its examples again on the shipping RTL with
-``TB_OPT=-O1``. The readout meets its own contract in each of them, and every
-miss comes from the loop moving inside the averaged window:
+limit in 13 of 567 runs. We ran the same 567 seeds again on the RTL of
+d4393fc with ``TB_OPT=-O1``, and 25 of them missed. These were 11 of the 27
+``freq_step`` runs, all 9 ``relock_reload`` runs in nrz_26g, and 5 other
+nrz_26g runs on the short channel at +200 ppm. The readout meets its own
+contract in each of them, and every miss comes from the loop moving inside
+the averaged window:
 
 * After lock rises, the lock point still moves while the FFE, the targets
   and the TI-ADC trims settle, and at 144 symbols that outlasts the dropped
@@ -863,11 +866,14 @@ miss comes from the loop moving inside the averaged window:
   step of 40 ppm to be within 1 ppm at 144 symbols, and 67 blocks at 16.
   The interface leaves out only the window that holds the step, so it gives
   no figure for the next one. ``freq_step`` seed 2000315 read 1.56 ppm off
-  there.
+  there, and the 11 runs 1.19 to 2.12 ppm.
 * In pam4_26g with PRBS7, Gray coding and precoding the lock point can walk
   without bound while the lane stays locked, and it stops with the TI-ADC
   offset adaptation off. At 16 symbols ``commit_ffe_main`` seed 1000661 read
   1.06 ppm off after a walk of about 0.2 UI within the window.
+* In nrz_26g the phase step of 0.55 UI in ``relock_reload``, outside the
+  operating conditions, leaves the lane locked, and the test then reads a
+  window that holds the step. The interface gives no figure for it.
 
 These cases are listed in ``dv/known_issues.txt`` and the first and last run
 in CI as seed variants.
