@@ -851,9 +851,9 @@ nrz_26g runs on the short channel at +200 ppm. The readout meets its own
 contract in each of them, and every miss comes from the loop moving inside
 the averaged window:
 
-* After lock rises, the lock point still moves while the FFE, the targets
-  and the TI-ADC trims settle, and at 144 symbols that outlasts the dropped
-  window of 1,024 blocks. ``reset_lane`` seed 2000234 (nrz_26g, short,
+* After lock rises in nrz_26g, the lock point still moves while the FFE,
+  the targets and the TI-ADC trims settle, and at 144 symbols on the short
+  channel at +200 ppm that can outlast the dropped window of 1,024 blocks. ``reset_lane`` seed 2000234 (nrz_26g, short,
   +200 ppm) reads 2.25 ppm off after its relock. ``top_acquire`` with the
   same knobs, read after 2,200 to 6,200 data cycles in steps of 1,000, is
   0.19, 0.75, 2.00, 0.88 and 0.06 ppm off. With the FFE, the target or the
