@@ -853,9 +853,9 @@ the averaged window:
 
 * After lock rises in nrz_26g, the lock point still moves while the FFE,
   the targets and the TI-ADC trims settle, and at 144 symbols on the short
-  channel at +200 ppm that can outlast the dropped window of 1,024 blocks. ``reset_lane`` seed 2000234 (nrz_26g, short,
-  +200 ppm) reads 2.25 ppm off after its relock. ``top_acquire`` with the
-  same knobs, read after 2,200 to 6,200 data cycles in steps of 1,000, is
+  channel at +200 ppm that can outlast the dropped window of 1,024 blocks.
+  ``reset_lane`` seed 2000234 (nrz_26g, short, +200 ppm) reads 2.25 ppm off
+  after its relock. ``top_acquire`` with the same knobs, read after 2,200 to 6,200 data cycles in steps of 1,000, is
   0.19, 0.75, 2.00, 0.88 and 0.06 ppm off. With the FFE, the target or the
   TI-ADC adaptation off, the three middle reads stay within 0.25 ppm. At 16
   symbols the dropped window lasts 8,192 blocks, which is likely why the
@@ -875,8 +875,8 @@ the averaged window:
   operating conditions, leaves the lane locked, and the test then reads a
   window that holds the step. The interface gives no figure for it.
 
-These cases are listed in ``dv/known_issues.txt`` and the first and last run
-in CI as seed variants.
+These cases are listed in ``dv/known_issues.txt``, and the first and third
+run in CI as seed variants.
 
 Small-signal model
 ------------------
