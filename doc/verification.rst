@@ -1771,7 +1771,7 @@ the model seed, because several of them pass with the values that
 ``+verilator+rand+reset+2`` draws under seed 1.
 Three further variants reproduce faults that are not fixed, and they fail
 as ``dv/known_issues.txt`` lists: ``ppm_readout_walk_26g`` and
-``walk_26g_prbs7`` at 16 symbols and ``ppm_readout_settle_full`` at 144
+``walk_26g_prbs7`` at 16 symbols and ``ppm_readout_settle_nrz`` at 144
 (``doc/units/cdr.rst``, Frequency readout).
 
 =============================  ==============================  ==============================  ===============================

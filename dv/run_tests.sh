@@ -49,7 +49,7 @@ lock_bit_relock_mid=relock_reload:+SEED=58126:+CHANNEL=mid:+PPM=200:+verilator+s
 timeout_relock_short=relock_reload:+SEED=902893:+MODE=pam4_53g:+CHANNEL=short:+PPM=-39:+DETECT=mlse:+PRECODE=1:+GRAY=1:+PRBS=1:+verilator+seed+902893
 ppm_readout_walk_26g=commit_ffe_main:+SEED=1000661:+MODE=pam4_26g:+CHANNEL=short:+PPM=-183:+DETECT=dfe1:+PRECODE=1:+GRAY=1:+PRBS=1:+verilator+seed+1000661
 walk_26g_prbs7=top_acquire:+SEED=11:+MODE=pam4_26g:+CHANNEL=short:+PPM=0:+DETECT=dfe1:+PRECODE=1:+GRAY=1:+PRBS=1:+DATA_CYCLES=60000:+verilator+seed+11
-ppm_readout_settle_full=reset_lane:+SEED=2000234:+MODE=nrz_26g:+CHANNEL=short:+PPM=200:+DETECT=dfe1:+PRBS=0:+verilator+seed+2000234"
+ppm_readout_settle_nrz=reset_lane:+SEED=2000234:+MODE=nrz_26g:+CHANNEL=short:+PPM=200:+DETECT=dfe1:+PRBS=0:+verilator+seed+2000234"
 top_reduced="$top_reduced commit_tables_pam4_26g reach_pam4_26g_short freq_step_down"
 top_reduced="$top_reduced false_zone_pam4_26g false_zone_nrz_26g wrong_lock_pam4_26g wrong_lock_nrz_26g"
 top_reduced="$top_reduced commit_detect_all_pam4_26g commit_detect_all_nrz_26g acquire_minus_200ppm"
@@ -57,7 +57,7 @@ top_reduced="$top_reduced acquire_hang_0ppm nrz_valid_garbage nrz_valid_garbage_
 top_reduced="$top_reduced los_relock_late_pam4 los_relock_late_nrz long_26g_first_climb soak_slicer_lol"
 top_reduced="$top_reduced lock_bit_acquire lock_bit_relock_short lock_bit_relock_mid timeout_relock_short"
 top_reduced="$top_reduced ppm_readout_walk_26g walk_26g_prbs7"
-top_full="$top_full ppm_readout_settle_full"
+top_full="$top_full ppm_readout_settle_nrz"
 
 known() {
   grep -q "^$1[[:space:]]" dv/known_issues.txt 2>/dev/null
