@@ -111,7 +111,8 @@ by a quarter UI (an eighth in pam4_26g) when it sits in the dead zone
 between the lobes. The
 nrz_26g S-curve has no dead zone, so there FREQ opens the loop and the
 detector steps by the rate at which the phase slips, and PHASE leaves the
-integrator alone while a block pair sits in a lobe. The TRACK gear is
+integrator alone while a block pair sits in a lobe, until the levels start
+to adapt. The TRACK gear is
 untouched by it. ``doc/units/cdr.rst`` gives the rules and the model's
 pull-in results.
 

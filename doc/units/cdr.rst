@@ -225,8 +225,8 @@ In every cycle, with the block at s5 and its bank ``cfg``:
    remaining cycles it becomes ``freq + f_step`` for a sparse block and for a
    lobe hold, and ``freq + i_step + f_step`` for any other block, saturated
    to -2^23 and 2^23 - 1. A lobe hold is a cycle in gear ``PHASE`` with
-   ``cfg.mode`` at ``nrz_26g`` whose class (step 3 of the frequency
-   detector) is EARLY or LATE.
+   ``cfg.mode`` at ``nrz_26g`` and ``lvl_adapt`` low whose class (step 3 of
+   the frequency detector) is EARLY or LATE.
 
 The clear in step 7 means that a climb after a timeout starts with ``freq``
 at 0, while a climb after loss of signal, loss of lock or a restart starts
@@ -1309,9 +1309,9 @@ Assertion                Rule
                          only, with no proportional step, outside ``cdr_freq_clear``
 ``a_nrz_open_freq``      ``i_step`` is zero in ``FREQ`` in ``nrz_26g``
 ``a_slow_open_freq``     ``i_step`` is zero in ``FREQ`` at 26.5625 GBd
-``a_nrz_phase_lobe``     in ``PHASE`` in ``nrz_26g`` a block whose class is EARLY or LATE leaves
-                         ``freq`` unchanged
-``a_lobe_hold_scope``    the lobe hold acts only in ``PHASE`` in ``nrz_26g``
+``a_nrz_phase_lobe``     in ``PHASE`` in ``nrz_26g`` with ``lvl_adapt`` low a block whose class
+                         is EARLY or LATE leaves ``freq`` unchanged
+``a_lobe_hold_scope``    the lobe hold acts only in ``PHASE`` in ``nrz_26g`` with ``lvl_adapt`` low
 ``a_freq_max``           an overflowing sum leaves ``freq`` at 2^23 - 1
 ``a_freq_min``           an underflowing sum leaves ``freq`` at -2^23
 ``a_freq_saturates``     a cycle without hold leaves ``freq`` at the saturated sum of ``freq``,

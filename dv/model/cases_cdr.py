@@ -327,11 +327,11 @@ def acquire_nrz(symbols):
     script = []
     commits = {}
 
-    def add(pattern, gear=pkg.GEAR_FREQ, hold=0, count=c):
+    def add(pattern, gear=pkg.GEAR_FREQ, hold=0, count=c, level=0):
         for mark in pattern:
             total = dict(E=big, L=-big, e=c + 2, l=-c - 2, p=c, m=-c, o=0, s=2, n=-2,
                          w=2 * (c // 8), v=-2 * (c // 8))[mark]
-            script.append((total, count, gear, hold))
+            script.append((total, count, gear, hold, level))
 
     # The block added last is at s5 in the commit cycle, so it still runs on the old bank
     def commit(mode, **cdr):
@@ -357,6 +357,10 @@ def acquire_nrz(symbols):
     add("sonos" + "EEEE" + "soon" + "LLL" + "nsnon" + "pppp" + "ssss", gear=pkg.GEAR_PHASE)
     add("wwwwoo" + "vvvvoo", gear=pkg.GEAR_PHASE)
     add("sonos" + "EE" + "nn", gear=pkg.GEAR_TRACK)
+
+    # Once the levels adapt, PHASE integrates the lobes as well
+    add("sonos" + "EEEE" + "soon" + "LLL" + "wwwwoo" + "vvvv", gear=pkg.GEAR_PHASE, level=1)
+    add("EEoLL", gear=pkg.GEAR_PHASE)
     add("o" * 70, hold=1)
     add("o" * 70)
 
@@ -472,7 +476,7 @@ def acquire_nrz(symbols):
     return lf_build(
         symbols, cycles, 58, commits,
         lambda t: pkg.seq_ctrl(cdr_gear=script[t][2], cdr_hold=script[t][3],
-                               cdr_freq_hold=script[t][3]),
+                               cdr_freq_hold=script[t][3], lvl_adapt=script[t][4]),
         lambda t, rng: script[t][0], lambda t, rng: script[t][1],
         invalid=[(cycles - 30, cycles - 28)])
 

@@ -197,8 +197,10 @@ class Lf:
         # 26.5625 GBd modes open the integral path
         p_step = 0 if freq_gear and nrz else error * (1 << (FRAC_W - kp_eff))
         i_step = 0 if freq_gear and slow else error * (1 << (FRAC_W - ki_eff))
-        # NRZ phase acquisition integrates only blocks near a crossing
-        if nrz and gear == pkg.GEAR_PHASE and self.lobe_class(error, count_used, nrz) != LOBE_NONE:
+        # NRZ phase acquisition integrates only blocks near a crossing until
+        # the levels adapt
+        if (nrz and gear == pkg.GEAR_PHASE and not ctrl["lvl_adapt"]
+                and self.lobe_class(error, count_used, nrz) != LOBE_NONE):
             i_step = 0
         f_step = self.fd["step"] if freq_gear else 0
         kick = kick_step(slow)

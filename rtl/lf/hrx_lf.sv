@@ -242,11 +242,14 @@ module hrx_lf
   // NRZ phase acquisition integrates only blocks near a crossing. While a
   // lobe pulls the phase in, the strong early lobe would gather more than the
   // weak late lobe can hold, and the phase would slip on with freq running
-  // to its rail.
+  // to its rail. The hold ends when the levels start to adapt, because the
+  // lobes are then even. Held on, it would leave the residue of FREQ in freq
+  // for the proportional path to carry with the phase in a lobe, and the
+  // taps and targets would adapt around that phase.
   logic integral_lobe_hold_s5;
 
-  assign integral_lobe_hold_s5 = seq_lane_ctrl.cdr_gear == HRX_GEAR_PHASE && fd_nrz_s5 &&
-      fd_lf_lobe_s5;
+  assign integral_lobe_hold_s5 = seq_lane_ctrl.cdr_gear == HRX_GEAR_PHASE &&
+      !seq_lane_ctrl.lvl_adapt && fd_nrz_s5 && fd_lf_lobe_s5;
 
   // A sparse block drops the integral step but never the detector's step,
   // because an NRZ block at 16 symbols is sparse about 40 % of the time and

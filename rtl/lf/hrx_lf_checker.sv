@@ -31,6 +31,7 @@ module hrx_lf_checker
     input logic block_sparse_s5,
     input logic lf_lvl_sparse,
     input logic gear_phase,
+    input logic level_adapt,
     input logic nrz_mode,
     input logic lobe_seen,
     input logic integral_lobe_hold
@@ -180,14 +181,16 @@ module hrx_lf_checker
   else $error("lf: integral step in FREQ at 26.5625 GBd");
 
   // NRZ phase acquisition leaves freq alone while the block pair is in a
-  // lobe, and the hold never reaches another gear or mode
+  // lobe and the levels do not adapt yet, and the hold never reaches another
+  // gear, mode or climb step
   a_nrz_phase_lobe :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gear_phase && nrz_mode && lobe_seen |=> $stable(freq_s6))
+      gear_phase && !level_adapt && nrz_mode && lobe_seen |=> $stable(freq_s6))
   else $error("lf: integral step from a lobe in NRZ phase acquisition");
 
   a_lobe_hold_scope :
-  assert property (@(posedge clk) disable iff (!rst_n) integral_lobe_hold |-> gear_phase && nrz_mode)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      integral_lobe_hold |-> gear_phase && !level_adapt && nrz_mode)
   else $error("lf: integral lobe hold outside NRZ phase acquisition");
 
   a_kick_size :
@@ -307,6 +310,7 @@ bind hrx_lf hrx_lf_checker #(
     .block_sparse_s5(block_sparse_s5),
     .lf_lvl_sparse(lf_lvl_sparse),
     .gear_phase(seq_lane_ctrl.cdr_gear == HRX_GEAR_PHASE),
+    .level_adapt(seq_lane_ctrl.lvl_adapt),
     .nrz_mode(fd_nrz_s5),
     .lobe_seen(fd_lf_lobe_s5),
     .integral_lobe_hold(integral_lobe_hold_s5)
