@@ -237,7 +237,7 @@ model of each size gives ``lf_seq_eye_hold_s7``.
        ``acquire_nrz`` (NRZ slip-rate steps with shorter, equal and longer
        periods, the 255 hold, rises outside FREQ, across mode commits, and
        the lobe hold of PHASE with pairs on either side of the class
-       threshold),
+       threshold, and its end once the levels adapt),
        ``eye_short`` and ``eye_long_return`` (the scans of the ``hrx_seq``
        cases of those names, with the controls from the sequencer model)
    * - ``hrx_out``

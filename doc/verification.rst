@@ -1782,6 +1782,16 @@ relock after a timeout hangs   timeout, four kicks and the     passes). Other cl
 (sweep seed 902893)            closed integral path ran freq   preset on the short channel
                                to its negative rail in         are listed
                                ``FREQ``, in every climb        (``preset-short-kicks``)
+nrz_26g, mid, +154 ppm, dfe1:  The NRZ lobe hold of ``PHASE``  The lobe hold ends when the     ``nrz_relock_lobe_hold``
+bit errors with ``pcs_valid``  also held through the           levels start to adapt
+high in slicer blocks, soak    adaptation steps. A residue of  (``hrx_lf``)
+seed 1005120 (op 228). At 144  ``FREQ`` (17 ppm in seed
+symbols nrz_26g locks 0.23 to  2000292) kept the phase in a
+0.46 UI early of the cursor    lobe, so freq was never
+at +200 ppm (``top_acquire``   corrected there, and the taps
+seed 2000292)                  and targets adapted around
+                               that phase and held it after
+                               lock
 =============================  ==============================  ==============================  ===============================
 
 Seed sweep
@@ -1969,6 +1979,22 @@ phase step outside the operating conditions (``relock-reload-stimulus``). No
 run delivered wrong data. The 8,000 runs at 16 symbols and the 200 at 144
 symbols that a release needs have not run.
 
+The release sweep's example seeds were run again alone, as the commands
+that ``make tb-sweep-list`` prints for them. Every nrz_26g lock at 144
+symbols and +200 ppm with the taps files written sat 0.23 to 0.46 UI early
+of the cursor, which dfe1 and mlse decided without error and the slicer
+did not (``doc/units/cdr.rst``, Filter stage). That
+accounts for ``top_acquire`` seed 2000292, ``commit_detect`` seed 2000301
+(``commit_detect_slicer_data``), ``commit_back2back`` seed 2000362
+(``commit_after_data``) and the 20 slipped symbols of ``soak`` seed
+2000247, and at 16 symbols for ``soak`` seed 1005120. All of them pass
+their data checks once the hold ends at ``ADAPT_LVL``. Seed 2000247 still
+misses the relock bound after the loss of signal at its operation 317, on
+the RTL before the change as well. The pam4_26g seeds 1001977
+(``sigdet_flap``) and 1001529 (``soak``) fail as before, and
+``dv/known_issues.txt`` gives their causes (``sweep-26g-flap-false-zero``,
+``sweep-26g-relock-steps``). The 8,000 and 567 runs have not been repeated.
+
 CI runs
 -------
 
@@ -2017,7 +2043,7 @@ other tests                       yes      the rest of ``TB_TESTS_MLSE``, ``TB_T
                                            ``TB_TESTS_MON`` and ``TB_TESTS_REVIEW``
 ========================  ======  =======  ========================================================
 
-The 16-symbol list now holds 50 runs. Its top-level half of
+The 16-symbol list now holds 53 runs. Its top-level half of
 ``dv/run_tests.sh``, run alone two at a time with ``TEST_JOBS=2`` on the
 shared machine, took 146 s of CPU time. The 14 runs added with the
 false-zone, DETECT-commit and readout checks took 1.1 to 5.3 s of CPU time
@@ -2429,9 +2455,11 @@ but has 1 bit error in 172,800, and nrz_26g locks only after 1,311,984 UI
 with the data phase 0.111 UI from the cursor, where before it locked on the
 first climb at 0.016 UI. The lobe hold drops the integral step while a
 block pair is classed as a lobe, and under this jitter the pairs sit in a
-lobe often, which is the likely cause of the late lock. No run has
-confirmed it, and no other seed has run. ``make top_sj BUILD_SIZE=full
-TB_OPT=-O1 SEED=2`` still gives 0.0589 UI with these rules.
+lobe often, which is the likely cause of the late lock. Since the hold ends
+at ``ADAPT_LVL``, nrz_26g locks on its first climb in 352,944 UI at 0.047 UI
+from the cursor, with a peak of 0.1048 UI and 0.0487 UI RMS (seed 1 only).
+``make top_sj BUILD_SIZE=full TB_OPT=-O1 SEED=2`` still gives 0.0589 UI
+with these rules.
 
 ==============================================  ======  =============  ===========
 Run, with the preset                            Seed    Peak error     RMS error
@@ -2442,7 +2470,7 @@ Run, with the preset                            Seed    Peak error     RMS error
 ``make tb-sj-seeds SEEDS=5 BUILD_SIZE=full``    4       0.0521 UI      0.0207 UI
 ``make tb-sj-seeds SEEDS=5 BUILD_SIZE=full``    5       0.0462 UI      0.0198 UI
 ``make top_sj MODE=pam4_26g BUILD_SIZE=full``   1       0.1447 UI      0.0835 UI
-``make top_sj MODE=nrz_26g BUILD_SIZE=full``    1       0.1447 UI      0.0651 UI
+``make top_sj MODE=nrz_26g BUILD_SIZE=full``    1       0.1048 UI      0.0487 UI
 ==============================================  ======  =============  ===========
 
 ==============================================  ======  =============  ===========

@@ -43,13 +43,15 @@ soak_slicer_lol=soak:+SEED=33130:+MODE=nrz_26g:+CHANNEL=mid:+PPM=-161:+SOAK_OPS=
 lock_bit_acquire=top_acquire:+SEED=516:+CHANNEL=mid:+PPM=0:+verilator+seed+516
 lock_bit_relock_short=relock_reload:+SEED=7314:+CHANNEL=short:+PPM=0:+verilator+seed+7314
 lock_bit_relock_mid=relock_reload:+SEED=58126:+CHANNEL=mid:+PPM=200:+verilator+seed+58126
-timeout_relock_short=relock_reload:+SEED=902893:+MODE=pam4_53g:+CHANNEL=short:+PPM=-39:+DETECT=mlse:+PRECODE=1:+GRAY=1:+PRBS=1:+verilator+seed+902893"
+timeout_relock_short=relock_reload:+SEED=902893:+MODE=pam4_53g:+CHANNEL=short:+PPM=-39:+DETECT=mlse:+PRECODE=1:+GRAY=1:+PRBS=1:+verilator+seed+902893
+nrz_relock_lobe_hold=soak:+SEED=1005120:+MODE=nrz_26g:+CHANNEL=mid:+PPM=154:+DETECT=dfe1:+PRBS=3:+SOAK_OPS=229:+verilator+seed+1005120"
 top_reduced="$top_reduced commit_tables_pam4_26g reach_pam4_26g_short freq_step_down"
 top_reduced="$top_reduced false_zone_pam4_26g false_zone_nrz_26g"
 top_reduced="$top_reduced commit_detect_all_pam4_26g commit_detect_all_nrz_26g acquire_minus_200ppm"
 top_reduced="$top_reduced acquire_hang_0ppm nrz_valid_garbage nrz_valid_garbage_short"
 top_reduced="$top_reduced los_relock_late_pam4 los_relock_late_nrz long_26g_first_climb soak_slicer_lol"
 top_reduced="$top_reduced lock_bit_acquire lock_bit_relock_short lock_bit_relock_mid timeout_relock_short"
+top_reduced="$top_reduced nrz_relock_lobe_hold"
 
 known() {
   grep -q "^$1[[:space:]]" dv/known_issues.txt 2>/dev/null

@@ -262,9 +262,24 @@ the open loop of ``FREQ`` left the phase, often deep in the wide early lobe.
 Pulling the phase across it at ``kp_eff`` 5 and ``ki_eff`` 12 gathers up to
 about 0.7 codes per block in ``freq``, while the late lobe holds about 0.06.
 Without the hold the phase then slips on, the integrator follows the mean
-of the unequal lobes and ``freq`` runs to its rail. Near the lock point the
-class is NONE, so the hold leaves the integral path to remove the residue of
-``FREQ`` (up to 31 ppm) there, and ``TRACK`` keeps every block.
+of the unequal lobes and ``freq`` runs to its rail. The hold ends when
+``ADAPT_LVL`` begins (``lvl_adapt`` high), because the levels then come from
+the data and the lobes are even, and ``TRACK`` keeps every block.
+
+The hold must not last longer. To carry a residue of ``FREQ`` the
+proportional path needs a detector output of about 4.7 per ppm at 144
+symbols, and above about 4 ppm that already classes the block pair as a
+lobe (a quarter of about 70 kept terms per block). The residue then stays in
+``freq`` for as long as the hold lasts, with the phase held in the lobe. When
+the hold lasted through the adaptation steps, the taps and targets adapted
+around that phase and kept it after lock. In ``top_acquire`` seed 2000292
+(nrz_26g, mid channel, +200 ppm, 144 symbols) ``FREQ`` left ``freq`` 17 ppm
+high, it stayed there until ``DETECT``, and the lane locked 0.342 UI early of
+the cursor, where the slicer got 3.5 % of the bits wrong. Seed 1 locked
+0.455, 0.330 and 0.228 UI early on the short, mid and long channels at
++200 ppm. With the hold ending at ``ADAPT_LVL`` the same runs lock within
+0.033 UI of the cursor (``make top_acquire BUILD_SIZE=full TB_OPT=-O1
+MODE=nrz_26g CHANNEL=<channel> PPM=<ppm> DETECT=slicer PRBS=2``).
 
 =========  ===========================  ===========================
 Gear       ``kp_eff``                   ``ki_eff``
@@ -1087,8 +1102,9 @@ seeds 1 to 3 and fails when a run misses its first climb or the bound. All
 a clean climb. The 144-symbol build has not run it. Under jitter the first
 climb is not always met. With 0.2 UIpp at 2 MHz on the mid channel at +200
 ppm and 144 symbols (``make top_sj BUILD_SIZE=full TB_OPT=-O1
-MODE=nrz_26g``, seed 1) the lane locks only after 1,311,984 UI, and
-``dv/known_issues.txt`` lists it (``sj-26g-climb-rules``).
+MODE=nrz_26g``, seed 1) the lane locked only after 1,311,984 UI while the
+lobe hold lasted through the adaptation steps. Since the hold ends at
+``ADAPT_LVL`` it locks on the first climb in 352,944 UI.
 
 The test writes every FFE tap, FFE_PRE1 included. With the bring-up writes
 alone (``make tb-reach-matrix BUILD_SIZE=reduced``, seed 1, FFE_PRE1 at 0)

@@ -118,13 +118,13 @@ module saturation_lf
 
   // NRZ phase acquisition drops the integral step while this block and the
   // one before sum beyond an eighth of their kept terms (a quarter at 144
-  // symbols)
+  // symbols), until the levels adapt
   assign kept = (sparse || seq_lane_ctrl.cdr_hold) ? '0 : count;
   assign pair = (HRX_PD_W + 1)'(error) + (HRX_PD_W + 1)'(error_q);
   assign pair_count = (HRX_PD_CNT_W + 1)'(kept) + (HRX_PD_CNT_W + 1)'(kept_q);
   assign pair_limit = pair_count >> (BLOCK_SHIFT > 0 ? 3 : 2);
-  assign lobe_hold = seq_lane_ctrl.cdr_gear == HRX_GEAR_PHASE && bank_nrz &&
-      (pair > $signed({1'b0, pair_limit}) || pair < -$signed({1'b0, pair_limit}));
+  assign lobe_hold = seq_lane_ctrl.cdr_gear == HRX_GEAR_PHASE && !seq_lane_ctrl.lvl_adapt &&
+      bank_nrz && (pair > $signed({1'b0, pair_limit}) || pair < -$signed({1'b0, pair_limit}));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

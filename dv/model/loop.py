@@ -299,11 +299,13 @@ class FreqDetector:
 
 def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=512,
             t_track=1500, start_ui=0.0, start_ppm=0.0, symbols=144, seed=1, detector=True,
-            steps=True, nrz=False, slow=False, trace=False):
+            steps=True, nrz=False, slow=False, trace=False, t_lobe_hold=None):
     """Gear-sequenced acquisition with the hrx_lf filter, slew limit and 9-cycle delay.
 
     The input phase starts at start_ui (0 is the eye centre) and moves at ppm;
     freq starts at start_ppm. slow selects a 26.5625 GBd mode (nrz implies it).
+    The NRZ lobe hold lasts the first t_lobe_hold blocks of PHASE (all of it
+    by default), the part of PHASE before the levels adapt.
     Returns the readout at the end of FREQ and at the end, the largest phase
     error in the last 16 blocks of FREQ, the mean and peak phase error over the
     last 500 blocks, in UI.
@@ -350,7 +352,9 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
         open_gear = detector and gear == GEAR_FREQ
         p_e = 0 if nrz and open_gear else e
         i_e = 0 if (slow or nrz) and open_gear else e
-        if nrz and gear == GEAR_PHASE and fd.lf.lobe_class(e, n, nrz) != cdr.LOBE_NONE:
+        lobe_hold = t_lobe_hold is None or c < t_freq + t_lobe_hold
+        if (nrz and gear == GEAR_PHASE and lobe_hold
+                and fd.lf.lobe_class(e, n, nrz) != cdr.LOBE_NONE):
             i_e = 0
         phase = (phase + freq + p_e * (1 << (FRAC_W - kp_eff)) + k_step) % (1 << PHASE_W)
         freq = max(-(1 << 23), min((1 << 23) - 1,
@@ -387,7 +391,7 @@ def acquisition_report(channels=("short", "mid", "long"), snrs=(21.0, 30.0),
     until ADAPT_LVL. With bring_up the FFE starts from the bring-up writes
     (FFE_PRE1 at 0, the free taps written on the short reach and the preset
     elsewhere) and PHASE lasts through the three adaptation steps, as in the
-    reach test. The eye centre is then the lock point phi_L of those taps,
+    reach test, with the NRZ lobe hold in its first 512 blocks only. The eye centre is then the lock point phi_L of those taps,
     which lies late of the cursor on the mid and long reaches.
     """
     lines = []
@@ -413,7 +417,8 @@ def acquisition_report(channels=("short", "mid", "long"), snrs=(21.0, 30.0),
                                      t_freq=t_freq * scale, t_phase=t_phase * scale,
                                      t_track=1500 * scale, symbols=symbols, seed=seed,
                                      detector=detector, start_ui=(0.23 * seed + 0.05) % 1.0,
-                                     start_ppm=start, nrz=nrz, slow=slow)
+                                     start_ppm=start, nrz=nrz, slow=slow,
+                                     t_lobe_hold=512 * scale if bring_up else None)
                     good = abs(result["final"] - ppm) < 20 and abs(result["offset"] - centre) < 0.1
                     passed += good
                     settled += abs(result["freq_end"] - ppm) < 40

@@ -230,12 +230,10 @@ These known issues stand too (`dv/known_issues.txt`):
   dfe1 at BER 1e-4 at 144 symbols and 0.86 to 1.02 dB at 16, against at
   least 1.0 dB, and only seed 1 reaches it (`target:detection`).
 * The tracking target is met in pam4_53g with a thin margin (0.0589 UI
-  against 0.06 UI) and missed in pam4_26g and nrz_26g (0.1447 UI in both,
-  `target:tracking`).
+  against 0.06 UI) and missed in pam4_26g (0.1447 UI) and nrz_26g
+  (0.1048 UI, `target:tracking`).
 * Under the tracking target's jitter the first-climb rules of `hrx_lf`
-  make nrz_26g lock only after 1,311,984 UI, against the NRZ acquisition
-  bound of 481,968 UI at 144 symbols (`doc/units/cdr.rst`), and leave
-  pam4_26g with 1 wrong bit in 172,800 (`sj-26g-climb-rules`).
+  leave pam4_26g with 1 wrong bit in 172,800 (`sj-26g-climb-rules`).
 
 ## Measured results
 
@@ -266,7 +264,7 @@ tolerance, and each names its source.
 | Wrap of the PI code through 127 to 0 and back under a ramp of 12 ppm/us between +100 and -100 ppm | `make pi_wrap_ramp BUILD_SIZE=full` and `BUILD_SIZE=reduced` | both ways at both sizes (44 forward and 47 back at 144 symbols, 138 each at 16), no slip, no bit error, `pcs_valid` high throughout, peak phase error 0.061 UI at 144 and 0.059 UI at 16 (RTL of 1e56709) | no symbol lost or repeated, `pcs_valid` high (`doc/interface.rst`, Operating conditions) |
 | Switch from pam4_53g to nrz_26g under traffic, 16 symbols | `make test TEST=mode_switch FROM=pam4_53g TO=nrz_26g BUILD_SIZE=reduced` | relock after 21,760 cycles, 20 checks pass | |
 | Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, mid channel, seeds 1 to 5, 144 symbols | `make tb-sj-seeds SEEDS=5 BUILD_SIZE=full` | 0.0462 to 0.0589 UI, worst 0.0589 UI in seed 2 (RTL of 495a06f), and 0.0589 UI again in seed 2 on the RTL that ships (`make top_sj BUILD_SIZE=full TB_OPT=-O1 SEED=2`) | 0.06 UI |
-| Same, pam4_26g and nrz_26g, seed 1, in UI of the mode | `make top_sj MODE=<mode> BUILD_SIZE=full TB_OPT=-O1` | 0.1447 UI in both (`target:tracking`). pam4_26g locks on the first climb with 1 bit error in 172,800, and nrz_26g locks after 1,311,984 UI (`sj-26g-climb-rules`) | 0.06 UI, missed. NRZ lock within 481,968 UI at 144 symbols (`doc/units/cdr.rst`, NRZ acquisition bound), missed |
+| Same, pam4_26g and nrz_26g, seed 1, in UI of the mode | `make top_sj MODE=<mode> BUILD_SIZE=full TB_OPT=-O1` | 0.1447 UI in pam4_26g, which locks on the first climb with 1 bit error in 172,800 (`sj-26g-climb-rules`). 0.1048 UI in nrz_26g, which locks on the first climb in 352,944 UI with no bit error (RTL of 9ef6005) | 0.06 UI, missed. NRZ lock within 481,968 UI at 144 symbols (`doc/units/cdr.rst`, NRZ acquisition bound), met |
 | Timestamp error over 50 relocks in each mode, main positions 4 and 9, 144 symbols | `make ts_relock RELOCKS=50 BUILD_SIZE=full` | 306 captures, worst 0.00 PI steps, LATENCY_UI constant (RTL of 256124a) | 2 PI steps |
 | SNR at BER 1e-4, long channel, closed loop, 2,000,000 symbols per point, 144 symbols, seeds 1 to 3 | `make tb-detect-ber BUILD_SIZE=full SEED=<n>` | gain of mlse over dfe1 1.01, 0.80 and 0.84 dB (seed 1 mlse 18.89 dB and dfe1 19.90 dB, RTL of 2c87fff) | at least 1.0 dB, missed |
 | Same, 16 symbols | `make tb-detect-ber BUILD_SIZE=reduced SEED=<n>` | 1.02, 0.86 and 0.90 dB (RTL of 2c87fff) | at least 1.0 dB, missed |
