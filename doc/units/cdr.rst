@@ -1118,7 +1118,10 @@ targets and the bring-up taps runs ``freq`` away in ``PHASE`` in 5 of 12
 runs on that channel at 16 symbols, and with it in none. ``make
 model-acquire`` prints these runs as the lines from the bring-up writes,
 each of the 2 modes at 26.5625 GBd on 3 channels with 12 runs (seeds 1 to 6
-at +/-200 ppm, 30 dB), and all 72 pass.
+at +/-200 ppm, 30 dB), and all 72 pass. The model ends the NRZ hold after the
+first 512 blocks of ``PHASE`` (times 9 at 16 symbols), where the RTL enters
+``ADAPT_LVL``, and all 72 still pass (the bring-up groups of
+``dv/model/loop.py`` run alone, not the whole of ``make model-acquire``).
 
 ``PHASE`` has no kick, because in lock a kick would move the phase every 64
 blocks while the adaptation starts in that gear. We checked the handover
