@@ -1995,6 +1995,14 @@ the RTL before the change as well. The pam4_26g seeds 1001977
 ``dv/known_issues.txt`` gives their causes (``sweep-26g-flap-false-zero``,
 ``sweep-26g-relock-steps``). The 8,000 and 567 runs have not been repeated.
 
+At 144 symbols the 81 runs of ``top_acquire``, ``commit_back2back`` and
+``commit_detect`` of the release range (seeds 2,000,000 to 2,000,566) pass
+after the change, with every lock within 0.048 UI of the cursor. Of its
+nine nrz_26g ``soak`` runs six pass. Seed 2000247 misses the relock bound as
+before (``sweep-nrz-144-relock-walk``), seed 2000499 slips as before
+(``sweep-nrz-144-soak-slips``), and seed 2000436, which passed before, now
+misses the relock bound (``sweep-nrz-144-relock-steps``).
+
 CI runs
 -------
 
