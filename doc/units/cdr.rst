@@ -271,26 +271,14 @@ Gear       ``kp_eff``                   ``ki_eff``
 =========  ===========================  ===========================
 ``FREQ``   ``min(kp, 20)``              ``min(max(ki - g, 0), 20)``
 ``PHASE``  ``min(kp, 20)``              ``min(max(ki - h, 0), 20)``
-``TRACK``  ``min(kp, 20)``              ``min(max(ki - r, 0), 20)``
+``TRACK``  ``min(kp, 20)``              ``min(ki, 20)``
 =========  ===========================  ===========================
 
-Here ``g`` is ``cfg.acq_gear`` and ``h`` is ``floor(g / 2)``. ``r`` is 3 when
-``cfg.mode`` is ``pam4_26g`` or ``nrz_26g`` and 0 in ``pam4_53g``. Gear value 3 is
+Here ``g`` is ``cfg.acq_gear`` and ``h`` is ``floor(g / 2)``. Gear value 3 is
 handled as ``TRACK``. Only the integral gain is raised in acquisition because
 the proportional gain is bounded by the 9-cycle delay in every gear (see the
 small-signal model). ``FREQ`` pulls in the frequency 2^g times faster than
 tracking and ``PHASE`` 2^h times.
-
-The raise ``r`` of ``TRACK`` is there for frequency ramps. At 26.5625 GBd a
-block lasts twice as long, so a ramp of 12 ppm/us moves the phase four times
-as far per update squared as in ``pam4_53g``. Once ``ADAPT_TGT`` has given
-the targets the first post-cursor, the targets also follow a slow phase
-error and take away the post-cursor half of the detector's answer to it, so
-the integral path sees only the precursor half. With ``r`` at 0 every
-``pi_wrap_ramp`` run at 144 symbols in the two slow modes slipped or lost
-bits. Each step of ``r`` halves the lag, and ``r`` = 4 slipped under the
-tracking jitter in ``nrz_26g`` (``top_sj`` at 144 symbols with CDR_KI at
-12, which lowers every gear), so we use 3.
 
 The stage holds one carry-propagate add of the carry-save pair, the shift
 and one add into the phase. The sum ``phase + freq`` is formed beside the
@@ -883,7 +871,7 @@ Gear       ``Kp`` per update      ``Ki`` per update
 =========  =====================  ========================
 ``FREQ``   ``Kd 2^-kp / 128``     ``Kd 2^-(ki - g) / 128``
 ``PHASE``  ``Kd 2^-kp / 128``     ``Kd 2^-(ki - h) / 128``
-``TRACK``  ``Kd 2^-kp / 128``     ``Kd 2^-(ki - r) / 128``
+``TRACK``  ``Kd 2^-kp / 128``     ``Kd 2^-ki / 128``
 =========  =====================  ========================
 
 ``kp`` should be set so that ``Kd 2^-kp / 128`` is near 0.087 in
@@ -893,8 +881,8 @@ Gear       ``Kp`` per update      ``Ki`` per update
 These ``Kd`` come from direct calls of ``loop.s_curve``, because
 ``make model`` prints ``Kd`` of the mid channel only (3,897 per UI at
 25 dB). With ``acq_gear`` = 2 the differences ``ki_eff - kp_eff`` are then
-8, 7 and 6 in ``TRACK``, ``PHASE`` and ``FREQ``, and 5 in ``TRACK`` at
-26.5625 GBd. These are also the register defaults.
+8, 7 and 6 in ``TRACK``, ``PHASE`` and ``FREQ``. These are also the register
+defaults.
 
 The slew limit adds a large-signal limit. At 200 ppm the code moves 3.7 codes
 per block and the 2 MHz jitter adds up to 0.44, so tracking needs a slew of at

@@ -140,7 +140,7 @@ module saturation_lf
     case (seq_lane_ctrl.cdr_gear)
       HRX_GEAR_FREQ: ki_raised = int'(bank_cdr.ki) - int'(bank_cdr.acq_gear);
       HRX_GEAR_PHASE: ki_raised = int'(bank_cdr.ki) - int'(bank_cdr.acq_gear / 2);
-      default: ki_raised = int'(bank_cdr.ki) - (bank_slow ? 3 : 0);
+      default: ki_raised = int'(bank_cdr.ki);
     endcase
     ki_eff = (ki_raised < 0) ? 0 : (ki_raised > 20) ? 20 : ki_raised;
     // Frequency acquisition at 26.5625 GBd opens the integral path

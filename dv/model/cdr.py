@@ -89,11 +89,7 @@ def kick_step(slow):
     return 1 << (PHASE_W - 3 if slow else PHASE_W - 2)
 
 
-# Integral gain raise of TRACK at 26.5625 GBd, as a shift
-TRACK_SLOW_KI_RAISE = 3
-
-
-def gear_shifts(cfg_cdr, gear, slow=False):
+def gear_shifts(cfg_cdr, gear):
     kp = cfg_cdr["kp"]
     ki = cfg_cdr["ki"]
     g = cfg_cdr["acq_gear"]
@@ -103,7 +99,7 @@ def gear_shifts(cfg_cdr, gear, slow=False):
     elif gear == pkg.GEAR_PHASE:
         ki_eff = min(max(ki - g // 2, 0), 20)
     else:
-        ki_eff = min(max(ki - (TRACK_SLOW_KI_RAISE if slow else 0), 0), 20)
+        ki_eff = min(ki, 20)
     return kp_eff, ki_eff
 
 
@@ -192,10 +188,10 @@ class Lf:
         sparse = (not cs["side"]["valid"]) or count < block_cfg["cdr"]["min_trans"]
         error = 0 if (sparse or hold) else total
         gear = ctrl["cdr_gear"]
+        kp_eff, ki_eff = gear_shifts(block_cfg["cdr"], gear)
         freq_gear = gear == pkg.GEAR_FREQ
         nrz = block_cfg["lane"]["mode"] == pkg.MODE_NRZ_26G
         slow = block_cfg["lane"]["mode"] != pkg.MODE_PAM4_53G
-        kp_eff, ki_eff = gear_shifts(block_cfg["cdr"], gear, slow)
         count_used = count if not (sparse or hold) else 0
         # NRZ frequency acquisition opens the proportional path, and both
         # 26.5625 GBd modes open the integral path

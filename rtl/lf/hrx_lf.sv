@@ -50,14 +50,6 @@ module hrx_lf
   localparam int FD_KICK_SHIFT = PHASE_W - 2;
   localparam int FD_KICK_SLOW_SHIFT = PHASE_W - 3;
 
-  // At 26.5625 GBd a frequency ramp moves the phase four times as far per
-  // update as at 53.125 GBd, while the adapted targets soak up the
-  // post-cursor half of the detector's slow response. TRACK therefore raises
-  // the integral gain eight times in those modes, or a 12 ppm/us ramp at 144
-  // symbols drags the phase past half a UI. A raise of 16 slips under the
-  // tracking jitter in nrz_26g.
-  localparam int TRACK_SLOW_KI_RAISE = 3;
-
   typedef struct packed {
     hrx_mode_e mode;
     hrx_cfg_cdr_t cdr;
@@ -103,7 +95,7 @@ module hrx_lf
   // picked late, to keep the epoch compare off the path into the shifter.
   function automatic logic [2*SHIFT_W-1:0] gear_shifts(
       input logic [SHIFT_W-1:0] kp, input logic [SHIFT_W-1:0] ki, input logic [GEAR_W-1:0] acq_gear,
-      input hrx_gear_e gear, input hrx_mode_e mode);
+      input hrx_gear_e gear);
     logic [SHIFT_W-1:0] ki_raise;
     logic [SHIFT_W-1:0] ki_raised;
     logic [SHIFT_W-1:0] kp_left;
@@ -112,7 +104,7 @@ module hrx_lf
     case (gear)
       HRX_GEAR_FREQ: ki_raise = SHIFT_W'(acq_gear);
       HRX_GEAR_PHASE: ki_raise = SHIFT_W'(acq_gear >> 1);
-      default: ki_raise = (mode == HRX_MODE_PAM4_53G) ? '0 : SHIFT_W'(TRACK_SLOW_KI_RAISE);
+      default: ki_raise = '0;
     endcase
 
     ki_raised = (ki > ki_raise) ? ki - ki_raise : '0;
@@ -141,14 +133,10 @@ module hrx_lf
   logic [  SHIFT_W-1:0] ki_left_s5;
 
   assign shifts_active_s5 = gear_shifts(
-      cfg_active_s5.cdr.kp,
-      cfg_active_s5.cdr.ki,
-      cfg_active_s5.cdr.acq_gear,
-      seq_lane_ctrl.cdr_gear,
-      cfg_active_s5.mode
+      cfg_active_s5.cdr.kp, cfg_active_s5.cdr.ki, cfg_active_s5.cdr.acq_gear, seq_lane_ctrl.cdr_gear
   );
   assign shifts_local_s5 = gear_shifts(
-      cfg_s6.cdr.kp, cfg_s6.cdr.ki, cfg_s6.cdr.acq_gear, seq_lane_ctrl.cdr_gear, cfg_s6.mode
+      cfg_s6.cdr.kp, cfg_s6.cdr.ki, cfg_s6.cdr.acq_gear, seq_lane_ctrl.cdr_gear
   );
   assign {kp_left_s5, ki_left_s5} = cfg_load_s5 ? shifts_active_s5 : shifts_local_s5;
 
