@@ -201,9 +201,7 @@ Knob               Meaning
 ``WATCHDOG``       testbench cycle limit
 ``VERBOSE``        1 or 2 prints STATUS, the code and the data phase while waiting
                    for lock (``reach``: the sequencer state, the code, the data
-                   phase and CDR_PPM), every 500 or 50 cycles. During the
-                   ``pi_wrap_ramp`` triangle it prints the offset, ``freq``,
-                   the code, the data phase, the gear, errors and slips
+                   phase and CDR_PPM), every 500 or 50 cycles
 ``RAMP_US``        length of one leg of the ``pi_wrap_ramp`` triangle in us
                    (``2 * PPM / 12``, 16.7 at the default 100 ppm)
 ``PI_SIGN``        -1 turns the interpolator around, to diagnose a loop that

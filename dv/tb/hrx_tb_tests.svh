@@ -359,15 +359,6 @@ task automatic test_pi_wrap_ramp();
     @(negedge clk);
     if (hrx_tb_ppm() < lowest) lowest = hrx_tb_ppm();
     if (hrx_tb_ppm() > highest) highest = hrx_tb_ppm();
-`ifndef HRX_GATE
-    if (verbose > 0 && i % (verbose > 1 ? 50 : 500) == 0) begin
-      note($sformatf(
-           "cycle %0d of the ramp: offset %0.2f ppm, freq %0d, pi_code %0d, data phase %0.3f UI, gear %0d, errors %0.0f, slips %0.0f",
-           i, hrx_tb_ppm(), u_dut.lf_csr_status.freq, pi_code, hrx_tb_block_phase(cycle - 1),
-           u_dut.seq_lane_ctrl.cdr_gear, hrx_sb_stat("errors") - errors_before,
-           hrx_sb_stat("slips") - slips_before));
-    end
-`endif
   end
   phase_on = 1'b0;
   hrx_tb_set("ppm_ramp_ui", 0.0);
