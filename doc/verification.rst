@@ -2042,40 +2042,40 @@ Failure at 16 symbols                           Runs  Class  Example and cause
                                                              the forced timeout (``preset-short-kicks``)
 ``pi_wrap_ramp_data``,                          5     data   pam4_26g: seed 1005271 (short, -149 ppm) 614,138
 ``pi_wrap_ramp_before_data``                                 errors, seed 1003213 (mid, -200 ppm) 4,396
-                                                             (``ramp-26g-data``)
+                                                             (``tiadc-offset-prbs7-precode``)
 ``detect_switch`` data checks                   6     data   pam4_26g with the 53.125 GBd trellis taps
                                                              (``detect-switch-26g``)
 ``soak_all_data``                               1     data   seed 1005120, nrz_26g, mid, +154 ppm: 1,010 errors
-                                                             (``soak-26g-data``)
+                                                             (the NRZ lobe hold, fixed)
 ``relock_reload`` watchdog                      9     hang   pam4_53g on the short channel after the forced
                                                              timeout, seeds 1000144 and 1000165
                                                              (``preset-short-kicks``)
 ``flap_late_signal``                            1     hang   seed 1001977, pam4_26g, short, -63 ppm
-                                                             (``soak-26g-data``)
+                                                             (``sweep-26g-flap-false-zero``)
 ``long_bringup_lock``                           1     hang   seed 1000184, pam4_53g, 0 ppm
                                                              (``sweep-long-53g-climb``)
 ``soak_relock``                                 1     hang   seed 1001529, pam4_26g, long, -169 ppm
-                                                             (``soak-26g-data``)
+                                                             (``sweep-26g-relock-steps``)
 ``relock_reload_lol_fall``                      136   other  the phase step outside the conditions leaves the
                                                              lane locked (``relock-reload-stimulus``)
 ``freq_step_settle``                            5     other  the test's own settle rule
                                                              (``freq-step-settle-nrz``)
 ``lock_ppm_readout``                            1     other  seed 1000661 (``commit_ffe_main``, pam4_26g, short,
                                                              -183 ppm) reads 1.06 ppm off after the FFE_MAIN
-                                                             commit's relock (``ppm-readout-sweep``)
+                                                             commit's relock (``ppm_readout_walk_26g``)
 ==============================================  ====  =====  ===================================================
 
 ==============================================  ====  =====  ===================================================
 Failure at 144 symbols                          Runs  Class  Example and cause
 ==============================================  ====  =====  ===================================================
 ``pi_wrap_ramp_data``                           16    data   9 in pam4_26g and 7 in nrz_26g
-                                                             (``ramp-26g-data``)
+                                                             (``ramp-26g-144``)
 ``acquire_data``                                1     data   seed 2000292, nrz_26g, mid, +200 ppm, slicer:
-                                                             1,315 errors (``soak-26g-data``)
-``commit_after_data``,                          2     data   one run each (``soak-26g-data``)
+                                                             1,315 errors (NRZ lobe hold)
+``commit_after_data``,                          2     data   seeds 2000362 and 2000301 (NRZ lobe hold)
 ``commit_detect_slicer_data``
 ``soak`` data checks                            3     data   seed 2000247 (nrz_26g, short, +200 ppm) slipped
-                                                             20 symbols (``soak-26g-data``)
+                                                             20 symbols (``sweep-nrz-144-relock-walk``)
 ``relock_reload_timeout_after_data``            1     data   pam4_53g (``preset-short-kicks``)
 ``detect_switch`` watchdog                      6     hang   pam4_26g (``detect-switch-26g``)
 ``long_bringup_lock``                           6     hang   pam4_26g at +200 and -200 ppm, seed 2000288:
@@ -2085,14 +2085,14 @@ Failure at 144 symbols                          Runs  Class  Example and cause
 ``relock_reload_timeout_adapted``               15    other  7 in pam4_53g and 8 in pam4_26g: in ``DETECT`` of
                                                              the climb that times out the live taps or targets
                                                              still equal the start values when read, not traced
-                                                             (``sweep-144-adapted``)
+                                                             (``sweep-144-rerun``)
 ``lock_ppm_readout``,                           13    other  seed 2000234 (``reset_lane``, nrz_26g, +200 ppm)
 ``acquire_ppm_readout``                                      reads -197.75, seed 2000315 (``freq_step``,
                                                              pam4_53g, a step to +163 ppm) reads -164.56
-                                                             (``ppm-readout-sweep``)
+                                                             (``ppm_readout_settle_nrz``)
 ``freq_step_settle``                            6     other  ``freq-step-settle-nrz``
 ``pi_wrap_ramp_valid``,                         4     other  ``pcs_valid`` fell during the ramp or the step,
-``freq_step_valid``                                          two runs each (``ramp-26g-data``)
+``freq_step_valid``                                          two runs each (``ramp-26g-144``)
 ==============================================  ====  =====  ===================================================
 
 The release sweep's example seeds were run again alone, as the commands
