@@ -729,6 +729,19 @@ setup violation (worst slack +1,122.2 ps at WC) and no hold violation. The
 run was still in global routing when it was stopped at the end of the
 session, so it is not counted as an attempt.
 
+Two more runs on the same RTL did not end. One, with ``NUM_CORES=2``,
+passed global routing and was killed by the kernel for memory in detailed
+routing after 52 minutes, because a run of the engine was in detailed
+routing beside it and the two needed more than the machine's 23 GB. The
+engine's run had passed hold repair with the port budgets and global
+routing, which is further than either of its attempts got. The other window
+run was alone with ``NUM_CORES=4`` but shared the machine with seven
+testbench builds. It reached global routing after 28 minutes and was
+stopped by hand after 100 minutes, still in the router's pin access at
+about one core. None of these counts as an attempt. The window's detailed
+routing needs a machine to itself, and its peak memory there is still
+unknown.
+
 Engine placement
 ~~~~~~~~~~~~~~~~
 

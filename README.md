@@ -118,11 +118,11 @@ flow scripts in `$FLOW_HOME`) must be on the path.
 
 ## Status
 
-This is not release 1.0. The release sweep has not run on this RTL, slow
-relocks from the tap preset inside the operating conditions are still
-listed (see below), the detector window (`mlse_window`) has not yet routed
-with the port budgets, and the FFE, the engine, the early DFE and the
-detector's level have no routed layout. Every feature above is in the RTL.
+This is not release 1.0. The release sweep found wrong data and hangs
+inside the operating conditions that are not all fixed (see below), the
+detector window (`mlse_window`) has not yet routed with the port budgets,
+and the FFE, the engine, the early DFE and the detector's level have no
+routed layout. Every feature above is in the RTL.
 
 The layout table and the gate-level figures below were measured on the RTL
 of 06ed7e5. Since then the FFE selects its tap word a cycle early into one
@@ -194,13 +194,28 @@ block, and frequency-detector steps that ran away. Each has its cause and
 fix in `doc/verification.rst` (Faults inside the operating conditions), and
 each reproduced seed runs in CI and passes. The two nrz_26g locks that read
 BER 0.5 carried every bit right, and the scoreboard's alignment was fixed.
-The release sweep of 8,000 runs at 16 symbols and 200 at 144 has not been
-run on this RTL. Climbs from the tap preset
-on the short channel after a timeout can still take millions of UI
-(`preset-short-kicks`). The lock monitor's level check fails a lock with a
-level missing, merged or lopsided, but no check without a pattern checker
-catches a lock whose decisions are wrong only now and then
-(`wrong-data-lock-check`). Three cases outside the
+The release sweep ran in full on the RTL of b7e9fa8: 8,000 runs at 16
+symbols passed 7,828, with 18 of wrong data and 12 hangs, and 567 runs at
+144 symbols passed 483, with 23 of wrong data and 14 hangs (`make
+tb-sweep`, `doc/verification.rst`, Release range). Since then the NRZ lobe
+hold ends when the levels adapt, which removed the nrz_26g locks 0.23 to
+0.46 UI early of the cursor behind most of the wrong data at 144 symbols,
+and below 144 symbols FREQ keeps the integral path open in pam4_53g, which
+left none of the 41 short-channel relocks after a timeout of the release range hanging. Still
+listed inside the conditions are: late climbs after a timeout at negative
+offsets on the short channel (`preset-short-kicks`), a phase walk in
+pam4_26g with precoded PRBS7 that the TI-ADC offset loop starts
+(`tiadc-offset-prbs7-precode`), the loss of data under the fastest ramp in
+the 26.5625 GBd modes at 144 symbols (`ramp-26g-144`), pam4_26g relocks
+and climbs that stay on a false zero (`sweep-26g-flap-false-zero`,
+`sweep-26g-relock-steps`), nrz_26g relocks and slips at 144 symbols
+(`sweep-nrz-144-*`) and the long-channel first-climb misses
+(`sweep-long-53g-climb`). The lock monitor's level check fails a lock with
+a level missing, merged or lopsided, but no check without a pattern
+checker catches a lock whose decisions are wrong only now and then
+(`wrong-data-lock-check`). The climb after a timeout is now bound like a
+relock after a loss of lock (`doc/interface.rst`, Operating conditions).
+Three cases outside the
 conditions reach the PCS as wrong data with `pcs_valid` high:
 
 * A frequency step beyond the 40 ppm of the conditions at 144 symbols
