@@ -1402,6 +1402,12 @@ Assertion                Rule
 ``a_sparse_zero``        a sparse block adds no proportional step
 ``a_sparse_flag``        a sparse block raises ``lf_lvl_sparse`` in the next cycle
 ``a_sparse_rise``        ``lf_lvl_sparse`` rises only after a sparse block
+``a_step_bound``         a frequency detector step never takes ``freq`` past the detector's bound
+                         in its own direction (``hrx_lf_fd``)
+``a_ppm_mean``           at a window end the readout holds the mean of ``freq`` over that window
+                         (``hrx_lf_ppm``)
+``a_ppm_held``           between window ends the readout and its valid flag do not move
+                         (``hrx_lf_ppm``)
 =======================  ============================================================================
 
 The slew rule is also proved on ``hrx_lf`` alone with every input free,
