@@ -485,9 +485,9 @@ Register              Width                   Reset  Content
 ``fd_error``          13 bits, signed         0      ``e`` of the previous cycle
 ``fd_count``          9 bits                  0      ``n`` of the previous cycle
 ``fd_lobe``           2 bits                  NONE   last lobe seen (NONE 0, EARLY 1, LATE 2)
-``fd_span``           4 bits                  0      blocks from entering ``fd_lobe`` to its last block
-``fd_gap``            4 bits                  15     blocks without a lobe since then
-``fd_last_gap``       4 bits                  0      ``fd_gap`` at the last change
+``fd_span``           6 bits                  0      blocks from entering ``fd_lobe`` to its last block
+``fd_gap``            6 bits                  63     blocks without a lobe since then
+``fd_last_gap``       6 bits                  0      ``fd_gap`` at the last change
 ``fd_quiet``          6 bits                  0      blocks without a lobe in ``FREQ``
 ``fd_step``           24 bits, signed         0      frequency step for the next cycle, ``freq`` LSBs
 ``fd_kick``           1 bit                   0      phase kick for the next cycle
@@ -521,9 +521,9 @@ In every cycle, with ``e`` from the filter stage:
    ``fd_gap < fd_span``, or in ``pam4_26g`` a change with
    ``fd_gap < fd_span`` or ``fd_gap < fd_last_gap``.
 5. At the end of the cycle, for a class other than NONE, ``fd_span`` becomes
-   ``min(fd_span + fd_gap + 1, 15)`` if the class equals ``fd_lobe`` and 1
+   ``min(fd_span + fd_gap + 1, 63)`` if the class equals ``fd_lobe`` and 1
    otherwise, ``fd_lobe`` becomes the class and ``fd_gap`` becomes 0. For
-   class NONE, ``fd_gap`` becomes ``min(fd_gap + 1, 15)`` and ``fd_lobe`` and
+   class NONE, ``fd_gap`` becomes ``min(fd_gap + 1, 63)`` and ``fd_lobe`` and
    ``fd_span`` keep their values. ``fd_last_gap`` becomes 0 in an entry
    cycle (step 6), takes ``fd_gap`` in any other cycle with a change and
    otherwise keeps its value.
@@ -598,8 +598,26 @@ dead zone in turn, and the dead zone (about 0.48 UI there) is always the
 longer gap. In ``pam4_26g`` a change therefore also counts as a slip when
 its gap is shorter than the gap before the last change. The first change of
 an acquisition finds ``fd_last_gap`` at 0 and needs the span test. At 16
-symbols both gaps reach 15 blocks at 200 ppm, so the added test rarely fires
+symbols both gaps reach 63 blocks at 200 ppm, so the added test rarely fires
 there, and ``pam4_53g`` keeps the span test alone.
+
+The run counters go to 63 blocks because at 144 symbols a UI at 200 ppm
+takes only about 35 blocks, and both gaps of a UI can be longer than 15.
+This is what happens in ``pam4_26g`` on the long channel from the bring-up
+writes. There the lane's S-curve in ``FREQ`` is much flatter than the
+model's, with lobes of only about 1.1 per kept term against the threshold
+of 1. We measured this with a trace of ``hrx_lf`` in the 16-symbol
+testbench (``long_bringup`` in ``pam4_26g`` at +/-200 ppm, seeds 5, 11 and
+12). Each lobe classes over about 0.1 UI, and the lock crossing and the dead
+zone each take about 0.4 UI. With 4-bit counters both gaps stopped at 15, so
+``fd_gap < fd_last_gap`` compared 15 with 15, the span of 3 or 4 blocks
+never passed the gap, and ``FREQ`` took one or two steps of 27 ppm in a
+whole climb. ``PHASE`` then ran ``freq`` the wrong way and every
+``long_bringup`` run of ``pam4_26g`` at +200 and -200 ppm in the 144-symbol
+sweep missed its first climb (``make long_bringup BUILD_SIZE=full
+TB_OPT=-O1 SEED=2000288 MODE=pam4_26g PPM=200 DETECT=mlse PRECODE=1 GRAY=0
+PRBS=1``). The trace is a debug binding that is not kept in the
+repository.
 
 For example, take a block sequence whose ``pair`` values against ``pair_n``
 give the classes LATE, LATE, LATE, NONE, EARLY in the ``FREQ`` gear, starting

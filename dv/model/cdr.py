@@ -123,6 +123,8 @@ class Lf:
         # single block classes as a lobe on noise too often there
         self.zone_summed = block_shift > 0
         self.zone_blocks = 1 << (block_shift + 1)
+        # The lobe span and the gaps saturate at 63 blocks
+        self.run_max = 63
         self.reset()
 
     def reset(self):
@@ -143,7 +145,7 @@ class Lf:
         self.mean = 0
         self.averaged = 0
         self.settled = 0
-        self.fd = dict(error=0, count=0, lobe=LOBE_NONE, span=0, gap=15, quiet=0, step=0,
+        self.fd = dict(error=0, count=0, lobe=LOBE_NONE, span=0, gap=self.run_max, quiet=0, step=0,
                        kick=0, period=0, last_period=0, down=0, active=0, armed=0,
                        vote=0, side=LOBE_NONE, done=0, last_gap=0, zone_error=0,
                        zone_count=0, zone_index=0, kicks=0)
@@ -284,11 +286,14 @@ class Lf:
 
         result = dict(fd)
         if lobe != LOBE_NONE:
-            result["span"] = min(fd["span"] + fd["gap"] + 1, 15) if lobe == fd["lobe"] else 1
+            if lobe == fd["lobe"]:
+                result["span"] = min(fd["span"] + fd["gap"] + 1, self.run_max)
+            else:
+                result["span"] = 1
             result["lobe"] = lobe
             result["gap"] = 0
         else:
-            result["gap"] = min(fd["gap"] + 1, 15)
+            result["gap"] = min(fd["gap"] + 1, self.run_max)
 
         # Slip period, NRZ direction and the last gap, cleared when an
         # acquisition starts. The first rise after that only starts the count.

@@ -26,7 +26,10 @@ module hrx_lf_fd
   // Frequency detector
   localparam int PAIR_W = HRX_PD_W + 1;
   localparam int PAIR_COUNT_W = HRX_PD_CNT_W + 1;
-  localparam int FD_RUN_W = 4;
+  // At 144 symbols a UI at 200 ppm takes about 35 blocks, and on the long
+  // reach at 26.5625 GBd both gaps of a UI can outlast 15 blocks, so the
+  // run counters go to 63
+  localparam int FD_RUN_W = 6;
   localparam logic [FD_RUN_W-1:0] FD_RUN_MAX = {FD_RUN_W{1'b1}};
   localparam int FD_QUIET_W = 6;
   localparam logic [FD_QUIET_W-1:0] FD_QUIET_LAST = {FD_QUIET_W{1'b1}};

@@ -2,7 +2,8 @@
 module hrx_lf_fd_checker
   import hrx_pkg::*;
 #(
-    parameter logic signed [HRX_FREQ_W-1:0] FD_FREQ_BOUND = {1'b0, {(HRX_FREQ_W - 1) {1'b1}}}
+    parameter logic signed [HRX_FREQ_W-1:0] FD_FREQ_BOUND = {1'b0, {(HRX_FREQ_W - 1) {1'b1}}},
+    parameter int RUN_W = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,9 +13,9 @@ module hrx_lf_fd_checker
     input logic nrz_mode,
     input logic signed [HRX_FREQ_W-1:0] fd_step_next,
     input logic fd_change,
-    input logic [3:0] fd_gap,
-    input logic [3:0] fd_span,
-    input logic [3:0] fd_last_gap
+    input logic [RUN_W-1:0] fd_gap,
+    input logic [RUN_W-1:0] fd_span,
+    input logic [RUN_W-1:0] fd_last_gap
 );
 
   localparam int WIDE_W = HRX_FREQ_W + 2;
@@ -51,7 +52,8 @@ module hrx_lf_fd_checker
 endmodule
 
 bind hrx_lf_fd hrx_lf_fd_checker #(
-    .FD_FREQ_BOUND(FD_FREQ_BOUND)
+    .FD_FREQ_BOUND(FD_FREQ_BOUND),
+    .RUN_W(FD_RUN_W)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
