@@ -1782,6 +1782,11 @@ relock after a timeout hangs   timeout, four kicks and the     passes). Other cl
 (sweep seed 902893)            closed integral path ran freq   preset on the short channel
                                to its negative rail in         are listed
                                ``FREQ``, in every climb        (``preset-short-kicks``)
+pam4_26g, long, +/-200 ppm,    The lobes hardly clear the      The span and gap counters run   ``long_26g_climb_plus``,
+bring-up writes, 144 symbols:  class threshold, so both gaps   to 63 blocks                    ``long_26g_climb_minus``
+every first climb misses       of a UI passed 15 blocks and                                    (144 symbols)
+(sweep seeds 2000225 to        the slip tests compared
+2000540)                       saturated counts
 =============================  ==============================  ==============================  ===============================
 
 Seed sweep

@@ -43,7 +43,10 @@ soak_slicer_lol=soak:+SEED=33130:+MODE=nrz_26g:+CHANNEL=mid:+PPM=-161:+SOAK_OPS=
 lock_bit_acquire=top_acquire:+SEED=516:+CHANNEL=mid:+PPM=0:+verilator+seed+516
 lock_bit_relock_short=relock_reload:+SEED=7314:+CHANNEL=short:+PPM=0:+verilator+seed+7314
 lock_bit_relock_mid=relock_reload:+SEED=58126:+CHANNEL=mid:+PPM=200:+verilator+seed+58126
-timeout_relock_short=relock_reload:+SEED=902893:+MODE=pam4_53g:+CHANNEL=short:+PPM=-39:+DETECT=mlse:+PRECODE=1:+GRAY=1:+PRBS=1:+verilator+seed+902893"
+timeout_relock_short=relock_reload:+SEED=902893:+MODE=pam4_53g:+CHANNEL=short:+PPM=-39:+DETECT=mlse:+PRECODE=1:+GRAY=1:+PRBS=1:+verilator+seed+902893
+long_26g_climb_plus=long_bringup:+SEED=2000288:+MODE=pam4_26g:+PPM=200:+DETECT=mlse:+PRECODE=1:+GRAY=0:+PRBS=1:+verilator+seed+2000288
+long_26g_climb_minus=long_bringup:+SEED=2000414:+MODE=pam4_26g:+PPM=-200:+DETECT=dfe1:+PRECODE=1:+GRAY=1:+PRBS=0:+verilator+seed+2000414"
+top_full="$top_full long_26g_climb_plus long_26g_climb_minus"
 top_reduced="$top_reduced commit_tables_pam4_26g reach_pam4_26g_short freq_step_down"
 top_reduced="$top_reduced false_zone_pam4_26g false_zone_nrz_26g"
 top_reduced="$top_reduced commit_detect_all_pam4_26g commit_detect_all_nrz_26g acquire_minus_200ppm"

@@ -477,6 +477,14 @@ four kicks still start the lobe-order steps there and ``freq`` still runs
 to its rail in the climbs before (``dv/known_issues.txt``,
 ``preset-short-kicks``).
 
+The budget is also spent by kicks from lock. On the long channel in
+``pam4_53g`` the lane's late lobe has faded to about -0.5 per kept term a
+quarter UI late, below the zone threshold, so a kick from lock starts
+another quiet run there. In ``long_bringup`` seed 1000184 (0 ppm, PRBS7 with
+precoding) the four kicks were spent about 310 blocks into ``FREQ``, the
+last one left the phase on the dead zone's false zero near -0.37 UI, and
+the climb missed (``sweep-long-53g-climb``).
+
 The registers and their reset values are:
 
 ====================  ======================  =====  ==============================================
