@@ -246,7 +246,7 @@ def acquire(symbols):
     add("pppeoo" + "mmmlooo" + "ppep" + "mmlm" + "oooo")
 
     # Long lobes saturate the span, long gaps the gap
-    add("E" * 20 + "oL" + "o" * 4 + "L" * 18 + "ooE" + "o" * 20 + "L")
+    add("E" * 66 + "oL" + "o" * 4 + "L" * 64 + "ooE" + "o" * 66 + "L")
 
     # Quiet stretches: kicks at 64, a hold and a gear change restart the count
     add("o" * 70)
@@ -299,6 +299,9 @@ def acquire(symbols):
     # before the last change was longer, both ways
     slow_slips = "EEEE" + "o" * 8 + "LL" + "oooo" + "E" + "ooo" + "LLLL" + "o" * 8 + "EE" + "oooo" + "L"
     add(slow_slips)
+
+    # Both gaps of a slipped UI can pass 15 blocks
+    add("EEE" + "o" * 20 + "LL" + "o" * 18 + "E")
 
     # Kicks due on the last block of one rate land on the first of the other
     commit(pkg.MODE_PAM4_53G)
