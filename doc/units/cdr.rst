@@ -529,10 +529,11 @@ In every cycle, with ``e`` from the filter stage:
    ``fd_gap < fd_span``, or in ``pam4_26g`` a change with
    ``fd_gap < fd_span`` or ``fd_gap < fd_last_gap``.
 5. At the end of the cycle, for a class other than NONE, ``fd_span`` becomes
-   ``min(fd_span + fd_gap + 1, 63)`` if the class equals ``fd_lobe`` and 1
+   ``min(fd_span + fd_gap + 1, R)`` if the class equals ``fd_lobe`` and 1
    otherwise, ``fd_lobe`` becomes the class and ``fd_gap`` becomes 0. For
-   class NONE, ``fd_gap`` becomes ``min(fd_gap + 1, 63)`` and ``fd_lobe`` and
-   ``fd_span`` keep their values. ``fd_last_gap`` becomes 0 in an entry
+   class NONE, ``fd_gap`` becomes ``min(fd_gap + 1, R)`` and ``fd_lobe`` and
+   ``fd_span`` keep their values. ``R`` is 63 when ``cfg.mode`` (the bank of
+   the block at s5) is ``pam4_26g`` or ``nrz_26g`` and 15 in ``pam4_53g``. ``fd_last_gap`` becomes 0 in an entry
    cycle (step 6), takes ``fd_gap`` in any other cycle with a change and
    otherwise keeps its value.
 6. ``fd_vote`` becomes ``min(fd_vote + 1, 2^B)`` for class EARLY,
@@ -609,8 +610,9 @@ an acquisition finds ``fd_last_gap`` at 0 and needs the span test. At 16
 symbols both gaps reach 63 blocks at 200 ppm, so the added test rarely fires
 there, and ``pam4_53g`` keeps the span test alone.
 
-The run counters go to 63 blocks because at 144 symbols a UI at 200 ppm
-takes only about 35 blocks, and both gaps of a UI can be longer than 15.
+At 26.5625 GBd the run counters go to 63 blocks because at 144 symbols a
+UI at 200 ppm takes only about 35 blocks, and both gaps of a UI can be
+longer than 15.
 This is what happens in ``pam4_26g`` on the long channel from the bring-up
 writes. There the lane's S-curve in ``FREQ`` is much flatter than the
 model's, with lobes of only about 1.1 per kept term against the threshold
@@ -625,7 +627,10 @@ whole climb. ``PHASE`` then ran ``freq`` the wrong way and every
 sweep missed its first climb (``make long_bringup BUILD_SIZE=full
 TB_OPT=-O1 SEED=2000288 MODE=pam4_26g PPM=200 DETECT=mlse PRECODE=1 GRAY=0
 PRBS=1``). The trace is a debug binding that is not kept in the
-repository.
+repository. In ``pam4_53g`` the counters still stop at 15. With 63 there the
+span test fired on other noise at 16 symbols, and CI's
+``lock_bit_relock_short`` (``relock_reload`` seed 7314 from the preset on
+the short channel) hung after its timeout.
 
 For example, take a block sequence whose ``pair`` values against ``pair_n``
 give the classes LATE, LATE, LATE, NONE, EARLY in the ``FREQ`` gear, starting

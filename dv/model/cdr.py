@@ -123,8 +123,10 @@ class Lf:
         # single block classes as a lobe on noise too often there
         self.zone_summed = block_shift > 0
         self.zone_blocks = 1 << (block_shift + 1)
-        # The lobe span and the gaps saturate at 63 blocks
+        # The lobe span and the gaps saturate at 63 blocks at 26.5625 GBd and
+        # at 15 in pam4_53g
         self.run_max = 63
+        self.run_fast_max = 15
         self.reset()
 
     def reset(self):
@@ -285,15 +287,16 @@ class Lf:
         nrz_rule = freq_gear and nrz
 
         result = dict(fd)
+        run_max = self.run_max if slow else self.run_fast_max
         if lobe != LOBE_NONE:
             if lobe == fd["lobe"]:
-                result["span"] = min(fd["span"] + fd["gap"] + 1, self.run_max)
+                result["span"] = min(fd["span"] + fd["gap"] + 1, run_max)
             else:
                 result["span"] = 1
             result["lobe"] = lobe
             result["gap"] = 0
         else:
-            result["gap"] = min(fd["gap"] + 1, self.run_max)
+            result["gap"] = min(fd["gap"] + 1, run_max)
 
         # Slip period, NRZ direction and the last gap, cleared when an
         # acquisition starts. The first rise after that only starts the count.

@@ -28,9 +28,10 @@ module hrx_lf_fd
   localparam int PAIR_COUNT_W = HRX_PD_CNT_W + 1;
   // At 144 symbols a UI at 200 ppm takes about 35 blocks, and on the long
   // reach at 26.5625 GBd both gaps of a UI can outlast 15 blocks, so the
-  // run counters go to 63
+  // run counters go to 63 there. pam4_53g keeps its span test at 15.
   localparam int FD_RUN_W = 6;
   localparam logic [FD_RUN_W-1:0] FD_RUN_MAX = {FD_RUN_W{1'b1}};
+  localparam logic [FD_RUN_W-1:0] FD_RUN_FAST_MAX = FD_RUN_W'(15);
   localparam int FD_QUIET_W = 6;
   localparam logic [FD_QUIET_W-1:0] FD_QUIET_LAST = {FD_QUIET_W{1'b1}};
   // A step is about 27 ppm at any block size: half a code per block at 144
@@ -136,6 +137,7 @@ module hrx_lf_fd
   logic [FD_RUN_W-1:0] fd_span_next_s5;
   logic [FD_RUN_W-1:0] fd_gap_next_s5;
   logic [FD_RUN_W:0] fd_span_sum_s5;
+  logic [FD_RUN_W-1:0] fd_run_max_s5;
   logic fd_lobe_seen_s5;
   logic fd_change_s5;
   logic fd_slip_s5;
@@ -145,16 +147,18 @@ module hrx_lf_fd
   assign fd_slip_s5 = fd_change_s5 &&
       (fd_gap_s6 < fd_span_s6 || (slow_mode_s5 && fd_gap_s6 < fd_last_gap_s6));
   assign fd_span_sum_s5 = (FD_RUN_W + 1)'(fd_span_s6) + (FD_RUN_W + 1)'(fd_gap_s6) + 1'b1;
+  assign fd_run_max_s5 = slow_mode_s5 ? FD_RUN_MAX : FD_RUN_FAST_MAX;
 
+  // A count left above 15 by the slow modes drops to 15 at once in pam4_53g
   always_comb begin
     fd_span_next_s5 = fd_span_s6;
-    fd_gap_next_s5  = (fd_gap_s6 == FD_RUN_MAX) ? fd_gap_s6 : fd_gap_s6 + 1'b1;
+    fd_gap_next_s5  = (fd_gap_s6 >= fd_run_max_s5) ? fd_run_max_s5 : fd_gap_s6 + 1'b1;
     if (fd_lobe_seen_s5) begin
       fd_gap_next_s5 = '0;
       if (fd_class_s5 != fd_lobe_s6) begin
         fd_span_next_s5 = FD_RUN_W'(1);
-      end else if (fd_span_sum_s5 > (FD_RUN_W + 1)'(FD_RUN_MAX)) begin
-        fd_span_next_s5 = FD_RUN_MAX;
+      end else if (fd_span_sum_s5 > (FD_RUN_W + 1)'(fd_run_max_s5)) begin
+        fd_span_next_s5 = fd_run_max_s5;
       end else begin
         fd_span_next_s5 = FD_RUN_W'(fd_span_sum_s5);
       end
