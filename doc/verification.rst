@@ -1979,9 +1979,8 @@ modes, only the ``long_bringup`` seeds of the two ranges were run again.
 Of the 381 at 16 symbols (seeds ``s`` with ``s mod 21 == 17`` from 1000000
 to 1007999) all but 1000184 (``sweep-long-53g-climb``) lock on their first
 climb. The 27 at 144 symbols from 2000000 to 2000566 all pass, among them
-the six of pam4_26g at +200 and -200 ppm that missed before. The 144-symbol
-runs used the RTL in which the counters went to 63 in every mode, which
-differs from the shipping RTL only in ``pam4_53g``.
+the six of pam4_26g at +200 and -200 ppm that missed before (the
+``-O1`` build of ``tb-build BUILD_SIZE=full``).
 
 CI runs
 -------
