@@ -1823,6 +1823,7 @@ relock after a timeout hangs   timeout, four kicks and the     after the timeout
                                to its negative rail in         climbs from the preset on the
                                ``FREQ``, in every climb        short channel do
                                                                (``preset-short-kicks``)
+nrz_26g, mid, +154 ppm, dfe1:  The NRZ lobe hold of ``PHASE``  The lobe hold ends when the     ``nrz_relock_lobe_hold``
 bit errors with ``pcs_valid``  also held through the           levels start to adapt
 high in slicer blocks, soak    adaptation steps. A residue of  (``hrx_lf``)
 seed 1005120 (op 228). At 144  ``FREQ`` (17 ppm in seed
@@ -1832,6 +1833,11 @@ at +200 ppm (``top_acquire``   corrected there, and the taps
 seed 2000292)                  and targets adapted around
                                that phase and held it after
                                lock
+pam4_26g, long, +/-200 ppm,    The lobes hardly clear the      The span and gap counters run   ``long_26g_climb_plus``,
+bring-up writes, 144 symbols:  class threshold, so both gaps   to 63 blocks                    ``long_26g_climb_minus``
+every first climb misses       of a UI passed 15 blocks and                                    (144 symbols)
+(sweep seeds 2000225 to        the slip tests compared
+2000540)                       saturated counts
 =============================  ==============================  ==============================  ===============================
 
 Seed sweep
@@ -2118,6 +2124,14 @@ nine nrz_26g ``soak`` runs six pass. Seed 2000247 misses the relock bound as
 before (``sweep-nrz-144-relock-walk``), seed 2000499 slips as before
 (``sweep-nrz-144-soak-slips``), and seed 2000436, which passed before, now
 misses the relock bound (``sweep-nrz-144-relock-steps``).
+
+After the frequency detector's counters were widened in the 26.5625 GBd
+modes, only the ``long_bringup`` seeds of the two ranges were run again.
+Of the 381 at 16 symbols (seeds ``s`` with ``s mod 21 == 17`` from 1000000
+to 1007999) all but 1000184 (``sweep-long-53g-climb``) lock on their first
+climb. The 27 at 144 symbols from 2000000 to 2000566 all pass, among them
+the six of pam4_26g at +200 and -200 ppm that missed before (the
+``-O1`` build of ``tb-build BUILD_SIZE=full``).
 
 CI runs
 -------

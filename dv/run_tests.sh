@@ -50,7 +50,10 @@ timeout_relock_short=relock_reload:+SEED=902893:+MODE=pam4_53g:+CHANNEL=short:+P
 ppm_readout_walk_26g=commit_ffe_main:+SEED=1000661:+MODE=pam4_26g:+CHANNEL=short:+PPM=-183:+DETECT=dfe1:+PRECODE=1:+GRAY=1:+PRBS=1:+verilator+seed+1000661
 walk_26g_prbs7=top_acquire:+SEED=11:+MODE=pam4_26g:+CHANNEL=short:+PPM=0:+DETECT=dfe1:+PRECODE=1:+GRAY=1:+PRBS=1:+DATA_CYCLES=60000:+verilator+seed+11
 ppm_readout_settle_nrz=reset_lane:+SEED=2000234:+MODE=nrz_26g:+CHANNEL=short:+PPM=200:+DETECT=dfe1:+PRBS=0:+verilator+seed+2000234
-nrz_relock_lobe_hold=soak:+SEED=1005120:+MODE=nrz_26g:+CHANNEL=mid:+PPM=154:+DETECT=dfe1:+PRBS=3:+SOAK_OPS=229:+verilator+seed+1005120"
+nrz_relock_lobe_hold=soak:+SEED=1005120:+MODE=nrz_26g:+CHANNEL=mid:+PPM=154:+DETECT=dfe1:+PRBS=3:+SOAK_OPS=229:+verilator+seed+1005120
+long_26g_climb_plus=long_bringup:+SEED=2000288:+MODE=pam4_26g:+PPM=200:+DETECT=mlse:+PRECODE=1:+GRAY=0:+PRBS=1:+verilator+seed+2000288
+long_26g_climb_minus=long_bringup:+SEED=2000414:+MODE=pam4_26g:+PPM=-200:+DETECT=dfe1:+PRECODE=1:+GRAY=1:+PRBS=0:+verilator+seed+2000414"
+top_full="$top_full long_26g_climb_plus long_26g_climb_minus"
 top_reduced="$top_reduced commit_tables_pam4_26g reach_pam4_26g_short freq_step_down"
 top_reduced="$top_reduced false_zone_pam4_26g false_zone_nrz_26g wrong_lock_pam4_26g wrong_lock_nrz_26g"
 top_reduced="$top_reduced commit_detect_all_pam4_26g commit_detect_all_nrz_26g acquire_minus_200ppm"
