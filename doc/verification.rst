@@ -1769,10 +1769,12 @@ seeds run only up to the operation that failed.
 The variants give the Verilator seed that ``make`` gives a run, which is
 the model seed, because several of them pass with the values that
 ``+verilator+rand+reset+2`` draws under seed 1.
-Three further variants reproduce faults that are not fixed, and they fail
-as ``dv/known_issues.txt`` lists: ``ppm_readout_walk_26g`` and
-``walk_26g_prbs7`` at 16 symbols and ``ppm_readout_settle_nrz`` at 144
-(``doc/units/cdr.rst``, Frequency readout).
+Three further variants reproduce readout misses of the release sweep:
+``ppm_readout_walk_26g`` and ``walk_26g_prbs7`` at 16 symbols and
+``ppm_readout_settle_nrz`` at 144 (``doc/units/cdr.rst``, Frequency
+readout). On the RTL that ships the first and the last pass, the last
+because the NRZ lobe hold now ends at ``ADAPT_LVL``. ``walk_26g_prbs7``
+fails as ``dv/known_issues.txt`` lists (``tiadc-offset-prbs7-precode``).
 
 =============================  ==============================  ==============================  ===============================
 Case                           Cause                           Fix                             Test (variant)

@@ -936,8 +936,12 @@ the averaged window:
   operating conditions, leaves the lane locked, and the test then reads a
   window that holds the step. The interface gives no figure for it.
 
-These cases are listed in ``dv/known_issues.txt``, and the first and third
-run in CI as seed variants.
+The first and third cases run in CI as seed variants. Both pass on the
+RTL that ships, the first because the NRZ lobe hold now ends at
+``ADAPT_LVL`` and the lane locks at the cursor, the third because the climb
+changed, which leaves the walk itself in place
+(``tiadc-offset-prbs7-precode`` in ``dv/known_issues.txt``). The other two
+cases are listed there as well.
 
 Small-signal model
 ------------------
