@@ -136,15 +136,18 @@ sums of 16 blocks, and CDR_PPM is a window mean. Only `ffe_slice` and
 same figures. The large units now time their ports from their own clock
 tree (`doc/synthesis.rst`, Port budgets).
 
-The netlist of the 16-symbol reduced build of the RTL of 06ed7e5 (709,229
-cells, 41,532 flops, 4 RAM macros, 92,124.1 um2) leaves reset from X in
-Icarus with every control output known over 400 edges, and passes
-`top_acquire` with PASS, FAIL and RESULT lines equal to the RTL's: lock at
-348,464 UI, no bit error, 13 passed and 0 failed (`make gate
-GATE_SIZE=reduced GATE_TESTS=top_acquire`, 54 minutes, peak 12.0 GB in
-Verilator). The other 33 runs of the 16-symbol CI list, as it stood before
-the two listed seed runs were added, pass on the same netlist with lines
-equal to the RTL's too (`dv/gate/compare.sh`, `dv/gate/README.md`).
+The netlist of the 16-symbol reduced build of the RTL of d193eac, which
+has the lock monitor's level check, the reset of the early DFE group's form
+and margin registers and the open integral path of FREQ below 144 symbols
+(709,591 cells, 92,449.2 um2), leaves reset from X in Icarus with every
+control output known over 400 edges, and passes `top_acquire` with its 14
+PASS and RESULT lines equal to the RTL's: lock at 348,464 UI, no bit error,
+13 passed and 0 failed (`make gate GATE_SIZE=reduced
+GATE_TESTS=top_acquire`, 51 minutes beside other work, peak 12.0 GB). The
+RTL that ships differs from it in the loop filter only (the NRZ lobe hold
+and the frequency detector's counters), and that netlist has not been
+checked. The other runs of the CI list have run on the netlist of 06ed7e5
+only (`dv/gate/README.md`).
 
 `make pnr UNIT=<unit>` lays out the units of the 16-symbol lane alone, and
 the FFE and the detector at full width unit by unit, with repeated
