@@ -260,23 +260,22 @@ These known issues stand too (`dv/known_issues.txt`):
 
 Each figure names the command that measured it. A figure marked
 "(RTL of <commit>)" was measured on the RTL of that commit, and every other
-figure without a mark was measured on the RTL of 06ed7e5 or f1c7fa7, before
-this release's changes to the FFE, the detector, the sequencer and the loop
-filter (see Status). None of the target measurements at 144 symbols
-(acquisition over 20 seeds, tracking over 5 seeds, the reach matrix,
-`ts_relock RELOCKS=50` and detection) has been run again on the RTL that
-ships, beyond the single runs of the CI list at 144 symbols.
-Where the last
+figure without a mark was measured on the RTL of 06ed7e5 or f1c7fa7. The
+target measurements at 144 symbols (acquisition over 20 seeds, tracking over
+5 seeds, the reach matrix at both sizes and `ts_relock RELOCKS=50`) ran
+again on the RTL that ships (6d6636a), with the 144-symbol testbench built at
+`TB_OPT=-O1`, which simulates the same RTL faster than CI's `-O0` build.
+Detection has not run again on it. Where the last
 column gives a target, it is the specification's. Its other entries are
 limits of the interface specification or of a unit document, or a test's
 tolerance, and each names its source.
 
 | Measurement | Command | Result | Target or limit |
 | --- | --- | --- | --- |
-| Signal detect to lock, pam4_53g, mid channel, +/-200 ppm, seeds 1 to 20, 144 symbols | `make tb-acquire-seeds SEEDS=20 BUILD_SIZE=full` | 352,944 UI in all 40 runs, every run passing its data checks (RTL of 0ed125c) | 400,000 UI |
+| Signal detect to lock, pam4_53g, mid channel, +/-200 ppm, seeds 1 to 20, 144 symbols | `make tb-acquire-seeds SEEDS=20 BUILD_SIZE=full` | 352,944 UI in all 40 runs, every run passing its data checks (RTL of 6d6636a, `TB_OPT=-O1`) | 400,000 UI |
 | Lock on the long channel from the bring-up writes alone, +/-200 ppm, seeds 1 to 3 | `make tb-long-seeds` at both sizes, and with `PPM=-200` | first climb in all 12 runs, 352,944 UI at 144 symbols and 348,464 UI at 16, no bit error (RTL of d1831f3) | first climb (`long_bringup`, `doc/verification.rst`) |
-| Reach matrix: pam4_53g, pam4_26g and nrz_26g on the short, mid and long channels, +/-200 ppm, bring-up writes alone (FFE_TAP too on the short channel), seed 1, 144 symbols | `make tb-reach-matrix BUILD_SIZE=full TB_OPT=-O1` | 18 of 18 lock on the first climb in 352,944 UI with no bit error and settle within 0.014 UI of the lock point | first climb within the mode's bound, mean phase within 0.05 UI of the lock point `phi_A` (`doc/units/cdr.rst`, Lock point) |
-| Same, 16 symbols | `make tb-reach-matrix BUILD_SIZE=reduced` | 18 of 18 lock on the first climb in 348,464 UI with no bit error and settle within 0.016 UI of `phi_A` (RTL of f09be69) | same |
+| Reach matrix: pam4_53g, pam4_26g and nrz_26g on the short, mid and long channels, +/-200 ppm, bring-up writes alone (FFE_TAP too on the short channel), seed 1, 144 symbols | `make tb-reach-matrix BUILD_SIZE=full TB_OPT=-O1` | 18 of 18 lock on the first climb in 352,944 UI with no bit error and settle within 0.014 UI of the lock point (RTL of 6d6636a, `TB_OPT=-O1`) | first climb within the mode's bound, mean phase within 0.05 UI of the lock point `phi_A` (`doc/units/cdr.rst`, Lock point) |
+| Same, 16 symbols | `make tb-reach-matrix BUILD_SIZE=reduced` | 18 of 18 lock on the first climb in 348,464 UI with no bit error and settle within 0.018 UI of `phi_A` (RTL of 6d6636a) | same |
 | Settled phase against the cursor in the 26.5625 GBd modes | same | +0.10 UI on the short, +0.28 UI on the mid and +0.38 UI on the long channel with the bring-up writes alone, where `phi_A` lies with FFE_PRE1 at 0 (`reach`, RTL of f09be69); pam4_26g within 0.019 UI on every channel at 144 symbols with the taps files written (`make top_acquire BUILD_SIZE=full TB_OPT=-O1 MODE=pam4_26g CHANNEL=<channel>`) | reported |
 | Frequency steps of 20 to 200 ppm on a locked lane, pam4_53g, mid channel, seed 1, 144 symbols | `make tb-freq-step BUILD_SIZE=full TB_OPT=-O1` | every step up to 60 ppm clean (largest phase error 0.076 UI at 40 ppm). 100 and 200 ppm slip 2 and 3 symbols, 121 and 88 valid blocks carry slipped data before `pcs_valid` falls, and the lane relocks in 350,208 UI with no bit error after | no symbol lost or repeated for steps of at most 40 ppm, the bounds for a slipping lane beyond (`doc/interface.rst`, Operating conditions) |
 | Same, 16 symbols | `make tb-freq-step BUILD_SIZE=reduced` | every step clean, largest phase error 0.068 UI at 200 ppm (RTL of 74f9851) | same |
@@ -284,9 +283,9 @@ tolerance, and each names its source.
 | Frequency step from +100 to -100 ppm while locked, outside the operating conditions, 144 symbols | `make pi_wrap BUILD_SIZE=full` | 3 symbols slip and 3,484 of 46,080 bits are wrong until `pcs_valid` falls, 11,952 UI after the first slipped block reaches the port, and the lane relocks on its first climb 350,208 UI later (`pi_wrap_full`). The same step at 16 symbols (`BUILD_SIZE=reduced`) causes no slip (RTL of 1e56709) | at most 29,088 UI of slipped data and 479,232 UI to relock (`doc/interface.rst`, Operating conditions) |
 | Wrap of the PI code through 127 to 0 and back under a ramp of 12 ppm/us between +100 and -100 ppm | `make pi_wrap_ramp BUILD_SIZE=full` and `BUILD_SIZE=reduced` | both ways at both sizes (44 forward and 47 back at 144 symbols, 138 each at 16), no slip, no bit error, `pcs_valid` high throughout, peak phase error 0.061 UI at 144 and 0.059 UI at 16 (RTL of 1e56709) | no symbol lost or repeated, `pcs_valid` high (`doc/interface.rst`, Operating conditions) |
 | Switch from pam4_53g to nrz_26g under traffic, 16 symbols | `make test TEST=mode_switch FROM=pam4_53g TO=nrz_26g BUILD_SIZE=reduced` | relock after 21,760 cycles, 20 checks pass | |
-| Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, mid channel, seeds 1 to 5, 144 symbols | `make tb-sj-seeds SEEDS=5 BUILD_SIZE=full` | 0.0462 to 0.0589 UI, worst 0.0589 UI in seed 2 (RTL of 495a06f), and 0.0589 UI again in seed 2 on the RTL that ships (`make top_sj BUILD_SIZE=full TB_OPT=-O1 SEED=2`) | 0.06 UI |
+| Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, mid channel, seeds 1 to 5, 144 symbols | `make tb-sj-seeds SEEDS=5 BUILD_SIZE=full` | 0.0462 to 0.0589 UI, worst 0.0589 UI in seed 2 (RTL of 6d6636a, `TB_OPT=-O1`) | 0.06 UI |
 | Same, pam4_26g and nrz_26g, seed 1, in UI of the mode | `make top_sj MODE=<mode> BUILD_SIZE=full TB_OPT=-O1` | 0.1447 UI in pam4_26g, which locks on the first climb with 1 bit error in 172,800 (`sj-26g-climb-rules`). 0.1048 UI in nrz_26g, which locks on the first climb in 352,944 UI with no bit error (RTL of 9ef6005) | 0.06 UI, missed. NRZ lock within 481,968 UI at 144 symbols (`doc/units/cdr.rst`, NRZ acquisition bound), met |
-| Timestamp error over 50 relocks in each mode, main positions 4 and 9, 144 symbols | `make ts_relock RELOCKS=50 BUILD_SIZE=full` | 306 captures, worst 0.00 PI steps, LATENCY_UI constant (RTL of 256124a) | 2 PI steps |
+| Timestamp error over 50 relocks in each mode, main positions 4 and 9, 144 symbols | `make ts_relock RELOCKS=50 BUILD_SIZE=full` | 306 captures, worst 0.00 PI steps, LATENCY_UI constant, 2,475 checks passed (RTL of 6d6636a, `TB_OPT=-O1`) | 2 PI steps |
 | SNR at BER 1e-4, long channel, closed loop, 2,000,000 symbols per point, 144 symbols, seeds 1 to 3 | `make tb-detect-ber BUILD_SIZE=full SEED=<n>` | gain of mlse over dfe1 1.01, 0.80 and 0.84 dB (seed 1 mlse 18.89 dB and dfe1 19.90 dB, RTL of 2c87fff) | at least 1.0 dB, missed |
 | Same, 16 symbols | `make tb-detect-ber BUILD_SIZE=reduced SEED=<n>` | 1.02, 0.86 and 0.90 dB (RTL of 2c87fff) | at least 1.0 dB, missed |
 | CDR_PPM against the transmitter's offset, every mode at -200, -100, -20, -5, 0, +5, +20, +100 and +200 ppm and with 0.2 UIpp at 2 MHz at -200, 0 and +200 ppm, 8 seeds each, 16 symbols | `make tb-ppm-sweep BUILD_SIZE=reduced PPM_SEEDS=8 PPM_SEED=200300` | 288 runs, worst error 0.375 ppm static and 0.4375 ppm with the jitter (RTL of 28c9105) | 1 ppm static, 3 ppm with the jitter (`doc/interface.rst`, CDR_PPM) |
@@ -296,8 +295,8 @@ tolerance, and each names its source.
 | Monitor SNR against the model's SNR, mid channel, 16 symbols | `make test TEST=mon_hist_snr BUILD_SIZE=reduced` | 19.46 dB against 19.92 dB at 30 dB, 16.33 dB against 16.42 dB at 25 dB (RTL of 75bd569) | 0.5 dB, the test's tolerance (`doc/verification.rst`) |
 | Eye scan at PI offset 0, level offsets 0, 8, 20, 26, 30 LSB, 16 symbols | `make test TEST=mon_bringup BUILD_SIZE=reduced` | error fractions 0, 0, 0.00128, 0.0767, 0.297 (model 0, 0, 0.00185, 0.0774, 0.307), no symbol lost or gained (RTL of b194f8c) | |
 | Eye scan at level offset 24 LSB, PI offsets -20, 0, +20 codes | same | error fractions 0.313, 0.023, 0.209 (model 0.310, 0.027, 0.218, RTL of b194f8c) | |
-| Line and branch coverage of the RTL over the CI tests, with the 47 exclusions of `dv/coverage/exclusions.txt` | `make test COVERAGE=1` then `make coverage`, in the CI run below | lines 98.1 % (2,316 of 2,362), branches 97.2 % (546 of 562), and 96.1 % and 96.1 % without exclusions | 90 % |
-| Cover points of the test plan hit by CI tests | same | all 42 points hit (each mode with each detect setting, PI wrap both ways, swap meeting an FFE_TAP commit, histogram sample meeting a read and the sweep, path-metric spread near its bound, eye bursts at both signs, loss of signal while locked, loss of lock and relock, watchdog, every interrupt, every APB error, first access after each reset) | every point |
+| Line and branch coverage of the RTL over the CI tests, with the 47 exclusions of `dv/coverage/exclusions.txt` | `make test COVERAGE=1` then `make coverage`, in the CI run below | lines 98.8 % (2,468 of 2,498), branches 97.5 % (593 of 608), and 97.0 % and 96.6 % without exclusions (RTL of 6d6636a) | 90 % |
+| Cover points of the test plan hit by CI tests | same | all 46 points hit (RTL of 6d6636a: each mode with each detect setting, PI wrap both ways, swap meeting an FFE_TAP commit, histogram sample meeting a read and the sweep, path-metric spread near its bound, eye bursts at both signs, loss of signal while locked, loss of lock and relock, watchdog, every interrupt, every APB error, first access after each reset, a level unused and the level spacing failing in a window) | every point |
 | Monitor counters, snapshots, eye accumulators and one histogram bin saturate and never wrap, SYMBOLS 4 | `make formal PROP=mon_counters`, in the CI run below | proved by k-induction of depth 14 | |
 | Each unit alone at full size, ASAP7 RVT slow corner, before placement | `make synth` | every unit meets the period, the thinnest being the FFE adaptation at +173 ps. The top's own level (+264 ps) is from the RTL of 19f313b. Every unit's figure is in `doc/synthesis.rst` | 2,604 ps |
 | Whole lane, each unit once per instance | `make synth-lane` | 4,591,958 cells and 4 RAM macros, 575,473.1 um2 (RTL of ba041ba) | reported |
