@@ -537,7 +537,7 @@ Register              Width                   Reset  Content
 ``fd_vote``           ``B + 2`` bits, signed  0      NRZ lobe votes, -2^B to 2^B
 ``fd_side``           2 bits                  NONE   NRZ lobe side (NONE 0, EARLY 1, LATE 2)
 ``fd_done``           1 bit                   0      NRZ steps ended in this acquisition
-``fd_zone_error``     ``14 + B`` bits, signed 0      sum of ``e`` in the present zone
+``fd_zone_error``     ``14+B`` bits, signed   0      sum of ``e`` in the present zone
 ``fd_zone_count``     ``10 + B`` bits         0      sum of ``n`` in the present zone
 ``fd_zone_index``     ``B + 1`` bits          0      blocks of the present zone before this one
 ``fd_kicks``          3 bits                  0      kicks since the acquisition started
