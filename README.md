@@ -265,7 +265,7 @@ target measurements at 144 symbols (acquisition over 20 seeds, tracking over
 5 seeds, the reach matrix at both sizes and `ts_relock RELOCKS=50`) ran
 again on the RTL that ships (6d6636a), with the 144-symbol testbench built at
 `TB_OPT=-O1`, which simulates the same RTL faster than CI's `-O0` build.
-Detection has not run again on it. Where the last
+Detection ran again at 144 symbols only. Where the last
 column gives a target, it is the specification's. Its other entries are
 limits of the interface specification or of a unit document, or a test's
 tolerance, and each names its source.
@@ -286,7 +286,7 @@ tolerance, and each names its source.
 | Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, mid channel, seeds 1 to 5, 144 symbols | `make tb-sj-seeds SEEDS=5 BUILD_SIZE=full` | 0.0462 to 0.0589 UI, worst 0.0589 UI in seed 2 (RTL of 6d6636a, `TB_OPT=-O1`) | 0.06 UI |
 | Same, pam4_26g and nrz_26g, seed 1, in UI of the mode | `make top_sj MODE=<mode> BUILD_SIZE=full TB_OPT=-O1` | 0.1447 UI in pam4_26g, which locks on the first climb with 1 bit error in 172,800 (`sj-26g-climb-rules`). 0.1048 UI in nrz_26g, which locks on the first climb in 352,944 UI with no bit error (RTL of 9ef6005) | 0.06 UI, missed. NRZ lock within 481,968 UI at 144 symbols (`doc/units/cdr.rst`, NRZ acquisition bound), met |
 | Timestamp error over 50 relocks in each mode, main positions 4 and 9, 144 symbols | `make ts_relock RELOCKS=50 BUILD_SIZE=full` | 306 captures, worst 0.00 PI steps, LATENCY_UI constant, 2,475 checks passed (RTL of 6d6636a, `TB_OPT=-O1`) | 2 PI steps |
-| SNR at BER 1e-4, long channel, closed loop, 2,000,000 symbols per point, 144 symbols, seeds 1 to 3 | `make tb-detect-ber BUILD_SIZE=full SEED=<n>` | gain of mlse over dfe1 1.01, 0.80 and 0.84 dB (seed 1 mlse 18.89 dB and dfe1 19.90 dB, RTL of 2c87fff) | at least 1.0 dB, missed |
+| SNR at BER 1e-4, long channel, closed loop, 2,000,000 symbols per point, 144 symbols, seeds 1 to 3 | `make tb-detect-ber BUILD_SIZE=full SEED=<n>` | gain of mlse over dfe1 1.01, 0.80 and 0.84 dB (seed 1 mlse 18.89 dB and dfe1 19.90 dB, RTL of 6d6636a, `TB_OPT=-O1`) | at least 1.0 dB, missed |
 | Same, 16 symbols | `make tb-detect-ber BUILD_SIZE=reduced SEED=<n>` | 1.02, 0.86 and 0.90 dB (RTL of 2c87fff) | at least 1.0 dB, missed |
 | CDR_PPM against the transmitter's offset, every mode at -200, -100, -20, -5, 0, +5, +20, +100 and +200 ppm and with 0.2 UIpp at 2 MHz at -200, 0 and +200 ppm, 8 seeds each, 16 symbols | `make tb-ppm-sweep BUILD_SIZE=reduced PPM_SEEDS=8 PPM_SEED=200300` | 288 runs, worst error 0.375 ppm static and 0.4375 ppm with the jitter (RTL of 28c9105) | 1 ppm static, 3 ppm with the jitter (`doc/interface.rst`, CDR_PPM) |
 | Windowed fixed-point MLSE against a full-length float Viterbi, long channel, 18.81 dB | `make model` | 3 of 1,000,080 symbols differ | at most 1e-5 |
@@ -300,4 +300,4 @@ tolerance, and each names its source.
 | Monitor counters, snapshots, eye accumulators and one histogram bin saturate and never wrap, SYMBOLS 4 | `make formal PROP=mon_counters`, in the CI run below | proved by k-induction of depth 14 | |
 | Each unit alone at full size, ASAP7 RVT slow corner, before placement | `make synth` | every unit meets the period, the thinnest being the FFE adaptation at +173 ps. The top's own level (+264 ps) is from the RTL of 19f313b. Every unit's figure is in `doc/synthesis.rst` | 2,604 ps |
 | Whole lane, each unit once per instance | `make synth-lane` | 4,591,958 cells and 4 RAM macros, 575,473.1 um2 (RTL of ba041ba) | reported |
-| CI on this 8-core machine, clean clone, empty HOME and the system's PATH | `bash .ci/run` | exit 0 in 744 s (12 min) and 3,479 s of CPU: lint 39, elab 50, test with coverage 465, coverage 1, formal 66, mutants 121 s wall, beside one layout. 50 of 50 mutants killed or proved equivalent, 56 test runs of which 53 passed and 3 failed as listed (`pi_wrap_full`, `acquire_hang_0ppm_reduced`, `nrz_valid_garbage_reduced`), every proof passed | about 30 minutes (`ci-time`) |
+| CI on this 8-core machine, clean clone, empty HOME and the system's PATH | `bash .ci/run` | exit 0 in 774 s (13 min) and 4,083 s of CPU: lint 45, elab 58, test with coverage 456, coverage 2, formal 87, mutants 127 s wall, beside testbench runs of other work (RTL of 6d6636a). 55 of 55 mutants killed or proved equivalent, 81 test runs of which 78 passed and 3 failed as listed (`pi_wrap_full`, `walk_26g_prbs7_reduced`, `mon_hist_snr_reduced`), every proof passed | about 30 minutes (`ci-time`) |
