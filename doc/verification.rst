@@ -1819,11 +1819,13 @@ pam4_26g, long, +200 ppm,      In ``FREQ`` the PAM4 slip rule  The frequency det
 bring-up writes alone: the     counted more slips against the  end at +/-300 ppm
 first climb times out (sweep   sign of the error, and freq
 seeds 901169, 901736)          ran to +1,100 ppm
-pam4_53g, short, -39 ppm,      From the tap preset after the   The bound above. The relock     ``timeout_relock_short``
-relock after a timeout hangs   timeout, four kicks and the     after the timeout still misses
-(sweep seed 902893)            closed integral path ran freq   the relock bound, as other
-                               to its negative rail in         climbs from the preset on the
-                               ``FREQ``, in every climb        short channel do
+pam4_53g, short, -39 ppm,      From the tap preset after the   The bound above, and below 144  ``timeout_relock_short``,
+relock after a timeout hangs   timeout, four kicks and the     symbols ``FREQ`` keeps the      ``lock_bit_relock_short``
+(sweep seed 902893)            closed integral path ran freq   integral path open in
+                               to its negative rail in         pam4_53g too. Both runs now
+                               ``FREQ``, in every climb        lock on the first climb after
+                                                               the timeout. Late climbs at
+                                                               negative offsets remain
                                                                (``preset-short-kicks``)
 nrz_26g, mid, +154 ppm, dfe1:  The NRZ lobe hold of ``PHASE``  The lobe hold ends when the     ``nrz_relock_lobe_hold``
 bit errors with ``pcs_valid``  also held through the           levels start to adapt
