@@ -444,6 +444,12 @@ every block toggles. Each unit keeps its own copy of the fields it uses and
 reloads it when the block at its input carries the new epoch, so every block
 runs from end to end under one bank. A commit is in flight from its load
 until its epoch reaches the PCS port, which is ``HRX_LANE_LAT`` cycles.
+A COMMIT that completes on edge E while no commit is in flight or held
+loads on edge E + 1, and the next block on ``adc_sample`` is the first of
+the new epoch. A commit is in flight for the 60 cycles after its load,
+while STATUS.commit_busy reads 1. A held request loads on the edge that ends
+the first cycle in which commit_busy reads 0, the edge that sets
+IRQ_STATUS.commit_done.
 
 A commit that changes MODE or the FFE main position restarts the start-up
 sequence at that block, and ``pcs_valid`` stays low until lock. The same
@@ -503,7 +509,8 @@ TS_CAPTURE that completes as the lane reset request     OKAY, and the arm is cle
 is first seen                                           edge, so no capture results.
 Histogram read while accumulating                       The read waits for a free RAM cycle (at most four extra wait
                                                         states) and returns the value current in that cycle.
-Histogram read during the clear sweep                   Completes at once with PSLVERR and zero data.
+Histogram read during the clear sweep                   Completes with the usual one wait state, PSLVERR and zero
+                                                        data.
 Histogram read waiting when the lane reset request      Completes in the next cycle with PSLVERR and zero data.
 is first seen
 Histogram sample and APB read on the same RAM slot      The APB read takes the slot and the sample is dropped.
@@ -535,6 +542,10 @@ Bit   Name           Set when
 IRQ_STATUS.eye_done sets on the edge at the end of the tenth cycle after the
 sequencer returns to LOCKED from a completed scan (STATUS.seq_state), on
 the same edge as EYE_ERR and EYE_COUNT.
+The other bits set on the edge that ends the first cycle in which the
+event shows in STATUS: lock, lol, los and timeout when STATUS.seq_state
+first reads the new state, commit_done when STATUS.commit_busy first reads 0
+after a commit, and ts_done when STATUS.ts_valid first reads 1.
 
 Register map
 ------------
@@ -619,7 +630,9 @@ register is read back sign-extended to 32 bits, and FFE_MAIN reads back its
 main tap value sign-extended in bits 31:25. The reset targets are -384, -128, +128 and +384 for
 levels 0 to 3 (quarter LSBs of the FFE output), the same for every
 previous-symbol hypothesis ``p``. FFE_TAP entries at the main position and the
-first precursor are ignored, because FFE_MAIN and FFE_PRE1 set those taps.
+first precursor are ignored by the FFE, because FFE_MAIN and FFE_PRE1 set
+those taps, but a change in them still counts as a change of the start taps
+and reloads the adapted taps.
 The meaning of each field is given in the unit documents.
 
 While FFE adaptation is on and every free FFE_TAP entry is zero, as after
@@ -757,8 +770,8 @@ HIST_ADDR selects the bin read by HIST_DATA. A HIST_DATA read returns the
 count as it stands when the read reaches the RAM, in the second or third
 cycle of the access phase, and ``pready`` is high in the fourth or fifth
 (two or three extra wait states). A
-HIST_DATA read accepted during the sweep completes at once with PSLVERR and
-zero data. Counts saturate at 2^32 - 1.
+HIST_DATA read accepted during the sweep completes with the usual one wait
+state, PSLVERR and zero data. Counts saturate at 2^32 - 1.
 
 A timestamp capture is armed by TS_CAPTURE. The next block ``B`` on
 ``adc_sample`` with ``adc_valid`` high is the marked block. The marked symbol

@@ -527,5 +527,5 @@ asserts:
   ``hist_data`` is zero without ``hist_valid``.
 
 ``hrx_csr_checker`` adds that a HIST_DATA read has at most four extra wait
-states and that one accepted during the sweep waits for nothing and ends
-with PSLVERR and zero data.
+states and that one accepted during the sweep completes with the usual one
+wait state, PSLVERR and zero data.
