@@ -2151,6 +2151,14 @@ by 3, to the same loop gain per update, as ``doc/interface.rst`` asks of
 software in the reduced build. The parallelism is ``TEST_JOBS``,
 by default the number of cores.
 
+A run that fails is a known issue only for the checks that its entry in
+``dv/known_issues.txt`` names after ``checks=``, by the name the testbench
+prints after FAIL (``result`` for a log without its count line, ``exit``
+for a crash that no check explains). Any other failed check of a listed run
+fails CI. ``pi_wrap_full``, for example, excuses the data and valid checks
+of its out-of-condition step, while its wrap, slip-to-fall and relock
+checks still count.
+
 ========================  ======  =======  ========================================================
 Test                      144     16       Reason
 ========================  ======  =======  ========================================================

@@ -64,8 +64,43 @@ top_reduced="$top_reduced ppm_readout_walk_26g walk_26g_prbs7"
 top_full="$top_full ppm_readout_settle_nrz"
 top_reduced="$top_reduced nrz_relock_lobe_hold"
 
+# The checks that a run's entry in dv/known_issues.txt excuses, one a line:
+# the names after checks= on the line that starts with the run's name
+excused() {
+  awk -v run="$1" '$1 == run {
+    for (i = 2; i <= NF; i++) if ($i ~ /^checks=/) {
+      n = split(substr($i, 8), names, ",")
+      for (j = 1; j <= n; j++) print names[j]
+    }
+  }' dv/known_issues.txt
+}
+
+# The checks that a failing run failed, one a line: the name after FAIL on
+# each testbench line ("unnamed" for a FAIL line without a name and colon),
+# "result" for a log without its count line, and "exit" for a nonzero exit
+# that no failed check explains
+failed_checks() {
+  local log=$1 rc=$2 result=$3
+  awk -v result="$result" -v rc="$rc" '
+    /^FAIL / {
+      if (match($0, /^FAIL [A-Za-z0-9_.-]+:/)) print substr($0, 6, RLENGTH - 6)
+      else print "unnamed"
+      named = 1
+    }
+    END {
+      if (result == "") print "result"
+      else if (!named && rc != 0) print "exit"
+    }' "$log" 2>/dev/null | sort -u
+}
+
+# A failing run is known when its entry names every check it failed
 known() {
-  grep -q "^$1[[:space:]]" dv/known_issues.txt 2>/dev/null
+  local name=$1 log=$2 rc=$3 result=$4
+  local allowed unexcused
+  allowed=$(excused "$name")
+  [ -n "$allowed" ] || return 1
+  unexcused=$(failed_checks "$log" "$rc" "$result" | grep -vxF -f <(printf '%s\n' "$allowed"))
+  [ -z "$unexcused" ] || { echo "$unexcused" | tr '\n' ' ' >"$log.unexcused"; return 1; }
 }
 
 # Wall, user and system seconds of each build and run, from the last line
@@ -159,25 +194,27 @@ failed=0
 unexpected=0
 [ "$coverage" = 0 ] || : >"$build/dat/runs.txt"
 record() {
-  local name=$1 rc=$2 detail=$3
+  local name=$1 rc=$2 detail=$3 log=${4:-/dev/null} result=${5:-}
   [ "$coverage" = 0 ] || echo "$name $rc" >>"$build/dat/runs.txt"
   if [ "$rc" = 0 ]; then
     passed=$((passed + 1))
     echo "PASS  $name  $detail"
   else
     failed=$((failed + 1))
-    if known "$name"; then
-      echo "FAIL  $name  (known issue)  $detail"
+    if known "$name" "$log" "$rc" "$result"; then
+      echo "FAIL  $name  (known issue: $(excused "$name" | tr '\n' ' '))  $detail"
     else
       unexpected=$((unexpected + 1))
       echo "FAIL  $name  $detail"
+      [ -s "$log.unexcused" ] && echo "      not excused: $(cat "$log.unexcused")"
     fi
   fi
 }
 
 for unit in $units; do
   rc=$(cat "$build/logs/unit_$unit.rc" 2>/dev/null || echo 1)
-  record "unit_$unit" "$rc" "$(grep -E '^unit_' "$build/logs/unit_$unit.log" | tr '\n' ' ')"
+  record "unit_$unit" "$rc" "$(grep -E '^unit_' "$build/logs/unit_$unit.log" | tr '\n' ' ')" \
+    "$build/logs/unit_$unit.log" "$(grep -E '^unit_' "$build/logs/unit_$unit.log")"
 done
 
 for size in full reduced; do
@@ -190,7 +227,8 @@ for size in full reduced; do
     result=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
     case "$result" in "0 passed"*) rc=1 ;; *" 0 failed") ;; *) rc=1 ;; esac
     seconds=$(cat "$log.seconds" 2>/dev/null || echo -)
-    record "${test}_$size" "$rc" "$(grep -E '^RESULT' "$log" | tr '\n' ' ') ${result:-no result line} (${seconds} s)"
+    record "${test}_$size" "$rc" "$(grep -E '^RESULT' "$log" | tr '\n' ' ') ${result:-no result line} (${seconds} s)" \
+      "$log" "$result"
   done
 done
 
