@@ -419,11 +419,20 @@ least doubles the next UI, and one in the wrong direction multiplies the error
 by 1.5 to 2 and shortens the next UI to at most two thirds. ``floor(log2 P)``
 is taken as at least 4, which caps a step at 4 codes per block.
 
-Two kinds of turn are not counted as rises. A UI of fewer than ``8 * 2^B``
+Three kinds of turn are not counted as rises. A UI of fewer than ``8 * 2^B``
 blocks would be a frequency error of ``2^(24 - B)`` LSBs or more, which is
 twice the range of ``freq`` at 144 symbols and about 980 ppm at 16. A UI of
 less than a quarter of the last counted one cannot follow from any step. Both
-come from noise at a crossing. When the period count saturates at
+come from noise at a crossing. The third is a turn whose LATE side lasted
+fewer than an eighth of the period counted so far (``fd_late_run``). A
+slipped UI spends about a third of its length in the late lobe on the
+short channel (the model's S-curve against the reset targets), but with
+two votes to a turn at 144 symbols a short run of LATE classes inside the
+weak early lobe can turn the side and back within a few blocks. Counted as
+a rise, such a turn ends the period early, and the rule can reverse and take
+a step up to four times too large. A turn that is not
+counted leaves ``fd_period`` running, so the next rise measures the whole
+UI. When the period count saturates at
 ``2^(8 + B) - 1`` blocks without a rise, the error is below ``2^27 / (2^(8 + B)
 - 1)`` LSBs (27 ppm at 144 symbols, 31 ppm at 16), less than the smallest step
 the rule could take. The detector then takes no further NRZ step until the
@@ -454,7 +463,13 @@ A step of the detector therefore never carries ``freq`` past +/-300 ppm (the
 offset range plus a margin of 100 ppm), which is ``FD_FREQ_BOUND``, 644,245
 LSBs at 16 symbols and 5,798,205 at 144. A step that would is cut to end at
 the bound, and the NRZ direction turns back towards zero, because a
-``freq`` that far out can only be too far out. The error left after
+``freq`` that far out can only be too far out. The cut step moved ``freq``
+by less than its period asked for, or not at all, so the next period says
+nothing about the direction. The next measured rise therefore keeps the
+direction the cut set (``fd_cut``). Otherwise a climb whose ``freq``
+reached the bound would compare two periods at the same ``freq``, turn
+outwards again whenever the second came out shorter, and could stay at the
+bound. The error left after
 ``FREQ`` is then at most 500 ppm, which the NRZ rule still measures and
 ``PHASE`` pulls in. Seed 901169 above then locks on its first climb
 (``make long_bringup BUILD_SIZE=reduced SEED=901169 MODE=pam4_26g PPM=200
@@ -537,6 +552,8 @@ Register              Width                   Reset  Content
 ``fd_vote``           ``B + 2`` bits, signed  0      NRZ lobe votes, -2^B to 2^B
 ``fd_side``           2 bits                  NONE   NRZ lobe side (NONE 0, EARLY 1, LATE 2)
 ``fd_done``           1 bit                   0      NRZ steps ended in this acquisition
+``fd_late_run``       ``8 + B`` bits          0      blocks since ``fd_side`` last turned LATE
+``fd_cut``            1 bit                   0      step cut at the bound, not yet measured
 ``fd_zone_error``     ``14+B`` bits, signed   0      sum of ``e`` in the present zone
 ``fd_zone_count``     ``10 + B`` bits         0      sum of ``n`` in the present zone
 ``fd_zone_index``     ``B + 1`` bits          0      blocks of the present zone before this one
@@ -571,20 +588,26 @@ In every cycle, with ``e`` from the filter stage:
    ``fd_side`` becomes EARLY when the new ``fd_vote`` is ``2^B``, LATE when it
    is ``-2^B``, and keeps its value otherwise. A turn is a cycle in which
    ``fd_side`` is LATE and becomes EARLY. A rise is a turn with
-   ``fd_period >= 8 * 2^B`` and ``4 * fd_period >= fd_last_period``. The cycle
+   ``fd_period >= 8 * 2^B``, ``4 * fd_period >= fd_last_period`` and
+   ``8 * fd_late_run >= fd_period``. The cycle
    is active when the gear is ``FREQ`` and the loop is not held. It is an
    entry when it is active and ``fd_active`` is 0, and a rise is measured
    when ``fd_armed`` is 1 and the cycle is no entry. In an
    entry cycle ``fd_period``, ``fd_last_period`` and ``fd_down`` become 0.
    Otherwise, on a measured rise, ``fd_down`` is inverted if
-   ``fd_period < fd_last_period`` and ``fd_last_period`` takes
-   ``fd_period``. On any rise outside an entry cycle ``fd_period`` becomes 0,
+   ``fd_period < fd_last_period`` and ``fd_cut`` is 0, and
+   ``fd_last_period`` takes ``fd_period``. On any rise outside an entry cycle ``fd_period`` becomes 0,
    and without a rise it becomes ``min(fd_period + 1, 2^(8 + B) - 1)``.
    ``fd_down`` and ``fd_last_period`` keep their values unless set here.
    ``fd_armed`` becomes 0 in an entry cycle and 1 after any other rise, and
    ``fd_active`` takes whether the cycle is active. ``fd_done`` becomes 0 in
    an entry cycle and otherwise 1 when ``fd_period`` is ``2^(8 + B) - 1``,
-   and keeps its value.
+   and keeps its value. ``fd_late_run`` becomes 0 in a cycle in which
+   ``fd_side`` is not LATE and becomes LATE, and otherwise
+   ``min(fd_late_run + 1, 2^(8 + B) - 1)``, entry cycles included.
+   ``fd_cut`` becomes 0 in an entry cycle and 1 in any other cycle in which
+   step 7 cuts a step at the bound (under either rule). Otherwise it becomes
+   0 on a measured rise and keeps its value.
 7. The PAM4 rule applies when the gear is ``FREQ`` and ``cfg.mode`` (the
    bank of the block at s5) is not ``nrz_26g``, and the NRZ rule when the
    gear is ``FREQ`` and ``cfg.mode`` is ``nrz_26g``. Under the PAM4 rule
