@@ -1408,7 +1408,8 @@ Checks
 
 Bound checkers hold these assertions in simulation. ``hrx_pd_checker`` and
 ``hrx_lf_checker`` take the rules of their units, ``hrx_lf_fd_checker`` the
-slip rules (``a_fast_slip``, ``a_slow_slip``) and ``hrx_lf_ppm_checker`` those
+slip rules (``a_fast_slip``, ``a_slow_slip``, ``a_nrz_late_run``) and
+``hrx_lf_ppm_checker`` those
 of the readout window.
 
 =======================  ============================================================================
@@ -1430,6 +1431,8 @@ Assertion                Rule
 ``a_fast_slip``          in ``pam4_53g`` a frequency step follows a change with ``fd_gap < fd_span``
 ``a_slow_slip``          in ``pam4_26g`` a frequency step follows a change with ``fd_gap < fd_span``
                          or ``fd_gap < fd_last_gap``
+``a_nrz_late_run``       in ``nrz_26g`` a frequency step follows a LATE side with
+                         ``8 * fd_late_run >= fd_period``
 ``a_kick_gear``          ``k_step`` is zero outside ``FREQ`` and while the loop is held
 ``a_kick_size``          ``k_step`` is 0, or 2^25 in ``pam4_53g`` and 2^24 at 26.5625 GBd
 ``a_nrz_open_phase``     in ``FREQ`` in ``nrz_26g`` the phase advances by ``freq`` and the kick

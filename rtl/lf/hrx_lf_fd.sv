@@ -190,6 +190,8 @@ module hrx_lf_fd
   logic fd_down_s6;
   logic fd_down_next_s5;
   logic fd_down_rule_s5;
+  logic fd_cut_s6;
+  logic fd_cut_next_s5;
   logic fd_step_over_s5;
   logic fd_step_under_s5;
   logic fd_done_s6;
@@ -216,10 +218,21 @@ module hrx_lf_fd
       (fd_vote_next_s5 == -FD_VOTE_MAX) ? FD_LATE : fd_side_s6;
   assign fd_turn_s5 = fd_side_s6 == FD_LATE && fd_side_next_s5 == FD_EARLY;
 
+  // Blocks on the LATE side before this cycle
+  logic [FD_PERIOD_W-1:0] fd_late_run_s6;
+  logic [FD_PERIOD_W-1:0] fd_late_run_next_s5;
+
+  assign fd_late_run_next_s5 = (fd_side_next_s5 == FD_LATE && fd_side_s6 != FD_LATE) ? '0 :
+      (fd_late_run_s6 == FD_PERIOD_MAX) ? fd_late_run_s6 : fd_late_run_s6 + 1'b1;
+
   // No step can more than double the error, so a UI slipped in under a
-  // quarter of the last one is noise and is not counted either
+  // quarter of the last one is noise and is not counted either. A slipped UI
+  // also spends about a third of its length in the late lobe, while a burst
+  // of LATE classes inside the early lobe turns the side for a few blocks
+  // only, so the LATE side must have lasted an eighth of the period.
   assign fd_rise_s5 = fd_turn_s5 && fd_period_s6 >= FD_NRZ_PERIOD_MIN &&
-      {fd_period_s6, 2'b00} >= (FD_PERIOD_W + 2)'(fd_last_period_s6);
+      {fd_period_s6, 2'b00} >= (FD_PERIOD_W + 2)'(fd_last_period_s6) &&
+      {fd_late_run_s6, 3'b000} >= (FD_PERIOD_W + 3)'(fd_period_s6);
 
   // Starting an acquisition clears the period, its predecessor and the
   // direction. The sequencer's waiting states hold the loop in the FREQ gear,
@@ -245,14 +258,19 @@ module hrx_lf_fd
       fd_period_next_s5 = fd_rise_s5 ? '0 : (fd_period_s6 == FD_PERIOD_MAX) ? fd_period_s6 :
           fd_period_s6 + 1'b1;
       fd_last_period_next_s5 = fd_measured_s5 ? fd_period_s6 : fd_last_period_s6;
-      fd_down_rule_s5 = fd_down_s6 ^ (fd_measured_s5 && fd_period_s6 < fd_last_period_s6);
+      fd_down_rule_s5 = fd_down_s6 ^
+          (fd_measured_s5 && !fd_cut_s6 && fd_period_s6 < fd_last_period_s6);
     end
   end
 
   // A step cut at the bound turns the NRZ direction back towards zero,
-  // because freq beyond the offset range can only be too far out
+  // because freq beyond the offset range can only be too far out. The cut
+  // step moved freq by less than the period asked for, or not at all, so the
+  // next period is no test of the direction and the reversal skips it.
   assign fd_down_next_s5 = fd_entry_s5 ? 1'b0 : fd_step_over_s5 ? 1'b1 :
       fd_step_under_s5 ? 1'b0 : fd_down_rule_s5;
+  assign fd_cut_next_s5 = !fd_entry_s5 &&
+      (fd_step_over_s5 || fd_step_under_s5 || (fd_cut_s6 && !fd_measured_s5));
 
   // floor(log2) of the slipped UI's length, at least FD_NRZ_LOG_MIN
   logic [$clog2(FD_PERIOD_W)-1:0] fd_period_log_s5;
@@ -388,6 +406,8 @@ module hrx_lf_fd
       fd_vote_s6 <= '0;
       fd_side_s6 <= FD_NONE;
       fd_done_s6 <= 1'b0;
+      fd_late_run_s6 <= '0;
+      fd_cut_s6 <= 1'b0;
     end else begin
       fd_error_s6 <= fd_error_s5;
       fd_count_s6 <= fd_count_s5;
@@ -408,6 +428,8 @@ module hrx_lf_fd
       fd_vote_s6 <= fd_vote_next_s5;
       fd_side_s6 <= fd_side_next_s5;
       fd_done_s6 <= fd_done_next_s5;
+      fd_late_run_s6 <= fd_late_run_next_s5;
+      fd_cut_s6 <= fd_cut_next_s5;
     end
   end
 

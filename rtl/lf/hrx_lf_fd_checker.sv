@@ -3,7 +3,8 @@ module hrx_lf_fd_checker
   import hrx_pkg::*;
 #(
     parameter logic signed [HRX_FREQ_W-1:0] FD_FREQ_BOUND = {1'b0, {(HRX_FREQ_W - 1) {1'b1}}},
-    parameter int RUN_W = 6
+    parameter int RUN_W = 6,
+    parameter int PERIOD_W = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,7 +16,9 @@ module hrx_lf_fd_checker
     input logic fd_change,
     input logic [RUN_W-1:0] fd_gap,
     input logic [RUN_W-1:0] fd_span,
-    input logic [RUN_W-1:0] fd_last_gap
+    input logic [RUN_W-1:0] fd_last_gap,
+    input logic [PERIOD_W-1:0] fd_period,
+    input logic [PERIOD_W-1:0] fd_late_run
 );
 
   localparam int WIDE_W = HRX_FREQ_W + 2;
@@ -38,6 +41,13 @@ module hrx_lf_fd_checker
       fd_change && (fd_gap < fd_span || fd_gap < fd_last_gap))
   else $error("lf: pam4_26g frequency step without a slip");
 
+  // An NRZ step follows a LATE side of at least an eighth of the period
+  a_nrz_late_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gear_freq && nrz_mode && fd_step_next != '0 |->
+      {fd_late_run, 3'b000} >= (PERIOD_W + 3)'(fd_period))
+  else $error("lf: NRZ frequency step after a short LATE side");
+
   // A detector step never carries freq outwards past the bound
   logic signed [WIDE_W-1:0] fd_step_target;
 
@@ -53,7 +63,8 @@ endmodule
 
 bind hrx_lf_fd hrx_lf_fd_checker #(
     .FD_FREQ_BOUND(FD_FREQ_BOUND),
-    .RUN_W(FD_RUN_W)
+    .RUN_W(FD_RUN_W),
+    .PERIOD_W(FD_PERIOD_W)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -65,5 +76,7 @@ bind hrx_lf_fd hrx_lf_fd_checker #(
     .fd_change(fd_change_s5),
     .fd_gap(fd_gap_s6),
     .fd_span(fd_span_s6),
-    .fd_last_gap(fd_last_gap_s6)
+    .fd_last_gap(fd_last_gap_s6),
+    .fd_period(fd_period_s6),
+    .fd_late_run(fd_late_run_s6)
 );
