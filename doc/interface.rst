@@ -108,7 +108,8 @@ Operating conditions
 --------------------
 
 Once the lane has locked it loses and repeats no symbol, and ``pcs_valid``
-stays high, as long as the far-end transmitter stays within these
+stays high outside the blocks that an eye scan holds back (Register map,
+Lane side), as long as the far-end transmitter stays within these
 conditions:
 
 * a static frequency offset of up to +/-200 ppm against the ADC clock,
@@ -307,8 +308,9 @@ Latency
 Output block ``b`` is on the PCS port exactly ``HRX_LANE_LAT = 60`` cycles
 after input block ``b`` was on ``adc_sample``, in every mode and detect
 setting. ``pcs_valid`` is high for a block when its input block had
-``adc_valid`` high and the sequencer reported lock in the cycle before the
-block appears on the port. ``pcs_valid`` therefore falls with the sequencer's
+``adc_valid`` high, the sequencer reported lock in the cycle before the
+block appears on the port, and no eye-scan offset holds the block back
+(Register map, Lane side). ``pcs_valid`` therefore falls with the sequencer's
 lock. After a fall of ``sigdet_async`` or ``adc_valid`` it is low within 8
 cycles, the time the two-flop synchronizer and the sequencer take to see the
 loss, and after loss of lock from the block after it is declared. While ``pcs_valid`` is low, ``pcs_data``, ``pcs_lowconf`` and
@@ -737,14 +739,34 @@ where it is, and the scan then waits in its gap until a later commit
 restores the slew or clears the enable.
 
 An eye scan moves the phase of the whole data path, not of a separate
-sampler. During a burst with a nonzero EYE_PI_OFFSET the blocks on the PCS
-port are decided at the offset phase, so they can carry bit errors, while
-``pcs_valid`` stays high and no symbol is lost or duplicated. Blocks decided
-at the normal phase, and every block of a scan with EYE_PI_OFFSET zero, are
-unaffected. The PI code moves towards the offset by at most the slew per
-block, so a burst of fewer than ``R`` blocks ends before it reaches the
-offset, and EYE_ERR then counts blocks sampled on the way. For example, a
-one-block burst at slew 8 is sampled about 8 codes off whatever the offset.
+sampler. The scan adds an applied offset to the tracking code on
+``pi_code``. It ramps from 0 towards EYE_PI_OFFSET during a burst and back to
+0 after it, by at most the slew per block (``pi_applied`` in Clock
+recovery, Code generator). A block decided near a non-zero applied
+offset is not locked data, so it reaches the PCS port with ``pcs_valid`` low
+and, as for every invalid block, with zero data, zero flags and no marker.
+The PCS then sees a gap in the stream instead of wrong symbols. No symbol is
+moved, so the blocks after the gap continue the stream in their own places.
+
+Take input block ``b`` on ``adc_sample`` in cycle ``b``, sampled under the
+code of cycle ``b - 2``. Output block ``b`` is held back when any of the input
+blocks ``b - T`` to ``b + 1`` was sampled under a code with a non-zero applied
+offset, that is, when the applied offset was non-zero in any cycle from
+``b - T - 2`` to ``b - 1``. ``T`` is 1 at 144 symbols and 3 at 16 symbols
+(``ceil(35 / SYMBOLS)``). The block after covers the detector's look-ahead,
+and the ``T`` blocks before cover the FFE history and the detector's warm-up.
+``pcs_valid`` is then low in cycle ``b + 60``. Every other locked block keeps
+``pcs_valid`` high, so a scan with EYE_PI_OFFSET zero holds back no block.
+
+For example, a burst of 16 blocks at +40 codes with slew 8 and no frequency
+offset applies a non-zero offset in 20 consecutive cycles (five to reach 40,
+eleven more while the burst lasts, and four on the way back). It holds back
+22 consecutive output blocks at 144 symbols and 24 at 16 symbols. A burst of
+fewer than ``R`` blocks ends before the code reaches the offset, and EYE_ERR
+then counts blocks sampled on the way. A one-block burst at slew 8, for
+instance, is sampled about 8 codes off whatever the offset. A commit of slew
+0 while the offset is applied keeps ``pcs_valid`` low until a later commit
+lets the offset return.
 
 The histograms count one symbol of the early decisions every second cycle
 (symbols 0, 1, 2 and so on of successive blocks at the odd cycles) while the

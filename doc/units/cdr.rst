@@ -150,19 +150,20 @@ register resets to all zeros.
 Loop filter and code generator (hrx_lf)
 ---------------------------------------
 
-======================  ===  ======================  ==============================================
-Port                    Dir  Type                    Use
-======================  ===  ======================  ==============================================
-``clk``                 in   logic                   lane clock
-``rst_n``               in   logic                   lane reset, active low
-``pd_lf_cs_s5``         in   ``hrx_pd_cs_t``         carry-save sums of the block at s5
-``csr_lane_cfg``        in   ``hrx_cfg_t``           active configuration
-``seq_lane_ctrl``       in   ``hrx_seq_ctrl_t``      gear, holds, clear and ``eye_active``, used as they stand
-``pi_code``             out  ``hrx_pi_t``            phase-interpolator code, registered (s7)
-``lf_lvl_sparse``       out  logic                   sparse-block flag with hang-over, registered
-``lf_seq_eye_hold_s7``  out  logic                   eye-scan offset applied or its hold running, registered
-``lf_csr_status``       out  ``hrx_cdr_status_t``    code, integrator, ppm and sparse flag
-======================  ===  ======================  ==============================================
+========================  ===  ======================  ==============================================
+Port                      Dir  Type                    Use
+========================  ===  ======================  ==============================================
+``clk``                   in   logic                   lane clock
+``rst_n``                 in   logic                   lane reset, active low
+``pd_lf_cs_s5``           in   ``hrx_pd_cs_t``         carry-save sums of the block at s5
+``csr_lane_cfg``          in   ``hrx_cfg_t``           active configuration
+``seq_lane_ctrl``         in   ``hrx_seq_ctrl_t``      gear, holds, clear and ``eye_active``, used as they stand
+``pi_code``               out  ``hrx_pi_t``            phase-interpolator code, registered (s7)
+``lf_lvl_sparse``         out  logic                   sparse-block flag with hang-over, registered
+``lf_seq_eye_hold_s7``    out  logic                   eye-scan offset applied or its hold running, registered
+``lf_out_eye_offset_s7``  out  logic                   eye-scan offset applied to this cycle's ``pi_code``, registered
+``lf_csr_status``         out  ``hrx_cdr_status_t``    code, integrator, ppm and sparse flag
+========================  ===  ======================  ==============================================
 
 The module has one parameter, ``SYMBOLS`` (default 144), which sets the ppm
 constant and the frequency detector's block shift ``B``.
@@ -687,6 +688,7 @@ Register           Width           Reset  Content
 ``pi_code``        7 bits          0      ``(pi_track + pi_applied) mod 128``
 ``eye_settle``     4 bits          0      cycles left in the post-burst hold
 ``eye_hold``       1 bit           0      ``lf_seq_eye_hold_s7``
+``eye_offset``     1 bit           0      ``lf_out_eye_offset_s7``
 =================  ==============  =====  ==============================================
 
 With ``cfg`` the copy as it stands (the bank of the block at s6) and
@@ -748,6 +750,12 @@ ahead. Tracking leaves at least one code of the slew to the offset, so for
 any non-zero slew ``R`` is at most 64 and the flag falls within 73 cycles of
 the burst. With slew 0 a non-zero ``pi_applied`` stays where it is and so
 does the flag.
+
+``lf_out_eye_offset_s7`` goes to ``hrx_out``, which holds back from the PCS
+every block decided near an offset. It is a register that is high exactly in
+the cycles where ``pi_applied`` is not 0, so it marks each code on
+``pi_code`` that carries an offset, from the first step towards the offset
+to the last step back. A scan at offset 0 never sets it.
 
 Sparse flag
 ~~~~~~~~~~~

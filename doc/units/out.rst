@@ -4,7 +4,8 @@ hrx_out: output path and timestamps
 ``hrx_out`` has two independent halves. The output path takes the final
 decisions from ``hrx_mlse`` at s56, undoes the precoding, maps symbols to bits
 and hands the block to the PCS at s60, four cycles later and in every mode and
-detect setting. The timestamp half sits at the ADC port (s0). It runs the
+detect setting. Beside it an eye mark follows every block from s0, and a block
+decided near an eye-scan offset leaves with ``pcs_valid`` low. The timestamp half sits at the ADC port (s0). It runs the
 64-bit UI counter, marks the block that a TS_CAPTURE selects and records when
 its marked symbol was sampled.
 
@@ -25,6 +26,7 @@ Port                     Dir    Type                          Use
 ``csr_lane_epoch``       in     logic                         epoch of the block at s0 (not used inside)
 ``csr_lane_cfg``         in     ``hrx_cfg_t``                 active configuration
 ``pi_code``              in     ``hrx_pi_t``                  phase-interpolator code on the top port
+``lf_out_eye_offset_s7`` in     logic                         ``pi_code`` carries an eye-scan offset
 ``seq_lane_ctrl``        in     ``hrx_seq_ctrl_t``            only ``lock`` is used
 ``mlse_out_side_s56``    in     ``hrx_side_t``                sideband of the block at s56
 ``mlse_out_dec_s56``     in     ``hrx_dec_t [SYMBOLS-1:0]``   final decisions at s56
@@ -49,7 +51,7 @@ Stage  Work
 =====  ===============================================================
 s57    input register for symbols, flags and sideband, configuration copy
 s58    precode inversion, Gray decode and NRZ packing
-s59    delay register
+s59    delay register, valid cleared for a block with the eye mark
 s60    gating with valid and lock, ``pcs_*`` and ``out_csr_epoch``
 =====  ===============================================================
 
@@ -107,15 +109,41 @@ it had been level 0. For example with precoding on, a valid block ending in
 raw symbol 3 followed by a block starting with raw symbols 2, 1 decodes to
 ``g = 1, 3``.
 
+Eye mark
+~~~~~~~~
+
+``lf_out_eye_offset_s7`` is high in a cycle whose ``pi_code`` carries a
+non-zero applied eye-scan offset, and that code governs the block at s0 two
+cycles later. A block's decisions also depend on its neighbours. The
+detector's look-ahead reads the next block, and the FFE history and the
+detector's warm-up reach ``T = ceil((HRX_MLSE_WARMUP + HRX_FFE_TAPS - 1) /
+SYMBOLS)`` blocks back, which is 1 at 144 symbols and 3 at 16 symbols. We
+therefore mark a block when the flag was high in any of the ``T + 2`` cycles
+before it reached s0.
+
+A ``T + 2``-bit register keeps the flag of the last ``T + 2`` cycles (reset
+0). The mark of the block at s0 in cycle ``t`` is the OR of the flag in
+cycles ``t - T - 2`` to ``t - 1``, which covers the codes of blocks
+``t - T`` to ``t + 1``. The mark then moves one stage per cycle beside the
+block, through 56 registers to s56 and through the sideband registers of
+s57 and s58 (all reset to 0). A marked block enters s59 with its valid
+cleared. The precode history and ``out_csr_epoch`` still see the block as
+it was, so the block after a marked run decodes with the right history.
+
+For example, at 16 symbols (``T = 3``) a flag that is high in cycles 100 to
+119 alone marks the blocks at s0 in cycles 101 to 124, and these leave the
+port with ``pcs_valid`` low in cycles 161 to 184.
+
 PCS port
 ~~~~~~~~
 
 For the block at s56 in cycle ``t``, the outputs in cycle ``t + 4`` are:
 
-* ``pcs_valid = mlse_out_side_s56.valid`` (cycle ``t``) AND
-  ``seq_lane_ctrl.lock`` in cycle ``t + 3``. The lock is sampled on the edge
-  that loads the port register, so a loss of lock or signal clears
-  ``pcs_valid`` on the next block.
+* ``pcs_valid = mlse_out_side_s56.valid`` (cycle ``t``) AND NOT the block's
+  eye mark AND ``seq_lane_ctrl.lock`` in cycle ``t + 3``. The mark is the OR
+  of ``lf_out_eye_offset_s7`` in cycles ``t - T - 58`` to ``t - 57``. The
+  lock is sampled on the edge that loads the port register, so a loss of lock
+  or signal clears ``pcs_valid`` on the next block.
 * ``pcs_data`` and ``pcs_lowconf`` are the decoded bits and flags when
   ``pcs_valid`` is high and zero otherwise.
 * ``pcs_marker = mlse_out_side_s56.marker`` when ``pcs_valid`` is high, zero
@@ -126,8 +154,8 @@ In cycles 0 to 3 every ``pcs_*`` output and ``out_csr_epoch`` are zero.
 
 Symbol and flag registers in s57 to s59 have no reset. Nothing reads them
 unqualified, because s60 gates them with the sideband valid, which is reset.
-All sideband registers, the precode history and every s60 register are reset
-to zero.
+All sideband registers, the eye mark registers, the precode history and every
+s60 register are reset to zero.
 
 Timestamps
 ----------
@@ -224,7 +252,8 @@ Verification
 
 The bound checker ``hrx_out_checker`` asserts in simulation that the sideband
 and every symbol reach s60 exactly four cycles after s56, decoded as above and
-in their own positions, that nothing but zeros leaves while ``pcs_valid`` is
+in their own positions, that ``pcs_valid`` is low exactly for the blocks the eye
+mark covers among the valid locked ones, that nothing but zeros leaves while ``pcs_valid`` is
 low, that a marker comes only with ``adc_valid`` and completes its capture
 three cycles later, that the port shows a report only when it is the latest, that ``adc_rate`` follows the mode, and that the counter
 only takes the steps listed above.
@@ -232,7 +261,8 @@ only takes the steps listed above.
 The formal proof ``out_path`` (``make formal PROP=out_path``) runs on
 ``hrx_out`` at ``SYMBOLS = 16`` with every input free and a reset in the first
 cycle. A harness beside the unit computes the decode, the UI counter and the
-capture from the rules on this page, and the proof shows by k-induction of
+capture from the rules on this page, with the eye mark taken from its own
+history of ``lf_out_eye_offset_s7``, and the proof shows by k-induction of
 depth 8 that ``pcs_*``, ``out_csr_epoch``, ``adc_rate``, the marker and
 ``out_csr_ts`` always equal the harness values. This covers the two
 properties asked of the output path: no symbol is lost or duplicated, and the

@@ -65,7 +65,8 @@ adc_sample->| tiadc  |-->|  ffe  |-->| mlse: early DFE  |-->|  out  |--> pcs_dat
   dB, a PRBS7/15/31 checker aware of Gray coding and precoding, saturating
   error and low-confidence counters, and eye-scan counts.
 - Gray decode, 1/(1+D) mod 4 precode inversion, NRZ packing and a fixed
-  latency of 60 cycles in every mode and detect setting.
+  latency of 60 cycles in every mode and detect setting. Blocks decided near
+  an eye-scan PI offset reach the PCS with `pcs_valid` low.
 - A 64-bit UI counter with timestamp capture at 1/128 UI.
 - APB4 register file with shadow registers committed on a block boundary,
   held commits, and one level interrupt.
@@ -294,7 +295,7 @@ tolerance, and each names its source.
 | Tracking error predicted by the loop model, pam4_53g, mid channel | `make model` | 0.064 UI at 25 dB, 0.082 UI at 21 dB | 0.06 UI |
 | Monitor SNR against the model's SNR, mid channel, 16 symbols | `make test TEST=mon_hist_snr BUILD_SIZE=reduced` | 19.46 dB against 19.92 dB at 30 dB, 16.33 dB against 16.42 dB at 25 dB (RTL of 75bd569) | 0.5 dB, the test's tolerance (`doc/verification.rst`) |
 | Eye scan at PI offset 0, level offsets 0, 8, 20, 26, 30 LSB, 16 symbols | `make test TEST=mon_bringup BUILD_SIZE=reduced` | error fractions 0, 0, 0.00128, 0.0767, 0.297 (model 0, 0, 0.00185, 0.0774, 0.307), no symbol lost or gained (RTL of b194f8c) | |
-| Eye scan at level offset 24 LSB, PI offsets -20, 0, +20 codes | same | error fractions 0.313, 0.023, 0.209 (model 0.310, 0.027, 0.218, RTL of b194f8c) | |
+| Eye scan at level offset 24 LSB, PI offsets -20, 0, +20 codes | same | error fractions 0.313, 0.023, 0.209 (model 0.310, 0.027, 0.218, RTL of b194f8c) | every block decided near a non-zero applied PI offset reaches the PCS with `pcs_valid` low, and every other locked block with `pcs_valid` high and no bit error (`doc/interface.rst`, Register map, Lane side) |
 | Line and branch coverage of the RTL over the CI tests, with the 47 exclusions of `dv/coverage/exclusions.txt` | `make test COVERAGE=1` then `make coverage`, in the CI run below | lines 98.8 % (2,468 of 2,498), branches 97.5 % (593 of 608), and 97.0 % and 96.6 % without exclusions (RTL of 6d6636a) | 90 % |
 | Cover points of the test plan hit by CI tests | same | all 46 points hit (RTL of 6d6636a: each mode with each detect setting, PI wrap both ways, swap meeting an FFE_TAP commit, histogram sample meeting a read and the sweep, path-metric spread near its bound, eye bursts at both signs, loss of signal while locked, loss of lock and relock, watchdog, every interrupt, every APB error, first access after each reset, a level unused and the level spacing failing in a window) | every point |
 | Monitor counters, snapshots, eye accumulators and one histogram bin saturate and never wrap, SYMBOLS 4 | `make formal PROP=mon_counters`, in the CI run below | proved by k-induction of depth 14 | |
