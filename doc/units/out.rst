@@ -125,8 +125,8 @@ A ``T + 2``-bit register keeps the flag of the last ``T + 2`` cycles (reset
 0). The mark of the block at s0 in cycle ``t`` is the OR of the flag in
 cycles ``t - T - 2`` to ``t - 1``, which covers the codes of blocks
 ``t - T`` to ``t + 1``. The mark then moves one stage per cycle beside the
-block, through 56 registers to s56 and through the sideband registers of
-s57 and s58 (all reset to 0). A marked block enters s59 with its valid
+block, through a delay line of 58 registers up to s58 (all reset to 0). A
+marked block enters s59 with its valid
 cleared. The precode history and ``out_csr_epoch`` still see the block as
 it was, so the block after a marked run decodes with the right history.
 

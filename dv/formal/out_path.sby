@@ -31,6 +31,7 @@ module out_path_top
     input logic csr_lane_epoch,
     input hrx_cfg_t csr_lane_cfg,
     input hrx_pi_t pi_code,
+    input logic lf_out_eye_offset_s7,
     input hrx_seq_ctrl_t seq_lane_ctrl,
     input hrx_side_t mlse_out_side_s56,
     input hrx_dec_t [SYMBOLS-1:0] mlse_out_dec_s56
@@ -60,6 +61,7 @@ module out_path_top
       .csr_lane_epoch(csr_lane_epoch),
       .csr_lane_cfg(csr_lane_cfg),
       .pi_code(pi_code),
+      .lf_out_eye_offset_s7(lf_out_eye_offset_s7),
       .seq_lane_ctrl(seq_lane_ctrl),
       .mlse_out_side_s56(mlse_out_side_s56),
       .mlse_out_dec_s56(mlse_out_dec_s56),
@@ -152,6 +154,26 @@ module out_path_top
       ref_lock <= seq_lane_ctrl.lock;
     end
   end
+
+  // Eye mark: input block b leaves in cycle b + 60 and is held back when the
+  // offset flag was high in any cycle from b - T - 2 to b - 1
+  localparam int EYE_TRAIL = (HRX_MLSE_WARMUP + HRX_FFE_TAPS - 1 + SYMBOLS - 1) / SYMBOLS;
+  localparam int EYE_CODES = EYE_TRAIL + 2;
+  localparam int EYE_MARK_LAST = HRX_LANE_LAT - 2;
+  localparam int EYE_FAR = HRX_LANE_LAT + EYE_CODES;
+
+  logic [EYE_FAR:1] ref_eye_past;
+  logic ref_eye_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_eye_past <= '0;
+    end else begin
+      ref_eye_past <= {ref_eye_past[EYE_FAR-1:1], lf_out_eye_offset_s7};
+    end
+  end
+
+  assign ref_eye_held = |ref_eye_past[EYE_FAR:HRX_LANE_LAT+1];
 
   // Reference rate, phase in effect and UI counter of the block at s0
   localparam int HISTORY = 7;
@@ -253,7 +275,7 @@ module out_path_top
   // that induction does not start from states that reset never reaches.
   always_comb begin
     if (rst_n) begin
-      assert (pcs_valid == (ref_valid[PATH_LAT] && ref_lock));
+      assert (pcs_valid == (ref_valid[PATH_LAT] && ref_lock && !ref_eye_held));
       assert (pcs_data == (pcs_valid ? ref_bits[PATH_LAT] : '0));
       assert (pcs_lowconf == (pcs_valid ? ref_lowconf[PATH_LAT] : '0));
       assert (pcs_marker == (pcs_valid && ref_marker[PATH_LAT]));
@@ -278,6 +300,10 @@ module out_path_top
       assert (u_dut.u_ts.ts_code_s1 == ref_code_prev);
       assert (u_dut.u_ts.ts_rate_s1 == ref_slow_prev);
       assert (u_dut.u_ts.ts_armed_q == ref_armed);
+      assert (u_dut.out_eye_history_s0 == ref_eye_past[EYE_CODES:1]);
+      for (int k = 1; k <= EYE_MARK_LAST; k++) begin
+        assert (u_dut.out_eye_mark_delay[k] == |ref_eye_past[k+EYE_CODES-:EYE_CODES]);
+      end
     end
   end
 

@@ -22,6 +22,7 @@ module hrx_lf
     output hrx_pi_t pi_code,
     output logic lf_lvl_sparse,
     output logic lf_seq_eye_hold_s7,
+    output logic lf_out_eye_offset_s7,
     output hrx_cdr_status_t lf_csr_status
 );
 
@@ -388,9 +389,11 @@ module hrx_lf
     if (!rst_n) begin
       eye_settle_s6 <= '0;
       lf_seq_eye_hold_s7 <= 1'b0;
+      lf_out_eye_offset_s7 <= 1'b0;
     end else begin
       eye_settle_s6 <= eye_settle_next_s6;
       lf_seq_eye_hold_s7 <= eye_hold_next_s6;
+      lf_out_eye_offset_s7 <= HRX_PI_W'(pi_applied_next_s6) != '0;
     end
   end
 

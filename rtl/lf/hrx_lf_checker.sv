@@ -11,6 +11,7 @@ module hrx_lf_checker
     input logic loop_hold,
     input logic cdr_hold,
     input logic eye_hold,
+    input logic eye_offset,
     input logic cdr_freq_hold,
     input logic freq_clear,
     input logic eye_active,
@@ -253,6 +254,11 @@ module hrx_lf_checker
       (loop_hold && !cdr_hold) || pi_applied_s7 != '0 |-> eye_hold)
   else $error("lf: loop held or offset applied without telling the sequencer");
 
+  // The output path's mark follows the applied offset cycle for cycle
+  a_eye_offset_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) eye_offset == (pi_applied_s7 != '0))
+  else $error("lf: eye-offset flag disagrees with the applied offset");
+
   // Once released the loop stays released until the next burst
   a_eye_hold_release :
   assert property (@(posedge clk) disable iff (!rst_n) !eye_hold && !eye_active |=> !eye_hold)
@@ -293,6 +299,7 @@ bind hrx_lf hrx_lf_checker #(
     .loop_hold(loop_hold_s5),
     .cdr_hold(seq_lane_ctrl.cdr_hold),
     .eye_hold(lf_seq_eye_hold_s7),
+    .eye_offset(lf_out_eye_offset_s7),
     .cdr_freq_hold(seq_lane_ctrl.cdr_freq_hold),
     .freq_clear(seq_lane_ctrl.cdr_freq_clear),
     .eye_active(seq_lane_ctrl.eye_active),

@@ -2,7 +2,9 @@
 // Final decisions enter at s56 and leave on the PCS port at s60 in every mode
 // and detect setting. We undo the 1/(1+D) precoding across block edges, map
 // levels to Gray or binary bits or NRZ bits, and gate the block with its valid
-// and the live lock. The UI counter and timestamp capture sit in hrx_out_ts.
+// and the live lock. A block decided near an eye-scan PI offset carries a mark
+// from s0 and leaves invalid. The UI counter and timestamp capture sit in
+// hrx_out_ts.
 module hrx_out
   import hrx_pkg::*;
 #(
@@ -15,6 +17,7 @@ module hrx_out
     input  logic                           csr_lane_epoch,
     input  hrx_cfg_t                       csr_lane_cfg,
     input  hrx_pi_t                        pi_code,
+    input  logic                           lf_out_eye_offset_s7,
     input  hrx_seq_ctrl_t                  seq_lane_ctrl,
     input  hrx_side_t                      mlse_out_side_s56,
     input  hrx_dec_t       [  SYMBOLS-1:0] mlse_out_dec_s56,
@@ -27,6 +30,14 @@ module hrx_out
     output logic                           out_csr_epoch,
     output hrx_ts_status_t                 out_csr_ts
 );
+
+  // A code governs the block at s0 two cycles later. The detector's
+  // look-ahead reads the next block, and the FFE history and the engine
+  // warm-up reach EYE_TRAIL blocks back, so the mark of a block covers the
+  // codes of EYE_TRAIL + 2 blocks.
+  localparam int EYE_TRAIL = (HRX_MLSE_WARMUP + HRX_FFE_TAPS - 1 + SYMBOLS - 1) / SYMBOLS;
+  localparam int EYE_CODES = EYE_TRAIL + 2;
+  localparam int EYE_MARK_LAST = HRX_STAGE_EARLY + HRX_DET_LAT + 2;
 
   typedef logic [SYMBOLS-1:0][HRX_SYM_W-1:0] out_syms_t;
 
@@ -60,6 +71,12 @@ module hrx_out
 
   logic out_pcs_valid_s59;
 
+  // Eye mark, s0 to s58
+  logic [EYE_CODES-1:0] out_eye_history_s0;
+  logic out_eye_mark_s0;
+  logic [EYE_MARK_LAST:1] out_eye_mark_delay;
+  logic out_eye_mark_s58;
+
   // Fields of the shared structs that this unit does not need
   logic unused_inputs;
 
@@ -84,6 +101,20 @@ module hrx_out
       .cfg_epoch(out_cfg_epoch),
       .cfg_load(out_cfg_load_s56)
   );
+
+  // Eye mark of the block at s0
+  assign out_eye_mark_s0 = |out_eye_history_s0;
+  assign out_eye_mark_s58 = out_eye_mark_delay[EYE_MARK_LAST];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_eye_history_s0 <= '0;
+      out_eye_mark_delay <= '0;
+    end else begin
+      out_eye_history_s0 <= {out_eye_history_s0[EYE_CODES-2:0], lf_out_eye_offset_s7};
+      out_eye_mark_delay <= {out_eye_mark_delay[EYE_MARK_LAST-1:1], out_eye_mark_s0};
+    end
+  end
 
   // Stage s57 input registers. Symbols and flags need no reset because s60
   // gates them with the valid bit, which is reset.
@@ -143,14 +174,19 @@ module hrx_out
     end
   end
 
-  // Stages s58 and s59
+  // Stages s58 and s59. A marked block enters s59 invalid, after the precode
+  // history has taken its last symbol.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_side_s58 <= '0;
       out_side_s59 <= '0;
     end else begin
       out_side_s58 <= out_side_s57;
-      out_side_s59 <= out_side_s58;
+      out_side_s59 <= '{
+          valid: out_side_s58.valid && !out_eye_mark_s58,
+          epoch: out_side_s58.epoch,
+          marker: out_side_s58.marker
+      };
     end
   end
 

@@ -9,6 +9,7 @@ module hrx_out_checker
     input logic                           adc_valid,
     input logic                           csr_out_ts_arm,
     input hrx_cfg_t                       csr_lane_cfg,
+    input logic                           lf_out_eye_offset_s7,
     input hrx_seq_ctrl_t                  seq_lane_ctrl,
     input hrx_side_t                      mlse_out_side_s56,
     input hrx_dec_t       [  SYMBOLS-1:0] mlse_out_dec_s56,
@@ -31,6 +32,12 @@ module hrx_out_checker
   localparam int CAPTURE_LAT = 3;
   localparam int WARM_W = 3;
 
+  // Input block b is held back when a code of cycles b - T - 2 to b - 1 had
+  // an offset, and it leaves in cycle b + 60
+  localparam int EYE_TRAIL = (HRX_MLSE_WARMUP + HRX_FFE_TAPS - 1 + SYMBOLS - 1) / SYMBOLS;
+  localparam int EYE_NEAR = HRX_LANE_LAT + 1;
+  localparam int EYE_FAR = HRX_LANE_LAT + EYE_TRAIL + 2;
+
   typedef logic [2*SYMBOLS-1:0] bits_t;
 
   // Cycles since reset release, saturating
@@ -47,6 +54,10 @@ module hrx_out_checker
 
   // Latency of a block marked at s0
   logic [15:0] check_latency_s0;
+
+  // Offset flag of the last EYE_FAR cycles, bit k from k cycles ago
+  logic [EYE_FAR:1] check_eye_past;
+  logic check_eye_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,6 +126,16 @@ module hrx_out_checker
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_eye_past <= '0;
+    end else begin
+      check_eye_past <= {check_eye_past[EYE_FAR-1:1], lf_out_eye_offset_s7};
+    end
+  end
+
+  assign check_eye_held = |check_eye_past[EYE_FAR:EYE_NEAR];
+
   assign check_latency_s0 = 16'((ts_rate_s0 ? 2 : 1) *
       (HRX_LANE_LAT * SYMBOLS + int'(csr_lane_cfg.ffe.main_pos)));
 
@@ -127,7 +148,7 @@ module hrx_out_checker
       mlse_out_side_s56.valid, PATH_LAT
   ) && $past(
       seq_lane_ctrl.lock
-  )));
+  ) && !check_eye_held));
 
   assert property (@(posedge clk) disable iff (!rst_n)
       check_warm |-> pcs_data == (pcs_valid ? $past(
@@ -204,6 +225,7 @@ bind hrx_out hrx_out_checker #(
     .adc_valid(adc_valid),
     .csr_out_ts_arm(csr_out_ts_arm),
     .csr_lane_cfg(csr_lane_cfg),
+    .lf_out_eye_offset_s7(lf_out_eye_offset_s7),
     .seq_lane_ctrl(seq_lane_ctrl),
     .mlse_out_side_s56(mlse_out_side_s56),
     .mlse_out_dec_s56(mlse_out_dec_s56),

@@ -110,6 +110,7 @@ module hrx_top
   logic lvl_seq_spacing_ok;
   logic lf_lvl_sparse;
   logic lf_seq_eye_hold_s7;
+  logic lf_out_eye_offset_s7;
   logic [SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_adapt_err_s5;
 
   // FFE tap adaptation
@@ -286,6 +287,7 @@ module hrx_top
       .pi_code(pi_code),
       .lf_lvl_sparse(lf_lvl_sparse),
       .lf_seq_eye_hold_s7(lf_seq_eye_hold_s7),
+      .lf_out_eye_offset_s7(lf_out_eye_offset_s7),
       .lf_csr_status(lf_csr_status)
   );
 
@@ -316,6 +318,7 @@ module hrx_top
       .csr_lane_epoch(csr_lane_epoch),
       .csr_lane_cfg(csr_lane_cfg),
       .pi_code(pi_code),
+      .lf_out_eye_offset_s7(lf_out_eye_offset_s7),
       .seq_lane_ctrl(seq_lane_ctrl),
       .mlse_out_side_s56(mlse_out_side_s56),
       .mlse_out_dec_s56(mlse_out_dec_s56),
