@@ -5,6 +5,7 @@ module hrx_top_checker
     input logic clk,
     input logic rst_n,
     input logic pcs_valid,
+    input logic lf_eye_offset,
     input logic lane_in_flight,
     input hrx_cfg_t csr_lane_cfg,
     input hrx_seq_ctrl_t seq_lane_ctrl,
@@ -35,6 +36,25 @@ module hrx_top_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_lane_ctrl.eye_active && !scan_burst_seen_q |-> lf_cfg_epoch == seq_cfg_epoch)
   else $error("top: first eye-scan burst before hrx_lf holds the bank");
+
+  // A block on the PCS port was sampled under the code of 62 cycles before,
+  // and it must not be valid if that code carried an eye-scan offset
+  localparam int EYE_CODE_AGE = HRX_LANE_LAT + 2;
+
+  logic [EYE_CODE_AGE:1] eye_offset_past;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eye_offset_past <= '0;
+    end else begin
+      eye_offset_past <= {eye_offset_past[EYE_CODE_AGE-1:1], lf_eye_offset};
+    end
+  end
+
+  a_eye_offset_blocks_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    eye_offset_past[EYE_CODE_AGE] |-> !pcs_valid)
+  else $error("top: a block sampled at an eye-scan offset reached the PCS as valid data");
 
   // One bank: the FFE and hrx_adapt reload on the same edges, commits and
   // the sequencer's reload alike, and agree on every tap afterwards
@@ -99,6 +119,7 @@ bind hrx_top hrx_top_checker u_checker (
     .clk(clk),
     .rst_n(lane_rst_n),
     .pcs_valid(pcs_valid),
+    .lf_eye_offset(u_lf.pi_applied_s7 != '0),
     .lane_in_flight(u_csr.lane_in_flight),
     .csr_lane_cfg(csr_lane_cfg),
     .seq_lane_ctrl(seq_lane_ctrl),
