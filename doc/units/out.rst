@@ -4,10 +4,11 @@ hrx_out: output path and timestamps
 ``hrx_out`` has two independent halves. The output path takes the final
 decisions from ``hrx_mlse`` at s56, undoes the precoding, maps symbols to bits
 and hands the block to the PCS at s60, four cycles later and in every mode and
-detect setting. Beside it an eye mark follows every block from s0, and a block
-decided near an eye-scan offset leaves with ``pcs_valid`` low. The timestamp half sits at the ADC port (s0). It runs the
-64-bit UI counter, marks the block that a TS_CAPTURE selects and records when
-its marked symbol was sampled.
+detect setting. Beside it an eye mark follows every block from s0, and a
+block decided near an eye-scan offset leaves with ``pcs_valid`` low. The
+timestamp half sits at the ADC port (s0). It runs the 64-bit UI counter,
+marks the block that a TS_CAPTURE selects and records when its marked symbol
+was sampled.
 
 Cycle ``t = 0`` below is the first cycle after the lane reset (``rst_n``) is
 released. All registers are reset asynchronously by ``rst_n`` unless the text
@@ -16,29 +17,29 @@ says otherwise.
 Ports
 -----
 
-=======================  =====  ============================  ============================================
-Port                     Dir    Type                          Use
-=======================  =====  ============================  ============================================
-``clk``                  in     logic                         lane clock
-``rst_n``                in     logic                         lane reset, active low
-``adc_valid``            in     logic                         the block on ``adc_sample`` is valid
-``csr_out_ts_arm``       in     logic                         one-cycle TS_CAPTURE pulse
-``csr_lane_epoch``       in     logic                         epoch of the block at s0 (not used inside)
-``csr_lane_cfg``         in     ``hrx_cfg_t``                 active configuration
-``pi_code``              in     ``hrx_pi_t``                  phase-interpolator code on the top port
-``lf_out_eye_offset_s7`` in     logic                         ``pi_code`` carries an eye-scan offset
-``seq_lane_ctrl``        in     ``hrx_seq_ctrl_t``            only ``lock`` is used
-``mlse_out_side_s56``    in     ``hrx_side_t``                sideband of the block at s56
-``mlse_out_dec_s56``     in     ``hrx_dec_t [SYMBOLS-1:0]``   final decisions at s56
-``out_tiadc_marker_s0``  out    logic                         marker of the block at s0, combinational
-``adc_rate``             out    logic                         symbol-rate select, registered
-``pcs_data``             out    ``[2*SYMBOLS-1:0]``           decoded bits, registered
-``pcs_lowconf``          out    ``[SYMBOLS-1:0]``             low-confidence flags, registered
-``pcs_marker``           out    logic                         marked block, registered
-``pcs_valid``            out    logic                         locked data, registered
-``out_csr_epoch``        out    logic                         epoch of the block at s60, registered
-``out_csr_ts``           out    ``hrx_ts_status_t``           timestamp report, registered
-=======================  =====  ============================  ============================================
+=========================  =====  ============================  ============================================
+Port                       Dir    Type                          Use
+=========================  =====  ============================  ============================================
+``clk``                    in     logic                         lane clock
+``rst_n``                  in     logic                         lane reset, active low
+``adc_valid``              in     logic                         the block on ``adc_sample`` is valid
+``csr_out_ts_arm``         in     logic                         one-cycle TS_CAPTURE pulse
+``csr_lane_epoch``         in     logic                         epoch of the block at s0 (not used inside)
+``csr_lane_cfg``           in     ``hrx_cfg_t``                 active configuration
+``pi_code``                in     ``hrx_pi_t``                  phase-interpolator code on the top port
+``lf_out_eye_offset_s7``   in     logic                         ``pi_code`` carries an eye-scan offset
+``seq_lane_ctrl``          in     ``hrx_seq_ctrl_t``            only ``lock`` is used
+``mlse_out_side_s56``      in     ``hrx_side_t``                sideband of the block at s56
+``mlse_out_dec_s56``       in     ``hrx_dec_t [SYMBOLS-1:0]``   final decisions at s56
+``out_tiadc_marker_s0``    out    logic                         marker of the block at s0, combinational
+``adc_rate``               out    logic                         symbol-rate select, registered
+``pcs_data``               out    ``[2*SYMBOLS-1:0]``           decoded bits, registered
+``pcs_lowconf``            out    ``[SYMBOLS-1:0]``             low-confidence flags, registered
+``pcs_marker``             out    logic                         marked block, registered
+``pcs_valid``              out    logic                         locked data, registered
+``out_csr_epoch``          out    logic                         epoch of the block at s60, registered
+``out_csr_ts``             out    ``hrx_ts_status_t``           timestamp report, registered
+=========================  =====  ============================  ============================================
 
 Output path
 -----------
@@ -126,8 +127,7 @@ A ``T + 2``-bit register keeps the flag of the last ``T + 2`` cycles (reset
 cycles ``t - T - 2`` to ``t - 1``, which covers the codes of blocks
 ``t - T`` to ``t + 1``. The mark then moves one stage per cycle beside the
 block, through a delay line of 58 registers up to s58 (all reset to 0). A
-marked block enters s59 with its valid
-cleared. The precode history and ``out_csr_epoch`` still see the block as
+marked block enters s59 with its valid cleared. The precode history and ``out_csr_epoch`` still see the block as
 it was, so the block after a marked run decodes with the right history.
 
 For example, at 16 symbols (``T = 3``) a flag that is high in cycles 100 to
