@@ -5,8 +5,11 @@ hrx_tiadc: TI-ADC correction
 corrects every sample for the offset and gain of its slice and registers the
 result at s1. Beside the data path we gather per-slice statistics over
 windows of blocks and run three slow integrators per slice (offset, gain and
-skew). The integer part of each integrator drives the slice's analog trim,
-and what the trim cannot carry is applied digitally by the correction.
+skew). Gain and skew come from the s1 samples. The offset comes from the
+errors of the early decisions against their targets, which ``hrx_lvl`` hands
+back four cycles later, so the data pattern cannot bias it. The integer part
+of each integrator drives the slice's analog trim, and what the trim cannot
+carry is applied digitally by the correction.
 
 Cycle ``t = 0`` is the first cycle after ``rst_n`` is released. Every
 register, the data registers included, is reset asynchronously by ``rst_n``.
@@ -14,22 +17,23 @@ register, the data registers included, is reset asynchronously by ``rst_n``.
 Ports
 -----
 
-=======================  ===  ====================================  ============================================
-Port                     Dir  Type                                  Use
-=======================  ===  ====================================  ============================================
-``clk``                  in   logic                                 lane clock
-``rst_n``                in   logic                                 lane reset, active low
-``adc_sample``           in   ``hrx_sample_t [SYMBOLS-1:0]``        block at s0, element 0 earliest
-``top_tiadc_side_s0``    in   ``hrx_side_t``                        sideband of the block at s0
-``csr_lane_cfg``         in   ``hrx_cfg_t``                         active configuration, only ``adapt`` is used
-``seq_lane_ctrl``        in   ``hrx_seq_ctrl_t``                    only ``tiadc_adapt`` is used
-``tiadc_ffe_sample_s1``  out  ``hrx_sample_t [SYMBOLS-1:0]``        corrected block, registered
-``tiadc_ffe_side_s1``    out  ``hrx_side_t``                        sideband, registered
-``trim_offset``          out  ``hrx_trim_code_t [ADC_SLICES-1:0]``  analog offset trims, registered
-``trim_gain``            out  ``hrx_trim_code_t [ADC_SLICES-1:0]``  analog gain trims, registered
-``trim_skew``            out  ``hrx_trim_code_t [ADC_SLICES-1:0]``  analog skew trims, registered
-``tiadc_csr_trim``       out  ``hrx_trim_t [ADC_SLICES-1:0]``       the same trims for TRIM_LIVE
-=======================  ===  ====================================  ============================================
+=======================  ===  ======================================  =========================================================
+Port                     Dir  Type                                    Use
+=======================  ===  ======================================  =========================================================
+``clk``                  in   logic                                   lane clock
+``rst_n``                in   logic                                   lane reset, active low
+``adc_sample``           in   ``hrx_sample_t [SYMBOLS-1:0]``          block at s0, element 0 earliest
+``top_tiadc_side_s0``    in   ``hrx_side_t``                          sideband of the block at s0
+``csr_lane_cfg``         in   ``hrx_cfg_t``                           active configuration, ``adapt`` and ``ffe.main_pos`` used
+``seq_lane_ctrl``        in   ``hrx_seq_ctrl_t``                      only ``tiadc_adapt`` is used
+``lvl_tiadc_err_s5``     in   ``logic [SYMBOLS-1:0][HRX_ERR_W-1:0]``  error ``e_k`` of every symbol of the block at s5
+``tiadc_ffe_sample_s1``  out  ``hrx_sample_t [SYMBOLS-1:0]``          corrected block, registered
+``tiadc_ffe_side_s1``    out  ``hrx_side_t``                          sideband, registered
+``trim_offset``          out  ``hrx_trim_code_t [ADC_SLICES-1:0]``    analog offset trims, registered
+``trim_gain``            out  ``hrx_trim_code_t [ADC_SLICES-1:0]``    analog gain trims, registered
+``trim_skew``            out  ``hrx_trim_code_t [ADC_SLICES-1:0]``    analog skew trims, registered
+``tiadc_csr_trim``       out  ``hrx_trim_t [ADC_SLICES-1:0]``         the same trims for TRIM_LIVE
+=======================  ===  ======================================  =========================================================
 
 ``SYMBOLS`` must be a multiple of ``ADC_SLICES``. Sample ``i`` of a block
 belongs to slice ``s = i mod ADC_SLICES``, and each slice has
@@ -106,13 +110,13 @@ says, and read 0 in cycle 0.
 Statistics
 ----------
 
-Statistics are taken on the corrected samples ``y`` at s1. For a block at s1
-and each slice ``s``, over the ``N`` samples ``i`` of that slice:
+The gain and skew statistics are taken on the corrected samples ``y`` at s1.
+For a block at s1 and each slice ``s``, over the ``N`` samples ``i`` of that
+slice:
 
 ============  ==============================================================
 Sum           Definition
 ============  ==============================================================
-``a[s]``      sum of ``y[i]``
 ``m[s]``      sum of ``abs(y[i])``
 ``c[s]``      sum of ``y[i-1] * y[i]``
 ============  ==============================================================
@@ -122,17 +126,32 @@ that was at s1 in the previous cycle (whatever its ``valid``), and 0 in
 cycle 0. ``c[s]`` is therefore the correlation between slice ``s - 1`` and
 slice ``s`` (slice ``ADC_SLICES - 1`` and slice 0 for ``s = 0``).
 
+The offset statistic is taken on the errors of the same block. The block
+that is at s1 in cycle ``t`` is at s5 in cycle ``t + 4``, and
+``lvl_tiadc_err_s5[k]`` then holds its error ``e_k``, the signed 11-bit
+error of early decision ``k`` against its branch target in quarter LSBs of
+the FFE output (hrx_lvl: levels and branch targets, Errors at s5). Output
+symbol ``k`` of the FFE is the equalized value of sample ``k - m``, where
+``m`` is ``ffe.main_pos``, so we charge ``e_k`` to the slice of that sample,
+``(k - m) mod ADC_SLICES``. With ``m`` from the block's configuration at s1
+(see Configuration), the block sum of slice ``s`` is::
+
+    b[s] = sum of e[((s + m) mod ADC_SLICES) + r * ADC_SLICES]   for r = 0 .. N-1
+
+``e`` is taken as it stands in cycle ``t + 4``, whatever it holds.
+
 A window is 16 blocks that are valid at s1. Blocks with ``valid`` low are
-skipped, neither summed nor counted. The window sums are ``A[s]``, ``M[s]``
-and ``C[s]``, and the window counter and the sums restart at 0 after every
-window and after reset.
+skipped, neither summed nor counted, and their errors are skipped with them.
+The window sums are ``M[s]``, ``C[s]`` and ``E[s]`` (the sum of ``b[s]``),
+all over the same 16 blocks. The window counter and the sums restart at 0
+after every window and after reset.
 
 Updates
 -------
 
 When a window closes, the errors are::
 
-    eo[s] = A[s]
+    eo[s] = E[s]
     eg[s] = ADC_SLICES * M[s] - (M[0] + ... + M[ADC_SLICES-1])
     ek[s] = C[(s + 1) mod ADC_SLICES] - C[s]
 
@@ -148,7 +167,7 @@ The increments, with ``mu = ADAPT_MU.mu_tiadc`` and ``mus = ADAPT_MU.mu_skew``
 and ``L = ceil(log2(ADC_SLICES))`` (6 in the full build, 4 in the reduced
 one), are::
 
-    dO[s] = floor(eo[s] * 2**(12 - 4 - mu))
+    dO[s] = floor(eo[s] * 2**(12 - 7 - mu))
     dG[s] = floor(eg[s] * 2**(12 - 2 - L - mu))
     dK[s] = floor(ek[s] * 2**(12 - 8 - mus))
 
@@ -156,7 +175,68 @@ computed exactly (a left shift when the exponent is positive, an arithmetic
 right shift otherwise). Each integrator then takes
 ``clip(I + dI, -2**18, 2**18 - 1)``. Because the sums grow with the window,
 the gain per sample is the same in both builds, and the full build converges
-in a third of the blocks.
+in a third of the blocks. A slice offset of 1 LSB moves the FFE output by
+``2 * F`` LSB, where ``F`` is the FFE gain seen by that offset (1 for a bare
+main tap of 128), so ``e`` moves by ``8 * F`` quarter LSBs. The extra shift
+of 3 in ``dO`` keeps the offset loop at the gain per sample of a sample mean
+for a bare main tap.
+
+Why the offset error is unbiased
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A sample mean per slice is biased by any pattern whose symbols are not
+balanced within each slice. Precoded PRBS7 with Gray coding, for example,
+has an even period of 254 symbols, so each slice sees symbols of one
+parity only, and with levels at -3, -1, 1 and 3 the level means of the two
+parities are about +0.23 and -0.24. With decisions, the data only chooses which
+branch each symbol falls on. Once the targets fit, every branch's error has
+zero mean, so ``E[s]`` is zero whatever the mix of branches in the slice,
+and only the slice's own offset is left in it. What the targets do not
+model, the residual ISI beyond the first post-cursor, can still carry a
+small part of the pattern, and the FFE adaptation drives that towards zero.
+
+The FFE mixes slices, because an offset ``o`` on slice ``s'`` reaches output
+``k`` through tap ``j`` whenever ``(k - j) mod ADC_SLICES = s'``. Charged as
+above, a pattern ``o[s']`` of offsets is seen by the integrators through a
+circular convolution whose response at the ``n``-th slice frequency is::
+
+    F(n) = sum over j of (c[j] / 128) * exp(-2i * pi * n * (j - m) / ADC_SLICES)
+
+The loop converges in every mode of the offsets as long as the real part of
+``F(n)`` stays positive. The main tap dominates in every working
+equalizer, so it does. The table gives the smallest real part over all
+``n`` and the largest phase of ``F`` for the model's taps of each reach, over
+every main position, at 16 and at 48 slices alike. The smallest real part
+falls at ``n = 0``, the DC gain of the FFE.
+
+=============================  ===============  =============
+Taps                           Smallest Re F    Largest phase
+=============================  ===============  =============
+short, 53.125 GBd              0.76             14 degrees
+mid, 53.125 GBd                0.72             25 degrees
+long, 53.125 GBd               0.70             29 degrees
+short, 26.5625 GBd             0.79             6 degrees
+mid, 26.5625 GBd               0.79             14 degrees
+long, 26.5625 GBd              0.73             24 degrees
+pam4_53g preset, FFE_MAIN 128  0.50             27 degrees
+=============================  ===============  =============
+
+The common offset of all slices is shared with the branch targets, which
+absorb a common shift of the FFE output. Both are driven by the same
+errors, so they settle on a fixed split and do not drift against each
+other. The offset integrators run from PHASE on and the targets only from
+ADAPT_LVL on, so the trims take most of a common ADC offset.
+
+Before the targets fit, in PHASE, any mismatch between the reset targets
+and the real levels still lets the pattern into ``E[s]``. That bias lasts
+only until ADAPT_LVL has brought the targets in, and the same loop then
+removes it.
+
+The gain and skew errors still come from the s1 statistics and are not
+decision directed. For precoded, Gray-coded PRBS7 the mean magnitude
+differs between the parities by about 0.8 % and the neighbour correlation
+by about 0.7 % of the mean square level, so those estimates carry a small
+part of the pattern.
 
 An integrator is frozen (its increment is forced to 0) unless its enable is
 set: ``tiadc_offset_en`` for ``O``, ``tiadc_gain_en`` for ``G`` and
@@ -170,20 +250,35 @@ Timing of an update
 Let the last block of a window be at s1 in cycle ``t``. The enables and the
 step sizes are those of that cycle: ``seq_lane_ctrl.tiadc_adapt`` as seen in
 cycle ``t``, and ``mu_tiadc``, ``mu_skew`` and the three enable bits from the
-configuration of that block (see below). The integrators, trims and residuals
-take their new values at the edge that ends cycle ``t + 3``. They are seen on
-the outputs in cycle ``t + 4``, and the block on ``adc_sample`` in cycle
-``t + 4`` is the first corrected with the new residuals. Windows are at least
-16 cycles apart, so updates never overlap.
+configuration of that block (see below). The errors of that block arrive in
+cycle ``t + 4``. The integrators, trims and residuals of all three kinds
+take their new values at the edge that ends cycle ``t + 7``. They are seen
+on the outputs in cycle ``t + 8``, and the block on ``adc_sample`` in cycle
+``t + 8`` is the first corrected with the new residuals. Windows are at
+least 16 cycles apart, so updates never overlap.
 
-Inside, the statistics run in a four-stage pipeline beside the data path:
-block sums, window accumulation, errors, and the integrator update. Only the
-correction itself sits between the port and s1.
+Inside, the statistics run in two pipelines beside the data path. The s1
+one forms block sums (s2), window sums (s3) and the gain and skew errors
+(s4), which then wait for the offset. The error one follows the same blocks
+four cycles later with block sums at s6, window sums at s7 and the offset
+errors at s8, and the integrators update from s8. Only the correction
+itself sits between the port and s1.
+
+=============  ===========  ==========================================
+Cycle          Stage        Offset path of the last block of a window
+=============  ===========  ==========================================
+``t``          s1           block at s1, enables and step sizes taken
+``t + 4``      s5           errors on ``lvl_tiadc_err_s5``, ``b[s]``
+``t + 5``      s6           ``b[s]`` registered
+``t + 6``      s7           ``E[s]`` registered
+``t + 7``      s8           ``eo[s]`` registered, integrators load
+``t + 8``                   new trims and residuals on the outputs
+=============  ===========  ==========================================
 
 Configuration
 -------------
 
-We keep a copy of the ``adapt`` fields we use in an ``hrx_cfg_copy`` keyed by
+We keep a copy of the fields we use in an ``hrx_cfg_copy`` keyed by
 ``tiadc_ffe_side_s1.epoch``. The copy starts at ``HRX_CFG_DEFAULT`` with epoch
 0. In a cycle in which the block at s1 carries an epoch different from the
 copy's, that block's configuration is ``csr_lane_cfg`` of that same cycle,
@@ -198,6 +293,7 @@ Field                             Use
 ``adapt.tiadc_skew_en``           enables the skew integrators
 ``adapt.mu_tiadc``                step-size shift of offset and gain
 ``adapt.mu_skew``                 step-size shift of skew
+``ffe.main_pos``                  slice of each error (see Statistics)
 ================================  ==============================================
 
 Unit test vectors
