@@ -13,7 +13,7 @@ adapt
 mode bmc
 lf: depth 8
 lvl: depth 16
-tiadc: depth 24
+tiadc: depth 28
 adapt: depth 16
 
 [engines]

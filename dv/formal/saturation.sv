@@ -359,7 +359,8 @@ module saturation_tiadc
     input hrx_sample_t [SYMBOLS-1:0] adc_sample,
     input hrx_side_t top_tiadc_side_s0,
     input hrx_cfg_t csr_lane_cfg,
-    input hrx_seq_ctrl_t seq_lane_ctrl
+    input hrx_seq_ctrl_t seq_lane_ctrl,
+    input logic [SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_tiadc_err_s5
 );
 
   hrx_sample_t [SYMBOLS-1:0] tiadc_ffe_sample_s1;
@@ -379,6 +380,7 @@ module saturation_tiadc
       .top_tiadc_side_s0(top_tiadc_side_s0),
       .csr_lane_cfg(csr_lane_cfg),
       .seq_lane_ctrl(seq_lane_ctrl),
+      .lvl_tiadc_err_s5(lvl_tiadc_err_s5),
       .tiadc_ffe_sample_s1(tiadc_ffe_sample_s1),
       .tiadc_ffe_side_s1(tiadc_ffe_side_s1),
       .trim_offset(trim_offset),
@@ -407,12 +409,14 @@ module saturation_tiadc
     skew_up   <= skew_up;
   end
 
-  // Corrected samples that fix the error signs. Slices 2 and up read zero, so
-  // c(0) is zero and c(1) carries the sign of y0 * y1. Then eo(0) follows the
-  // sign of slice 0, eg(0) follows |y0| against |y1|, ek(0) = c(1) and
-  // ek(1) = -c(1). Slices 0 and 1 take only the rails and the values next to
-  // zero, because the solver stalls on the sign of free 7-bit products. One
-  // window at step shift 0 still carries every integrator to its rail.
+  // Corrected samples and decision errors that fix the error signs. Slices 2
+  // and up read zero, so c(0) is zero and c(1) carries the sign of y0 * y1.
+  // Then eg(0) follows |y0| against |y1|, ek(0) = c(1) and ek(1) = -c(1).
+  // The main position is kept at a multiple of the slice count, so error k
+  // is charged to slice k, and eo(0) follows the sign of error 0. Samples and
+  // errors take only the rails and the values next to zero, because the
+  // solver stalls on the sign of free products. One window at step shift 0
+  // still carries every integrator to its rail.
   always_comb begin
     if (rst_n) begin
       for (int i = 0; i < SYMBOLS; i++) begin
@@ -424,11 +428,6 @@ module saturation_tiadc
           assume (tiadc_ffe_sample_s1[i] inside {-7'sd64, -7'sd1, 7'sd0, 7'sd1, 7'sd63});
         end
         if (slice == 0) begin
-          if (offset_up) begin
-            assume (tiadc_ffe_sample_s1[i] >= 0);
-          end else begin
-            assume (tiadc_ffe_sample_s1[i] <= 0);
-          end
           if (gain_up) begin
             assume (magnitude(tiadc_ffe_sample_s1[i]) >= magnitude(tiadc_ffe_sample_s1[i+1]));
           end else begin
@@ -441,6 +440,22 @@ module saturation_tiadc
             assume ((tiadc_ffe_sample_s1[i] >= 0) != (tiadc_ffe_sample_s1[i+1] >= 0) ||
                     tiadc_ffe_sample_s1[i] == 0 || tiadc_ffe_sample_s1[i+1] == 0);
           end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    assume (int'(csr_lane_cfg.ffe.main_pos) % ADC_SLICES == 0);
+    for (int k = 0; k < SYMBOLS; k++) begin
+      assume (signed'(lvl_tiadc_err_s5[k]) inside {-11'sd1024, -11'sd1, 11'sd0, 11'sd1, 11'sd1023});
+      if (k % ADC_SLICES >= 2) begin
+        assume (lvl_tiadc_err_s5[k] == '0);
+      end else if (k % ADC_SLICES == 0) begin
+        if (offset_up) begin
+          assume (signed'(lvl_tiadc_err_s5[k]) >= 0);
+        end else begin
+          assume (signed'(lvl_tiadc_err_s5[k]) <= 0);
         end
       end
     end
@@ -633,6 +648,7 @@ module saturation_top
     input hrx_seq_ctrl_t tiadc_ctrl,
     input hrx_sample_t [3:0] adc_sample,
     input hrx_side_t top_tiadc_side_s0,
+    input logic [3:0][HRX_ERR_W-1:0] tiadc_err_s5,
     input hrx_cfg_t adapt_cfg,
     input hrx_seq_ctrl_t adapt_ctrl,
     input hrx_sample_t [7:0] adapt_sample_s1,
@@ -675,7 +691,8 @@ module saturation_top
       .adc_sample(adc_sample),
       .top_tiadc_side_s0(top_tiadc_side_s0),
       .csr_lane_cfg(tiadc_cfg),
-      .seq_lane_ctrl(tiadc_ctrl)
+      .seq_lane_ctrl(tiadc_ctrl),
+      .lvl_tiadc_err_s5(tiadc_err_s5)
   );
 
   saturation_adapt #(

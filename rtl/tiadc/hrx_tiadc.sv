@@ -1,9 +1,10 @@
 // TI-ADC slice correction and background calibration.
 // Every sample is corrected for its slice's gain and offset residual straight
 // from the port and registered at s1. Beside the data path, per-slice sums of
-// the s1 samples, their magnitudes and neighbour products are gathered over
-// 16-block windows and drive saturating offset, gain and skew integrators,
-// whose integer parts are the analog trims.
+// the s1 magnitudes and neighbour products drive the gain and skew
+// integrators, and the decision errors of the same blocks, back from s5 and
+// charged to the slice of their main-tap sample, drive the offset
+// integrators. The integer parts of the integrators are the analog trims.
 module hrx_tiadc
   import hrx_pkg::*;
 #(
@@ -16,6 +17,7 @@ module hrx_tiadc
     input hrx_side_t top_tiadc_side_s0,
     input hrx_cfg_t csr_lane_cfg,
     input hrx_seq_ctrl_t seq_lane_ctrl,
+    input logic [SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_tiadc_err_s5,
     output hrx_sample_t [SYMBOLS-1:0] tiadc_ffe_sample_s1,
     output hrx_side_t tiadc_ffe_side_s1,
     output hrx_trim_code_t [ADC_SLICES-1:0] trim_offset,
@@ -39,19 +41,20 @@ module hrx_tiadc
   localparam int SliceW = $clog2(ADC_SLICES);
   localparam int BlockGrow = $clog2(PerSlice);
   localparam int ProductW = 2 * HRX_ADC_W;
-  localparam int BlockSumW = HRX_ADC_W + BlockGrow;
   localparam int BlockMagW = HRX_ADC_W + BlockGrow;
   localparam int BlockCorrW = ProductW + BlockGrow;
-  localparam int SumW = BlockSumW + WindowW;
+  localparam int BlockErrW = HRX_ERR_W + BlockGrow;
   localparam int MagW = BlockMagW + WindowW;
   localparam int CorrSumW = BlockCorrW + WindowW;
+  localparam int ErrSumW = BlockErrW + WindowW;
   localparam int MagTotalW = MagW + SliceW;
-  localparam int OffsetErrW = SumW;
+  localparam int OffsetErrW = ErrSumW;
   localparam int GainErrW = MagTotalW + 1;
   localparam int SkewErrW = CorrSumW + 1;
 
-  // Fixed step scaling ahead of the mu shift
-  localparam int OffsetLift = IntegFrac - 4;
+  // Fixed step scaling ahead of the mu shift. A slice offset of one LSB
+  // moves the decision error by eight quarter LSBs through a bare main tap.
+  localparam int OffsetLift = IntegFrac - 7;
   localparam int GainLift = IntegFrac - 2 - SliceW;
   localparam int SkewLift = IntegFrac - 8;
   localparam int OffsetStepW = OffsetErrW + OffsetLift;
@@ -77,6 +80,7 @@ module hrx_tiadc
     logic skew_en;
     logic [3:0] mu_tiadc;
     logic [3:0] mu_skew;
+    logic [HRX_FFE_POS_W-1:0] main_pos;
   } tiadc_cfg_t;
 
   localparam tiadc_cfg_t CfgDefault = '{
@@ -84,8 +88,16 @@ module hrx_tiadc
       gain_en: HRX_CFG_DEFAULT.adapt.tiadc_gain_en,
       skew_en: HRX_CFG_DEFAULT.adapt.tiadc_skew_en,
       mu_tiadc: HRX_CFG_DEFAULT.adapt.mu_tiadc,
-      mu_skew: HRX_CFG_DEFAULT.adapt.mu_skew
+      mu_skew: HRX_CFG_DEFAULT.adapt.mu_skew,
+      main_pos: HRX_CFG_DEFAULT.ffe.main_pos
   };
+
+  // A block on its way from s2 to the error stage s5
+  typedef struct packed {
+    logic valid;
+    logic close;
+    logic [SliceW-1:0] main_slice;
+  } err_tag_t;
 
   function automatic hrx_trim_code_t trim_of(input integ_t value);
     integ_t whole;
@@ -164,7 +176,8 @@ module hrx_tiadc
           gain_en: csr_lane_cfg.adapt.tiadc_gain_en,
           skew_en: csr_lane_cfg.adapt.tiadc_skew_en,
           mu_tiadc: csr_lane_cfg.adapt.mu_tiadc,
-          mu_skew: csr_lane_cfg.adapt.mu_skew
+          mu_skew: csr_lane_cfg.adapt.mu_skew,
+          main_pos: csr_lane_cfg.ffe.main_pos
       };
 
   hrx_cfg_copy #(
@@ -184,13 +197,11 @@ module hrx_tiadc
 
   // Block sums of the s1 block
   hrx_sample_t sample_last_s1;
-  logic signed [BlockSumW-1:0] block_sum_s1[ADC_SLICES];
   logic [BlockMagW-1:0] block_mag_s1[ADC_SLICES];
   logic signed [BlockCorrW-1:0] block_corr_s1[ADC_SLICES];
 
   always_comb begin
     for (int s = 0; s < ADC_SLICES; s++) begin
-      block_sum_s1[s]  = '0;
       block_mag_s1[s]  = '0;
       block_corr_s1[s] = '0;
       for (int r = 0; r < PerSlice; r++) begin
@@ -201,7 +212,6 @@ module hrx_tiadc
         previous = (r * ADC_SLICES + s == 0) ? sample_last_s1
             : tiadc_ffe_sample_s1[(r*ADC_SLICES+s+SYMBOLS-1)%SYMBOLS];
         magnitude = here[HRX_ADC_W-1] ? HRX_ADC_W'(-here) : HRX_ADC_W'(here);
-        block_sum_s1[s] += BlockSumW'(signed'(here));
         block_mag_s1[s] += BlockMagW'(magnitude);
         block_corr_s1[s] += BlockCorrW'(ProductW'(signed'(previous)) * ProductW'(signed'(here)));
       end
@@ -209,13 +219,13 @@ module hrx_tiadc
   end
 
   // s2: block sums and the controls that go with them
-  logic signed [BlockSumW-1:0] block_sum_s2[ADC_SLICES];
   logic [BlockMagW-1:0] block_mag_s2[ADC_SLICES];
   logic signed [BlockCorrW-1:0] block_corr_s2[ADC_SLICES];
   logic block_valid_s2;
   logic [2:0] block_enable_s2;
   logic [3:0] block_mu_s2;
   logic [3:0] block_mu_skew_s2;
+  logic [SliceW-1:0] block_main_slice_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,8 +234,8 @@ module hrx_tiadc
       block_enable_s2 <= '0;
       block_mu_s2 <= '0;
       block_mu_skew_s2 <= '0;
+      block_main_slice_s2 <= '0;
       for (int s = 0; s < ADC_SLICES; s++) begin
-        block_sum_s2[s]  <= '0;
         block_mag_s2[s]  <= '0;
         block_corr_s2[s] <= '0;
       end
@@ -236,8 +246,8 @@ module hrx_tiadc
           & {3{seq_lane_ctrl.tiadc_adapt}};
       block_mu_s2 <= cfg_s1.mu_tiadc;
       block_mu_skew_s2 <= cfg_s1.mu_skew;
+      block_main_slice_s2 <= SliceW'(int'(cfg_s1.main_pos) % ADC_SLICES);
       for (int s = 0; s < ADC_SLICES; s++) begin
-        block_sum_s2[s]  <= block_sum_s1[s];
         block_mag_s2[s]  <= block_mag_s1[s];
         block_corr_s2[s] <= block_corr_s1[s];
       end
@@ -248,10 +258,8 @@ module hrx_tiadc
   logic [WindowW-1:0] window_count_s3;
   logic window_close_s2;
   logic window_step_s2;
-  logic signed [SumW-1:0] acc_sum_s3[ADC_SLICES];
   logic [MagW-1:0] acc_mag_s3[ADC_SLICES];
   logic signed [CorrSumW-1:0] acc_corr_s3[ADC_SLICES];
-  logic signed [SumW-1:0] window_sum_s3[ADC_SLICES];
   logic [MagW-1:0] window_mag_s3[ADC_SLICES];
   logic signed [CorrSumW-1:0] window_corr_s3[ADC_SLICES];
   logic window_close_s3;
@@ -266,7 +274,6 @@ module hrx_tiadc
     if (!rst_n) begin
       window_count_s3 <= '0;
       for (int s = 0; s < ADC_SLICES; s++) begin
-        acc_sum_s3[s]  <= '0;
         acc_mag_s3[s]  <= '0;
         acc_corr_s3[s] <= '0;
       end
@@ -274,11 +281,9 @@ module hrx_tiadc
       window_count_s3 <= window_count_s3 + 1'b1;
       for (int s = 0; s < ADC_SLICES; s++) begin
         if (window_close_s2) begin
-          acc_sum_s3[s]  <= '0;
           acc_mag_s3[s]  <= '0;
           acc_corr_s3[s] <= '0;
         end else begin
-          acc_sum_s3[s]  <= acc_sum_s3[s] + SumW'(block_sum_s2[s]);
           acc_mag_s3[s]  <= acc_mag_s3[s] + MagW'(block_mag_s2[s]);
           acc_corr_s3[s] <= acc_corr_s3[s] + CorrSumW'(block_corr_s2[s]);
         end
@@ -300,7 +305,6 @@ module hrx_tiadc
       window_mu_s3 <= '0;
       window_mu_skew_s3 <= '0;
       for (int s = 0; s < ADC_SLICES; s++) begin
-        window_sum_s3[s]  <= '0;
         window_mag_s3[s]  <= '0;
         window_corr_s3[s] <= '0;
       end
@@ -309,19 +313,16 @@ module hrx_tiadc
       window_mu_s3 <= block_mu_s2;
       window_mu_skew_s3 <= block_mu_skew_s2;
       for (int s = 0; s < ADC_SLICES; s++) begin
-        window_sum_s3[s]  <= acc_sum_s3[s] + SumW'(block_sum_s2[s]);
         window_mag_s3[s]  <= acc_mag_s3[s] + MagW'(block_mag_s2[s]);
         window_corr_s3[s] <= acc_corr_s3[s] + CorrSumW'(block_corr_s2[s]);
       end
     end
   end
 
-  // s4: error terms
+  // s4: gain and skew errors, held for the offset
   logic [MagTotalW-1:0] mag_total_s3;
-  offset_err_t [ADC_SLICES-1:0] offset_err_s4;
   gain_err_t [ADC_SLICES-1:0] gain_err_s4;
   skew_err_t [ADC_SLICES-1:0] skew_err_s4;
-  logic update_s4;
   logic [2:0] update_enable_s4;
   logic [3:0] update_mu_s4;
   logic [3:0] update_mu_skew_s4;
@@ -335,18 +336,9 @@ module hrx_tiadc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      update_s4 <= 1'b0;
-    end else begin
-      update_s4 <= window_close_s3;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       update_enable_s4 <= '0;
       update_mu_s4 <= '0;
       update_mu_skew_s4 <= '0;
-      offset_err_s4 <= '0;
       gain_err_s4 <= '0;
       skew_err_s4 <= '0;
     end else if (window_close_s3) begin
@@ -354,11 +346,140 @@ module hrx_tiadc
       update_mu_s4 <= window_mu_s3;
       update_mu_skew_s4 <= window_mu_skew_s3;
       for (int s = 0; s < ADC_SLICES; s++) begin
-        offset_err_s4[s] <= window_sum_s3[s];
         gain_err_s4[s] <= GainErrW'(ADC_SLICES) * GainErrW'(window_mag_s3[s])
             - GainErrW'(mag_total_s3);
         skew_err_s4[s] <= SkewErrW'(window_corr_s3[(s+1)%ADC_SLICES])
             - SkewErrW'(window_corr_s3[s]);
+      end
+    end
+  end
+
+  // s3 to s5: tags of the blocks whose errors are on their way
+  err_tag_t err_tag_s2;
+  err_tag_t err_tag_s3;
+  err_tag_t err_tag_s4;
+  err_tag_t err_tag_s5;
+
+  assign err_tag_s2 = '{
+          valid: block_valid_s2,
+          close: window_close_s2,
+          main_slice: block_main_slice_s2
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_tag_s3 <= '0;
+      err_tag_s4 <= '0;
+      err_tag_s5 <= '0;
+    end else begin
+      err_tag_s3 <= err_tag_s2;
+      err_tag_s4 <= err_tag_s3;
+      err_tag_s5 <= err_tag_s4;
+    end
+  end
+
+  // s5: error sums by position, then turned to the main-tap slice
+  logic signed [BlockErrW-1:0] position_err_s5[ADC_SLICES];
+  logic signed [BlockErrW-1:0] block_err_s5[ADC_SLICES];
+
+  always_comb begin
+    for (int q = 0; q < ADC_SLICES; q++) begin
+      position_err_s5[q] = '0;
+      for (int r = 0; r < PerSlice; r++) begin
+        position_err_s5[q] += BlockErrW'(signed'(lvl_tiadc_err_s5[r*ADC_SLICES+q]));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < ADC_SLICES; s++) begin
+      int position;
+      position = s + int'(err_tag_s5.main_slice);
+      if (position >= ADC_SLICES) position -= ADC_SLICES;
+      block_err_s5[s] = position_err_s5[position];
+    end
+  end
+
+  // s6: block error sums
+  logic signed [BlockErrW-1:0] block_err_s6[ADC_SLICES];
+  logic err_valid_s6;
+  logic err_close_s6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_s6 <= 1'b0;
+      err_close_s6 <= 1'b0;
+      for (int s = 0; s < ADC_SLICES; s++) begin
+        block_err_s6[s] <= '0;
+      end
+    end else begin
+      err_valid_s6 <= err_tag_s5.valid;
+      err_close_s6 <= err_tag_s5.close;
+      for (int s = 0; s < ADC_SLICES; s++) begin
+        block_err_s6[s] <= block_err_s5[s];
+      end
+    end
+  end
+
+  // s7: error window over the blocks of the s3 window
+  logic signed [ErrSumW-1:0] acc_err_s7[ADC_SLICES];
+  logic signed [ErrSumW-1:0] window_err_s7[ADC_SLICES];
+  logic err_close_s7;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < ADC_SLICES; s++) begin
+        acc_err_s7[s] <= '0;
+      end
+    end else if (err_valid_s6) begin
+      for (int s = 0; s < ADC_SLICES; s++) begin
+        if (err_close_s6) begin
+          acc_err_s7[s] <= '0;
+        end else begin
+          acc_err_s7[s] <= acc_err_s7[s] + ErrSumW'(block_err_s6[s]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < ADC_SLICES; s++) begin
+        window_err_s7[s] <= '0;
+      end
+    end else if (err_close_s6) begin
+      for (int s = 0; s < ADC_SLICES; s++) begin
+        window_err_s7[s] <= acc_err_s7[s] + ErrSumW'(block_err_s6[s]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_close_s7 <= 1'b0;
+    end else begin
+      err_close_s7 <= err_close_s6;
+    end
+  end
+
+  // s8: offset errors and the update strobe
+  offset_err_t [ADC_SLICES-1:0] offset_err_s8;
+  logic update_s8;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_s8 <= 1'b0;
+    end else begin
+      update_s8 <= err_close_s7;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_err_s8 <= '0;
+    end else if (err_close_s7) begin
+      for (int s = 0; s < ADC_SLICES; s++) begin
+        offset_err_s8[s] <= window_err_s7[s];
       end
     end
   end
@@ -376,7 +497,7 @@ module hrx_tiadc
       logic signed [OffsetStepW-1:0] offset_step;
       logic signed [  GainStepW-1:0] gain_step;
       logic signed [  SkewStepW-1:0] skew_step;
-      offset_step = (OffsetStepW'(signed'(offset_err_s4[s])) <<< OffsetLift) >>> update_mu_s4;
+      offset_step = (OffsetStepW'(signed'(offset_err_s8[s])) <<< OffsetLift) >>> update_mu_s4;
       gain_step = (GainStepW'(signed'(gain_err_s4[s])) <<< GainLift) >>> update_mu_s4;
       skew_step = (SkewStepW'(signed'(skew_err_s4[s])) <<< SkewLift) >>> update_mu_skew_s4;
       offset_integ_next[s] = update_enable_s4[0] ? integrate(offset_integ[s], 32'(offset_step)) :
@@ -398,7 +519,7 @@ module hrx_tiadc
       trim_offset <= '0;
       trim_gain <= '0;
       trim_skew <= '0;
-    end else if (update_s4) begin
+    end else if (update_s8) begin
       offset_integ <= offset_integ_next;
       gain_integ   <= gain_integ_next;
       skew_integ   <= skew_integ_next;

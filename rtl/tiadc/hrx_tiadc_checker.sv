@@ -7,7 +7,7 @@ module hrx_tiadc_checker
     parameter int IntegW = 19,
     parameter int IntegFrac = 12,
     parameter int ResW = 11,
-    parameter int OffsetErrW = 13,
+    parameter int OffsetErrW = 17,
     parameter int GainErrW = 20,
     parameter int SkewErrW = 21
 ) (
@@ -21,15 +21,17 @@ module hrx_tiadc_checker
     input hrx_trim_code_t [ADC_SLICES-1:0] trim_gain,
     input hrx_trim_code_t [ADC_SLICES-1:0] trim_skew,
     input hrx_trim_t [ADC_SLICES-1:0] tiadc_csr_trim,
+    input logic [SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_tiadc_err_s5,
+    input logic [HRX_FFE_POS_W-1:0] main_pos_s1,
     input logic [ADC_SLICES-1:0][IntegW-1:0] offset_integ,
     input logic [ADC_SLICES-1:0][IntegW-1:0] gain_integ,
     input logic [ADC_SLICES-1:0][IntegW-1:0] skew_integ,
     input logic [ADC_SLICES-1:0][ResW-1:0] offset_res,
     input logic [ADC_SLICES-1:0][ResW-1:0] gain_res,
-    input logic [ADC_SLICES-1:0][OffsetErrW-1:0] offset_err_s4,
+    input logic [ADC_SLICES-1:0][OffsetErrW-1:0] offset_err_s8,
     input logic [ADC_SLICES-1:0][GainErrW-1:0] gain_err_s4,
     input logic [ADC_SLICES-1:0][SkewErrW-1:0] skew_err_s4,
-    input logic update_s4,
+    input logic update_s8,
     input logic [2:0] update_enable_s4
 );
 
@@ -123,7 +125,7 @@ module hrx_tiadc_checker
 
   trims_move_on_update :
   assert property (@(posedge clk) disable iff (!rst_n) settled && !$past(
-      update_s4
+      update_s8
   ) |-> $stable(
       trim_offset
   ) && $stable(
@@ -161,12 +163,12 @@ module hrx_tiadc_checker
       gain_before   <= gain_integ;
       skew_before   <= skew_integ;
       for (int s = 0; s < ADC_SLICES; s++) begin
-        offset_rising[s] <= !offset_err_s4[s][OffsetErrW-1];
+        offset_rising[s] <= !offset_err_s8[s][OffsetErrW-1];
         gain_rising[s]   <= !gain_err_s4[s][GainErrW-1];
         skew_rising[s]   <= !skew_err_s4[s][SkewErrW-1];
       end
-      enable_before <= update_s4 ? update_enable_s4 : 3'b000;
-      update_before <= update_s4;
+      enable_before <= update_s8 ? update_enable_s4 : 3'b000;
+      update_before <= update_s8;
     end
   end
 
@@ -195,6 +197,62 @@ module hrx_tiadc_checker
       settled && !update_before |->
       offset_integ == offset_before && gain_integ == gain_before && skew_integ == skew_before);
 
+  // Offset error rebuilt from the errors of the same valid blocks, each
+  // charged to the slice of its main-tap sample by a plain modulo
+  localparam int ErrLag = 4;
+
+  logic [ErrLag:1] valid_lag;
+  logic [ErrLag:1][HRX_FFE_POS_W-1:0] main_lag;
+  logic [3:0] ref_count;
+  int ref_acc[ADC_SLICES];
+  int ref_window[ADC_SLICES];
+  int ref_block[ADC_SLICES];
+  logic [ADC_SLICES-1:0] offset_err_matches;
+
+  always_comb begin
+    for (int s = 0; s < ADC_SLICES; s++) ref_block[s] = 0;
+    for (int k = 0; k < SYMBOLS; k++) begin
+      int slice;
+      slice = (k - int'(main_lag[ErrLag]) % ADC_SLICES + ADC_SLICES) % ADC_SLICES;
+      ref_block[slice] += int'(signed'(lvl_tiadc_err_s5[k]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_lag <= '0;
+      main_lag <= '0;
+      ref_count <= '0;
+      for (int s = 0; s < ADC_SLICES; s++) begin
+        ref_acc[s] <= 0;
+        ref_window[s] <= 0;
+      end
+    end else begin
+      valid_lag <= {valid_lag[ErrLag-1:1], tiadc_ffe_side_s1.valid};
+      main_lag <= {main_lag[ErrLag-1:1], main_pos_s1};
+      if (valid_lag[ErrLag]) begin
+        ref_count <= ref_count + 1'b1;
+        for (int s = 0; s < ADC_SLICES; s++) begin
+          if (&ref_count) begin
+            ref_acc[s] <= 0;
+            ref_window[s] <= ref_acc[s] + ref_block[s];
+          end else begin
+            ref_acc[s] <= ref_acc[s] + ref_block[s];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < ADC_SLICES; s++) begin
+      offset_err_matches[s] = int'(signed'(offset_err_s8[s])) == ref_window[s];
+    end
+  end
+
+  offset_error_from_decisions :
+  assert property (@(posedge clk) disable iff (!rst_n) update_s8 |-> &offset_err_matches);
+
   outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {tiadc_ffe_sample_s1, tiadc_ffe_side_s1, trim_offset, trim_gain, trim_skew}
@@ -222,14 +280,16 @@ bind hrx_tiadc hrx_tiadc_checker #(
     .trim_gain(trim_gain),
     .trim_skew(trim_skew),
     .tiadc_csr_trim(tiadc_csr_trim),
+    .lvl_tiadc_err_s5(lvl_tiadc_err_s5),
+    .main_pos_s1(cfg_s1.main_pos),
     .offset_integ(offset_integ),
     .gain_integ(gain_integ),
     .skew_integ(skew_integ),
     .offset_res(offset_res),
     .gain_res(gain_res),
-    .offset_err_s4(offset_err_s4),
+    .offset_err_s8(offset_err_s8),
     .gain_err_s4(gain_err_s4),
     .skew_err_s4(skew_err_s4),
-    .update_s4(update_s4),
+    .update_s8(update_s8),
     .update_enable_s4(update_enable_s4)
 );

@@ -196,6 +196,7 @@ module hrx_top
       .top_tiadc_side_s0(top_tiadc_side_s0),
       .csr_lane_cfg(csr_lane_cfg),
       .seq_lane_ctrl(seq_lane_ctrl),
+      .lvl_tiadc_err_s5(lvl_adapt_err_s5),
       .tiadc_ffe_sample_s1(tiadc_ffe_sample_s1),
       .tiadc_ffe_side_s1(tiadc_ffe_side_s1),
       .trim_offset(trim_offset),
