@@ -116,6 +116,35 @@ to adapt. The TRACK gear is
 untouched by it. ``doc/units/cdr.rst`` gives the rules and the model's
 pull-in results.
 
+TI-ADC offset loop
+------------------
+
+The per-slice offset of the TI-ADC is calibrated against the early
+decisions rather than from the sample mean, because a pattern whose symbols
+are unbalanced within a slice (precoded PRBS7, for one) would otherwise be
+taken for a slice offset, and the lock point walks with it. ``hrx_lvl``
+already forms the error of every early decision against its branch target
+for the tap adaptation, and the same register (``lvl_adapt_err_s5``) is
+wired back to ``hrx_tiadc`` as ``lvl_tiadc_err_s5``. Each error is charged
+to the ADC slice of the sample that the FFE main tap weighted for that
+symbol. The rule, the step size and why the FFE's mixing of slices leaves
+the loop stable are in the unit's own document (hrx_tiadc: TI-ADC
+correction, Updates).
+
+The errors are not on the clock-recovery loop and add no stage to it. The
+path back takes 8 cycles, while a window takes at least 16, so the window
+sets the speed of the loop.
+
+===============================================  ==========================
+Segment                                          Cycles after s1
+===============================================  ==========================
+block at s1, gain and skew statistics            0
+errors of that block on ``lvl_tiadc_err_s5``     4
+offset block sums, window sums, offset errors    5, 6 and 7
+trims and residuals updated                      7 (on the closing edge)
+first block corrected with the new residuals     8
+===============================================  ==========================
+
 Precision
 ---------
 

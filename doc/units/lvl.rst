@@ -317,7 +317,9 @@ Tap adaptation
 
 ``hrx_adapt`` takes the error of every symbol from ``lvl_adapt_err_s5``,
 registered beside ``lvl_seq_errors_s5`` (see Errors at s5). The decisions it
-needs are already on ``mlse_pd_dec_s4``.
+needs are already on ``mlse_pd_dec_s4``. The same register also drives the
+offset calibration of ``hrx_tiadc`` (its input ``lvl_tiadc_err_s5``) and the
+monitor, so a change to the errors moves the slice offsets too.
 
 Checker
 -------
