@@ -204,11 +204,12 @@ tb-sweep`, `doc/verification.rst`, Release range). Since then the NRZ lobe
 hold ends when the levels adapt, which removed the nrz_26g locks 0.23 to
 0.46 UI early of the cursor behind most of the wrong data at 144 symbols,
 and below 144 symbols FREQ keeps the integral path open in pam4_53g, which
-left none of the 41 short-channel relocks after a timeout of the release range hanging. Still
+left none of the 41 short-channel relocks after a timeout of the release range hanging. The
+TI-ADC offsets are now taken against the early decisions, which ended the
+phase walk of pam4_26g with precoded PRBS7 (`walk_26g_prbs7` at 16 symbols
+and its 144-symbol form run clean). Still
 listed inside the conditions are: late climbs after a timeout at negative
-offsets on the short channel (`preset-short-kicks`), a phase walk in
-pam4_26g with precoded PRBS7 that the TI-ADC offset loop starts
-(`tiadc-offset-prbs7-precode`), the loss of data under the fastest ramp in
+offsets on the short channel (`preset-short-kicks`), the loss of data under the fastest ramp in
 the 26.5625 GBd modes at 144 symbols (`ramp-26g-144`), pam4_26g relocks
 and climbs that stay on a false zero (`sweep-26g-flap-false-zero`,
 `sweep-26g-relock-steps`), nrz_26g relocks and slips at 144 symbols
