@@ -188,8 +188,8 @@ A sample mean per slice is biased by any pattern whose symbols are not
 balanced within each slice. Precoded PRBS7 with Gray coding, for example,
 has an even period of 254 symbols, so each slice sees symbols of one
 parity only, and with levels at -3, -1, 1 and 3 the level means of the two
-parities are about +0.23 and -0.24. With decisions, the data only chooses which
-branch each symbol falls on. Once the targets fit, every branch's error has
+parities are about +0.23 and -0.24. With decisions, the data only chooses
+which branch each symbol falls on. Once the targets fit, every branch's error has
 zero mean, so ``E[s]`` is zero whatever the mix of branches in the slice,
 and only the slice's own offset is left in it. What the targets do not
 model, the residual ISI beyond the first post-cursor, can still carry a
@@ -202,9 +202,9 @@ circular convolution whose response at the ``n``-th slice frequency is::
 
     F(n) = sum over j of (c[j] / 128) * exp(-2i * pi * n * (j - m) / ADC_SLICES)
 
-The loop converges in every mode of the offsets as long as the real part of
-``F(n)`` stays positive. The main tap dominates in every working
-equalizer, so it does. The table gives the smallest real part over all
+The loop converges for every pattern of slice offsets as long as the real
+part of ``F(n)`` stays positive at every ``n``, which holds wherever the
+main tap dominates the equalizer. The table gives the smallest real part over all
 ``n`` and the largest phase of ``F`` for the model's taps of each reach, over
 every main position, at 16 and at 48 slices alike. The smallest real part
 falls at ``n = 0``, the DC gain of the FFE.
