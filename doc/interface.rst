@@ -460,9 +460,10 @@ transmitter phase step that the loop did not pull in, and a climb from them
 can fail or lock with errors. The reload is complete before the climb leaves
 ``FREQ``, so from then until its own adaptation step begins LVL_TARGET_LIVE
 reads LVL_TARGET and FFE_TAP_LIVE reads the start taps that a MODE commit
-would load. The TI-ADC trims, which come from the samples alone, keep their
-values, and the frequency integrator follows its own rule (Start-up
-sequencer).
+would load. The TI-ADC trims keep their values, and the frequency
+integrator follows its own rule (Start-up sequencer). Note that the offset
+trims are taken against the early decisions, so wrong decisions before the
+fall can have moved them, at the slow rate of their loop.
 
 A timeout also moves the sampling phase by half a UI, so the climb after
 it does not repeat the start that has just failed to lock within the
