@@ -39,6 +39,7 @@ module hrx_tiadc
   localparam int PerSlice = SYMBOLS / ADC_SLICES;
   localparam int WindowW = 4;
   localparam int SliceW = $clog2(ADC_SLICES);
+  localparam int SliceIndexW = SliceW > 0 ? SliceW : 1;
   localparam int BlockGrow = $clog2(PerSlice);
   localparam int ProductW = 2 * HRX_ADC_W;
   localparam int BlockMagW = HRX_ADC_W + BlockGrow;
@@ -96,7 +97,7 @@ module hrx_tiadc
   typedef struct packed {
     logic valid;
     logic close;
-    logic [SliceW-1:0] main_slice;
+    logic [SliceIndexW-1:0] main_slice;
   } err_tag_t;
 
   function automatic hrx_trim_code_t trim_of(input integ_t value);
@@ -225,7 +226,7 @@ module hrx_tiadc
   logic [2:0] block_enable_s2;
   logic [3:0] block_mu_s2;
   logic [3:0] block_mu_skew_s2;
-  logic [SliceW-1:0] block_main_slice_s2;
+  logic [SliceIndexW-1:0] block_main_slice_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,7 +247,7 @@ module hrx_tiadc
           & {3{seq_lane_ctrl.tiadc_adapt}};
       block_mu_s2 <= cfg_s1.mu_tiadc;
       block_mu_skew_s2 <= cfg_s1.mu_skew;
-      block_main_slice_s2 <= SliceW'(int'(cfg_s1.main_pos) % ADC_SLICES);
+      block_main_slice_s2 <= SliceIndexW'(int'(cfg_s1.main_pos) % ADC_SLICES);
       for (int s = 0; s < ADC_SLICES; s++) begin
         block_mag_s2[s]  <= block_mag_s1[s];
         block_corr_s2[s] <= block_corr_s1[s];
