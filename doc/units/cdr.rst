@@ -207,8 +207,12 @@ In every cycle, with the block at s5 and its bank ``cfg``:
 3. The loop is held when ``cdr_hold`` is high or ``eye_settle`` (see Code
    generator) is not 0. The detector error ``e`` is ``total``, or 0 when the
    block is sparse or the loop is held.
-4. The shifts follow the gear (below). ``p_step = e * 2^(20 - kp_eff)`` and
-   ``i_step = e * 2^(20 - ki_eff)``, exact integers. In gear ``FREQ``
+4. The shifts follow the gear (below), and ``m`` is the tracking gain in
+   sixteenths (see Tracking gain), 16 in ``FREQ`` and ``PHASE``.
+   ``p_step = floor(e * m * 2^(20 - kp_eff) / 16)`` and
+   ``i_step = floor(e * m * 2^(20 - ki_eff) / 16)``, exact integers, so with
+   ``m`` at 16 they are ``e * 2^(20 - kp_eff)`` and ``e * 2^(20 - ki_eff)``.
+   In gear ``FREQ``
    ``i_step`` is 0 when ``cfg.mode`` is ``pam4_26g`` or ``nrz_26g`` (the
    26.5625 GBd modes) and in every mode below 144 symbols, and ``p_step`` is
    0 as well when ``cfg.mode`` is ``nrz_26g``.
@@ -304,6 +308,70 @@ compare stays off the path into the shifter. ``f_step`` and ``k_step`` come
 from registers, so they add no logic behind the detector sum. The lobe
 hold picks between ``freq + f_step`` and the full sum last, beside the sparse
 test, so the class compare runs beside the shift and the add.
+
+Tracking gain
+~~~~~~~~~~~~~
+
+The sign-error terms make the detector's slope at the lock point grow as
+the noise falls, from about 3,500 per UI at 25 dB to over 16,000 on a clean
+channel, while its output beyond about 0.03 UI stays near 2.3 per kept term.
+With a fixed gain the loop is either too slow at low SNR or limit-cycles at
+high SNR (see Small-signal model). In ``TRACK`` we therefore scale both
+paths by a gain ``m / 16`` that follows the detector's measured slope. The
+slope is measured against the loop's own code moves. The second difference
+of the sampling code is known exactly, and the input phase is smooth on the
+scale of three blocks, so the second difference of ``e`` follows it through
+the slope. The gain is servoed so that gain times slope is 6/16 of the kept
+terms per code. Only blocks whose ``|total|`` lies below twice their kept
+terms count, because the saturated part of the S-curve would read as a
+small slope and raise the gain further.
+
+====================  ======================  ======  ==============================================
+Register              Width                   Reset   Content
+====================  ======================  ======  ==============================================
+``trk_gain``          17 bits                 65,536  tracking gain, 2^-16 units, 16,384 to 81,920
+``trk_error``         3 x 13 bits, signed     0       ``e`` of the last three cycles, ``trk_error[0]``
+                                                      the newest
+``trk_count``         9 bits                  0       ``count`` of the last cycle
+``trk_good``          3 bits                  0       the last three cycles counted, bit 0 the newest
+``trk_code``          10 x 7 bits             0       ``pi_code`` of the last ten cycles,
+                                                      ``trk_code[0]`` that of the cycle before
+====================  ======================  ======  ==============================================
+
+In every cycle:
+
+1. ``m`` is ``trk_gain >> 12`` (4 to 20) in ``TRACK`` and 16 in the other
+   gears. Gear value 3 counts as ``TRACK`` here too.
+2. The cycle counts when the gear is ``TRACK``, ``e`` is ``total`` (neither
+   sparse nor held) and ``|total| < 2 * count``.
+3. The servo acts when the gear is ``TRACK`` and all three bits of
+   ``trk_good`` are 1. It then forms, with differences of codes taken modulo
+   128 and read as signed (-64 to 63),
+
+   .. code-block:: text
+
+      d2e   = trk_error[0] - 2 * trk_error[1] + trk_error[2]
+      d2x   = (trk_code[7] - trk_code[8]) - (trk_code[8] - trk_code[9])
+      delta = floor(d2x * (m * d2e + 6 * trk_count * d2x) / 8)
+
+   and ``trk_gain`` becomes ``trk_gain + delta`` limited to 16,384 and
+   81,920 (a quarter and five quarters). Outside ``TRACK`` ``trk_gain``
+   becomes 65,536, and in ``TRACK`` without the servo it keeps its value.
+4. ``trk_error`` shifts in ``e``, ``trk_good`` shifts in whether this cycle
+   counts, ``trk_count`` takes ``count`` and ``trk_code`` shifts in
+   ``pi_code`` as it stands in this cycle, in every gear.
+
+The block at s5 in cycle ``n`` was sampled with the ``pi_code`` of cycle
+``n - 7`` (see Loop timing), so the blocks of ``trk_error[0..2]`` were
+sampled with ``trk_code[7..9]``. A ``d2x`` of +1 moves the newest block one
+code later than the line through the two before it, and at a slope of
+``s`` per code it gives a ``d2e`` of about ``-s``. The expected ``delta``
+is then ``d2x^2 * (6 * count - m * s) / 8``, zero where ``m * s / 16`` is
+``6 * count / 16``. With about 108 kept terms at 144 symbols that is 40.5 per
+code (5,180 per UI), where ``kp`` = 8 gives ``Kp`` of about 0.16. The step
+of ``trk_gain`` per block is about 2^-15 of the product, so it settles in a
+few thousand blocks. The rule scales with ``count``, so it holds at 16
+symbols unchanged.
 
 Frequency detector
 ~~~~~~~~~~~~~~~~~~
