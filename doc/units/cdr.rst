@@ -1039,7 +1039,7 @@ Gear       ``Kp`` per update      ``Ki`` per update
 =========  =====================  ========================
 ``FREQ``   ``Kd 2^-kp / 128``     ``Kd 2^-(ki - g) / 128``
 ``PHASE``  ``Kd 2^-kp / 128``     ``Kd 2^-(ki - h) / 128``
-``TRACK``  ``Kd 2^-kp / 128``     ``Kd 2^-ki / 128``
+``TRACK``  ``Kd m 2^-kp / 2048``   ``Kd m 2^-ki / 2048``
 =========  =====================  ========================
 
 ``kp`` should be set so that ``Kd 2^-kp / 128`` is near 0.087 in
@@ -1055,6 +1055,79 @@ defaults.
 The slew limit adds a large-signal limit. At 200 ppm the code moves 3.7 codes
 per block and the 2 MHz jitter adds up to 0.44, so tracking needs a slew of at
 least 5. The default is 8.
+
+Those ``Kd`` hold near 25 dB only. The sign-error terms saturate once the
+phase error moves the equalized error by more than the noise, so the slope
+at the lock point grows as the noise falls while the output beyond about
+0.03 UI stays near 2.3 per kept term. In the model's S-curves (``s_curve``,
+144 symbols, noise before the quantizer as the testbench sets it) ``Kd`` is:
+
+==========  ======  ======  ======  ======  ======
+Channel     25 dB   30 dB   35 dB   45 dB   60 dB
+==========  ======  ======  ======  ======  ======
+short       3,219   5,684   7,749   10,783
+mid         3,836   7,178   9,830   13,240
+long        4,179   6,419   9,022   12,644
+clean       4,295   7,935   12,218  18,583  24,625
+==========  ======  ======  ======  ======  ======
+
+The clean channel has a raised-cosine pulse (roll-off 0.6) with a first
+post-cursor of 0.2, levels at +/-16 and +/-48 LSB and FFE_TAP[5..7] at -26,
+5 and -1. Its 45 dB column is 43.3 dB, which is 0.25 LSB of noise and about
+40 dB with the quantization. At a fixed ``kp`` of 8 the loop is then past
+its small-signal limit (``Kp`` 0.184) from about 30 dB on and
+limit-cycles. The period is about four loop delays (35 blocks), and the
+amplitude about nine blocks of the largest proportional step, a code per
+block at a total of 250, so +/-0.06 UI at a static 200 ppm.
+
+No fixed gain serves both ends. We ran a copy of ``loop.simulate`` with
+the proportional and integral steps scaled by a fixed factor ``g`` (seeds
+7 and 8, 200 ppm and 0.2 UIpp at 2 MHz). The best ``g`` was 1 to 1.25 at
+25 dB, 0.75 at 30 dB and 0.5 or less from 40 dB, and each of them misses by
+far at the other end (for example 0.112 UI at 40 dB with ``g`` = 1 and
+0.100 UI at 25 dB with ``g`` = 0.5 on the clean channel). A clamp of the
+block total or its sign alone turns the loop into a bang-bang loop, whose
+limit cycle at the 2 MHz slope (0.44 codes per block) stayed above
+0.078 UI at every setting tried. With a linear detector of ``Kd`` 4,000 to
+5,000 and the model's detector noise of 30 per block, the best ``Kp`` gives
+0.057 to 0.062 UI, so 0.06 UI is close to what this loop can do at any SNR.
+
+The tracking gain (see Tracking gain) therefore holds ``Kd m / 16`` near
+6/16 of the kept terms per code, about 5,200 per UI at 108 kept terms,
+which puts ``Kp`` near 0.16 where the detector is linear. The table gives
+the peak over seeds 7, 8 and 9 of a copy of ``loop.simulate`` with the
+servo, bit for bit as above apart from sparse blocks and holds, against the
+same copy with ``m`` fixed at 16, and the mean ``m / 16`` it settled at.
+
+==========  =======  ===========  ==============  ======
+Channel     SNR      Fixed gain   Tracking gain   m/16
+==========  =======  ===========  ==============  ======
+short       25 dB    0.070 UI     0.063 UI        1.20
+mid         25 dB    0.062 UI     0.060 UI        1.18
+long        25 dB    0.062 UI     0.060 UI        1.17
+clean       25 dB    0.058 UI     0.058 UI        1.18
+short       30 dB    0.055 UI     0.062 UI        1.09
+mid         30 dB    0.063 UI     0.070 UI        0.96
+long        30 dB    0.061 UI     0.071 UI        1.00
+clean       30 dB    0.076 UI     0.059 UI        0.81
+mid         35 dB    0.088 UI     0.058 UI        0.70
+clean       35 dB    0.106 UI     0.053 UI        0.56
+clean       40 dB    0.112 UI     0.067 UI        0.43
+short       45 dB    0.094 UI     0.054 UI        0.64
+mid         45 dB    0.096 UI     0.064 UI        0.55
+long        45 dB    0.096 UI     0.059 UI        0.54
+clean       43.3 dB  0.114 UI     0.072 UI        0.39
+clean       60 dB    0.118 UI     0.068 UI        0.38
+==========  =======  ===========  ==============  ======
+
+The servo takes the worst case from 0.118 to 0.072 UI in the model, and it
+does not reach 0.06 UI everywhere. Near 30 dB, where the fixed gain happens
+to fit, the gain's own wander of about 0.04 costs up to 0.01 UI. A servo
+four times slower (a shift of 5 for 3) gave 0.065, 0.058 and 0.064 UI on
+the mid and long channels at 30 dB and the clean one at 43.3 dB, but it
+needs about 1,600 blocks to settle from 1 to 0.4, longer than ``TRACK``
+lasts before lock, so we kept the faster one. The spread between seeds is
+about 0.005 UI.
 
 Lock point
 ----------
@@ -1507,6 +1580,10 @@ Assertion                Rule
 ``a_sparse_rise``        ``lf_lvl_sparse`` rises only after a sparse block
 ``a_step_bound``         a frequency detector step never takes ``freq`` past the detector's bound
                          in its own direction (``hrx_lf_fd``)
+``a_gain_range``         ``trk_gain`` lies in 16,384 to 81,920
+``a_gain_unity``         a cycle outside ``TRACK`` leaves ``trk_gain`` at 65,536
+``a_gain_plain``         outside ``TRACK`` a block that is neither sparse nor held, outside NRZ
+                         ``FREQ``, adds ``total * 2^(20 - kp_eff)`` to the phase
 ``a_ppm_mean``           at a window end the readout holds the mean of ``freq`` over that window
                          (``hrx_lf_ppm``)
 ``a_ppm_held``           between window ends the readout and its valid flag do not move
