@@ -1124,10 +1124,19 @@ The servo takes the worst case from 0.118 to 0.072 UI in the model, and it
 does not reach 0.06 UI everywhere. Near 30 dB, where the fixed gain happens
 to fit, the gain's own wander of about 0.04 costs up to 0.01 UI. A servo
 four times slower (a shift of 5 for 3) gave 0.065, 0.058 and 0.064 UI on
-the mid and long channels at 30 dB and the clean one at 43.3 dB, but it
-needs about 1,600 blocks to settle from 1 to 0.4, longer than ``TRACK``
-lasts before lock, so we kept the faster one. The spread between seeds is
-about 0.005 UI.
+the mid and long channels at 30 dB and the clean one at 43.3 dB once
+settled, but it takes four times as long to settle, so we kept the faster
+one. The spread between seeds is about 0.005 UI.
+
+Neither settles before lock. The servo starts from 1 when ``DETECT``
+begins, about 150 blocks before lock at 144 symbols. On the clean channel
+at 43.3 dB the model's ``m / 16`` is still 0.87 to 0.89 after 350 blocks,
+and the peak over the next 552 blocks is 0.096 UI, against 0.056 to
+0.066 UI after 2,000 blocks. At 16 symbols (``kp`` 5, ``ki`` 13, about 12
+kept terms) the servo settles at 0.78 there, against 0.39 at 144 symbols,
+with a peak of 0.063 UI against 0.085 UI at the fixed gain.
+``dv/known_issues.txt`` gives the closed-loop figures
+(``target:tracking``).
 
 Lock point
 ----------
