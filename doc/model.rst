@@ -12,11 +12,14 @@ specification only. Every file it writes starts with a comment line naming
 
    make model                     # all default cases
    make model CH=long SNR=21      # ADC vectors for one channel and SNR
+   python3 dv/model/hrx_model.py --unit tiadc   # one unit's vectors alone
 
 ``make model`` writes the channel files, the ADC vectors (all three channels
 at 25 dB unless ``CH`` and ``SNR`` are given), the unit vectors at both block
 sizes, and ``dv/tests/cases/model_report.txt`` with the float-twin, precision
-and loop figures quoted below.
+and loop figures quoted below. With ``--unit`` (``cdr`` holds ``hrx_pd``
+and ``hrx_lf``) the script writes only that unit's vectors, the same files
+that ``make model`` writes for it.
 
 Channels
 --------
@@ -152,7 +155,12 @@ model of each size gives ``lf_seq_eye_hold_s7``.
    * - ``hrx_tiadc``
      - ``default`` (mismatched short channel, fast steps, skew on, an invalid
        gap), ``residual`` (integrators past the trim range, enables and
-       ``tiadc_adapt`` toggled by commits), ``saturate`` (full-scale inputs)
+       ``tiadc_adapt`` toggled by commits, main position moved to 9 and 0),
+       ``saturate`` (full-scale inputs and errors). The errors on
+       ``lvl_tiadc_err_s5`` are 8 quarter LSBs for every LSB of slice offset
+       that the offset integrator of a twin of the unit has not yet taken,
+       charged through the main position, plus noise, so the offset loop
+       closes as on the lane
    * - ``hrx_ffe``
      - ``default`` (mid channel, programmed taps), ``main_pos`` (long channel,
        commits to positions 4, 0, 23, 1 and 9 under traffic, detect values and

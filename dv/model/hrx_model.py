@@ -87,14 +87,29 @@ UNITS = [cases_ffe, cases_mlse, cases_cdr, cases_out, cases_tiadc, cases_lvl, ca
          cases_adapt, cases_mon]
 
 
+def unit_name(module):
+    return module.__name__.replace("cases_", "")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default="dv/tests/cases")
     parser.add_argument("--channel", choices=list(channel.CHANNELS))
     parser.add_argument("--snr", type=float, default=25.0)
+    parser.add_argument("--unit", action="append", choices=[unit_name(u) for u in UNITS],
+                        help="write the vectors of this unit's module only (cdr holds pd and lf)")
     args = parser.parse_args()
 
     start = time.time()
+    if args.unit:
+        count = 0
+        for unit in UNITS:
+            if unit_name(unit) in args.unit:
+                for symbols in (144, 16):
+                    count += len(unit.write(args.out, symbols))
+        print(f"model: {count} unit vector files in {time.time() - start:.1f} s")
+        return
+
     write_channels(args.out)
     names = [args.channel] if args.channel else list(channel.CHANNELS)
     for name in names:

@@ -1,4 +1,8 @@
-"""hrx_tiadc: per-slice correction, statistics and trim integrators."""
+"""hrx_tiadc: per-slice correction, statistics and trim integrators.
+
+Gain and skew follow the corrected samples at s1. The offset follows the
+errors of the early decisions that hrx_lvl returns four cycles later, each
+charged to the slice of the sample it was equalized from."""
 
 import numpy as np
 
@@ -7,6 +11,8 @@ import pkg
 INT_W = 19
 INT_FRAC = 12
 WINDOW = 16
+ERR_DELAY = 4
+UPDATE_DELAY = 7
 LOW, HIGH = -(1 << (INT_W - 1)), (1 << (INT_W - 1)) - 1
 
 
@@ -31,8 +37,8 @@ class Tiadc:
 
     def reset(self):
         n = self.slices
-        default = pkg.cfg_default()["adapt"]
-        self.cfg = dict(default)
+        default = pkg.cfg_default()
+        self.cfg = dict(default["adapt"], main_pos=default["ffe"]["main_pos"])
         self.cfg_epoch = 0
         self.offset = [0] * n
         self.gain = [0] * n
@@ -40,9 +46,10 @@ class Tiadc:
         self.s1 = [0] * self.symbols
         self.s1_side = pkg.side(0, 0, 0, 0)
         self.window_count = 0
-        self.sum_a = [0] * n
+        self.sum_e = [0] * n
         self.sum_m = [0] * n
         self.sum_c = [0] * n
+        self.errors_due = []
         self.pending = []
         self.prev_last = 0
         self.cycle = 0
@@ -63,7 +70,7 @@ class Tiadc:
 
         # Statistics of the block at s1 with its configuration
         side = self.s1_side
-        live = inp["csr_lane_cfg"]["adapt"]
+        live = dict(inp["csr_lane_cfg"]["adapt"], main_pos=inp["csr_lane_cfg"]["ffe"]["main_pos"])
         if side["epoch"] != self.cfg_epoch:
             block_cfg = dict(live)
             self.cfg = block_cfg
@@ -74,25 +81,33 @@ class Tiadc:
             y = np.array(self.s1, dtype=np.int64)
             prev = np.concatenate([[self.prev_last], y[:-1]])
             per_slice = y.reshape(-1, self.slices)
-            self.sum_a = [a + int(v) for a, v in zip(self.sum_a, per_slice.sum(axis=0))]
+            self.errors_due.append((self.cycle + ERR_DELAY, block_cfg["main_pos"], self.sum_e))
             self.sum_m = [a + int(v) for a, v in zip(self.sum_m, np.abs(per_slice).sum(axis=0))]
             corr = (prev * y).reshape(-1, self.slices).sum(axis=0)
             self.sum_c = [a + int(v) for a, v in zip(self.sum_c, corr)]
             self.window_count += 1
             if self.window_count == WINDOW:
                 self.pending.append(dict(
-                    land=self.cycle + 3, a=self.sum_a, m=self.sum_m, c=self.sum_c,
+                    land=self.cycle + UPDATE_DELAY, e=self.sum_e, m=self.sum_m, c=self.sum_c,
                     adapt=inp["seq_lane_ctrl"]["tiadc_adapt"], cfg=dict(block_cfg)))
                 self.window_count = 0
-                self.sum_a = [0] * self.slices
+                self.sum_e = [0] * self.slices
                 self.sum_m = [0] * self.slices
                 self.sum_c = [0] * self.slices
         self.prev_last = self.s1[-1]
 
+        # Errors of the blocks that were at s1 four cycles ago. The window
+        # sum is shared by reference, so it fills after its window closed.
+        for due, main, window in [d for d in self.errors_due if d[0] == self.cycle]:
+            errors = [pkg.signed(v, pkg.ERR_W) for v in inp["lvl_tiadc_err_s5"]]
+            for k, value in enumerate(errors):
+                window[(k - main) % self.slices] += value
+        self.errors_due = [d for d in self.errors_due if d[0] > self.cycle]
+
         # Correction with the residuals current in this cycle
         self.s1 = self.correct(inp["adc_sample"])
 
-        # Integrator updates land three cycles after the window closes
+        # Integrator updates land seven cycles after the window closes
         for update in [u for u in self.pending if u["land"] == self.cycle]:
             self.apply(update)
         self.pending = [u for u in self.pending if u["land"] > self.cycle]
@@ -115,11 +130,11 @@ class Tiadc:
         mus = cfg["mu_skew"]
         total_m = sum(update["m"])
         for s in range(n):
-            eo = update["a"][s]
+            eo = update["e"][s]
             eg = n * update["m"][s] - total_m
             ek = update["c"][(s + 1) % n] - update["c"][s]
             if update["adapt"] and cfg["tiadc_offset_en"]:
-                self.offset[s] = max(LOW, min(HIGH, self.offset[s] + shift(eo, 12 - 4 - mu)))
+                self.offset[s] = max(LOW, min(HIGH, self.offset[s] + shift(eo, 12 - 7 - mu)))
             if update["adapt"] and cfg["tiadc_gain_en"]:
                 self.gain[s] = max(LOW, min(HIGH, self.gain[s] + shift(eg, 12 - 2 - self.log_slices - mu)))
             if update["adapt"] and cfg["tiadc_skew_en"]:
