@@ -416,6 +416,23 @@ def acquire_nrz(symbols):
     for spacing in (period_min, 3 * period_min, 2 * period_min):
         rise_after(spacing)
 
+    # Rises whose LATE side lasts a quarter of the period. Steps of equal
+    # periods run freq into the bound, and the period after the cut step
+    # keeps its direction although it is shorter. Then a turn whose LATE
+    # side is under an eighth of the period so far is no rise.
+    def long_rise(spacing):
+        late = spacing // 4
+        add("L" * late + "E" * (2 * vote) + "o" * (spacing - late - 2 * vote))
+
+    add("o" * 3, hold=1)
+    for spacing in (2 * period_min, 2 * period_min, 2 * period_min, 3 * period_min // 2,
+                    5 * period_min // 4):
+        long_rise(spacing)
+    long_rise(2 * period_min)
+    add("o" * (3 * period_min) + "L" * (2 * vote) + "E" * (2 * vote) + "o" * period_min)
+    long_rise(2 * period_min)
+    long_rise(2 * period_min)
+
     # Gain commit that keeps the mode
     commit(nrz, kp=6, acq_gear=4)
     add("EEEoL" + "LLLoE" * 3 + "o" * 66)

@@ -149,7 +149,7 @@ class Lf:
         self.fd = dict(error=0, count=0, lobe=LOBE_NONE, span=0, gap=self.run_max, quiet=0, step=0,
                        kick=0, period=0, last_period=0, down=0, active=0, armed=0,
                        vote=0, side=LOBE_NONE, done=0, last_gap=0, zone_error=0,
-                       zone_count=0, zone_index=0, kicks=0)
+                       zone_count=0, zone_index=0, kicks=0, late_run=0, cut=0)
 
     def step(self, inp):
         sparse_out = int(self.hang != 0)
@@ -279,8 +279,11 @@ class Lf:
         side = (LOBE_EARLY if vote == self.vote_max else
                 LOBE_LATE if vote == -self.vote_max else fd["side"])
         turn = fd["side"] == LOBE_LATE and side == LOBE_EARLY
+        # A LATE side shorter than an eighth of the period so far is noise
+        # inside the early lobe, not the late lobe of a slipped UI
         rise = (turn and fd["period"] >= self.period_min
-                and 4 * fd["period"] >= fd["last_period"])
+                and 4 * fd["period"] >= fd["last_period"]
+                and 8 * fd["late_run"] >= fd["period"])
         active = freq_gear and not hold
         entry = active and not fd["active"]
         measured = rise and fd["armed"] and not entry
@@ -310,7 +313,9 @@ class Lf:
             result["period"] = 0
         elif rise:
             if measured:
-                result["down"] = fd["down"] ^ int(fd["period"] < fd["last_period"])
+                # After a cut at the bound the period says nothing of the direction
+                turn_back = fd["period"] < fd["last_period"] and not fd["cut"]
+                result["down"] = fd["down"] ^ int(turn_back)
                 result["last_period"] = fd["period"]
             result["period"] = 0
         else:
@@ -319,6 +324,10 @@ class Lf:
         result["active"] = int(active)
         result["vote"] = vote
         result["side"] = side
+        if fd["side"] != LOBE_LATE and side == LOBE_LATE:
+            result["late_run"] = 0
+        else:
+            result["late_run"] = min(fd["late_run"] + 1, self.period_max)
         result["done"] = int(not entry and (fd["done"] or fd["period"] == self.period_max))
         stepped = measured and not fd["done"] and fd["period"] != self.period_max
 
@@ -333,13 +342,22 @@ class Lf:
             step = 0
         # A step past the bound stops at it, and turns the NRZ direction back
         bound = self.freq_bound
+        cut = False
         if step > 0 and self.freq + step > bound:
             step = max(bound - self.freq, 0)
             result["down"] = 0 if entry else 1
+            cut = True
         elif step < 0 and self.freq + step < -bound:
             step = min(-bound - self.freq, 0)
             result["down"] = 0
+            cut = True
         result["step"] = step
+        if entry:
+            result["cut"] = 0
+        elif cut:
+            result["cut"] = 1
+        elif measured:
+            result["cut"] = 0
         # Dead-zone test, on the block's own class at 144 symbols
         zone_error = fd["zone_error"] + error
         zone_count = fd["zone_count"] + count
