@@ -208,7 +208,9 @@ model of each size gives ``lf_seq_eye_hold_s7``.
        with only ``lvl_en`` or only ``tgt_en`` off, which do not reload),
        ``seq_reload`` (the sequencer's reload while the targets adapt and
        while they hold, in the cycles where a commit of new LVL_TARGET values
-       is at s4 and at s5). The
+       is at s4 and at s5), ``lock_rate`` (lock high over more than two counts
+       of 256 ready blocks, low and high again, with invalid and sparse blocks
+       and an eye burst while locked). The
        decisions come from the early-DFE model closed around the ``hrx_lvl``
        model, which picks the form of each block from its detect field and
        mode. All four forms, the register view and ``lvl_adapt_err_s5`` are

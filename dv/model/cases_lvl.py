@@ -148,6 +148,19 @@ def cases(symbols):
          190: dict(lane=dict(mode=pkg.MODE_PAM4_53G),
                    adapt=dict(lvl_en=1, tgt_en=1, target=levels(pkg.TGT_LVL)))},
         lambda t: pkg.seq_ctrl(lvl_adapt=1, tgt_adapt=1), lambda t: 0, invalid=[(30, 32)])
+
+    # Branch rate in lock: lock rises with every block ready, stays over
+    # more than two counts, drops and rises again, with invalid blocks,
+    # sparse blocks and an eye burst inside the locked stretches that leave
+    # the count alone
+    rng = np.random.default_rng(67)
+    y = cases_mlse.synthetic_y(rng, 900, symbols, main=32, post=7, noise=3.5)
+    result["lock_rate"] = build(
+        symbols, 900, 67, y, {2: dict(adapt=dict(mu_lvl=5, mu_tgt=2))},
+        lambda t: pkg.seq_ctrl(lvl_adapt=1, tgt_adapt=int(t >= 10),
+                               lock=int(40 <= t < 640 or 700 <= t),
+                               eye_active=int(500 <= t < 510)),
+        lambda t: int(t in (300, 301, 302) or t == 760), invalid=[(200, 205), (720, 722)])
     return result
 
 

@@ -74,6 +74,7 @@ class Lvl:
         self.err_s5 = [0] * self.symbols
         self.levels = [0] * 4
         self.spacing = spacing_ok(self.table, self.cfg["lane"]["mode"])
+        self.lock_count = 0
 
     def step(self, inp):
         view = self.table[self.view_form]
@@ -106,8 +107,17 @@ class Lvl:
 
         # Sums and enables of the s5 block, registered into s6
         next_s6 = None
+        ready = False
         if self.s5 is not None:
             next_s6 = self.sums(self.s5, copy_cfg, ctrl, inp["lf_lvl_sparse"])
+            ready = next_s6["branch_on"]
+            next_s6["branch_on"] = ready and (not ctrl["lock"] or self.lock_count == 0)
+
+        # In lock only every 256th ready block adapts the branches
+        if not ctrl["lock"]:
+            self.lock_count = 0
+        elif ready:
+            self.lock_count = (self.lock_count + 1) % 256
 
         # Errors of the block at s4 against the current table
         load = side["epoch"] != self.cfg_epoch
