@@ -247,7 +247,9 @@ model of each size gives ``lf_seq_eye_hold_s7``.
        ``acquire_nrz`` (NRZ slip-rate steps with shorter, equal and longer
        periods, the 255 hold, rises outside FREQ, across mode commits, and
        the lobe hold of PHASE with pairs on either side of the class
-       threshold, and its end once the levels adapt),
+       threshold, and its end once the levels adapt, steps run into the
+       bound and the shorter period after the cut, and a turn with a short
+       LATE side inside a long period),
        ``eye_short`` and ``eye_long_return`` (the scans of the ``hrx_seq``
        cases of those names, with the controls from the sequencer model)
    * - ``hrx_out``
