@@ -416,6 +416,7 @@ module hrx_tb
   `include "hrx_tb_tests_zone.svh"
   `include "hrx_tb_tests_detect.svh"
   `include "hrx_tb_tests_lock.svh"
+  `include "hrx_tb_tests_loop.svh"
 
   // Plusargs and test selection
   function automatic int mode_code(input string name);

@@ -69,6 +69,40 @@ task automatic signal_off();
   hrx_tb_set("signal", 0.0);
 endtask
 
+// Taps given as knobs replace those of the taps file: MAIN_TAP for the main
+// tap, PRE1 for the first precursor, and FFE_TAPS as a comma list of the
+// taps from main + 1 on, every other free tap then being zero
+function automatic bit tap_knobs(input int main, inout int taps[24]);
+  string text;
+  int value;
+  int position;
+  int start;
+  bit given;
+  given = 1'b0;
+  if ($value$plusargs("MAIN_TAP=%d", value)) begin
+    taps[main] = value;
+    given = 1'b1;
+  end
+  if (main > 0 && $value$plusargs("PRE1=%d", value)) begin
+    taps[main-1] = value;
+    given = 1'b1;
+  end
+  if ($value$plusargs("FFE_TAPS=%s", text)) begin
+    for (int j = 0; j < 24; j++) if (j != main && j != main - 1) taps[j] = 0;
+    position = main + 1;
+    start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        if (position <= 23) taps[position] = text.substr(start, i - 1).atoi();
+        position++;
+        start = i + 1;
+      end
+    end
+    given = 1'b1;
+  end
+  return given;
+endfunction
+
 // Firmware bring-up: mode, detector, precoding, FFE, loop gains, commit.
 // With at_restart set the commit restarts a locked lane, and the scoreboard
 // keeps the old bank until pcs_valid falls.
@@ -87,10 +121,12 @@ task automatic bring_up(input int mode, input int detector, input int main, inpu
       main
   );
   for (int j = 0; j < 24; j++) taps[j] = hrx_tb_tap(j);
+  if (tap_knobs(main, taps)) from_file = -1;
   note($sformatf(
        "FFE taps for main %0d from %s: main %0d pre1 %0d",
        main,
-       from_file ? "the channel's taps file" : "the testbench solver",
+       from_file < 0 ? "the tap knobs" :
+           from_file ? "the channel's taps file" : "the testbench solver",
        taps[main],
        main > 0 ? taps[main-1] : 0
        ));

@@ -284,6 +284,14 @@ void Lane::set_real(const std::string &name, double value) {
     ramp_ui = value > 0.0 ? value : 0.0;
     ramp_peak = ppm;
     ramp_start = base_ + wraps_;
+  } else if (name == "ppm_triangle") {
+    // The triangle of ppm_ramp_ui between +value and -value ppm instead,
+    // joined where its rising leg passes the present offset
+    if (value > 0.0 && ramp_ui > 0.0) {
+      double present = std::max(-value, std::min(value, ppm));
+      ramp_peak = value;
+      ramp_start = base_ + wraps_ - (1.5 + 0.5 * present / value) * ramp_ui;
+    }
   }
   else if (name == "mismatch") {
     std::uniform_real_distribution<double> uniform(-1.0, 1.0);

@@ -30,6 +30,9 @@ TB_TESTS_ZONE := false_zone commit_detect_all
 TB_TESTS += $(TB_TESTS_ZONE)
 TB_TESTS_LOCK := wrong_lock
 TB_TESTS += $(TB_TESTS_LOCK)
+# Climb bounds from lane release and the long ramp, run in CI only as
+# variants of dv/run_tests.sh with the knobs of their cases
+TB_TESTS_LOOP := timeout_climb ramp_hold
 
 # Sizes in CI. Tests that measure a target run at 144 symbols, where the
 # targets are defined. Every other test checks behaviour that does not depend
@@ -49,12 +52,13 @@ TB_TESTS_REDUCED := top_acquire ts_relock pi_wrap pi_wrap_ramp $(TB_TESTS_LONG) 
 TB_KNOBS := MODE PPM SEED SJ_UIPP SJ_MHZ RJ_UI SNR FROM TO RELOCKS CHANNEL DETECT \
 	MAIN MAIN2 PRECODE GRAY PRBS DATA_CYCLES WATCHDOG CDR_KP CDR_KI FAST_TIMERS \
 	TS_MODES SEQ_WATCHDOG PI_SIGN VERBOSE ADAPT_CTRL MISMATCH SKEW_UI RAMP_US SOAK_OPS STEP_UI \
-	STEP_PPM START_UI
+	STEP_PPM START_UI MAIN_TAP PRE1 FFE_TAPS CLIMBS RAMP_PPM
 TB_PLUSARGS := $(foreach knob,$(TB_KNOBS),$(if $($(knob)),+$(knob)=$($(knob))))
 TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 
 .PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds tb-sj-seeds tb-nrz-acquire \
-	tb-long-seeds tb-reach-matrix reach tb-freq-step tb-ppm-sweep tb-sweep tb-sweep-list $(TB_TESTS)
+	tb-long-seeds tb-reach-matrix reach tb-freq-step tb-ppm-sweep tb-sweep tb-sweep-list $(TB_TESTS) \
+	$(TB_TESTS_LOOP)
 
 tb-build: $(TB_BIN)
 
@@ -80,12 +84,12 @@ $(TB_BIN): $(TB_SOURCES) $(RTL_FILES) $(CHECKER_FILES) rtl/hrx_$(BUILD_SIZE).f
 		--eval "$(TB_MODEL_OBJECTS): private override OPT_FAST = -O1" \
 		default >> build.log 2>&1 || (tail -40 build.log; exit 1)
 
-$(TB_TESTS): $(TB_BIN)
+$(TB_TESTS) $(TB_TESTS_LOOP): $(TB_BIN)
 	$(TB_RUN) +TEST=$@ $(TB_PLUSARGS)
 
 # The test names, and the CI lists of dv/run_tests.sh
 tb-tests:
-	@echo $(TB_TESTS)
+	@echo $(TB_TESTS) $(TB_TESTS_LOOP)
 
 tb-tests-full:
 	@echo $(TB_TESTS_FULL)
