@@ -214,6 +214,13 @@ Knob               Meaning
                    ``-STEP_PPM / 2`` if not given
 ``START_UI``       one start phase of ``false_zone`` from the lock point, in UI of the mode,
                    instead of its four
+``MAIN_TAP``       main tap to program instead of the taps file's (``PRE1`` the first
+                   precursor)
+``FFE_TAPS``       comma list of the taps from ``MAIN + 1`` on, every other free tap 0.
+                   ``timeout_climb`` writes FFE_TAP only with it and FFE_PRE1 only with
+                   ``PRE1``, so without them the free taps start from the preset
+``CLIMBS``         climbs that ``timeout_climb`` watches for a lock (4 by default)
+``RAMP_PPM``       peak of the ``ramp_hold`` triangle (100 by default)
 =================  ==================================================================
 
 =====================  ==========================================================================
@@ -300,6 +307,21 @@ Test                   What it checks
                        interface specification, the climb after the timeout within the
                        same bound counted from the timeout, and the data after each
                        relock must be error-free.
+``timeout_climb``      The bring-up registers are written while ``rst_n`` holds the lane in
+                       reset, and signal detect is high when it leaves reset, so the first
+                       climb starts at the implicit commit. Every climb must end in lock
+                       or a timeout within SEQ_WATCHDOG, and after each timeout
+                       ``pcs_valid`` must rise within the relock bound counted from the
+                       cycle in which ``irq`` shows IRQ_STATUS.timeout. In nrz_26g on the
+                       short and mid reaches within 200 ppm the first climb must also lock
+                       within the NRZ acquisition bound, counted from the cycle the lane
+                       leaves reset. Then error-free data without a slip. Only a variant
+                       runs it (``TB_TESTS_LOOP``).
+``ramp_hold``          After lock at ``PPM`` the transmitter follows a triangle between
+                       ``+RAMP_PPM`` and ``-RAMP_PPM`` at 12 ppm/us for ``DATA_CYCLES``,
+                       joined on its rising leg at the locked offset. No slip, no bit
+                       error, no fall of ``pcs_valid``, and both ends of the triangle
+                       reached. Only a variant runs it (``TB_TESTS_LOOP``).
 ``wrong_lock``         A lock on wrong decisions made by register writes
                        (``dv/tb/hrx_tb_tests_lock.svh``, ``TB_TESTS_LOCK``), in each mode
                        (``wrong_lock_pam4_26g``, ``wrong_lock_nrz_26g``). With LOCK_LIMIT
@@ -1844,6 +1866,42 @@ every first climb misses       of a UI passed 15 blocks and                     
 2000540)                       saturated counts
 =============================  ==============================  ==============================  ===============================
 
+Loop faults at 144 symbols
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Five runs at 144 symbols check the loop faults that the release's cases
+name, each with the register values of its case and a seed that shows the
+fault on the RTL that ships. The climb runs write their registers while
+the lane is in reset, so the first climb starts at the implicit commit with
+signal detect already high. Every run is listed in ``dv/known_issues.txt``
+with the checks it fails today, except ``timeout_climb_nrz``, which passes.
+
+===========================  ===============================================  ==============================  =====================
+Run (``_full``)              Rule                                             Knobs                           Today (seed)
+===========================  ===============================================  ==============================  =====================
+``timeout_climb_preset``     climb after a timeout locks, ``pcs_valid``       pam4_53g, short, preset from    3 climbs time out
+                             within the relock bound of the timeout           ``MAIN_TAP=150``, +200 ppm      after a timeout (2)
+``timeout_climb_nrz``        first climb within the NRZ acquisition bound,    nrz_26g, short, every tap,      locks on the first
+                             and the timeout rule above                       -200 ppm                        climb (1)
+``ramp_hold_pam4_26g``       no slip, no bit error, ``pcs_valid`` high        pam4_26g, short, every tap,     23 symbols slip (1)
+                             under the ramp of the operating conditions       12,000 ramp blocks
+``ramp_hold_nrz_26g``        as above                                         nrz_26g, 6,000 ramp blocks      6 symbols slip (1)
+``walk_26g_prbs7_taps``      no slip and no bit error after lock              pam4_26g, short, every tap,     17 symbols slip (11)
+                                                                              precoded Gray PRBS7, 20,000
+                                                                              data blocks
+===========================  ===============================================  ==============================  =====================
+
+Every run uses 31 dB. "Every tap" is FFE_MAIN 113 at position 4, FFE_PRE1 6
+and FFE_TAP[5..11] of -2, -4, -2, -1, -1, -1 and -1. The NRZ case did not
+show on this testbench. At -200 ppm seeds 1 to 40 locked on the first climb,
+and so did seeds 1 to 6 at -100, +100 and +200 ppm and with the preset at
+-157 ppm. The preset case did not show at +123 ppm (seeds 1 to 30) or at
++80 ppm (seeds 1 to 6) either, and at +200 ppm seeds 2 to 6 of 6 failed. At
+16 symbols the same climbs locked first time (seeds 1 to 13 at +123 ppm and
+1 to 8 at +200 ppm), and the ramp is known to pass there, so neither has a
+16-symbol run. The walk has one at 16 symbols already
+(``walk_26g_prbs7_reduced``).
+
 Seed sweep
 ----------
 
@@ -2180,6 +2238,8 @@ Test                      144     16       Reason
 ``acquire_minus_200ppm``          yes      ``top_acquire`` and its CDR_PPM check at -200 ppm
 seed runs                         yes      the listed seeds of Faults inside the operating
                                            conditions, each its own variant
+loop faults               yes              ``timeout_climb`` and ``ramp_hold`` runs and the PRBS7
+                                           walk with every tap, see Loop faults at 144 symbols
 ``soak``                          yes      register and data behaviour under firmware activity
 other tests                       yes      the rest of ``TB_TESTS_MLSE``, ``TB_TESTS_ADAPT``,
                                            ``TB_TESTS_MON`` and ``TB_TESTS_REVIEW``
