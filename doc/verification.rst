@@ -1896,7 +1896,9 @@ and FFE_TAP[5..11] of -2, -4, -2, -1, -1, -1 and -1. The NRZ case did not
 show on this testbench. At -200 ppm seeds 1 to 40 locked on the first climb,
 and so did seeds 1 to 6 at -100, +100 and +200 ppm and with the preset at
 -157 ppm. The preset case did not show at +123 ppm (seeds 1 to 30) or at
-+80 ppm (seeds 1 to 6) either, and at +200 ppm seeds 2 to 6 of 6 failed. At
++80 ppm (seeds 1 to 6) either. At +200 ppm seeds 2 to 6 missed the relock
+bound, and seed 1 relocked within it but then passed 16 wrong bits in
+172,512, as seed 3 at +150 ppm passed 7 after a lock on its first climb. At
 16 symbols the same climbs locked first time (seeds 1 to 13 at +123 ppm and
 1 to 8 at +200 ppm), and the ramp is known to pass there, so neither has a
 16-symbol run. The walk has one at 16 symbols already
