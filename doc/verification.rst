@@ -1900,9 +1900,11 @@ and so did seeds 1 to 6 at -100, +100 and +200 ppm and with the preset at
 bound, and seed 1 relocked within it but then passed 16 wrong bits in
 172,512, as seed 3 at +150 ppm passed 7 after a lock on its first climb. At
 16 symbols the same climbs locked first time (seeds 1 to 13 at +123 ppm and
-1 to 8 at +200 ppm), and the ramp is known to pass there, so neither has a
-16-symbol run. The walk has one at 16 symbols already
-(``walk_26g_prbs7_reduced``).
+1 to 8 at +200 ppm), and the ramp is known to pass there. At -123 ppm
+seeds 1 and 9 of 10 timed out on the first climb and locked on the next
+within the relock bound, so ``timeout_climb_preset_minus`` runs seed 1 at
+16 symbols, where it passes and checks a climb after a timeout. The walk
+has a run at 16 symbols already (``walk_26g_prbs7_reduced``).
 
 Seed sweep
 ----------
