@@ -393,7 +393,7 @@ class Lf:
         zone_error = fd["zone_error"] + error
         zone_count = fd["zone_count"] + count
         zone_end = fd["zone_index"] == self.zone_blocks - 1
-        zone_lobe = zone_end and abs(zone_error) > zone_count // 2
+        zone_lobe = zone_end and abs(zone_error) > zone_count
         quiet_lobe = zone_lobe if self.zone_summed else lobe != LOBE_NONE
         result["zone_error"] = 0 if zone_end else zone_error
         result["zone_count"] = 0 if zone_end else zone_count
