@@ -12,11 +12,16 @@ localparam real LoopRampPpmPerUs = 12.0;
 // loop gains and the timers as the interface asks of its software.
 task automatic loop_bring_up_in_reset(output bit free_taps_written);
   int taps[24];
-  int from_file;
   int main;
   bit pre1_written;
+  // A choice between two string literals comes out padded to the longer one
+  string reset_text = "at reset";
+  string written_text = "written";
+  string preset_text = "from the preset";
+  string pre1_text;
+  string taps_text;
   main = main_position;
-  from_file = hrx_tb_prepare_taps(
+  void'(hrx_tb_prepare_taps(
       {
         "dv/tests/cases/channel/",
         channel_name,
@@ -24,7 +29,7 @@ task automatic loop_bring_up_in_reset(output bit free_taps_written);
       },
       tx_mode,
       main
-  );
+  ));
   for (int j = 0; j < 24; j++) taps[j] = hrx_tb_tap(j);
   pre1_written = $test$plusargs("PRE1=");
   free_taps_written = $test$plusargs("FFE_TAPS=");
@@ -51,9 +56,10 @@ task automatic loop_bring_up_in_reset(output bit free_taps_written);
   apb_write(AddrIrqStatus, 32'h7F);
   apb_write(AddrIrqEnable, (32'h1 << IrqLock) | (32'h1 << IrqTimeout));
 
+  pre1_text = pre1_written ? $sformatf("%0d", taps[main-1]) : reset_text;
+  taps_text = free_taps_written ? written_text : preset_text;
   note($sformatf("FFE_MAIN %0d at position %0d, FFE_PRE1 %s, free taps %s", taps[main], main,
-                 pre1_written ? $sformatf("%0d", taps[main-1]) : "at reset",
-                 free_taps_written ? "written" : "from the preset"));
+                 pre1_text, taps_text));
   for (int j = 0; j < 24; j++) programmed_taps[j] = taps[j];
   rx_mode = tx_mode;
   rx_main = main;
@@ -80,7 +86,6 @@ task automatic test_timeout_climb();
   int climbs;
   int climb_limit;
   int timeouts;
-  int late_relocks;
   longint release_cycle;
   longint start;
   longint climb_start;
@@ -92,6 +97,9 @@ task automatic test_timeout_climb();
   longint climb_watchdog;
   logic [31:0] events;
   string relock_text;
+  // A choice between two string literals comes out padded to the longer one
+  string preset_word = "preset";
+  string written_word = "written";
 
   if (!$value$plusargs("CLIMBS=%d", climb_limit)) climb_limit = LoopClimbLimit;
   first_bound = LoopSignalDetectBlocks + 3 + relock_bound();
@@ -114,7 +122,6 @@ task automatic test_timeout_climb();
 
   climbs = 1;
   timeouts = 0;
-  late_relocks = 0;
   locked = 1'b0;
   timeout_cycle = -1;
   lock_cycle = -1;
@@ -155,7 +162,6 @@ task automatic test_timeout_climb();
     // The climb after the last timeout
     if (timeout_cycle >= 0) begin
       relock = locked && pcs_valid === 1'b1 ? pcs_rise_cycle - timeout_cycle : -1;
-      if (relock < 0 || relock > relock_bound()) late_relocks++;
       check(relock >= 0 && relock <= relock_bound(), "timeout_climb_relock", $sformatf(
             "climb %0d after the timeout in cycle %0d: %s, bound %0d blocks", climbs,
             timeout_cycle, relock >= 0 ? $sformatf("pcs_valid back after %0d blocks", relock) :
@@ -179,7 +185,7 @@ task automatic test_timeout_climb();
       "RESULT timeout_climb climbs=%0d timeouts=%0d lock_blocks=%0d relock_blocks=%s bound_blocks=%0d first_bound_blocks=%0d mode=%s channel=%s ppm=%0.1f taps=%s",
       climbs > climb_limit ? climb_limit : climbs, timeouts, locked ? lock_cycle - start : -1,
       relock_text == "" ? "-" : relock_text, relock_bound(), first_bound, mode_name(tx_mode),
-      channel_name, ppm, free_taps_written ? "written" : "preset");
+      channel_name, ppm, free_taps_written ? written_word : preset_word);
   if (timeouts == 0 && locked) note("the first climb locked, so no climb after a timeout ran");
   if (!locked) return;
   run_data(data_cycles, "timeout_climb");
