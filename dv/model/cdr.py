@@ -99,8 +99,9 @@ def gear_shifts(cfg_cdr, gear):
     ki = cfg_cdr["ki"]
     g = cfg_cdr["acq_gear"]
     kp_eff = min(kp, 20)
-    # FREQ takes no integral step, so only PHASE raises the integral gain
-    if gear == pkg.GEAR_PHASE:
+    if gear == pkg.GEAR_FREQ:
+        ki_eff = min(max(ki - g, 0), 20)
+    elif gear == pkg.GEAR_PHASE:
         ki_eff = min(max(ki - g // 2, 0), 20)
     else:
         ki_eff = min(ki, 20)
@@ -206,13 +207,14 @@ class Lf:
         nrz = block_cfg["lane"]["mode"] == pkg.MODE_NRZ_26G
         slow = block_cfg["lane"]["mode"] != pkg.MODE_PAM4_53G
         count_used = count if not (sparse or hold) else 0
-        # Both paths scale by the tracking gain m / 16. FREQ opens the
-        # integral path in every mode and at every size, and NRZ frequency
-        # acquisition opens the proportional path too.
+        # Both paths scale by the tracking gain m / 16. NRZ frequency
+        # acquisition opens the proportional path, and both 26.5625 GBd modes
+        # open the integral path, as every mode does below 144 symbols.
         track_gear = gear in (pkg.GEAR_TRACK, 3)
         gain = self.trk_gain >> 12 if track_gear else 16
         p_step = 0 if freq_gear and nrz else (error * gain * (1 << (FRAC_W - kp_eff))) // 16
-        i_step = 0 if freq_gear else (error * gain * (1 << (FRAC_W - ki_eff))) // 16
+        freq_open = freq_gear and (slow or self.symbols < 144)
+        i_step = 0 if freq_open else (error * gain * (1 << (FRAC_W - ki_eff))) // 16
         # NRZ phase acquisition integrates only blocks near a crossing until
         # the levels adapt
         if (nrz and gear == pkg.GEAR_PHASE and not ctrl["lvl_adapt"]

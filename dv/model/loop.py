@@ -346,12 +346,12 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
         freq_gear = gear == GEAR_FREQ and detector
         f_step = fd.step if freq_gear and steps else 0
         k_step = kick_step(slow or nrz) if freq_gear and fd.kick else 0
-        # FREQ opens the integral path in every mode and at every size, NRZ
-        # frequency acquisition opens the proportional path too, and NRZ phase
-        # acquisition integrates only blocks near a crossing
+        # NRZ frequency acquisition opens the proportional path, both
+        # 26.5625 GBd modes and every mode below 144 symbols open the integral
+        # path, and NRZ phase acquisition integrates only blocks near a crossing
         open_gear = detector and gear == GEAR_FREQ
         p_e = 0 if nrz and open_gear else e
-        i_e = 0 if open_gear else e
+        i_e = 0 if (slow or nrz or symbols < 144) and open_gear else e
         lobe_hold = t_lobe_hold is None or c < t_freq + t_lobe_hold
         if (nrz and gear == GEAR_PHASE and lobe_hold
                 and fd.lf.lobe_class(e, n, nrz) != cdr.LOBE_NONE):
