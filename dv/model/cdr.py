@@ -84,6 +84,11 @@ class Pd:
         return outputs
 
 
+TRK_GAIN_RESET = 65536
+TRK_GAIN_LOW = 16384
+TRK_GAIN_HIGH = 81920
+
+
 def kick_step(slow):
     """Phase kick in phase LSBs: a quarter UI in pam4_53g, an eighth at 26.5625 GBd."""
     return 1 << (PHASE_W - 3 if slow else PHASE_W - 2)
@@ -142,6 +147,11 @@ class Lf:
         self.settle = 0
         self.hang = 0
         self.ppm = 0
+        self.trk_gain = TRK_GAIN_RESET
+        self.trk_error = [0, 0, 0]
+        self.trk_count = 0
+        self.trk_good = [0, 0, 0]
+        self.trk_code = [0] * 10
         self.window_count = 0
         self.window_sum = 0
         self.mean = 0
@@ -150,7 +160,7 @@ class Lf:
         self.fd = dict(error=0, count=0, lobe=LOBE_NONE, span=0, gap=self.run_max, quiet=0, step=0,
                        kick=0, period=0, last_period=0, down=0, active=0, armed=0,
                        vote=0, side=LOBE_NONE, done=0, last_gap=0, zone_error=0,
-                       zone_count=0, zone_index=0, kicks=0)
+                       zone_count=0, zone_index=0, kicks=0, late_run=0, cut=0)
 
     def step(self, inp):
         sparse_out = int(self.hang != 0)
@@ -197,12 +207,14 @@ class Lf:
         nrz = block_cfg["lane"]["mode"] == pkg.MODE_NRZ_26G
         slow = block_cfg["lane"]["mode"] != pkg.MODE_PAM4_53G
         count_used = count if not (sparse or hold) else 0
-        # NRZ frequency acquisition opens the proportional path, and both
-        # 26.5625 GBd modes open the integral path, as every mode does below
-        # 144 symbols
-        p_step = 0 if freq_gear and nrz else error * (1 << (FRAC_W - kp_eff))
+        # Both paths scale by the tracking gain m / 16. NRZ frequency
+        # acquisition opens the proportional path, and both 26.5625 GBd modes
+        # open the integral path, as every mode does below 144 symbols.
+        track_gear = gear in (pkg.GEAR_TRACK, 3)
+        gain = self.trk_gain >> 12 if track_gear else 16
+        p_step = 0 if freq_gear and nrz else (error * gain * (1 << (FRAC_W - kp_eff))) // 16
         freq_open = freq_gear and (slow or self.symbols < 144)
-        i_step = 0 if freq_open else error * (1 << (FRAC_W - ki_eff))
+        i_step = 0 if freq_open else (error * gain * (1 << (FRAC_W - ki_eff))) // 16
         # NRZ phase acquisition integrates only blocks near a crossing until
         # the levels adapt
         if (nrz and gear == pkg.GEAR_PHASE and not ctrl["lvl_adapt"]
@@ -223,6 +235,7 @@ class Lf:
             next_freq = max(-(1 << 23), min((1 << 23) - 1, self.freq + i_step + f_step))
 
         self.fd = self.detect(error, count_used, freq_gear, nrz, hold, slow)
+        self.track_gain(track_gear, gain, error, total, count, sparse or hold)
 
         # Readout: the mean of freq over each full window under lock but the
         # first after lock rises, and freq itself until the first mean after reset
@@ -253,6 +266,23 @@ class Lf:
         self.settle = next_settle
         return outputs
 
+    def track_gain(self, track_gear, gain, error, total, count, dropped):
+        """Servo of the tracking gain on the slope that the code moves show."""
+        counts = track_gear and not dropped and abs(total) < 2 * count
+        if not track_gear:
+            self.trk_gain = TRK_GAIN_RESET
+        elif all(self.trk_good):
+            d2e = self.trk_error[0] - 2 * self.trk_error[1] + self.trk_error[2]
+            newer = pkg.signed((self.trk_code[7] - self.trk_code[8]) % 128, 7)
+            older = pkg.signed((self.trk_code[8] - self.trk_code[9]) % 128, 7)
+            d2x = newer - older
+            delta = (d2x * (gain * d2e + 6 * self.trk_count * d2x)) // 8
+            self.trk_gain = max(TRK_GAIN_LOW, min(TRK_GAIN_HIGH, self.trk_gain + delta))
+        self.trk_error = [error] + self.trk_error[:2]
+        self.trk_good = [int(counts)] + self.trk_good[:2]
+        self.trk_count = count
+        self.trk_code = [self.pi_code] + self.trk_code[:9]
+
     def lobe_class(self, error, count, nrz):
         """Lobe class of this block and the one before."""
         fd = self.fd
@@ -282,8 +312,11 @@ class Lf:
         side = (LOBE_EARLY if vote == self.vote_max else
                 LOBE_LATE if vote == -self.vote_max else fd["side"])
         turn = fd["side"] == LOBE_LATE and side == LOBE_EARLY
+        # A LATE side shorter than an eighth of the period so far is noise
+        # inside the early lobe, not the late lobe of a slipped UI
         rise = (turn and fd["period"] >= self.period_min
-                and 4 * fd["period"] >= fd["last_period"])
+                and 4 * fd["period"] >= fd["last_period"]
+                and 8 * fd["late_run"] >= fd["period"])
         active = freq_gear and not hold
         entry = active and not fd["active"]
         measured = rise and fd["armed"] and not entry
@@ -313,7 +346,9 @@ class Lf:
             result["period"] = 0
         elif rise:
             if measured:
-                result["down"] = fd["down"] ^ int(fd["period"] < fd["last_period"])
+                # After a cut at the bound the period says nothing of the direction
+                turn_back = fd["period"] < fd["last_period"] and not fd["cut"]
+                result["down"] = fd["down"] ^ int(turn_back)
                 result["last_period"] = fd["period"]
             result["period"] = 0
         else:
@@ -322,6 +357,10 @@ class Lf:
         result["active"] = int(active)
         result["vote"] = vote
         result["side"] = side
+        if fd["side"] != LOBE_LATE and side == LOBE_LATE:
+            result["late_run"] = 0
+        else:
+            result["late_run"] = min(fd["late_run"] + 1, self.period_max)
         result["done"] = int(not entry and (fd["done"] or fd["period"] == self.period_max))
         stepped = measured and not fd["done"] and fd["period"] != self.period_max
 
@@ -336,13 +375,22 @@ class Lf:
             step = 0
         # A step past the bound stops at it, and turns the NRZ direction back
         bound = self.freq_bound
+        cut = False
         if step > 0 and self.freq + step > bound:
             step = max(bound - self.freq, 0)
             result["down"] = 0 if entry else 1
+            cut = True
         elif step < 0 and self.freq + step < -bound:
             step = min(-bound - self.freq, 0)
             result["down"] = 0
+            cut = True
         result["step"] = step
+        if entry:
+            result["cut"] = 0
+        elif cut:
+            result["cut"] = 1
+        elif measured:
+            result["cut"] = 0
         # Dead-zone test, on the block's own class at 144 symbols
         zone_error = fd["zone_error"] + error
         zone_count = fd["zone_count"] + count
