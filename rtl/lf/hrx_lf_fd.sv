@@ -305,9 +305,6 @@ module hrx_lf_fd
   // come and the phase can rest on a false zero there. Below 144 symbols the
   // quiet count therefore restarts only on a lobe in the sum of 2^(B+1)
   // blocks, which holds about as many terms as the pair at 144 symbols.
-  // The sum is classed against half its kept terms, because a quarter UI
-  // late of lock the long reach's late lobe is only about half a term, and a
-  // kick from lock must not count its own pull-back as quiet.
   localparam bit FD_ZONE_SUMMED = FD_BLOCK_SHIFT > 0;
   localparam int FD_ZONE_SHIFT = FD_BLOCK_SHIFT + 1;
   localparam int FD_ZONE_ERROR_W = HRX_PD_W + FD_ZONE_SHIFT;
@@ -325,7 +322,7 @@ module hrx_lf_fd
 
   assign fd_zone_error_next_s5 = fd_zone_error_s6 + FD_ZONE_ERROR_W'(fd_error_s5);
   assign fd_zone_count_next_s5 = fd_zone_count_s6 + FD_ZONE_COUNT_W'(fd_count_s5);
-  assign fd_zone_bound_s5 = (FD_ZONE_ERROR_W + 1)'(fd_zone_count_next_s5 >> 1);
+  assign fd_zone_bound_s5 = (FD_ZONE_ERROR_W + 1)'(fd_zone_count_next_s5);
   assign fd_zone_end_s5 = &fd_zone_index_s6;
   assign fd_zone_lobe_s5 = fd_zone_end_s5 &&
       ((FD_ZONE_ERROR_W + 1)'(fd_zone_error_next_s5) > fd_zone_bound_s5 ||
