@@ -494,8 +494,8 @@ of the blocks classed as lobes. A run of 64 quiet blocks came once in the
 9,216 blocks of the first ``FREQ`` and its kick landed at -0.31 UI, next to
 the false zero near -0.34 UI (see Lock point), where the lane then stayed. Below 144 symbols the dead-zone test therefore sums ``2^(B + 1)``
 blocks (16 at 16 symbols, about as many terms as the pair at 144 symbols)
-and classes the sum against half its kept terms. The sum stays below that
-threshold in the dead zone by about two spreads, while a lobe clears it
+and classes the sum against its kept terms. The sum stays below that
+threshold in the dead zone by about four spreads, while a lobe clears it
 within one sum. The slip test keeps the class of the pair.
 
 A kick from lock lands in the late lobe, and the proportional path pulls
@@ -506,17 +506,13 @@ acquisition therefore kicks at most four times, which leaves the dead zone
 in every mode. Because the integral path is open in ``FREQ``, a pull-in
 does not move ``freq``.
 
-The zone threshold is half a kept term, not one, because of the long
-channel in ``pam4_53g``. There the lane's late lobe has faded to about -0.5
-per kept term a quarter UI late. Against a full term the pull-back after a
-kick from lock then looks quiet, and the next kick comes before the phase is
-back, so the kicks add up. For example, in ``long_bringup`` seed 1000184
-(0 ppm, PRBS7 with precoding) three such kicks carry the phase through the
-dead zone to about -0.34 UI, and the budget of four is spent about 310
-blocks into ``FREQ``. The phase then stays on the dead zone's false zero
-near -0.37 UI and the climb misses. Against half a term the pull-back
-restarts the quiet count, and the phase is back at the lock point before
-the next kick.
+The budget is also spent by kicks from lock. On the long channel in
+``pam4_53g`` the lane's late lobe has faded to about -0.5 per kept term a
+quarter UI late, below the zone threshold, so a kick from lock starts
+another quiet run there. In ``long_bringup`` seed 1000184 (0 ppm, PRBS7 with
+precoding) the four kicks were spent about 310 blocks into ``FREQ``, the
+last one left the phase on the dead zone's false zero near -0.37 UI, and
+the climb missed (``sweep-long-53g-climb``).
 
 The registers and their reset values are:
 
@@ -604,8 +600,7 @@ In every cycle, with ``e`` from the filter stage:
    ``-FD_FREQ_BOUND`` is cut in the same way and clears ``fd_down``.
 8. The zone sums are ``ze = fd_zone_error + e`` and
    ``zn = fd_zone_count + n``, and the zone ends when ``fd_zone_index`` is
-   ``2^(B + 1) - 1``. A zone lobe is a zone end with
-   ``|ze| > floor(zn / 2)``. The
+   ``2^(B + 1) - 1``. A zone lobe is a zone end with ``|ze| > zn``. The
    dead-zone test sees a lobe when the class is not NONE at ``B`` = 0, and on
    a zone lobe at larger ``B``. At the end of the cycle ``fd_zone_error`` and
    ``fd_zone_count`` take ``ze`` and ``zn``, or 0 at a zone end, and
