@@ -509,10 +509,9 @@ does not move ``freq``.
 The budget is also spent by kicks from lock. On the long channel in
 ``pam4_53g`` the lane's late lobe has faded to about -0.5 per kept term a
 quarter UI late, below the zone threshold, so a kick from lock starts
-another quiet run there. In ``long_bringup`` seed 1000184 (0 ppm, PRBS7 with
-precoding) the four kicks were spent about 310 blocks into ``FREQ``, the
-last one left the phase on the dead zone's false zero near -0.37 UI, and
-the climb missed (``sweep-long-53g-climb``).
+another quiet run there. The next kick can then come before the phase is
+back, and the kicks can add up and carry the phase through the dead zone
+(``dv/known_issues.txt``, ``sweep-long-53g-climb``).
 
 The registers and their reset values are:
 
