@@ -1,8 +1,9 @@
 // Clock-recovery loop filter and PI code generator.
 // The filter stage finishes the detector's carry-save sum and feeds it through
 // a proportional path and a saturating frequency integrator into a phase
-// accumulator. In the FREQ gear only the frequency detector (hrx_lf_fd) moves
-// the integrator, by steps, and it kicks the phase. In NRZ the PHASE gear integrates
+// accumulator. In the FREQ gear the frequency detector (hrx_lf_fd) steps the
+// integrator and kicks the phase, and at 26.5625 GBd or below 144 symbols only
+// the detector moves the integrator there. In NRZ the PHASE gear integrates
 // only blocks near a crossing. The code stage keeps a tracking code that
 // follows the accumulator's integer part the short way round and a linear
 // eye-scan offset beside it, and pi_code is their sum modulo 128, moved by at
@@ -49,6 +50,8 @@ module hrx_lf
   // modes kick by an eighth.
   localparam int FD_KICK_SHIFT = PHASE_W - 2;
   localparam int FD_KICK_SLOW_SHIFT = PHASE_W - 3;
+
+  localparam bit FREQ_OPEN_FAST = SYMBOLS < 144;
 
   typedef struct packed {
     hrx_mode_e mode;
@@ -101,8 +104,11 @@ module hrx_lf
     logic [SHIFT_W-1:0] kp_left;
     logic [SHIFT_W-1:0] ki_left;
 
-    // FREQ leaves the integral path open, so only PHASE raises it
-    ki_raise = (gear == HRX_GEAR_PHASE) ? SHIFT_W'(acq_gear >> 1) : '0;
+    case (gear)
+      HRX_GEAR_FREQ: ki_raise = SHIFT_W'(acq_gear);
+      HRX_GEAR_PHASE: ki_raise = SHIFT_W'(acq_gear >> 1);
+      default: ki_raise = '0;
+    endcase
 
     ki_raised = (ki > ki_raise) ? ki - ki_raise : '0;
     kp_left   = (kp > SHIFT_MAX) ? '0 : SHIFT_MAX - kp;
@@ -156,6 +162,7 @@ module hrx_lf
   logic fd_nrz_s5;
   logic nrz_open_s5;
   logic slow_mode_s5;
+  logic freq_open_s5;
 
   assign gear_freq_s5 = seq_lane_ctrl.cdr_gear == HRX_GEAR_FREQ;
   assign block_mode_s5 = cfg_load_s5 ? cfg_active_s5.mode : cfg_s6.mode;
@@ -169,15 +176,16 @@ module hrx_lf
   // open, so the phase slips at exactly the frequency error the detector
   // measures. Where one lobe of the S-curve is much weaker than the other, the
   // integral path follows the stronger lobe while the phase slips or a kick
-  // is pulled in, and runs freq the wrong way. The tap preset leaves the short
-  // reach such a curve in pam4_53g at either block size, so FREQ keeps the
-  // integral path open in every mode.
+  // is pulled in, and runs freq to a rail. FREQ therefore keeps it open at
+  // 26.5625 GBd, and below 144 symbols in pam4_53g too, where the tap preset
+  // leaves the short reach such a curve.
   assign nrz_open_s5 = gear_freq_s5 && fd_nrz_s5;
+  assign freq_open_s5 = gear_freq_s5 && (slow_mode_s5 || FREQ_OPEN_FAST);
 
   // Only the bits the phase keeps modulo 2^27 are formed
   assign p_shifted_s5 = PHASE_W'(STEP_W'(pd_total_s5) <<< kp_left_s5);
   assign p_step_s5 = (p_hold_s5 || nrz_open_s5) ? '0 : p_shifted_s5;
-  assign i_step_s5 = gear_freq_s5 ? '0 : STEP_W'(pd_total_s5) <<< ki_left_s5;
+  assign i_step_s5 = freq_open_s5 ? '0 : STEP_W'(pd_total_s5) <<< ki_left_s5;
 
   // Frequency detector
   hrx_lf_fd_t lf_fd_block_s5;

@@ -3,7 +3,8 @@ module hrx_lf_checker
   import hrx_pkg::*;
 #(
     parameter int PHASE_W = 27,
-    parameter int STEP_W = 33
+    parameter int STEP_W = 33,
+    parameter int SYMBOLS = 144
 ) (
     input logic clk,
     input logic rst_n,
@@ -174,10 +175,13 @@ module hrx_lf_checker
   assert property (@(posedge clk) disable iff (!rst_n) nrz_open |-> i_step_s5 == '0)
   else $error("lf: integral step in NRZ frequency acquisition");
 
-  // Only the detector moves freq in FREQ
+  // At 26.5625 GBd and below 144 symbols only the detector moves freq in
+  // FREQ, and the kick is an eighth of a UI at 26.5625 GBd against a quarter
+  // in pam4_53g
   a_freq_open :
-  assert property (@(posedge clk) disable iff (!rst_n) gear_freq |-> i_step_s5 == '0)
-  else $error("lf: integral step in FREQ");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gear_freq && (slow_mode || SYMBOLS < 144) |-> i_step_s5 == '0)
+  else $error("lf: integral step in FREQ at 26.5625 GBd or below 144 symbols");
 
   // NRZ phase acquisition leaves freq alone while the block pair is in a
   // lobe and the levels do not adapt yet, and the hold never reaches another
@@ -281,7 +285,8 @@ endmodule
 
 bind hrx_lf hrx_lf_checker #(
     .PHASE_W(PHASE_W),
-    .STEP_W(STEP_W)
+    .STEP_W(STEP_W),
+    .SYMBOLS(SYMBOLS)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
