@@ -57,7 +57,7 @@ Field                   Stage   Use
 ``cdr.min_trans``       s5      fewest kept terms for a block to count
 ``cdr.kp``              s5      proportional shift
 ``cdr.ki``              s5      integral shift
-``cdr.acq_gear``        s5      integral gain raise in ``PHASE``
+``cdr.acq_gear``        s5      integral gain raise in the acquisition gears
 ``lane.mode``           s5      rule, open paths and kick size in ``FREQ`` (see the filter stage)
 ``cdr.slew``            s6      largest code step per cycle (0 freezes the code)
 ``mon.pi_offset``       s6      signed eye-scan offset applied beside the tracking code
@@ -209,7 +209,8 @@ In every cycle, with the block at s5 and its bank ``cfg``:
    block is sparse or the loop is held.
 4. The shifts follow the gear (below). ``p_step = e * 2^(20 - kp_eff)`` and
    ``i_step = e * 2^(20 - ki_eff)``, exact integers. In gear ``FREQ``
-   ``i_step`` is 0 in every mode and at every block size, and ``p_step`` is
+   ``i_step`` is 0 when ``cfg.mode`` is ``pam4_26g`` or ``nrz_26g`` (the
+   26.5625 GBd modes) and in every mode below 144 symbols, and ``p_step`` is
    0 as well when ``cfg.mode`` is ``nrz_26g``.
 5. The frequency step ``f_step`` is ``fd_step`` when the gear is ``FREQ``,
    and 0 in the other gears. The kick ``k_step`` is 0 unless ``fd_kick`` is
@@ -248,8 +249,9 @@ but a sparse block takes it. In ``nrz_26g`` at 16 symbols about 40 % of blocks a
 a ``min_trans`` of 8. If those blocks dropped the detector's steps, the
 slip-rate rule below would lose about as many steps as it takes, read the
 UI after a lost step as the result of that step, turn the wrong way and run
-``freq`` towards its rail. In ``FREQ`` only the frequency detector moves
-``freq``, and in ``nrz_26g`` the whole loop is open (see below).
+``freq`` towards its rail. In ``FREQ`` at 26.5625 GBd, and in every mode
+below 144 symbols, only the frequency detector moves ``freq``, and in
+``nrz_26g`` the whole loop is open (see below).
 
 The lobe hold keeps NRZ phase acquisition from gathering a frequency error
 while a lobe pulls the phase in. Until ``ADAPT_LVL`` the error signs are
@@ -283,16 +285,16 @@ MODE=nrz_26g CHANNEL=<channel> PPM=<ppm> DETECT=slicer PRBS=2``).
 =========  ===========================  ===========================
 Gear       ``kp_eff``                   ``ki_eff``
 =========  ===========================  ===========================
-``FREQ``   ``min(kp, 20)``              not used (``i_step`` is 0)
+``FREQ``   ``min(kp, 20)``              ``min(max(ki - g, 0), 20)``
 ``PHASE``  ``min(kp, 20)``              ``min(max(ki - h, 0), 20)``
 ``TRACK``  ``min(kp, 20)``              ``min(ki, 20)``
 =========  ===========================  ===========================
 
-Here ``h`` is ``floor(g / 2)`` with ``g`` = ``cfg.acq_gear``. Gear value 3
-is handled as ``TRACK``. Only the integral gain is raised in acquisition
-because the proportional gain is bounded by the 9-cycle delay in every gear
-(see the small-signal model). ``PHASE`` pulls in the frequency 2^h times
-faster than tracking, and ``FREQ`` leaves it to the frequency detector.
+Here ``g`` is ``cfg.acq_gear`` and ``h`` is ``floor(g / 2)``. Gear value 3 is
+handled as ``TRACK``. Only the integral gain is raised in acquisition because
+the proportional gain is bounded by the 9-cycle delay in every gear (see the
+small-signal model). ``FREQ`` pulls in the frequency 2^g times faster than
+tracking and ``PHASE`` 2^h times.
 
 The stage holds one carry-propagate add of the carry-save pair, the shift
 and one add into the phase. The sum ``phase + freq`` is formed beside the
@@ -344,22 +346,21 @@ hold, the phase slips earlier through the late lobe again, and the integral
 path ran ``freq`` past -2,000 ppm within about 6,000 blocks of ``FREQ`` in
 ``relock_reload`` seeds 7314 and 1000144 at 16 symbols.
 
-``FREQ`` therefore keeps the integral path open in every mode and at every
-block size. Only the detector moves ``freq`` there, while the proportional
-path stays closed in the PAM4 modes. ``PHASE`` closes the integral path
-again and pulls in what the proportional path held. A closed path would
-matter most in ``pam4_53g`` at 144 symbols from the preset on the short
-channel, where every UI slipped against that curve moves ``freq`` further
-the wrong way than the detector's step of 27 ppm, and the climb after a
-timeout starts from the same curve. In the loop model the table under
-Acquisition passes 104 of its 108 ``pam4_53g`` runs at 144 symbols with the
-path open (108 with it closed, from ``acquisition_report()`` in
-``dv/model/loop.py``), and all 108 at 16 symbols either way. At 16 symbols
-with the path open no run ends ``FREQ`` within 40 ppm of the offset (93 did
-with it closed), because the proportional path holds the offset on a lobe
-until ``PHASE`` pulls it in, as in ``pam4_26g``. A negative offset from the
-preset on the short channel still has to be held by the weak early lobe,
-and the climb after a timeout then often locks only on a later climb
+``FREQ`` therefore keeps the integral path open at 26.5625 GBd, and in
+``pam4_53g`` below 144 symbols, where one LSB of ``freq`` is nine times as
+many ppm as at 144. Only the detector moves ``freq`` there, while the
+proportional path stays closed in the PAM4 modes. ``PHASE`` closes the
+integral path again and pulls in what the proportional path held. At 144
+symbols ``pam4_53g`` keeps the integral path closed, because the loop model
+then acquires better with it (108 of 108 runs of the table under
+Acquisition, against 104 with it open, from ``acquisition_report()`` in
+``dv/model/loop.py``), and no failure from the preset is known at that size.
+At 16 symbols the same report passes all 108 runs either way. With the path
+open no run ends ``FREQ`` within 40 ppm of the offset (93 did with it
+closed), because the proportional path holds the offset on a lobe until
+``PHASE`` pulls it in, as in ``pam4_26g``. A negative offset from the preset
+on the short channel still has to be held by the weak early lobe, and the
+climb after a timeout then often locks only on a later climb
 (``dv/known_issues.txt``, ``preset-short-kicks``).
 
 The NRZ S-curve has no dead zone. Its lobes meet at the lock point and again
@@ -503,8 +504,8 @@ it back. With the summed test the lane is kicked from lock every 64 to 150
 blocks, and on the short channel from the tap preset, where the detector's
 zero lies near -0.25 UI, every 64 to 100 blocks. Below 144 symbols an
 acquisition therefore kicks at most four times, which leaves the dead zone
-in every mode. Because the integral path is open in ``FREQ``, a pull-in
-does not move ``freq``.
+in every mode. Because the integral path is open in ``FREQ`` at that size,
+a pull-in no longer moves ``freq``.
 
 The budget is also spent by kicks from lock. On the long channel in
 ``pam4_53g`` the lane's late lobe has faded to about -0.5 per kept term a
@@ -979,7 +980,8 @@ Gear       ``Kp`` per update      ``Ki`` per update
 These ``Kd`` come from direct calls of ``loop.s_curve``, because
 ``make model`` prints ``Kd`` of the mid channel only (3,897 per UI at
 25 dB). With ``acq_gear`` = 2 the differences ``ki_eff - kp_eff`` are then
-8 in ``TRACK`` and 7 in ``PHASE``. These are also the register defaults.
+8, 7 and 6 in ``TRACK``, ``PHASE`` and ``FREQ``. These are also the register
+defaults.
 
 The slew limit adds a large-signal limit. At 200 ppm the code moves 3.7 codes
 per block and the 2 MHz jitter adds up to 0.44, so tracking needs a slew of at
@@ -1409,7 +1411,7 @@ Assertion                Rule
 ``a_nrz_open_phase``     in ``FREQ`` in ``nrz_26g`` the phase advances by ``freq`` and the kick
                          only, with no proportional step, outside ``cdr_freq_clear``
 ``a_nrz_open_freq``      ``i_step`` is zero in ``FREQ`` in ``nrz_26g``
-``a_freq_open``          ``i_step`` is zero in ``FREQ``
+``a_freq_open``          ``i_step`` is zero in ``FREQ`` at 26.5625 GBd and below 144 symbols
 ``a_nrz_phase_lobe``     in ``PHASE`` in ``nrz_26g`` with ``lvl_adapt`` low a block whose class
                          is EARLY or LATE leaves ``freq`` unchanged
 ``a_lobe_hold_scope``    the lobe hold acts only in ``PHASE`` in ``nrz_26g`` with ``lvl_adapt`` low
