@@ -354,8 +354,11 @@ integral path again and pulls in what the proportional path held. At 144
 symbols ``pam4_53g`` keeps the integral path closed, because the loop model
 then acquires better with it (108 of 108 runs of the table under
 Acquisition, against 104 with it open, from ``acquisition_report()`` in
-``dv/model/loop.py``), and no failure from the preset is known at that size.
-At 16 symbols the same report passes all 108 runs either way. With the path
+``dv/model/loop.py``). Opening it there did not help the climbs from the
+preset on the short channel either. In ``relock_reload`` at +123 ppm and
+31 dB the climb after the timeout then relocked late or not at all, where
+the closed path relocks within the bound (``dv/known_issues.txt``,
+``preset-short-kicks``). At 16 symbols the same report passes all 108 runs either way. With the path
 open no run ends ``FREQ`` within 40 ppm of the offset (93 did with it
 closed), because the proportional path holds the offset on a lobe until
 ``PHASE`` pulls it in, as in ``pam4_26g``. A negative offset from the preset
