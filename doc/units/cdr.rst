@@ -423,8 +423,11 @@ integral path again and pulls in what the proportional path held. At 144
 symbols ``pam4_53g`` keeps the integral path closed, because the loop model
 then acquires better with it (108 of 108 runs of the table under
 Acquisition, against 104 with it open, from ``acquisition_report()`` in
-``dv/model/loop.py``), and no failure from the preset is known at that size.
-At 16 symbols the same report passes all 108 runs either way. With the path
+``dv/model/loop.py``). Opening it there did not help the climbs from the
+preset on the short channel either. In ``relock_reload`` at +123 ppm and
+31 dB the climb after the timeout then relocked late or not at all, where
+the closed path relocks within the bound (``dv/known_issues.txt``,
+``preset-short-kicks``). At 16 symbols the same report passes all 108 runs either way. With the path
 open no run ends ``FREQ`` within 40 ppm of the offset (93 did with it
 closed), because the proportional path holds the offset on a lobe until
 ``PHASE`` pulls it in, as in ``pam4_26g``. A negative offset from the preset
@@ -594,10 +597,9 @@ a pull-in no longer moves ``freq``.
 The budget is also spent by kicks from lock. On the long channel in
 ``pam4_53g`` the lane's late lobe has faded to about -0.5 per kept term a
 quarter UI late, below the zone threshold, so a kick from lock starts
-another quiet run there. In ``long_bringup`` seed 1000184 (0 ppm, PRBS7 with
-precoding) the four kicks were spent about 310 blocks into ``FREQ``, the
-last one left the phase on the dead zone's false zero near -0.37 UI, and
-the climb missed (``sweep-long-53g-climb``).
+another quiet run there. The next kick can then come before the phase is
+back, and the kicks can add up and carry the phase through the dead zone
+(``dv/known_issues.txt``, ``sweep-long-53g-climb``).
 
 The registers and their reset values are:
 

@@ -15,6 +15,7 @@ module hrx_tiadc_tb;
   hrx_side_t top_tiadc_side_s0;
   hrx_cfg_t csr_lane_cfg;
   hrx_seq_ctrl_t seq_lane_ctrl;
+  logic [SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_tiadc_err_s5;
   hrx_sample_t [SYMBOLS-1:0] tiadc_ffe_sample_s1;
   hrx_side_t tiadc_ffe_side_s1;
   hrx_trim_code_t [ADC_SLICES-1:0] trim_offset;
@@ -32,6 +33,7 @@ module hrx_tiadc_tb;
       .top_tiadc_side_s0(top_tiadc_side_s0),
       .csr_lane_cfg(csr_lane_cfg),
       .seq_lane_ctrl(seq_lane_ctrl),
+      .lvl_tiadc_err_s5(lvl_tiadc_err_s5),
       .tiadc_ffe_sample_s1(tiadc_ffe_sample_s1),
       .tiadc_ffe_side_s1(tiadc_ffe_side_s1),
       .trim_offset(trim_offset),
@@ -45,6 +47,7 @@ module hrx_tiadc_tb;
     top_tiadc_side_s0 = '0;
     csr_lane_cfg = HRX_CFG_DEFAULT;
     seq_lane_ctrl = '0;
+    lvl_tiadc_err_s5 = '0;
   endtask
 
   // Ports by column name
@@ -55,6 +58,7 @@ module hrx_tiadc_tb;
         "top_tiadc_side_s0": return $bits(top_tiadc_side_s0);
         "csr_lane_cfg": return $bits(csr_lane_cfg);
         "seq_lane_ctrl": return $bits(seq_lane_ctrl);
+        "lvl_tiadc_err_s5": return $bits(lvl_tiadc_err_s5);
         "tiadc_ffe_sample_s1": return $bits(tiadc_ffe_sample_s1);
         "tiadc_ffe_side_s1": return $bits(tiadc_ffe_side_s1);
         "trim_offset": return $bits(trim_offset);
@@ -77,6 +81,7 @@ module hrx_tiadc_tb;
         "top_tiadc_side_s0": top_tiadc_side_s0 = value[$bits(top_tiadc_side_s0)-1:0];
         "csr_lane_cfg": csr_lane_cfg = value[$bits(csr_lane_cfg)-1:0];
         "seq_lane_ctrl": seq_lane_ctrl = value[$bits(seq_lane_ctrl)-1:0];
+        "lvl_tiadc_err_s5": lvl_tiadc_err_s5 = value[$bits(lvl_tiadc_err_s5)-1:0];
         default: ;
       endcase
     endtask
