@@ -208,12 +208,8 @@ In every cycle, with the block at s5 and its bank ``cfg``:
 3. The loop is held when ``cdr_hold`` is high or ``eye_settle`` (see Code
    generator) is not 0. The detector error ``e`` is ``total``, or 0 when the
    block is sparse or the loop is held.
-4. The shifts follow the gear (below), and ``m`` is the tracking gain in
-   sixteenths (see Tracking gain), 16 in ``FREQ`` and ``PHASE``.
-   ``p_step = floor(e * m * 2^(20 - kp_eff) / 16)`` and
-   ``i_step = floor(e * m * 2^(20 - ki_eff) / 16)``, exact integers, so with
-   ``m`` at 16 they are ``e * 2^(20 - kp_eff)`` and ``e * 2^(20 - ki_eff)``.
-   In gear ``FREQ``
+4. The shifts follow the gear (below). ``p_step = e * 2^(20 - kp_eff)`` and
+   ``i_step = e * 2^(20 - ki_eff)``, exact integers. In gear ``FREQ``
    ``i_step`` is 0 when ``cfg.mode`` is ``pam4_26g`` or ``nrz_26g`` (the
    26.5625 GBd modes) and in every mode below 144 symbols, and ``p_step`` is
    0 as well when ``cfg.mode`` is ``nrz_26g``.
@@ -309,70 +305,6 @@ compare stays off the path into the shifter. ``f_step`` and ``k_step`` come
 from registers, so they add no logic behind the detector sum. The lobe
 hold picks between ``freq + f_step`` and the full sum last, beside the sparse
 test, so the class compare runs beside the shift and the add.
-
-Tracking gain
-~~~~~~~~~~~~~
-
-The sign-error terms make the detector's slope at the lock point grow as
-the noise falls, from about 3,500 per UI at 25 dB to over 16,000 on a clean
-channel, while its output beyond about 0.03 UI stays near 2.3 per kept term.
-With a fixed gain the loop is either too slow at low SNR or limit-cycles at
-high SNR (see Small-signal model). In ``TRACK`` we therefore scale both
-paths by a gain ``m / 16`` that follows the detector's measured slope. The
-slope is measured against the loop's own code moves. The second difference
-of the sampling code is known exactly, and the input phase is smooth on the
-scale of three blocks, so the second difference of ``e`` follows it through
-the slope. The gain is servoed so that gain times slope is 6/16 of the kept
-terms per code. Only blocks whose ``|total|`` lies below twice their kept
-terms count, because the saturated part of the S-curve would read as a
-small slope and raise the gain further.
-
-====================  ======================  ======  ==============================================
-Register              Width                   Reset   Content
-====================  ======================  ======  ==============================================
-``trk_gain``          17 bits                 65,536  tracking gain, 2^-16 units, 16,384 to 81,920
-``trk_error``         3 x 13 bits, signed     0       ``e`` of the last three cycles, ``trk_error[0]``
-                                                      the newest
-``trk_count``         9 bits                  0       ``count`` of the last cycle
-``trk_good``          3 bits                  0       the last three cycles counted, bit 0 the newest
-``trk_code``          10 x 7 bits             0       ``pi_code`` of the last ten cycles,
-                                                      ``trk_code[0]`` that of the cycle before
-====================  ======================  ======  ==============================================
-
-In every cycle:
-
-1. ``m`` is ``trk_gain >> 12`` (4 to 20) in ``TRACK`` and 16 in the other
-   gears. Gear value 3 counts as ``TRACK`` here too.
-2. The cycle counts when the gear is ``TRACK``, ``e`` is ``total`` (neither
-   sparse nor held) and ``|total| < 2 * count``.
-3. The servo acts when the gear is ``TRACK`` and all three bits of
-   ``trk_good`` are 1. It then forms, with differences of codes taken modulo
-   128 and read as signed (-64 to 63),
-
-   .. code-block:: text
-
-      d2e   = trk_error[0] - 2 * trk_error[1] + trk_error[2]
-      d2x   = (trk_code[7] - trk_code[8]) - (trk_code[8] - trk_code[9])
-      delta = floor(d2x * (m * d2e + 6 * trk_count * d2x) / 8)
-
-   and ``trk_gain`` becomes ``trk_gain + delta`` limited to 16,384 and
-   81,920 (a quarter and five quarters). Outside ``TRACK`` ``trk_gain``
-   becomes 65,536, and in ``TRACK`` without the servo it keeps its value.
-4. ``trk_error`` shifts in ``e``, ``trk_good`` shifts in whether this cycle
-   counts, ``trk_count`` takes ``count`` and ``trk_code`` shifts in
-   ``pi_code`` as it stands in this cycle, in every gear.
-
-The block at s5 in cycle ``n`` was sampled with the ``pi_code`` of cycle
-``n - 7`` (see Loop timing), so the blocks of ``trk_error[0..2]`` were
-sampled with ``trk_code[7..9]``. A ``d2x`` of +1 moves the newest block one
-code later than the line through the two before it, and at a slope of
-``s`` per code it gives a ``d2e`` of about ``-s``. The expected ``delta``
-is then ``d2x^2 * (6 * count - m * s) / 8``, zero where ``m * s / 16`` is
-``6 * count / 16``. With about 108 kept terms at 144 symbols that is 40.5 per
-code (5,180 per UI), where ``kp`` = 8 gives ``Kp`` of about 0.16. The step
-of ``trk_gain`` per block is about 2^-15 of the product, so it settles in a
-few thousand blocks. The rule scales with ``count``, so it holds at 16
-symbols unchanged.
 
 Frequency detector
 ~~~~~~~~~~~~~~~~~~
@@ -1072,7 +1004,7 @@ Gear       ``Kp`` per update      ``Ki`` per update
 =========  =====================  ========================
 ``FREQ``   ``Kd 2^-kp / 128``     ``Kd 2^-(ki - g) / 128``
 ``PHASE``  ``Kd 2^-kp / 128``     ``Kd 2^-(ki - h) / 128``
-``TRACK``  ``Kd m 2^-kp / 2048``   ``Kd m 2^-ki / 2048``
+``TRACK``  ``Kd 2^-kp / 128``     ``Kd 2^-ki / 128``
 =========  =====================  ========================
 
 ``kp`` should be set so that ``Kd 2^-kp / 128`` is near 0.087 in
@@ -1088,88 +1020,6 @@ defaults.
 The slew limit adds a large-signal limit. At 200 ppm the code moves 3.7 codes
 per block and the 2 MHz jitter adds up to 0.44, so tracking needs a slew of at
 least 5. The default is 8.
-
-Those ``Kd`` hold near 25 dB only. The sign-error terms saturate once the
-phase error moves the equalized error by more than the noise, so the slope
-at the lock point grows as the noise falls while the output beyond about
-0.03 UI stays near 2.3 per kept term. In the model's S-curves (``s_curve``,
-144 symbols, noise before the quantizer as the testbench sets it) ``Kd`` is:
-
-==========  ======  ======  ======  ======  ======
-Channel     25 dB   30 dB   35 dB   45 dB   60 dB
-==========  ======  ======  ======  ======  ======
-short       3,219   5,684   7,749   10,783
-mid         3,836   7,178   9,830   13,240
-long        4,179   6,419   9,022   12,644
-clean       4,295   7,935   12,218  18,583  24,625
-==========  ======  ======  ======  ======  ======
-
-The clean channel has a raised-cosine pulse (roll-off 0.6) with a first
-post-cursor of 0.2, levels at +/-16 and +/-48 LSB and FFE_TAP[5..7] at -26,
-5 and -1. Its 45 dB column is 43.3 dB, which is 0.25 LSB of noise and about
-40 dB with the quantization. At a fixed ``kp`` of 8 the loop is then past
-its small-signal limit (``Kp`` 0.184) from about 30 dB on and
-limit-cycles. The period is about four loop delays (35 blocks), and the
-amplitude about nine blocks of the largest proportional step, a code per
-block at a total of 250, so +/-0.06 UI at a static 200 ppm.
-
-No fixed gain serves both ends. We ran a copy of ``loop.simulate`` with
-the proportional and integral steps scaled by a fixed factor ``g`` (seeds
-7 and 8, 200 ppm and 0.2 UIpp at 2 MHz). The best ``g`` was 1 to 1.25 at
-25 dB, 0.75 at 30 dB and 0.5 or less from 40 dB, and each of them misses by
-far at the other end (for example 0.112 UI at 40 dB with ``g`` = 1 and
-0.100 UI at 25 dB with ``g`` = 0.5 on the clean channel). A clamp of the
-block total or its sign alone turns the loop into a bang-bang loop, whose
-limit cycle at the 2 MHz slope (0.44 codes per block) stayed above
-0.078 UI at every setting tried. With a linear detector of ``Kd`` 4,000 to
-5,000 and the model's detector noise of 30 per block, the best ``Kp`` gives
-0.057 to 0.062 UI, so 0.06 UI is close to what this loop can do at any SNR.
-
-The tracking gain (see Tracking gain) therefore holds ``Kd m / 16`` near
-6/16 of the kept terms per code, about 5,200 per UI at 108 kept terms,
-which puts ``Kp`` near 0.16 where the detector is linear. The table gives
-the peak over seeds 7, 8 and 9 of a copy of ``loop.simulate`` with the
-servo, bit for bit as above apart from sparse blocks and holds, against the
-same copy with ``m`` fixed at 16, and the mean ``m / 16`` it settled at.
-
-==========  =======  ===========  ==============  ======
-Channel     SNR      Fixed gain   Tracking gain   m/16
-==========  =======  ===========  ==============  ======
-short       25 dB    0.070 UI     0.063 UI        1.20
-mid         25 dB    0.062 UI     0.060 UI        1.18
-long        25 dB    0.062 UI     0.060 UI        1.17
-clean       25 dB    0.058 UI     0.058 UI        1.18
-short       30 dB    0.055 UI     0.062 UI        1.09
-mid         30 dB    0.063 UI     0.070 UI        0.96
-long        30 dB    0.061 UI     0.071 UI        1.00
-clean       30 dB    0.076 UI     0.059 UI        0.81
-mid         35 dB    0.088 UI     0.058 UI        0.70
-clean       35 dB    0.106 UI     0.053 UI        0.56
-clean       40 dB    0.112 UI     0.067 UI        0.43
-short       45 dB    0.094 UI     0.054 UI        0.64
-mid         45 dB    0.096 UI     0.064 UI        0.55
-long        45 dB    0.096 UI     0.059 UI        0.54
-clean       43.3 dB  0.114 UI     0.072 UI        0.39
-clean       60 dB    0.118 UI     0.068 UI        0.38
-==========  =======  ===========  ==============  ======
-
-The servo takes the worst case from 0.118 to 0.072 UI in the model, and it
-does not reach 0.06 UI everywhere. Near 30 dB, where the fixed gain happens
-to fit, the gain's own wander of about 0.04 costs up to 0.01 UI. A servo
-four times slower (a shift of 5 for 3) gave 0.065, 0.058 and 0.064 UI on
-the mid and long channels at 30 dB and the clean one at 43.3 dB once
-settled, but it takes four times as long to settle, so we kept the faster
-one. The spread between seeds is about 0.005 UI.
-
-Neither settles before lock. The servo starts from 1 when ``DETECT``
-begins, about 150 blocks before lock at 144 symbols. On the clean channel
-at 43.3 dB the model's ``m / 16`` is still 0.87 to 0.89 after 350 blocks,
-and the peak over the next 552 blocks is 0.096 UI, against 0.056 to
-0.066 UI after 2,000 blocks. At 16 symbols (``kp`` 5, ``ki`` 13, about 12
-kept terms) the servo settles at 0.78 there, against 0.39 at 144 symbols,
-with a peak of 0.063 UI against 0.085 UI at the fixed gain.
-``dv/known_issues.txt`` gives the closed-loop figures
-(``target:tracking``).
 
 Lock point
 ----------
@@ -1625,10 +1475,6 @@ Assertion                Rule
 ``a_sparse_rise``        ``lf_lvl_sparse`` rises only after a sparse block
 ``a_step_bound``         a frequency detector step never takes ``freq`` past the detector's bound
                          in its own direction (``hrx_lf_fd``)
-``a_gain_range``         ``trk_gain`` lies in 16,384 to 81,920
-``a_gain_unity``         a cycle outside ``TRACK`` leaves ``trk_gain`` at 65,536
-``a_gain_plain``         outside ``TRACK`` a block that is neither sparse nor held, outside NRZ
-                         ``FREQ``, adds ``total * 2^(20 - kp_eff)`` to the phase
 ``a_ppm_mean``           at a window end the readout holds the mean of ``freq`` over that window
                          (``hrx_lf_ppm``)
 ``a_ppm_held``           between window ends the readout and its valid flag do not move

@@ -7,9 +7,7 @@
 // only blocks near a crossing. The code stage keeps a tracking code that
 // follows the accumulator's integer part the short way round and a linear
 // eye-scan offset beside it, and pi_code is their sum modulo 128, moved by at
-// most the programmed slew per cycle. In TRACK both paths are scaled by a
-// gain that a servo fits to the detector's slope, measured from the second
-// difference of the sampling code. The CDR_PPM readout window is in
+// most the programmed slew per cycle. The CDR_PPM readout window is in
 // hrx_lf_ppm.
 module hrx_lf
   import hrx_pkg::*;
@@ -55,17 +53,6 @@ module hrx_lf
   localparam int FD_KICK_SLOW_SHIFT = PHASE_W - 3;
 
   localparam bit FREQ_OPEN_FAST = SYMBOLS < 144;
-
-  // Tracking gain in 2^-16 units, used in sixteenths
-  localparam int GAIN_W = 17;
-  localparam int GAIN_FRAC = 16;
-  localparam int MULT_W = 5;
-  localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1 << GAIN_FRAC);
-  localparam logic [GAIN_W-1:0] GAIN_MIN = GAIN_W'(1 << (GAIN_FRAC - 2));
-  localparam logic [GAIN_W-1:0] GAIN_MAX = GAIN_W'(5 << (GAIN_FRAC - 2));
-  localparam logic [MULT_W-1:0] MULT_ONE = MULT_W'(16);
-  localparam int CODE_HISTORY = 10;
-  localparam int SERVO_W = HRX_PD_W + MULT_W + HRX_PI_W + 5;
 
   typedef struct packed {
     hrx_mode_e mode;
@@ -196,26 +183,10 @@ module hrx_lf
   assign nrz_open_s5 = gear_freq_s5 && fd_nrz_s5;
   assign freq_open_s5 = gear_freq_s5 && (slow_mode_s5 || FREQ_OPEN_FAST);
 
-  // Tracking gain applied to the detector error
-  logic gear_track_s5;
-  logic [GAIN_W-1:0] trk_gain_s6;
-  logic [MULT_W-1:0] gain_mult_s5;
-  logic signed [HRX_PD_W+MULT_W:0] scaled_total_s5;
-  logic signed [PHASE_W+3:0] p_wide_s5;
-  logic signed [STEP_W+3:0] i_wide_s5;
-
-  assign gear_track_s5 = !gear_freq_s5 && seq_lane_ctrl.cdr_gear != HRX_GEAR_PHASE;
-  assign gain_mult_s5 = gear_track_s5 ? trk_gain_s6[GAIN_W-1-:MULT_W] : MULT_ONE;
-  assign scaled_total_s5 = pd_total_s5 * $signed({1'b0, gain_mult_s5});
-
-  // The product carries four fraction bits, so the shift is taken four bits
-  // wider and floored back. Only the bits the phase keeps modulo 2^27 are
-  // formed.
-  assign p_wide_s5 = (PHASE_W + 4)'(scaled_total_s5) <<< kp_left_s5;
-  assign i_wide_s5 = (STEP_W + 4)'(scaled_total_s5) <<< ki_left_s5;
-  assign p_shifted_s5 = PHASE_W'(p_wide_s5 >>> 4);
+  // Only the bits the phase keeps modulo 2^27 are formed
+  assign p_shifted_s5 = PHASE_W'(STEP_W'(pd_total_s5) <<< kp_left_s5);
   assign p_step_s5 = (p_hold_s5 || nrz_open_s5) ? '0 : p_shifted_s5;
-  assign i_step_s5 = freq_open_s5 ? '0 : STEP_W'(i_wide_s5 >>> 4);
+  assign i_step_s5 = freq_open_s5 ? '0 : STEP_W'(pd_total_s5) <<< ki_left_s5;
 
   // Frequency detector
   hrx_lf_fd_t lf_fd_block_s5;
@@ -318,77 +289,6 @@ module hrx_lf
     end else begin
       phase_s6 <= phase_next_s5;
       freq_s6  <= freq_next_s5;
-    end
-  end
-
-  // Tracking gain servo
-  // The block of trk_error[k] was sampled with trk_code[7 + k]. A code moved
-  // against the line of its two predecessors moves e the other way by the
-  // slope, so the servo holds gain times slope at 6/16 of the kept terms per
-  // code. Saturated blocks would read as a small slope, so only blocks below
-  // twice their kept terms count.
-  logic signed [HRX_PD_W-1:0] trk_error_s6[3];
-  logic [2:0] trk_good_s6;
-  logic [HRX_PD_CNT_W-1:0] trk_count_s6;
-  hrx_pi_t trk_code_s7[CODE_HISTORY];
-  logic [HRX_PD_W-1:0] total_size_s5;
-  logic trk_good_next_s5;
-
-  assign total_size_s5 = pd_total_s5 < 0 ? -pd_total_s5 : pd_total_s5;
-  assign trk_good_next_s5 = gear_track_s5 && !p_hold_s5 &&
-      total_size_s5 < HRX_PD_W'({pd_count_s5, 1'b0});
-
-  logic signed [HRX_PI_W-1:0] code_late_step_s6;
-  logic signed [HRX_PI_W-1:0] code_early_step_s6;
-  logic signed [HRX_PI_W:0] code_bend_s6;
-  logic signed [HRX_PD_W+1:0] error_bend_s6;
-  logic signed [HRX_PD_W+MULT_W+3:0] servo_inner_s6;
-  logic signed [SERVO_W-1:0] servo_product_s6;
-  logic signed [SERVO_W-1:0] gain_sum_s6;
-  logic [GAIN_W-1:0] trk_gain_next_s6;
-  logic servo_on_s6;
-
-  assign code_late_step_s6 = trk_code_s7[7] - trk_code_s7[8];
-  assign code_early_step_s6 = trk_code_s7[8] - trk_code_s7[9];
-  assign code_bend_s6 = (HRX_PI_W + 1)'(code_late_step_s6) - (HRX_PI_W + 1)'(code_early_step_s6);
-  assign error_bend_s6 = (HRX_PD_W + 2)'(trk_error_s6[0]) - ((HRX_PD_W + 2)'(trk_error_s6[1]) <<< 1) +
-      (HRX_PD_W + 2)'(trk_error_s6[2]);
-  assign servo_inner_s6 = error_bend_s6 * $signed({1'b0, trk_gain_s6[GAIN_W-1-:MULT_W]}) +
-      $signed({2'b0, trk_count_s6, 2'b0} + {3'b0, trk_count_s6, 1'b0}) * code_bend_s6;
-  assign servo_product_s6 = servo_inner_s6 * code_bend_s6;
-  assign gain_sum_s6 = $signed(SERVO_W'(trk_gain_s6)) + (servo_product_s6 >>> 3);
-  assign servo_on_s6 = gear_track_s5 && trk_good_s6 == 3'b111;
-
-  always_comb begin
-    if (!gear_track_s5) begin
-      trk_gain_next_s6 = GAIN_ONE;
-    end else if (!servo_on_s6) begin
-      trk_gain_next_s6 = trk_gain_s6;
-    end else if (gain_sum_s6 > $signed(SERVO_W'(GAIN_MAX))) begin
-      trk_gain_next_s6 = GAIN_MAX;
-    end else if (gain_sum_s6 < $signed(SERVO_W'(GAIN_MIN))) begin
-      trk_gain_next_s6 = GAIN_MIN;
-    end else begin
-      trk_gain_next_s6 = GAIN_W'(gain_sum_s6);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_gain_s6 <= GAIN_ONE;
-      trk_error_s6 <= '{default: '0};
-      trk_good_s6 <= '0;
-      trk_count_s6 <= '0;
-      trk_code_s7 <= '{default: '0};
-    end else begin
-      trk_gain_s6 <= trk_gain_next_s6;
-      trk_error_s6[0] <= p_hold_s5 ? '0 : pd_total_s5;
-      trk_error_s6[1] <= trk_error_s6[0];
-      trk_error_s6[2] <= trk_error_s6[1];
-      trk_good_s6 <= {trk_good_s6[1:0], trk_good_next_s5};
-      trk_count_s6 <= pd_count_s5;
-      trk_code_s7[0] <= pi_code;
-      for (int k = 1; k < CODE_HISTORY; k++) trk_code_s7[k] <= trk_code_s7[k-1];
     end
   end
 

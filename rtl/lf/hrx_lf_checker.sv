@@ -36,11 +36,7 @@ module hrx_lf_checker
     input logic level_adapt,
     input logic nrz_mode,
     input logic lobe_seen,
-    input logic integral_lobe_hold,
-    input logic gear_track,
-    input logic [16:0] trk_gain_s6,
-    input logic signed [HRX_PD_W-1:0] total_s5,
-    input logic [4:0] kp_left_s5
+    input logic integral_lobe_hold
 );
 
   localparam int WIDE_W = STEP_W + 3;
@@ -291,23 +287,6 @@ module hrx_lf_checker
   cover property (@(posedge clk) disable iff (!rst_n)
     past_valid && code_move < 0 && pi_code > past_code);
 
-  // Tracking gain stays in its range and is unity outside TRACK
-  a_gain_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      trk_gain_s6 >= 17'd16384 && trk_gain_s6 <= 17'd81920)
-  else $error("lf: tracking gain %0d out of range", trk_gain_s6);
-
-  a_gain_unity :
-  assert property (@(posedge clk) disable iff (!rst_n) !gear_track |=> trk_gain_s6 == 17'd65536)
-  else $error("lf: tracking gain %0d after a cycle outside TRACK", trk_gain_s6);
-
-  // Outside TRACK the proportional step is the plain shift of the error
-  a_gain_plain :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !gear_track && !block_sparse_s5 && !loop_hold && !nrz_open |->
-      p_step_s5 == PHASE_W'(STEP_W'(total_s5) <<< kp_left_s5))
-  else $error("lf: proportional step scaled outside TRACK");
-
 endmodule
 
 bind hrx_lf hrx_lf_checker #(
@@ -345,9 +324,5 @@ bind hrx_lf hrx_lf_checker #(
     .level_adapt(seq_lane_ctrl.lvl_adapt),
     .nrz_mode(fd_nrz_s5),
     .lobe_seen(fd_lf_lobe_s5),
-    .integral_lobe_hold(integral_lobe_hold_s5),
-    .gear_track(gear_track_s5),
-    .trk_gain_s6(trk_gain_s6),
-    .total_s5(pd_total_s5),
-    .kp_left_s5(kp_left_s5)
+    .integral_lobe_hold(integral_lobe_hold_s5)
 );
