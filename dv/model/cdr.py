@@ -84,11 +84,6 @@ class Pd:
         return outputs
 
 
-TRK_GAIN_RESET = 65536
-TRK_GAIN_LOW = 16384
-TRK_GAIN_HIGH = 81920
-
-
 def kick_step(slow):
     """Phase kick in phase LSBs: a quarter UI in pam4_53g, an eighth at 26.5625 GBd."""
     return 1 << (PHASE_W - 3 if slow else PHASE_W - 2)
@@ -147,11 +142,6 @@ class Lf:
         self.settle = 0
         self.hang = 0
         self.ppm = 0
-        self.trk_gain = TRK_GAIN_RESET
-        self.trk_error = [0, 0, 0]
-        self.trk_count = 0
-        self.trk_good = [0, 0, 0]
-        self.trk_code = [0] * 10
         self.window_count = 0
         self.window_sum = 0
         self.mean = 0
@@ -207,14 +197,12 @@ class Lf:
         nrz = block_cfg["lane"]["mode"] == pkg.MODE_NRZ_26G
         slow = block_cfg["lane"]["mode"] != pkg.MODE_PAM4_53G
         count_used = count if not (sparse or hold) else 0
-        # Both paths scale by the tracking gain m / 16. NRZ frequency
-        # acquisition opens the proportional path, and both 26.5625 GBd modes
-        # open the integral path, as every mode does below 144 symbols.
-        track_gear = gear in (pkg.GEAR_TRACK, 3)
-        gain = self.trk_gain >> 12 if track_gear else 16
-        p_step = 0 if freq_gear and nrz else (error * gain * (1 << (FRAC_W - kp_eff))) // 16
+        # NRZ frequency acquisition opens the proportional path, and both
+        # 26.5625 GBd modes open the integral path, as every mode does below
+        # 144 symbols
+        p_step = 0 if freq_gear and nrz else error * (1 << (FRAC_W - kp_eff))
         freq_open = freq_gear and (slow or self.symbols < 144)
-        i_step = 0 if freq_open else (error * gain * (1 << (FRAC_W - ki_eff))) // 16
+        i_step = 0 if freq_open else error * (1 << (FRAC_W - ki_eff))
         # NRZ phase acquisition integrates only blocks near a crossing until
         # the levels adapt
         if (nrz and gear == pkg.GEAR_PHASE and not ctrl["lvl_adapt"]
@@ -235,7 +223,6 @@ class Lf:
             next_freq = max(-(1 << 23), min((1 << 23) - 1, self.freq + i_step + f_step))
 
         self.fd = self.detect(error, count_used, freq_gear, nrz, hold, slow)
-        self.track_gain(track_gear, gain, error, total, count, sparse or hold)
 
         # Readout: the mean of freq over each full window under lock but the
         # first after lock rises, and freq itself until the first mean after reset
@@ -265,23 +252,6 @@ class Lf:
         self.applied = next_applied
         self.settle = next_settle
         return outputs
-
-    def track_gain(self, track_gear, gain, error, total, count, dropped):
-        """Servo of the tracking gain on the slope that the code moves show."""
-        counts = track_gear and not dropped and abs(total) < 2 * count
-        if not track_gear:
-            self.trk_gain = TRK_GAIN_RESET
-        elif all(self.trk_good):
-            d2e = self.trk_error[0] - 2 * self.trk_error[1] + self.trk_error[2]
-            newer = pkg.signed((self.trk_code[7] - self.trk_code[8]) % 128, 7)
-            older = pkg.signed((self.trk_code[8] - self.trk_code[9]) % 128, 7)
-            d2x = newer - older
-            delta = (d2x * (gain * d2e + 6 * self.trk_count * d2x)) // 8
-            self.trk_gain = max(TRK_GAIN_LOW, min(TRK_GAIN_HIGH, self.trk_gain + delta))
-        self.trk_error = [error] + self.trk_error[:2]
-        self.trk_good = [int(counts)] + self.trk_good[:2]
-        self.trk_count = count
-        self.trk_code = [self.pi_code] + self.trk_code[:9]
 
     def lobe_class(self, error, count, nrz):
         """Lobe class of this block and the one before."""
