@@ -124,6 +124,16 @@ They hold with the reset values of CDR_KP, CDR_KI and CDR_CTRL in the full
 build, and with the two shifts lowered by 3 in the reduced build as
 described under Parameters and builds.
 
+These conditions and the tracking figure (0.06 UI peak sampling-phase error
+under the jitter above, in ``pam4_53g``) hold for a signal-to-noise ratio
+at the ADC from 25 dB up to that of the 7-bit quantization alone, with no
+noise before the quantizer. The SNR is the power of the received signal at
+the cursor phase over the power of the noise and the quantization error
+together, both in ADC LSBs. Quantization alone gives about 39.5 dB on the
+mid channel of the testbench and 42 dB on a channel with levels at +/-16 and
++/-48 LSB. Note that the testbench's SNR sets the noise before the
+quantizer only, so its 25 dB is 24.9 dB at the ADC on the mid channel.
+
 A larger frequency step is outside these conditions. In the tracking gear
 the proportional path holds about 54 ppm at 144 symbols, and the integral
 path follows only a gradual change, so the 40 ppm of the conditions leave a

@@ -252,9 +252,10 @@ These known issues stand too (`dv/known_issues.txt`):
 * The detection target is missed. mlse needs 0.80 to 1.01 dB less SNR than
   dfe1 at BER 1e-4 at 144 symbols and 0.86 to 1.02 dB at 16, against at
   least 1.0 dB, and only seed 1 reaches it (`target:detection`).
-* The tracking target is met in pam4_53g with a thin margin (0.0589 UI
-  against 0.06 UI) and missed in pam4_26g (0.1447 UI) and nrz_26g
-  (0.1048 UI, `target:tracking`).
+* The tracking target is met in pam4_53g on the mid channel at 30 dB
+  (0.0589 UI), and missed at the ends of the SNR range of the operating
+  conditions, up to 0.080 UI at 25 dB and 0.082 UI on a clean channel, and
+  in pam4_26g (0.1447 UI) and nrz_26g (0.1048 UI, `target:tracking`).
 * Under the tracking target's jitter the first-climb rules of `hrx_lf`
   leave pam4_26g with 1 wrong bit in 172,800 (`sj-26g-climb-rules`).
 
