@@ -56,10 +56,40 @@ MMSE FFE with main position 4 reaches the lowest error, searched over
 the received signal at the cursor phase, for random PAM4 data, exceeds 60 ADC
 LSBs in magnitude with a probability of 1e-5.
 
+Clean channel
+~~~~~~~~~~~~~
+
+The clean channel is the high-SNR end of the lane's range, where the reach
+channels cannot go because their residual ISI alone keeps the FFE output
+near 20 dB. Its pulse is a raised cosine with a roll-off of 0.6 plus a copy
+one UI later at 0.2 of the cursor, so sampled at the cursor it has exactly
+two nonzero UI samples, the cursor and a first post-cursor of 0.2. The
+levels are not compressed and the scale is fixed at 16 ADC LSBs per unit
+level, so the levels land at +/-16 and +/-48 LSB. The received signal at the cursor
+phase peaks at 57.6 LSB, inside the ADC's range of -64 to 63. The signal power at the cursor is 1,331.2 LSB^2. Noise of 0.25 LSB rms
+(``SNR=43.28`` in the testbench) therefore gives 43.3 dB before the ADC and
+39.6 dB with the quantization.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Pulse
+     - Levels
+     - Cursor, first post-cursor
+   * - clean
+     - raised cosine, roll-off 0.6
+     - -3, -1, +1, +3 at 16 LSB each
+     - 16 LSB, 3.2 LSB
+
+The channel is written at 53.125 GBd only. The testbench derives its
+26.5625 GBd pulse as it does for any channel without a ``_26g`` file.
+
 Pulse file format
 ~~~~~~~~~~~~~~~~~
 
-``dv/tests/cases/channel/<name>.txt`` (``short``, ``mid``, ``long``) is text.
+``dv/tests/cases/channel/<name>.txt`` (``short``, ``mid``, ``long``,
+``clean``) is text.
 The files ``<name>_26g.txt`` hold the same channels at 26.5625 GBd, where the
 transmitter holds a symbol for one UI of that rate and every UI in the file
 (``ui_steps``, ``cursor``, the span) is a 26.5625 GBd UI.
@@ -79,7 +109,10 @@ unit of transmitted level.
    * - ``baud``
      - symbol rate in Bd (5.3125e+10 or 2.65625e+10)
    * - ``loss_db``
-     - line loss at Nyquist
+     - line loss at Nyquist (reach channels)
+   * - ``rolloff``, ``post1``
+     - raised-cosine roll-off and first post-cursor against the cursor (clean
+       channel)
    * - ``ui_steps``
      - samples per UI (128)
    * - ``samples``
@@ -109,7 +142,11 @@ coefficient being the value divided by 128. ``tap[m]`` is the FFE_MAIN value,
 to FFE_TAP. The taps are the MMSE solution at the cursor phase for a
 full-response target of 32 FFE output LSBs per unit level (the reset targets
 of +/-32 and +/-96 LSBs), at 25 dB SNR plus the ADC quantization noise,
-rounded to integers and saturated to -256..255.
+rounded to integers and saturated to -256..255. The clean channel's taps are
+its zero-forcing inverse instead, ``128 * (-0.2)^k`` rounded for ``k`` taps
+after the main one. At main position 4 that is FFE_MAIN 128 and FFE_TAP[5..7]
+-26, 5 and -1, with every other tap zero, which is also the MMSE solution at
+high SNR.
 
 ADC vectors
 -----------

@@ -18,6 +18,10 @@ CHANNELS = {
     "long": dict(loss_db=30.0, tx_fir=(-0.125, 0.70, -0.175), ctle_db=12.0),
 }
 
+# Clean channel: a raised-cosine pulse with one post-cursor, at fixed ADC
+# scale (16 LSB per unit level) and with uncompressed levels
+CLEAN = dict(rolloff=0.6, post1=0.2, unit_lsb=16.0)
+
 # Outer levels are compressed by this fraction at the transmitter
 COMPRESSION = 0.04
 
@@ -171,6 +175,51 @@ class Channel:
         return np.clip(np.round(coef * 128), -256, 255).astype(int), coef
 
 
+def raised_cosine(time, rolloff):
+    """Raised-cosine pulse of unit peak, time in UI."""
+    time = np.asarray(time, dtype=float)
+    edge = np.isclose(np.abs(2 * rolloff * time), 1.0)
+    shaped = np.where(edge, 0.0, 1.0 - (2 * rolloff * time) ** 2)
+    value = np.sinc(time) * np.cos(np.pi * rolloff * time) / np.where(edge, 1.0, shaped)
+    return np.where(edge, np.pi / 4 * np.sinc(1 / (2 * rolloff)), value)
+
+
+class CleanChannel:
+    """Nyquist pulse plus one post-cursor, the lane's high-SNR end.
+
+    Sampled at the cursor the UI response is exactly (1, post1) times
+    unit_lsb, so the zero-forcing FFE is the truncated series of
+    1 / (1 + post1 D), which the MMSE solution reaches at high SNR.
+    """
+
+    name = "clean"
+
+    def __init__(self, baud=BAUD):
+        self.baud = baud
+        self.levels = LEVELS.copy()
+        time = np.arange(SPAN_UI * UI_STEPS) / UI_STEPS - PRE_UI
+        unit = CLEAN["unit_lsb"]
+        shape = raised_cosine(time, CLEAN["rolloff"])
+        shape = shape + CLEAN["post1"] * raised_cosine(time - 1, CLEAN["rolloff"])
+        self.pulse = unit * shape
+        self.cursor = PRE_UI * UI_STEPS
+        self.h = self.pulse[self.cursor % UI_STEPS::UI_STEPS]
+        self.signal_power = float(np.mean(self.levels ** 2) * np.sum(self.h ** 2))
+        self.design_snr_db = None
+
+    def ui_response(self):
+        return self.h, self.cursor // UI_STEPS
+
+    def taps(self, main, taps=24):
+        """Zero-forcing taps: 128 (-post1)^k from the main position on."""
+        coef = np.zeros(taps)
+        for k in range(taps - main):
+            coef[main + k] = (-CLEAN["post1"]) ** k
+        return np.clip(np.round(coef * 128), -256, 255).astype(int), coef
+
+
 @functools.lru_cache(maxsize=None)
 def get(name, baud=BAUD):
+    if name == "clean":
+        return CleanChannel(baud)
     return Channel(name, baud)

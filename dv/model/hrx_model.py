@@ -39,17 +39,25 @@ def write_channels(out):
             ch = channel.get(name, baud)
             channels[name + suffix] = ch
             write_channel(out, name + suffix, ch)
+    # The clean channel is defined at 53.125 GBd only, and the testbench
+    # derives its 26.5625 GBd pulse
+    channels["clean"] = channel.get("clean")
+    write_channel(out, "clean", channels["clean"])
     return channels
 
 
 def write_channel(out, file_name, ch):
-    cfg = channel.CHANNELS[ch.name]
     levels = " ".join(f"{v:.4f}" for v in ch.levels)
+    if ch.name == "clean":
+        shape = [f"# rolloff {channel.CLEAN['rolloff']:.2f}",
+                 f"# post1 {channel.CLEAN['post1']:.2f}"]
+    else:
+        shape = [f"# loss_db {channel.CHANNELS[ch.name]['loss_db']:.1f}"]
     lines = [
         "# format hrx_pulse 1",
         f"# channel {ch.name}",
         f"# baud {ch.baud:.6g}",
-        f"# loss_db {cfg['loss_db']:.1f}",
+    ] + shape + [
         f"# ui_steps {channel.UI_STEPS}",
         f"# samples {ch.pulse.size}",
         f"# cursor {ch.cursor}",
