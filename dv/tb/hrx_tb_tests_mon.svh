@@ -377,9 +377,7 @@ task automatic test_mon_bringup();
   apb_write(MonAddrEyeCtrl, 32'h0);
   mon_commit();
   run_data(200, "mon_bringup_after");
-  // Bursts at a PI offset decide their blocks off centre, so bit errors are
-  // allowed there, but no symbol may be lost or gained
-  check(hrx_sb_stat("alignments") == alignments_before &&
+  check(hrx_sb_stat("errors") == errors_before && hrx_sb_stat("alignments") == alignments_before &&
         hrx_sb_stat("unaligned") == unaligned_before && hrx_sb_stat("offset") == offset_before &&
         hrx_sb_stat("slips") == slips_before && pcs_falls == falls_before, "mon_bringup_stream",
         $sformatf(
