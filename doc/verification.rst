@@ -861,7 +861,21 @@ collection. So the model knows the true level of every output and needs
 nothing from the design but the taps and, for the eye scan, the thresholds
 of LVL_THR_LIVE. Its SNR is the square of half the mean level spacing over
 the mean square error about the mean of each (level, previous level) pair,
-which is where the adapted targets settle.
+which is where the adapted targets settle. The loop moves the sampling
+phase from block to block, and the targets cannot follow it, so the SNR
+register sees the error of every phase the lane sampled at about the mean
+over all of them. The model therefore takes its SNR over the phases of the
+newest 2^11 blocks before the read, two SNR windows, which hold the window
+the register shows. It runs its 32,768 symbols at each phase of those
+blocks, to 1/512 UI, weighted by the number of blocks. The test also prints
+the figure at the mean phase alone and the phases' spread.
+
+On the 16-symbol build the phases spread by 0.012 to 0.015 UI rms at 30 dB
+and 0.010 to 0.012 UI at 25 dB. With seeds 1 to 7 of ``make mon_hist_snr
+BUILD_SIZE=reduced SEED=<n>`` the register reads 0.04 to 0.23 dB below the
+model at 30 dB and 0.01 to 0.17 dB at 25 dB. Taken at the mean phase alone,
+as the test did before, the model lies 0.44 to 0.68 dB and 0.08 to 0.31 dB
+above the register, which made the 30 dB check fail in four of the seven.
 
 For the eye scan we do not assume how the code ramps into a burst. The
 model's phase of every block sampled during the scan is kept, and the blocks

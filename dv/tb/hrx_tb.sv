@@ -148,6 +148,10 @@ module hrx_tb
     real phase
   );
   import "DPI-C" function real hrx_tb_ffe_snr_db(real phase);
+  import "DPI-C" function void hrx_tb_snr_phase_clear();
+  import "DPI-C" function void hrx_tb_snr_phase_add(real phase);
+  import "DPI-C" function real hrx_tb_ffe_snr_mix_db(int blocks);
+  import "DPI-C" function real hrx_tb_snr_phase_rms(int blocks);
   import "DPI-C" function void hrx_tb_eye_threshold(
     int index,
     int value

@@ -559,6 +559,41 @@ double hrx_tb_ffe_level_sigma(int level, double phase) {
 
 double hrx_tb_ffe_snr_db(double phase) { return lane().ffe_snr_db(phase); }
 
+// Block phases kept for the SNR over the phases the lane sampled at
+static std::vector<double> snr_phases;
+
+void hrx_tb_snr_phase_clear() { snr_phases.clear(); }
+
+void hrx_tb_snr_phase_add(double phase) { snr_phases.push_back(phase); }
+
+// Model SNR over the newest blocks, or all kept ones when blocks is 0
+double hrx_tb_ffe_snr_mix_db(int blocks) {
+  size_t first = 0;
+  if (blocks > 0 && snr_phases.size() > size_t(blocks)) first = snr_phases.size() - size_t(blocks);
+  std::vector<double> phases(snr_phases.begin() + long(first), snr_phases.end());
+  return lane().ffe_snr_mix_db(phases);
+}
+
+// Spread of the same blocks' phases about their circular mean, in symbol periods
+double hrx_tb_snr_phase_rms(int blocks) {
+  size_t first = 0;
+  if (blocks > 0 && snr_phases.size() > size_t(blocks)) first = snr_phases.size() - size_t(blocks);
+  if (first >= snr_phases.size()) return NAN;
+  double sum_cos = 0.0;
+  double sum_sin = 0.0;
+  for (size_t k = first; k < snr_phases.size(); k++) {
+    sum_cos += std::cos(2.0 * M_PI * snr_phases[k]);
+    sum_sin += std::sin(2.0 * M_PI * snr_phases[k]);
+  }
+  double center = std::atan2(sum_sin, sum_cos) / (2.0 * M_PI);
+  double power = 0.0;
+  for (size_t k = first; k < snr_phases.size(); k++) {
+    double error = wrap_half(snr_phases[k] - center);
+    power += error * error;
+  }
+  return std::sqrt(power / double(snr_phases.size() - first));
+}
+
 static int eye_thresholds[12];
 static int eye_targets[16];
 

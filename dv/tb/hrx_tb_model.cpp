@@ -642,6 +642,51 @@ double Lane::ffe_snr_db(double phase) {
   return 10.0 * std::log10(half * half / (square / total));
 }
 
+// The same figure for blocks sampled at many phases. The targets settle on
+// each pair's mean over all of them, so the error is taken against that
+// mean and the phase spread adds to it. Phases are grouped to 1/512 UI.
+double Lane::ffe_snr_mix_db(const std::vector<double> &phases) {
+  std::map<long, double> weight;
+  for (double phase : phases) weight[std::lround(phase * 512.0)] += 1.0;
+  if (weight.empty()) return NAN;
+
+  double sum[16] = {};
+  double count[16] = {};
+  for (const auto &entry : weight) {
+    const FfeRun &run = ffe_run(double(entry.first) / 512.0);
+    double scale = entry.second / double(run.output.size());
+    for (size_t n = 0; n < run.output.size(); n++) {
+      int pair = 4 * run.level[n] + run.previous[n];
+      sum[pair] += scale * run.output[n];
+      count[pair] += scale;
+    }
+  }
+
+  double square = 0.0;
+  double total = 0.0;
+  for (const auto &entry : weight) {
+    const FfeRun &run = ffe_run(double(entry.first) / 512.0);
+    double scale = entry.second / double(run.output.size());
+    for (size_t n = 0; n < run.output.size(); n++) {
+      int pair = 4 * run.level[n] + run.previous[n];
+      double error = run.output[n] - sum[pair] / count[pair];
+      square += scale * error * error;
+      total += scale;
+    }
+  }
+
+  double level_sum[4] = {};
+  double level_count[4] = {};
+  for (int pair = 0; pair < 16; pair++) {
+    level_sum[pair / 4] += sum[pair];
+    level_count[pair / 4] += count[pair];
+  }
+  int mode = segments_.empty() ? kPam4Fast : segments_.back().mode;
+  double span = level_sum[3] / level_count[3] - level_sum[0] / level_count[0];
+  double half = mode == kNrzSlow ? span / 2.0 : span / 6.0;
+  return 10.0 * std::log10(half * half / (square / total));
+}
+
 // Fraction of symbols whose second-slicer decision, with every threshold
 // moved by lvl_offset LSB, differs from the decision at the threshold.
 // Thresholds are in quarter LSB, index 3 p + j for previous level p.

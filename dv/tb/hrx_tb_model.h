@@ -102,6 +102,7 @@ class Lane {
   double ffe_level_mean(int level, double phase);
   double ffe_level_sigma(int level, double phase);
   double ffe_snr_db(double phase);
+  double ffe_snr_mix_db(const std::vector<double> &phases);
   double eye_fraction(const int *thresholds, int lvl_offset, double phase);
   void chain_fractions(const int *thresholds, const int *targets, int magnitude, int lvl_offset,
                        double phase, double *large, double *eye);

@@ -113,16 +113,20 @@ function automatic real mon_wrap(input real phase);
   return phase - $floor(phase + 0.5);
 endfunction
 
-// Waits, returning the circular mean of the model's data phase
+// Waits, returning the circular mean of the model's data phase. Every
+// block's phase is also kept for the model's SNR.
 task automatic mon_wait_phase(input int count, output real phase);
   real sum_cos;
   real sum_sin;
+  real block_phase;
   sum_cos = 0.0;
   sum_sin = 0.0;
   repeat (count) begin
     @(negedge clk);
-    sum_cos += $cos(2.0 * 3.14159265358979 * hrx_tb_block_phase(cycle - 1));
-    sum_sin += $sin(2.0 * 3.14159265358979 * hrx_tb_block_phase(cycle - 1));
+    block_phase = hrx_tb_block_phase(cycle - 1);
+    hrx_tb_snr_phase_add(block_phase);
+    sum_cos += $cos(2.0 * 3.14159265358979 * block_phase);
+    sum_sin += $sin(2.0 * 3.14159265358979 * block_phase);
   end
   phase = $atan2(sum_sin, sum_cos) / (2.0 * 3.14159265358979);
 endtask
@@ -188,6 +192,7 @@ task automatic mon_hist_point(input string name);
   apb_write(MonAddrHistCtrl, 32'h1);
   do apb_read(MonAddrHistCtrl, value); while (value[0]);
   start = cycle;
+  hrx_tb_snr_phase_clear();
   mon_wait_phase(MonHistCycles, phase);
   apb_read(MonAddrSnr, value);
   snr = real'($signed(value)) / 256.0;
@@ -225,9 +230,17 @@ task automatic mon_hist_point(input string name);
           spread[level], model_sigma[level], limit));
   end
 
-  model_snr = hrx_tb_ffe_snr_db(phase);
+  // The register holds the last whole window before the read, which lies
+  // within the newest two windows of blocks. The loop moves the phase from
+  // block to block, and the targets settle on each branch's mean over those
+  // phases, so the model takes its error over the same blocks rather than
+  // at their mean phase alone.
+  model_snr = hrx_tb_ffe_snr_mix_db(2 << MonSnrWindow);
+  note($sformatf("%s: model SNR %0.2f dB at the mean phase alone, phase spread %0.4f UI rms",
+                 name, hrx_tb_ffe_snr_db(phase), hrx_tb_snr_phase_rms(2 << MonSnrWindow)));
   check(snr - model_snr <= 0.5 && model_snr - snr <= 0.5, {name, "_snr"}, $sformatf(
-        "SNR %0.2f dB, model %0.2f dB at data phase %0.3f UI", snr, model_snr, phase));
+        "SNR %0.2f dB, model %0.2f dB over the sampled phases, mean data phase %0.3f UI", snr,
+        model_snr, phase));
 endtask
 
 task automatic test_mon_hist_snr();
