@@ -163,6 +163,14 @@ to 20 at +200 and -200 ppm and prints the slowest lock.
 (0.2 UIpp at 2 MHz, +200 ppm) for seeds 1 to 5, prints the peak phase error
 of each and the worst, and fails if a run fails or the worst is above
 0.06 UI.
+``make tb-sj-range`` runs the same target across the lane's SNR range, at
++200 and -200 ppm for seeds 1 to ``SEEDS``, on five points (``SJ_POINTS``):
+the clean channel with no noise before the quantizer (42.0 dB at the ADC),
+with 0.25 LSB of noise (39.6 dB with the quantization) and at 32.0 dB, the
+mid channel at 29.5 dB (``SNR=30``) with its taps file, and the mid channel
+at 25.0 dB (``SNR=25.16``, 1.50 LSB of noise) with FFE_MAIN 193 at position
+4 written alone. It prints every peak and the worst, and fails above
+0.06 UI.
 ``make tb-nrz-acquire`` runs the test ``nrz_acquire`` in nrz_26g on the short
 and mid channels at +/-100 and +/-200 ppm with seeds 1 to 3 (``NRZ_SEEDS``),
 two runs at a time (``TB_JOBS``). The test counts the sequencer's climbs from
@@ -181,7 +189,7 @@ Knob               Meaning
 ``TO``             mode after the switch in ``mode_switch``
 ``PPM``            transmitter offset, positive for a faster transmitter
 ``SEED``           model seed (data, noise, start phase, slice mismatch)
-``CHANNEL``        short, mid or long, from ``dv/tests/cases/channel``
+``CHANNEL``        short, mid, long or clean, from ``dv/tests/cases/channel``
 ``SNR``            signal-to-noise ratio in dB at the ADC input
 ``SJ_UIPP``        sinusoidal jitter, UI peak to peak, at ``SJ_MHZ``
 ``RJ_UI``          random jitter, UI rms
@@ -189,6 +197,8 @@ Knob               Meaning
 ``SKEW_UI``        largest slice skew error in UI (0 by default)
 ``DETECT``         slicer, dfe1 or mlse
 ``MAIN``           FFE main position (``MAIN2`` is the second one of ``ts_relock``)
+``MAIN_TAP``       main tap written to FFE_MAIN alone, with no FFE_TAP or FFE_PRE1 write,
+                   so the free taps start from their preset (taps file if not given)
 ``PRECODE``        1/(1+D) precoding at both ends, ``GRAY`` Gray coding
 ``PRBS``           0 random data, 1 to 3 for PRBS7, PRBS15 and PRBS31
 ``DATA_CYCLES``    length of the checked stretches, 600 blocks by default
@@ -2170,6 +2180,12 @@ Test                      144     16       Reason
 ========================  ======  =======  ========================================================
 ``top_acquire``           yes     yes      acquisition target at 144, same climb in UI at 16
 ``top_sj``                yes              tracking target (0.06 UI) is defined at 144 symbols
+``sj_clean_40db``, ...    yes              the tracking target across the SNR range: the clean channel at
+                                           42.0 dB (``sj_clean_42db``, no noise before the quantizer),
+                                           39.6 dB at +200 and -200 ppm (``sj_clean_40db_minus``) and at
+                                           32.0 dB (``sj_clean_32db``), the mid channel at 25.0 dB with
+                                           FFE_MAIN 193 alone at both offsets (``sj_mid_25db``,
+                                           ``sj_mid_25db_minus``)
 ``ts_relock``             yes     yes      timestamp target at 144, exact formula at both sizes
 ``pi_wrap``               yes     yes      passes at 16, its known failure (``pi_wrap_full``) is at 144
 ``pi_wrap_ramp``          yes     yes      wrap corner case at the fastest ramp, slowest loop at 144
@@ -2591,6 +2607,44 @@ engine and the monitor in place, did worse than the table above in
 ``make top_acquire BUILD_SIZE=reduced MODE=nrz_26g`` on the 24 cases. 14 runs
 locked on the first climb, 9 on a later one (811,344 to 6,828,784 UI) and
 one (mid, -100 ppm, seed 3) not within the testbench's 540,000 cycles.
+
+Tracking across the SNR range
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tracking target holds wherever the lane is meant to run, from 25 dB at
+the ADC up to the quantization alone (``doc/interface.rst``, Operating
+conditions). We ran ``top_sj`` in pam4_53g with 0.2 UIpp at 2 MHz on the
+RTL of 296c243, seed 1, in the 144-symbol build at ``-O0`` as CI builds it,
+at both ends of the range and in between. The mid channel at the low end
+and at 28.9 dB has FFE_MAIN 193 at position 4 written alone, so the free
+taps start from their preset. The SNR column is at the ADC with the
+quantization.
+
+=================  =========  ===========  =======  ==========  =========  ===========================
+Channel            SNR        Noise (LSB)  ppm      Peak (UI)   RMS (UI)   Run
+=================  =========  ===========  =======  ==========  =========  ===========================
+clean              42.0 dB    0            +200     0.0761      0.0271     ``sj_clean_42db``
+clean              42.0 dB    0            -200     0.0816      0.0294
+clean              39.6 dB    0.25         +200     0.0805      0.0286     ``sj_clean_40db``
+clean              39.6 dB    0.25         -200     0.0787      0.0281     ``sj_clean_40db_minus``
+clean              35.6 dB    0.53         +200     0.0636      0.0235
+clean              35.6 dB    0.53         -200     0.0670      0.0201
+clean              32.0 dB    0.87         +200     0.0509      0.0185     ``sj_clean_32db``
+mid, taps file     29.5 dB    0.86         +200     0.0540      0.0209     ``top_sj``
+mid, 193 alone     28.9 dB    0.93         +200     0.0683      0.0291
+mid, 193 alone     28.9 dB    0.93         -200     0.0622      0.0281
+mid, 193 alone     25.0 dB    1.50         +200     0.0688      0.0320     ``sj_mid_25db``
+mid, 193 alone     25.0 dB    1.50         -200     0.0731      0.0337     ``sj_mid_25db_minus``
+=================  =========  ===========  =======  ==========  =========  ===========================
+
+The target is missed at both ends and at 35.6 and 28.9 dB, and met only at
+32.0 dB on the clean channel and at 29.5 dB on the mid channel with its taps
+file. ``sj_mid_25db`` also carried 1 wrong bit in 172,800 with ``pcs_valid``
+high. Each row without a run name was made with the same binary and the
+knobs of its row (``SNR=200``, ``43.28``, ``36.7``, ``32.45``, ``30``,
+``29.3`` and ``25.16``), and ``make tb-sj-range BUILD_SIZE=full`` runs the
+named points. A run took 21 to 65 s of wall time and 18 to 27 s of CPU on
+the shared machine, so the six runs of the CI list add about 130 s of CPU.
 
 Tracking at 144 symbols
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -23,8 +23,8 @@ top_reduced=$(make -s tb-tests-reduced)
 # Runs of a listed test with other knobs, as name=test:plusarg:..., for cover
 # points that no default run reaches, for the downward frequency step, for
 # the other modes of the false-zone, wrong-lock and DETECT-commit tests, for
-# the readout at -200 ppm, and for seeds that fail inside the operating
-# conditions. A seed run gives the Verilator seed that make gives it, which
+# the readout at -200 ppm, for the tracking target across the SNR range,
+# and for seeds that fail inside the operating conditions. A seed run gives the Verilator seed that make gives it, which
 # is the seed.
 variants="commit_tables_pam4_26g=commit_tables:+MODE=pam4_26g
 reach_pam4_26g_short=reach:+MODE=pam4_26g:+CHANNEL=short:+PPM=200
@@ -52,7 +52,13 @@ walk_26g_prbs7=top_acquire:+SEED=11:+MODE=pam4_26g:+CHANNEL=short:+PPM=0:+DETECT
 ppm_readout_settle_nrz=reset_lane:+SEED=2000234:+MODE=nrz_26g:+CHANNEL=short:+PPM=200:+DETECT=dfe1:+PRBS=0:+verilator+seed+2000234
 nrz_relock_lobe_hold=soak:+SEED=1005120:+MODE=nrz_26g:+CHANNEL=mid:+PPM=154:+DETECT=dfe1:+PRBS=3:+SOAK_OPS=229:+verilator+seed+1005120
 long_26g_climb_plus=long_bringup:+SEED=2000288:+MODE=pam4_26g:+PPM=200:+DETECT=mlse:+PRECODE=1:+GRAY=0:+PRBS=1:+verilator+seed+2000288
-long_26g_climb_minus=long_bringup:+SEED=2000414:+MODE=pam4_26g:+PPM=-200:+DETECT=dfe1:+PRECODE=1:+GRAY=1:+PRBS=0:+verilator+seed+2000414"
+long_26g_climb_minus=long_bringup:+SEED=2000414:+MODE=pam4_26g:+PPM=-200:+DETECT=dfe1:+PRECODE=1:+GRAY=1:+PRBS=0:+verilator+seed+2000414
+sj_clean_42db=top_sj:+CHANNEL=clean:+SNR=200:+PPM=200
+sj_clean_40db=top_sj:+CHANNEL=clean:+SNR=43.28:+PPM=200
+sj_clean_40db_minus=top_sj:+CHANNEL=clean:+SNR=43.28:+PPM=-200
+sj_clean_32db=top_sj:+CHANNEL=clean:+SNR=32.45:+PPM=200
+sj_mid_25db=top_sj:+CHANNEL=mid:+SNR=25.16:+MAIN_TAP=193:+PPM=200
+sj_mid_25db_minus=top_sj:+CHANNEL=mid:+SNR=25.16:+MAIN_TAP=193:+PPM=-200"
 top_full="$top_full long_26g_climb_plus long_26g_climb_minus"
 top_reduced="$top_reduced commit_tables_pam4_26g reach_pam4_26g_short freq_step_down"
 top_reduced="$top_reduced false_zone_pam4_26g false_zone_nrz_26g wrong_lock_pam4_26g wrong_lock_nrz_26g"
@@ -62,6 +68,8 @@ top_reduced="$top_reduced los_relock_late_pam4 los_relock_late_nrz long_26g_firs
 top_reduced="$top_reduced lock_bit_acquire lock_bit_relock_short lock_bit_relock_mid timeout_relock_short"
 top_reduced="$top_reduced ppm_readout_walk_26g walk_26g_prbs7"
 top_full="$top_full ppm_readout_settle_nrz"
+top_full="$top_full sj_clean_42db sj_clean_40db sj_clean_40db_minus sj_clean_32db sj_mid_25db"
+top_full="$top_full sj_mid_25db_minus"
 top_reduced="$top_reduced nrz_relock_lobe_hold"
 
 known() {

@@ -247,6 +247,7 @@ module hrx_tb
   int to_mode;
   int detect;
   int main_position;
+  int main_tap_alone;
   int precode;
   int gray;
   int prbs;
@@ -476,6 +477,7 @@ module hrx_tb
     if (!$value$plusargs("DETECT=%s", text)) text = "dfe1";
     detect = detect_code(text);
     if (!$value$plusargs("MAIN=%d", main_position)) main_position = 4;
+    if (!$value$plusargs("MAIN_TAP=%d", main_tap_alone)) main_tap_alone = -1;
     if (!$value$plusargs("PRECODE=%d", precode)) precode = 0;
     if (!$value$plusargs("GRAY=%d", gray)) gray = 1;
     if (!$value$plusargs("PRBS=%d", prbs)) prbs = 0;

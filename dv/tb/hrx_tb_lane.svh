@@ -95,14 +95,24 @@ task automatic bring_up(input int mode, input int detector, input int main, inpu
        main > 0 ? taps[main-1] : 0
        ));
 
+  // MAIN_TAP writes FFE_MAIN alone, so the free taps start from their preset
+  if (main_tap_alone >= 0) begin
+    for (int j = 0; j < 24; j++) taps[j] = 0;
+    taps[main] = main_tap_alone;
+    note($sformatf("FFE_MAIN %0d at position %0d alone, no FFE_TAP or FFE_PRE1 write",
+                   main_tap_alone, main));
+  end
+
   apb_write(AddrMode, 32'(mode));
   apb_write(AddrDetect, 32'(detector));
   apb_write(AddrLaneCtrl, {16'h0, 8'd8, 6'h0, 1'(gray), 1'(use_precode)});
-  for (int j = 0; j < 24; j++) begin
-    if (j != main && j != main - 1) apb_write(AddrFfeTap + 12'(4 * j), 32'(taps[j]) & 32'h1FF);
+  if (main_tap_alone < 0) begin
+    for (int j = 0; j < 24; j++) begin
+      if (j != main && j != main - 1) apb_write(AddrFfeTap + 12'(4 * j), 32'(taps[j]) & 32'h1FF);
+    end
   end
   apb_write(AddrFfeMain, {7'h0, 9'(taps[main]), 11'h0, 5'(main)});
-  apb_write(AddrFfePre1, main > 0 ? (32'(taps[main-1]) & 32'h1FF) : 32'h0);
+  if (main_tap_alone < 0) apb_write(AddrFfePre1, main > 0 ? (32'(taps[main-1]) & 32'h1FF) : 32'h0);
   // The detector gain is proportional to the symbols per block, so a smaller
   // build lowers both shifts by log2 of the scale (3 at 16 symbols) to keep
   // the loop gain per update that the reset values give at 144 symbols.

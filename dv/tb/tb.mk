@@ -47,13 +47,13 @@ TB_TESTS_REDUCED := top_acquire ts_relock pi_wrap pi_wrap_ramp $(TB_TESTS_LONG) 
 
 # Test knobs passed through as plusargs when set on the command line
 TB_KNOBS := MODE PPM SEED SJ_UIPP SJ_MHZ RJ_UI SNR FROM TO RELOCKS CHANNEL DETECT \
-	MAIN MAIN2 PRECODE GRAY PRBS DATA_CYCLES WATCHDOG CDR_KP CDR_KI FAST_TIMERS \
+	MAIN MAIN_TAP MAIN2 PRECODE GRAY PRBS DATA_CYCLES WATCHDOG CDR_KP CDR_KI FAST_TIMERS \
 	TS_MODES SEQ_WATCHDOG PI_SIGN VERBOSE ADAPT_CTRL MISMATCH SKEW_UI RAMP_US SOAK_OPS STEP_UI \
 	STEP_PPM START_UI
 TB_PLUSARGS := $(foreach knob,$(TB_KNOBS),$(if $($(knob)),+$(knob)=$($(knob))))
 TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 
-.PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds tb-sj-seeds tb-nrz-acquire \
+.PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds tb-sj-seeds tb-sj-range tb-nrz-acquire \
 	tb-long-seeds tb-reach-matrix reach tb-freq-step tb-ppm-sweep tb-sweep tb-sweep-list $(TB_TESTS)
 
 tb-build: $(TB_BIN)
@@ -125,6 +125,33 @@ tb-sj-seeds: $(TB_BIN)
 		if [ -z "$$peak" ]; then status=1; \
 		else worst=`echo $$peak $$worst | awk '{ print ($$1 > $$2) ? $$1 : $$2 }'`; fi; \
 	done; \
+	echo "worst peak sampling-phase error $$worst UI, target 0.06 UI"; \
+	awk -v worst=$$worst 'BEGIN { exit !(worst <= 0.06) }' || status=1; \
+	exit $$status
+# Tracking target across the lane's SNR range: top_sj in pam4_53g at +200
+# and -200 ppm with 0.2 UIpp at 2 MHz, seeds 1 to SEEDS, at each point of
+# SJ_POINTS (channel, SNR plusarg, main tap written alone or - for the taps
+# file). The SNR plusarg leaves out the ADC's quantization, so the points
+# are 42.0 (no noise), 39.6, 32.0, 29.5 and 25.0 dB at the ADC. Runs go
+# TB_JOBS at a time.
+SJ_POINTS ?= clean:200:- clean:43.28:- clean:32.45:- mid:30:- mid:25.16:193
+tb-sj-range: $(TB_BIN)
+	@mkdir -p $(TB_DIR)/logs
+	@for point in $(SJ_POINTS); do for ppm in 200 -200; do for seed in `seq 1 $(SEEDS)`; do \
+		echo "$$point $$ppm $$seed"; done; done; done | tr ':' ' ' | \
+	xargs -P $(TB_JOBS) -L 1 sh -c 'tap=""; [ "$$2" = "-" ] || tap="+MAIN_TAP=$$2"; \
+		$(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$$4 +TEST=top_sj +MODE=pam4_53g \
+		+CHANNEL=$$0 +SNR=$$1 $$tap +PPM=$$3 +SEED=$$4 +SJ_UIPP=0.2 +SJ_MHZ=2 \
+		> $(TB_DIR)/logs/sj_range_$$0_$$1_$$3_$$4.log 2>&1; true'
+	@status=0; worst=0; \
+	for point in $(SJ_POINTS); do for ppm in 200 -200; do for seed in `seq 1 $(SEEDS)`; do \
+		set -- `echo $$point | tr ':' ' '`; \
+		log=$(TB_DIR)/logs/sj_range_$$1_$$2_$${ppm}_$$seed.log; \
+		peak=`sed -n 's/.*RESULT phase_peak_ui=\([0-9.]*\).*/\1/p' $$log`; \
+		echo "$$1 SNR $$2 main tap $$3 ppm $$ppm seed $$seed: peak $${peak:-none} UI, `tail -1 $$log`"; \
+		if [ -z "$$peak" ]; then status=1; \
+		else worst=`echo $$peak $$worst | awk '{ print ($$1 > $$2) ? $$1 : $$2 }'`; fi; \
+	done; done; done; \
 	echo "worst peak sampling-phase error $$worst UI, target 0.06 UI"; \
 	awk -v worst=$$worst 'BEGIN { exit !(worst <= 0.06) }' || status=1; \
 	exit $$status
