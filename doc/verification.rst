@@ -825,10 +825,11 @@ Test               What it checks
                    horizontally at 24 LSB (-20, 0 and +20 codes). Every scan must complete
                    with EYE_COUNT equal to the dwell times SYMBOLS, and each eye fraction is
                    compared with the model's. The fractions must rise away from the centre
-                   in both directions. The scoreboard must see no bit error across the scans
-                   at PI offset zero, and no new alignment, no offset change and no fall of
-                   ``pcs_valid`` from before the first scan to after the last. Bursts at a
-                   PI offset may carry bit errors.
+                   in both directions. The scoreboard must see no bit error and no fall of
+                   ``pcs_valid`` across the scans at PI offset zero. From before the first
+                   scan to after the last it must see no bit error, no offset change, no
+                   slip, and exactly one new alignment per gap in ``pcs_valid``, which the
+                   bursts at a PI offset leave.
 ``eye_lock_mask``  Three eye scans on the locked lane, each of 32 bursts. A burst is 64 blocks
                    or half a lock-monitor window if that is shorter, which gives bursts of 64
                    and a dwell of 2,048 blocks at 16 symbols, and 32 and 1,024 at 144. The
@@ -845,16 +846,26 @@ Test               What it checks
                    and no lock, lol, los or timeout event. The model's phase must show as
                    many bursts as the schedule, every block of the first burst on the ramp
                    towards the scan's own offset, and the last counted block of every burst
-                   at the offset. ``pcs_valid`` must stay high, every block decided at the
-                   normal phase must be clean, and the scoreboard must see no new alignment
-                   and no slip. The bursts must bring bit errors to the blocks decided at the
-                   offset. FFE_TAP_LIVE, LVL_TARGET_LIVE, LVL_THR_LIVE and TRIM_LIVE must read
+                   at the offset. ``pcs_valid`` must be low exactly on the blocks that the
+                   scan holds back (see ``eye_pcs``), no block with it high may carry a bit
+                   error, and the scoreboard must see no slip and one new alignment per gap,
+                   always to the same offset. FFE_TAP_LIVE, LVL_TARGET_LIVE, LVL_THR_LIVE and TRIM_LIVE must read
                    the same from scan cycle 64 as in a second read that is timed to end 48
                    cycles before the scan and must end inside it. EYE_COUNT must be the dwell
                    times SYMBOLS, and EYE_ERR must be 0 at level offset 0, because the table
                    is frozen and the second slicer then repeats the early decisions, and must
                    match the model at 12 and -12 LSB. After the scans the lane must keep lock
                    and clean data for four windows.
+``eye_pcs``        Step 4 of the bring-up on the clean channel at 0 ppm and 0.25 LSB of
+                   noise, checked at the PCS port. Four scans at EYE_PI_OFFSET +40, -40, +24
+                   and -24 codes, each with EYE_LVL_OFFSET 0 and EYE_CTRL 0x0080_1001
+                   (dwell 128, burst 16, enable) and a COMMIT. Every scan must raise
+                   eye_done, and ``pi_code`` must show one run near the offset per
+                   scheduled burst. No block with ``pcs_valid`` high may carry a bit error,
+                   ``pcs_valid`` must be low exactly on the blocks that the scan holds back,
+                   and no symbol may be lost or repeated. The test prints the wrong symbols
+                   that reached the port as valid and how many of them had ``pcs_lowconf``
+                   clear.
 =================  ===========================================================================
 
 The counts of ``mon_prbs_los`` are exact because the checker is locked
@@ -999,6 +1010,27 @@ which opened with a burst, the third scan's first burst began with three
 blocks at -7.8, -15.6 and -23.4 codes, towards the -48 of the scan before,
 and reached +48 only near its tenth block.
 
+The blocks a scan holds back follow the interface's rule. Output block
+``b`` has ``pcs_valid`` low when ``pi_code`` carried a non-zero applied
+offset in any cycle from ``b - T - 2`` to ``b - 1``, with ``T`` 1 at 144
+symbols and 3 at 16. The ports do not show the applied offset, so the test
+finds it in ``pi_code``. Through a burst and the slew back the tracking code
+moves by the held frequency alone, ``f`` codes a block in the direction the
+code drifts over the whole recording. A run starts at the first code 4 codes
+or more (half the slew) towards the offset from the tracking code, carried
+forward by ``f`` from the cycle before, and lasts until the code is back
+within a code of the tracking code. When tracking takes part of the slew the
+last step back can be smaller than 4 codes, so the run does not end on the
+start threshold. A run counts when it comes within one slew of the offset. One that
+has not done so after ``ceil(|P| / slew) + 2`` cycles is taken as tracking.
+Every counted run's cycles carry an applied offset, and the number of runs
+must equal the scheduled bursts. The rule then gives the expected
+``pcs_valid`` of every output block whose cycles were all recorded, and it
+must match the port in every one. For example, a burst at +40 codes with slew
+8 at 0 ppm shows codes 8, 16, 24, 32 and 40 above the tracking code, then 40
+for the rest of the burst and 32, 24, 16 and 8 on the way back, which holds
+back 22 output blocks at 144 symbols.
+
 The unit results on the working tree at the time of writing were:
 
 ==========================================  ==================================================
@@ -1039,7 +1071,34 @@ Run                                         Result
                                             pass all 61
 ==========================================  ==================================================
 
-The ``mon_prbs_los`` figure predates the post-burst hold of ``hrx_lf``.
+The ``mon_prbs_los`` figure predates the post-burst hold of ``hrx_lf``, and
+the ``eye_lock_mask`` figures the hold-back rule. On the RTL of 296c243,
+which has no hold-back yet, the eye-scan tests as they stand now gave:
+
+==========================================  ==================================================
+Run                                         Result
+==========================================  ==================================================
+``make eye_pcs BUILD_SIZE=full``            32 passed, 8 failed (every ``_data`` and
+                                            ``_valid`` check). Lock in 352,944 UI. Each scan
+                                            shows its 8 bursts in ``pi_code``, and the rule
+                                            holds back 176 blocks at +/-40 codes and 160 at
+                                            +/-24, on none of which ``pcs_valid`` is low.
+                                            4,721, 5,049, 156 and 279 wrong symbols reach the
+                                            port as valid at +40, -40, +24 and -24 codes,
+                                            2,765, 3,119, 0 and 1 of them with ``pcs_lowconf``
+                                            clear. No symbol lost or repeated. 55 s of wall
+                                            time and 39 s of CPU at ``-O0``
+``make eye_pcs BUILD_SIZE=reduced``         32 passed, 8 failed, the same checks. 192 and 176
+                                            blocks held back by the rule, 489, 456, 33 and 53
+                                            bit errors on valid blocks, 3 s of wall time
+``make mon_bringup BUILD_SIZE=reduced``     40 passed, 1 failed: ``mon_bringup_stream`` with
+                                            803 bit errors from the scans at +/-20 codes
+``make eye_lock_mask BUILD_SIZE=reduced``   56 passed, 6 failed (``_valid`` and
+                                            ``_offset_data`` of each scan). 32 runs in
+                                            ``pi_code`` per scan, 2,342 to 2,370 blocks held
+                                            back by the rule, 9,046 to 16,281 bit errors on
+                                            valid blocks decided near the offset
+==========================================  ==================================================
 
 Design-review tests
 ~~~~~~~~~~~~~~~~~~~
@@ -2186,6 +2245,7 @@ Test                      144     16       Reason
                                            32.0 dB (``sj_clean_32db``), the mid channel at 25.0 dB with
                                            FFE_MAIN 193 alone at both offsets (``sj_mid_25db``,
                                            ``sj_mid_25db_minus``)
+``eye_pcs``               yes     yes      PCS data under eye scans, at the size of the target and at 16
 ``ts_relock``             yes     yes      timestamp target at 144, exact formula at both sizes
 ``pi_wrap``               yes     yes      passes at 16, its known failure (``pi_wrap_full``) is at 144
 ``pi_wrap_ramp``          yes     yes      wrap corner case at the fastest ramp, slowest loop at 144

@@ -239,6 +239,10 @@ module hrx_tb
       .irq(irq)
   );
 
+  // Noise of 0.25 LSB rms on the clean channel, whose signal power at the
+  // cursor is 1331.2 LSB^2
+  localparam real CleanSnrDb = 43.28;
+
   // Settings from plusargs
   string test_name;
   string channel_name;
@@ -466,7 +470,9 @@ module hrx_tb
     marker_cycle = -1;
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "top_acquire";
-    if (!$value$plusargs("CHANNEL=%s", channel_name)) channel_name = "mid";
+    // eye_pcs runs on the clean channel at 0.25 LSB of noise and 0 ppm
+    if (!$value$plusargs("CHANNEL=%s", channel_name))
+      channel_name = test_name == "eye_pcs" ? "clean" : "mid";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("MODE=%s", text)) text = "pam4_53g";
     tx_mode = mode_code(text);
@@ -491,9 +497,9 @@ module hrx_tb
     if (!$value$plusargs("PPM=%f", ppm)) begin
       ppm = test_name == "top_acquire" || test_name == "top_sj" ? 200.0 : 100.0;
       // The start phase of false_zone holds only without an offset to move it
-      if (test_name == "false_zone") ppm = 0.0;
+      if (test_name == "false_zone" || test_name == "eye_pcs") ppm = 0.0;
     end
-    if (!$value$plusargs("SNR=%f", snr_db)) snr_db = 30.0;
+    if (!$value$plusargs("SNR=%f", snr_db)) snr_db = test_name == "eye_pcs" ? CleanSnrDb : 30.0;
     if (!$value$plusargs("SJ_UIPP=%f", sj_uipp)) sj_uipp = test_name == "top_sj" ? 0.2 : 0.0;
     if (!$value$plusargs("SJ_MHZ=%f", sj_mhz)) sj_mhz = 2.0;
     if (!$value$plusargs("RJ_UI=%f", rj_ui)) rj_ui = 0.0;

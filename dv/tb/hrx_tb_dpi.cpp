@@ -31,6 +31,7 @@ constexpr int kDataWords = (2 * hrx_tb::kMaxSymbols + 31) / 32;
 struct HeldBlock {
   int64_t cycle = 0;
   svBitVecVal data[kDataWords] = {};
+  svBitVecVal low[kDataWords] = {};
 };
 
 struct Bank {
@@ -58,6 +59,8 @@ struct Scoreboard {
   uint64_t idle_errors = 0;
   uint64_t unaligned = 0;
   uint64_t lowconf = 0;
+  uint64_t symbol_errors = 0;
+  uint64_t unflagged = 0;
   uint64_t alignments = 0;
   int64_t switch_cycle = -1;
   int64_t first_error_cycle = -1;
@@ -202,7 +205,7 @@ void track_slips(int64_t cycle) {
 }
 
 // Checks one valid block against the alignment of its lock
-int check_block(int64_t cycle, const svBitVecVal *data) {
+int check_block(int64_t cycle, const svBitVecVal *data, const svBitVecVal *low) {
   int symbols = lane().symbols;
   track_slips(cycle);
 
@@ -227,7 +230,11 @@ int check_block(int64_t cycle, const svBitVecVal *data) {
       int seen = board.bank[0].mode == hrx_tb::kNrzSlow
                      ? get_bit(data, n)
                      : (get_bit(data, 2 * n) << 1) | get_bit(data, 2 * n + 1);
-      if (expected != seen) board.position_errors[n]++;
+      if (expected != seen) {
+        board.position_errors[n]++;
+        board.symbol_errors++;
+        board.unflagged += !get_bit(low, n);
+      }
     }
     board.bad_blocks++;
     if (board.first_error_cycle < 0) board.first_error_cycle = cycle;
@@ -287,7 +294,7 @@ int resolve_held(bool force) {
     symbol_shifts(bank, first, best_offset, board.mean_phase, shifts);
     board.slip_base = common_shift(shifts, lane().symbols);
     board.align_base = board.slip_base;
-    for (const HeldBlock &block : board.held) given += check_block(block.cycle, block.data);
+    for (const HeldBlock &block : board.held) given += check_block(block.cycle, block.data, block.low);
   }
   board.held.clear();
   return given;
@@ -397,13 +404,14 @@ int hrx_sb_block(long long cycle, int valid, int marker, const svBitVecVal *data
   board.blocks++;
   for (int b = 0; b < symbols; b++) board.lowconf += get_bit(low, b);
 
-  if (board.aligned) return check_block(cycle, data);
+  if (board.aligned) return check_block(cycle, data, low);
 
   // Held until the blocks since the lock carry enough bits for one offset
   if (board.held.empty()) board.mean_phase = block_mean_phase(board.bank[0], cycle);
   HeldBlock block;
   block.cycle = cycle;
   for (int w = 0; w < kDataWords; w++) block.data[w] = data[w];
+  for (int w = 0; w < (hrx_tb::kMaxSymbols + 31) / 32; w++) block.low[w] = low[w];
   board.held.push_back(block);
   return resolve_held(false);
 }
@@ -417,6 +425,8 @@ double hrx_sb_stat(const char *name) {
   if (key == "idle_errors") return double(board.idle_errors);
   if (key == "unaligned") return double(board.unaligned);
   if (key == "lowconf") return double(board.lowconf);
+  if (key == "symbol_errors") return double(board.symbol_errors);
+  if (key == "unflagged") return double(board.unflagged);
   if (key == "alignments") return double(board.alignments);
   if (key == "offset") return double(board.last_offset);
   if (key == "switch_cycle") return double(board.switch_cycle);

@@ -371,9 +371,11 @@ task automatic test_mon_bringup();
   mon_eye_point("mon_eye_v26", 0, 26, up, expected);
   mon_eye_point("mon_eye_vm26", 0, -26, down, expected);
   mon_eye_point("mon_eye_v30", 0, 30, outer, expected);
-  // A scan at PI offset zero leaves the PCS data untouched
-  check(hrx_sb_stat("errors") == errors_before, "mon_bringup_vertical_clean", $sformatf(
-        "%0.0f bit errors during the scans at PI offset zero", hrx_sb_stat("errors") - errors_before));
+  // A scan at PI offset zero leaves the PCS data untouched and holds back no block
+  check(hrx_sb_stat("errors") == errors_before && pcs_falls == falls_before,
+        "mon_bringup_vertical_clean", $sformatf(
+        "%0.0f bit errors and %0d falls of pcs_valid during the scans at PI offset zero",
+        hrx_sb_stat("errors") - errors_before, pcs_falls - falls_before));
   check(near <= low && low <= up && up <= outer && outer > near && down > near,
         "mon_eye_vertical_rise", $sformatf(
         "fractions %0.5f at 8, %0.5f at 20, %0.5f at 26, %0.5f at 30, %0.5f at -26 LSB",
@@ -390,9 +392,12 @@ task automatic test_mon_bringup();
   apb_write(MonAddrEyeCtrl, 32'h0);
   mon_commit();
   run_data(200, "mon_bringup_after");
-  check(hrx_sb_stat("errors") == errors_before && hrx_sb_stat("alignments") == alignments_before &&
+  // The bursts at a PI offset leave gaps in pcs_valid, and the scoreboard
+  // aligns once after each. It must find the same offset every time.
+  check(hrx_sb_stat("errors") == errors_before &&
+        hrx_sb_stat("alignments") - alignments_before == pcs_falls - falls_before &&
         hrx_sb_stat("unaligned") == unaligned_before && hrx_sb_stat("offset") == offset_before &&
-        hrx_sb_stat("slips") == slips_before && pcs_falls == falls_before, "mon_bringup_stream",
+        hrx_sb_stat("slips") == slips_before, "mon_bringup_stream",
         $sformatf(
         "%0.0f errors, %0.0f alignments, %0.0f unaligned blocks, %0.0f slipped symbols, offset %0.0f to %0.0f, %0d valid falls",
         hrx_sb_stat("errors") - errors_before, hrx_sb_stat("alignments") - alignments_before,
@@ -490,6 +495,101 @@ function automatic real eye_quantized(input real phase);
   return $floor(phase * 512.0 + 0.5) / 512.0;
 endfunction
 
+// Blocks an eye scan holds back. Output block b leaves the port
+// HRX_LANE_LAT cycles after input block b and has pcs_valid low when pi_code
+// carried a non-zero applied offset in any cycle from b - EyeHoldBlocks - 2
+// to b - 1. The FFE history and the detector's warm-up reach EyeHoldBlocks
+// blocks back.
+localparam int EyeHoldBlocks = (HRX_MLSE_WARMUP + HRX_FFE_TAPS - 1 + SYMBOLS - 1) / SYMBOLS;
+localparam int EyeApplyCodes = 4;
+
+bit eye_record_applied[$];
+
+// Tracking code drift in codes per cycle under the held frequency. CDR_PPM
+// gives its size, and the codes over the whole recording its sign.
+function automatic real eye_track_drift(input real held_ppm);
+  int moved;
+  real size;
+  moved = 0;
+  for (int c = 1; c < eye_record_code.size(); c++)
+    moved += (eye_record_code[c] - eye_record_code[c-1] + 192) % 128 - 64;
+  size = (held_ppm < 0.0 ? -held_ppm : held_ppm) * 1.0e-6 * SYMBOLS * 128.0;
+  return moved < 0 ? -size : size;
+endfunction
+
+// Marks the recorded cycles whose pi_code carries an applied offset, and
+// returns the number of runs. Through a burst and the slew back the tracking
+// code moves with the held frequency alone (drift), so a run starts at the
+// first step of EyeApplyCodes or more towards the offset from the tracking
+// code before it, and lasts until the code is back within a code of the
+// tracking code. The last step back can be small when tracking takes part
+// of the slew, so the run does not end on the start threshold. A run counts
+// only when it comes within one slew of the offset, and a move that has not
+// done so after the ramp is taken as tracking.
+function automatic int eye_mark_applied(input int pi_offset, input int slew, input real drift);
+  int magnitude;
+  int reference;
+  int start;
+  int peak;
+  int runs;
+  int ramp;
+  magnitude = pi_offset < 0 ? -pi_offset : pi_offset;
+  ramp = (magnitude + slew - 1) / slew + 2;
+  reference = eye_record_code.size() > 0 ? eye_record_code[0] : 0;
+  start = -1;
+  peak = 0;
+  runs = 0;
+  eye_record_applied.delete();
+  for (int c = 0; c < eye_record_code.size(); c++) eye_record_applied.push_back(1'b0);
+  for (int c = 0; c < eye_record_code.size(); c++) begin
+    int moved;
+    int tracked;
+    tracked = reference + $rtoi($floor(drift * (start >= 0 ? c - start + 1 : 1) + 0.5));
+    moved = (eye_record_code[c] - tracked + 192) % 128 - 64;
+    if (pi_offset < 0) moved = -moved;
+    if ((start < 0 ? moved >= EyeApplyCodes : moved >= 2) &&
+        !(start >= 0 && c - start >= ramp && peak < magnitude - slew)) begin
+      if (start < 0) begin
+        start = c;
+        peak = 0;
+      end
+      if (moved > peak) peak = moved;
+    end else begin
+      if (start >= 0 && peak >= magnitude - slew) begin
+        for (int k = start; k < c; k++) eye_record_applied[k] = 1'b1;
+        runs++;
+      end
+      start = -1;
+      reference = eye_record_code[c];
+    end
+  end
+  return runs;
+endfunction
+
+// pcs_valid against the hold-back rule over the recording, for the output
+// blocks whose whole reach was recorded
+function automatic void eye_valid_rule(output int held, output int held_expected,
+                                       output int mismatches, output int first_mismatch);
+  held = 0;
+  held_expected = 0;
+  mismatches = 0;
+  first_mismatch = -1;
+  for (int i = HRX_LANE_LAT + EyeHoldBlocks + 2; i < eye_record_valid.size(); i++) begin
+    int block;
+    bit expected_low;
+    block = i - HRX_LANE_LAT;
+    expected_low = 1'b0;
+    for (int c = block - EyeHoldBlocks - 2; c <= block - 1; c++)
+      expected_low |= eye_record_applied[c];
+    held += !eye_record_valid[i];
+    held_expected += expected_low;
+    if (expected_low == eye_record_valid[i]) begin
+      mismatches++;
+      if (first_mismatch < 0) first_mismatch = i;
+    end
+  end
+endfunction
+
 // Scan schedule of the sequencer. A settle gap opens the scan and follows
 // every burst, each as long as a full burst, so a scan of D blocks takes
 // max(D, 1) plus n + 1 gaps of max(B, 1) cycles in EYE.
@@ -582,6 +682,12 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
   int valid_low;
   bit normal;
   real limit;
+  int runs;
+  int held;
+  int held_expected;
+  int mismatches;
+  int first_mismatch;
+  real drift_codes_pi;
 
   eye_schedule(eye_dwell, eye_burst, scan_cycles, bursts);
 
@@ -931,7 +1037,9 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
           expected_eye, counted, limit));
   end
 
-  // PCS blocks: valid throughout, clean at the normal phase
+  // PCS blocks: pcs_valid low exactly on the blocks held back, and clean
+  // wherever it is high
+  drift_codes_pi = eye_track_drift(held_ppm);
   normal_blocks = 0;
   normal_errors = 0;
   offset_blocks = 0;
@@ -961,15 +1069,19 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
       offset_errors += eye_record_errors[i];
     end
   end
-  check(valid_low == 0 && pcs_falls == falls_before, {name, "_valid"}, $sformatf(
-        "pcs_valid low in %0d of %0d cycles, %0d falls", valid_low, eye_record_valid.size(),
-        pcs_falls - falls_before));
+  runs = eye_mark_applied(pi_offset, slew, drift_codes_pi);
+  eye_valid_rule(held, held_expected, mismatches, first_mismatch);
+  check(runs == bursts && mismatches == 0, {name, "_valid"}, $sformatf(
+        {"%0d runs of pi_code near the offset for %0d bursts. pcs_valid low in %0d of %0d ",
+         "cycles, %0d held back by the rule, %0d blocks differ, %0d falls"}, runs, bursts,
+        valid_low, eye_record_valid.size(), held_expected, mismatches, pcs_falls - falls_before));
   check(normal_blocks > 0 && normal_errors == 0, {name, "_normal_data"}, $sformatf(
         "%0d bit errors in %0d blocks decided at the normal phase", normal_errors, normal_blocks));
-  check(offset_errors > 0, {name, "_offset_data"}, $sformatf(
-        "%0d bit errors in %0d blocks decided with an offset block in their span", offset_errors,
-        offset_blocks));
-  check(hrx_sb_stat("alignments") == alignments_before &&
+  check(offset_errors == 0, {name, "_offset_data"}, $sformatf(
+        "%0d bit errors on valid blocks in %0d decided with an offset block in their span",
+        offset_errors, offset_blocks));
+  // One alignment after each gap in pcs_valid, always to the same offset
+  check(hrx_sb_stat("alignments") - alignments_before == pcs_falls - falls_before &&
         hrx_sb_stat("unaligned") == unaligned_before && hrx_sb_stat("offset") == offset_before &&
         hrx_sb_stat("slips") == slips_before, {name, "_stream"}, $sformatf(
         "%0.0f new alignments, %0.0f unaligned blocks, offset %0.0f to %0.0f, %0.0f slips",
@@ -1028,6 +1140,111 @@ task automatic test_eye_lock_mask();
         "IRQ_STATUS 0x%02h, lock, lol, los and timeout must stay clear", value[6:0]));
 endtask
 
+// Eye scans on a live lane, checked at the PCS port. A block decided near
+// a scan's PI offset must leave with pcs_valid low, every other locked block
+// with it high, and no symbol may be lost or repeated.
+localparam int EyePcsDwell = 128;
+localparam int EyePcsBurst = 16;
+
+task automatic eye_pcs_scan(input string name, input int pi_offset);
+  logic [31:0] value;
+  longint start;
+  real errors_before;
+  real symbols_before;
+  real unflagged_before;
+  real slips_before;
+  real unaligned_before;
+  real offset_before;
+  int magnitude;
+  int slew;
+  int bursts;
+  int scan_cycles;
+  int runs;
+  int errors;
+  int held;
+  int held_expected;
+  int mismatches;
+  int first_mismatch;
+
+  magnitude = pi_offset < 0 ? -pi_offset : pi_offset;
+  slew = int'(HRX_CFG_DEFAULT.cdr.slew);
+  eye_schedule(EyePcsDwell, EyePcsBurst, scan_cycles, bursts);
+  apb_write(MonAddrEyeCtrl, 32'h0);
+  mon_commit();
+  wait_cycles(64);
+  apb_write(AddrIrqStatus, 32'h7F);
+  errors_before = hrx_sb_stat("errors");
+  symbols_before = hrx_sb_stat("symbol_errors");
+  unflagged_before = hrx_sb_stat("unflagged");
+  slips_before = hrx_sb_stat("slips");
+  unaligned_before = hrx_sb_stat("unaligned");
+  offset_before = hrx_sb_stat("offset");
+
+  // Recorded from before the commit until the last burst's blocks and
+  // their slew back have left the port
+  eye_recording = 1'b1;
+  fork
+    eye_record();
+    begin
+      apb_write(MonAddrEyePiOffset, 32'(pi_offset) & 32'h7F);
+      apb_write(MonAddrEyeLvlOffset, 32'h0);
+      apb_write(MonAddrEyeCtrl, 32'(EyePcsDwell) << 16 | 32'(EyePcsBurst) << 8 | 32'h1);
+      apb_write(AddrCommit, 32'h1);
+      start = cycle;
+      while (irq !== 1'b1 && cycle - start < 4 * (EyePcsDwell + EyePcsBurst) + 2000) @(negedge clk);
+      wait_cycles(HRX_LANE_LAT + magnitude + 64);
+      eye_recording = 1'b0;
+    end
+  join
+  apb_read(AddrIrqStatus, value);
+  check(value[MonIrqEyeDone], {name, "_done"}, $sformatf(
+        "IRQ_STATUS 0x%08h %0d cycles after the commit", value, cycle - start));
+  apb_write(AddrIrqStatus, 32'h1 << MonIrqEyeDone);
+
+  apb_read(AddrCdrPpm, value);
+  runs = eye_mark_applied(pi_offset, slew, eye_track_drift(-real'($signed(value)) / 16.0));
+  check(runs == bursts, {name, "_bursts"}, $sformatf(
+        "%0d runs of pi_code that reach within %0d codes of the offset %0d, %0d bursts scheduled",
+        runs, slew, pi_offset, bursts));
+  eye_valid_rule(held, held_expected, mismatches, first_mismatch);
+  errors = 0;
+  foreach (eye_record_errors[i]) errors += eye_record_errors[i];
+  run_data(200, {name, "_after"});
+  note($sformatf({"%s: %0.0f wrong symbols on blocks with pcs_valid high, %0.0f of them with ",
+                  "pcs_lowconf clear"}, name, hrx_sb_stat("symbol_errors") - symbols_before,
+                 hrx_sb_stat("unflagged") - unflagged_before));
+  check(hrx_sb_stat("errors") == errors_before, {name, "_data"}, $sformatf(
+        "%0.0f bit errors on blocks with pcs_valid high, %0d of them while the scan was recorded",
+        hrx_sb_stat("errors") - errors_before, errors));
+  check(runs > 0 && mismatches == 0, {name, "_valid"}, $sformatf(
+        {"pcs_valid low in %0d blocks, %0d held back by the rule, %0d blocks differ, the first ",
+         "%0d cycles after the commit"}, held, held_expected, mismatches,
+        first_mismatch < 0 ? -1 : eye_record_start + first_mismatch - start));
+  check(hrx_sb_stat("slips") == slips_before && hrx_sb_stat("offset") == offset_before &&
+        hrx_sb_stat("unaligned") == unaligned_before, {name, "_stream"}, $sformatf(
+        "%0.0f symbols lost or repeated, alignment offset %0.0f to %0.0f, %0.0f unaligned blocks",
+        hrx_sb_stat("slips") - slips_before, offset_before, hrx_sb_stat("offset"),
+        hrx_sb_stat("unaligned") - unaligned_before));
+endtask
+
+task automatic test_eye_pcs();
+  bit locked;
+  longint lock_symbols;
+  int offsets[4] = '{40, -40, 24, -24};
+
+  acquire(tx_mode, main_position, "eye_pcs", locked, lock_symbols);
+  if (!locked) return;
+  run_data(400, "eye_pcs_before");
+  apb_write(AddrIrqEnable, 32'h1 << MonIrqEyeDone);
+  foreach (offsets[k]) begin
+    eye_pcs_scan($sformatf("eye_pcs_%s%0d", offsets[k] < 0 ? "m" : "p",
+                           offsets[k] < 0 ? -offsets[k] : offsets[k]), offsets[k]);
+  end
+  apb_write(MonAddrEyeCtrl, 32'h0);
+  mon_commit();
+  run_data(400, "eye_pcs_end");
+endtask
+
 task automatic run_mon_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1035,6 +1252,7 @@ task automatic run_mon_test(input string name, output bit found);
     "mon_hist_snr": test_mon_hist_snr();
     "mon_bringup": test_mon_bringup();
     "eye_lock_mask": test_eye_lock_mask();
+    "eye_pcs": test_eye_pcs();
     default: found = 1'b0;
   endcase
 endtask

@@ -15,7 +15,7 @@ TB_TESTS := top_acquire top_sj pi_wrap pi_wrap_ramp single_level los_relock sigd
 # Tests of the detector, the adaptation and the monitor
 TB_TESTS_MLSE := detect_short mlse_fullscale detect_switch
 TB_TESTS_ADAPT := adapt_converge commit_tables
-TB_TESTS_MON := mon_prbs_los mon_hist_snr mon_bringup eye_lock_mask
+TB_TESTS_MON := mon_prbs_los mon_hist_snr mon_bringup eye_lock_mask eye_pcs
 TB_TESTS_LONG := long_bringup
 TB_TESTS += $(TB_TESTS_MLSE) $(TB_TESTS_ADAPT) $(TB_TESTS_MON) $(TB_TESTS_LONG)
 TB_TESTS_REVIEW := hist_after_reset eye_long_dwell
@@ -41,8 +41,8 @@ TB_TESTS += $(TB_TESTS_LOCK)
 # freq_step runs at 16 symbols only in CI, because its run time in the -O0
 # build at 144 has not been measured, although its step is hardest there.
 TB_TESTS_FULL := top_acquire top_sj ts_relock pi_wrap pi_wrap_ramp \
-	$(filter detect_short detect_ber,$(TB_TESTS_MLSE)) $(TB_TESTS_LONG)
-TB_TESTS_REDUCED := top_acquire ts_relock pi_wrap pi_wrap_ramp $(TB_TESTS_LONG) \
+	$(filter detect_short detect_ber,$(TB_TESTS_MLSE)) $(TB_TESTS_LONG) eye_pcs
+TB_TESTS_REDUCED := top_acquire ts_relock pi_wrap pi_wrap_ramp $(TB_TESTS_LONG) eye_pcs \
 	$(filter-out $(TB_TESTS_FULL),$(TB_TESTS))
 
 # Test knobs passed through as plusargs when set on the command line
