@@ -250,9 +250,12 @@ These known issues stand too (`dv/known_issues.txt`):
 * The detection target is missed. mlse needs 0.80 to 1.01 dB less SNR than
   dfe1 at BER 1e-4 at 144 symbols and 0.86 to 1.02 dB at 16, against at
   least 1.0 dB, and only seed 1 reaches it (`target:detection`).
-* The tracking target is met in pam4_53g with a thin margin (0.0589 UI
-  against 0.06 UI) and missed in pam4_26g (0.1447 UI) and nrz_26g
-  (0.1048 UI, `target:tracking`).
+* The tracking target is missed in pam4_53g at both ends of the lane's
+  SNR range, with a peak of 0.076 to 0.082 UI on the clean channel at
+  39.6 and 42.0 dB and 0.069 to 0.073 UI on the mid channel at 25.0 dB,
+  and met only in between. On the mid channel at 30 dB it is met with a
+  thin margin (0.0589 UI against 0.06 UI). It is missed in pam4_26g
+  (0.1447 UI) and nrz_26g (0.1048 UI, `target:tracking`).
 * Under the tracking target's jitter the first-climb rules of `hrx_lf`
   leave pam4_26g with 1 wrong bit in 172,800 (`sj-26g-climb-rules`).
 
@@ -284,6 +287,7 @@ tolerance, and each names its source.
 | Wrap of the PI code through 127 to 0 and back under a ramp of 12 ppm/us between +100 and -100 ppm | `make pi_wrap_ramp BUILD_SIZE=full` and `BUILD_SIZE=reduced` | both ways at both sizes (44 forward and 47 back at 144 symbols, 138 each at 16), no slip, no bit error, `pcs_valid` high throughout, peak phase error 0.061 UI at 144 and 0.059 UI at 16 (RTL of 1e56709) | no symbol lost or repeated, `pcs_valid` high (`doc/interface.rst`, Operating conditions) |
 | Switch from pam4_53g to nrz_26g under traffic, 16 symbols | `make test TEST=mode_switch FROM=pam4_53g TO=nrz_26g BUILD_SIZE=reduced` | relock after 21,760 cycles, 20 checks pass | |
 | Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, mid channel, seeds 1 to 5, 144 symbols | `make tb-sj-seeds SEEDS=5 BUILD_SIZE=full` | 0.0462 to 0.0589 UI, worst 0.0589 UI in seed 2 (RTL of 6d6636a, `TB_OPT=-O1`) | 0.06 UI |
+| Same across the SNR range at the ADC, +/-200 ppm, seed 1, 144 symbols: clean channel at 42.0 dB (no noise), 39.6 dB (0.25 LSB) and 32.0 dB, mid channel at 25.0 dB (1.50 LSB) with FFE_MAIN 193 at position 4 alone | `make top_sj BUILD_SIZE=full CHANNEL=<channel> SNR=<snr> PPM=<ppm>` (`SNR=200`, `43.28`, `32.45`, and `25.16 MAIN_TAP=193` on the mid channel), the points of `make tb-sj-range` | 0.0761 and 0.0816 UI at 42.0 dB, 0.0805 and 0.0787 UI at 39.6 dB, 0.0509 UI at 32.0 dB (+200 ppm), 0.0688 and 0.0731 UI at 25.0 dB with 1 bit error at +200 ppm (RTL of 296c243, `doc/verification.rst`, Tracking across the SNR range) | 0.06 UI, missed at both ends |
 | Same, pam4_26g and nrz_26g, seed 1, in UI of the mode | `make top_sj MODE=<mode> BUILD_SIZE=full TB_OPT=-O1` | 0.1447 UI in pam4_26g, which locks on the first climb with 1 bit error in 172,800 (`sj-26g-climb-rules`). 0.1048 UI in nrz_26g, which locks on the first climb in 352,944 UI with no bit error (RTL of 9ef6005) | 0.06 UI, missed. NRZ lock within 481,968 UI at 144 symbols (`doc/units/cdr.rst`, NRZ acquisition bound), met |
 | Timestamp error over 50 relocks in each mode, main positions 4 and 9, 144 symbols | `make ts_relock RELOCKS=50 BUILD_SIZE=full` | 306 captures, worst 0.00 PI steps, LATENCY_UI constant, 2,475 checks passed (RTL of 6d6636a, `TB_OPT=-O1`) | 2 PI steps |
 | SNR at BER 1e-4, long channel, closed loop, 2,000,000 symbols per point, 144 symbols, seeds 1 to 3 | `make tb-detect-ber BUILD_SIZE=full SEED=<n>` | gain of mlse over dfe1 1.01, 0.80 and 0.84 dB (seed 1 mlse 18.89 dB and dfe1 19.90 dB, RTL of 6d6636a, `TB_OPT=-O1`) | at least 1.0 dB, missed |
@@ -292,7 +296,7 @@ tolerance, and each names its source.
 | Windowed fixed-point MLSE against a full-length float Viterbi, long channel, 18.81 dB | `make model` | 3 of 1,000,080 symbols differ | at most 1e-5 |
 | FFE against its float twin on the same taps | `make model` | within 0.500 LSB | 1 LSB |
 | Tracking error predicted by the loop model, pam4_53g, mid channel | `make model` | 0.064 UI at 25 dB, 0.082 UI at 21 dB | 0.06 UI |
-| Monitor SNR against the model's SNR, mid channel, 16 symbols | `make test TEST=mon_hist_snr BUILD_SIZE=reduced` | 19.46 dB against 19.92 dB at 30 dB, 16.33 dB against 16.42 dB at 25 dB (RTL of 75bd569) | 0.5 dB, the test's tolerance (`doc/verification.rst`) |
+| Monitor SNR against the model's SNR over the sampled phases, mid channel, 16 symbols | `make mon_hist_snr BUILD_SIZE=reduced SEED=<n>` | 19.62 dB against 19.67 dB at 30 dB and 16.43 dB against 16.43 dB at 25 dB in seed 1, and within 0.23 dB over seeds 1 to 7 (RTL of 296c243) | 0.5 dB, the test's tolerance (`doc/verification.rst`) |
 | Eye scan at PI offset 0, level offsets 0, 8, 20, 26, 30 LSB, 16 symbols | `make test TEST=mon_bringup BUILD_SIZE=reduced` | error fractions 0, 0, 0.00128, 0.0767, 0.297 (model 0, 0, 0.00185, 0.0774, 0.307), no symbol lost or gained (RTL of b194f8c) | |
 | Eye scan at level offset 24 LSB, PI offsets -20, 0, +20 codes | same | error fractions 0.313, 0.023, 0.209 (model 0.310, 0.027, 0.218, RTL of b194f8c) | |
 | Line and branch coverage of the RTL over the CI tests, with the 47 exclusions of `dv/coverage/exclusions.txt` | `make test COVERAGE=1` then `make coverage`, in the CI run below | lines 98.8 % (2,468 of 2,498), branches 97.5 % (593 of 608), and 97.0 % and 96.6 % without exclusions (RTL of 6d6636a) | 90 % |
