@@ -1086,8 +1086,8 @@ Run                                         Result
                                             4,721, 5,049, 156 and 279 wrong symbols reach the
                                             port as valid at +40, -40, +24 and -24 codes,
                                             2,765, 3,119, 0 and 1 of them with ``pcs_lowconf``
-                                            clear. No symbol lost or repeated. 55 s of wall
-                                            time and 39 s of CPU at ``-O0``
+                                            clear. No symbol lost or repeated. 39 to 46 s of
+                                            CPU at ``-O0`` (55 to 158 s of wall time)
 ``make eye_pcs BUILD_SIZE=reduced``         32 passed, 8 failed, the same checks. 192 and 176
                                             blocks held back by the rule, 489, 456, 33 and 53
                                             bit errors on valid blocks, 3 s of wall time
@@ -2281,7 +2281,11 @@ shared machine, took 146 s of CPU time. The 14 runs added with the
 false-zone, DETECT-commit and readout checks took 1.1 to 5.3 s of CPU time
 each. ``acquire_hang_0ppm``, which was in the list before, runs to the
 testbench's watchdog in 15.9 s. The wait for a covered CDR_PPM read adds up
-to about 16,500 cycles to a run.
+to about 16,500 cycles to a run. Since then ``eye_pcs`` was added at both sizes, which took 3 s of
+wall time at 16 symbols and 55 to 158 s (39 to 46 s of CPU) at 144, and
+the six tracking runs at 144 symbols, which took 35 to 86 s each (20 to
+28 s of CPU), all at ``-O0`` on the shared machine. Together they add about
+180 s of CPU, or under two minutes on the 2 cores CI aims at.
 
 Build and run times
 ~~~~~~~~~~~~~~~~~~~
@@ -2703,8 +2707,8 @@ file. ``sj_mid_25db`` also carried 1 wrong bit in 172,800 with ``pcs_valid``
 high. Each row without a run name was made with the same binary and the
 knobs of its row (``SNR=200``, ``43.28``, ``36.7``, ``32.45``, ``30``,
 ``29.3`` and ``25.16``), and ``make tb-sj-range BUILD_SIZE=full`` runs the
-named points. A run took 21 to 65 s of wall time and 18 to 27 s of CPU on
-the shared machine, so the six runs of the CI list add about 130 s of CPU.
+named points. A run took 21 to 86 s of wall time and 18 to 28 s of CPU on
+the shared machine, and the six runs of the CI list add about 135 s of CPU.
 
 Tracking at 144 symbols
 ~~~~~~~~~~~~~~~~~~~~~~~
