@@ -1026,10 +1026,19 @@ has not done so after ``ceil(|P| / slew) + 2`` cycles is taken as tracking.
 Every counted run's cycles carry an applied offset, and the number of runs
 must equal the scheduled bursts. The rule then gives the expected
 ``pcs_valid`` of every output block whose cycles were all recorded, and it
-must match the port in every one. For example, a burst at +40 codes with slew
-8 at 0 ppm shows codes 8, 16, 24, 32 and 40 above the tracking code, then 40
-for the rest of the burst and 32, 24, 16 and 8 on the way back, which holds
-back 22 output blocks at 144 symbols.
+must match the port in every one. For example, a burst at +40 codes with
+slew 8 at 0 ppm shows codes 8, 16, 24, 32 and 40 above the tracking code,
+then 40 for the rest of the burst and 32, 24, 16 and 8 on the way back,
+which holds back 22 output blocks at 144 symbols.
+
+This is exact at 0 ppm, where the offset moves in whole slews. At a
+frequency offset tracking takes part of the slew, and the last step back can
+be a code or two that the port cannot tell from tracking, so a run found in
+``pi_code`` may end a cycle early. That is the likely reason why, on the RTL
+of 9db23b6, which holds the blocks back, ``eye_pcs`` and ``mon_bringup``
+pass at 16 symbols while the ``_valid`` checks of ``eye_lock_mask``
+(100 ppm) differ from the port in 26 to 36 of about 2,350 held-back blocks
+per scan. A tolerance of one cycle at each end of a run has not been built.
 
 The unit results on the working tree at the time of writing were:
 
