@@ -163,6 +163,14 @@ to 20 at +200 and -200 ppm and prints the slowest lock.
 (0.2 UIpp at 2 MHz, +200 ppm) for seeds 1 to 5, prints the peak phase error
 of each and the worst, and fails if a run fails or the worst is above
 0.06 UI.
+``make tb-sj-range`` runs the same target across the lane's SNR range, at
++200 and -200 ppm for seeds 1 to ``SEEDS``, on five points (``SJ_POINTS``):
+the clean channel with no noise before the quantizer (42.0 dB at the ADC),
+with 0.25 LSB of noise (39.6 dB with the quantization) and at 32.0 dB, the
+mid channel at 29.5 dB (``SNR=30``) with its taps file, and the mid channel
+at 25.0 dB (``SNR=25.16``, 1.50 LSB of noise) with FFE_MAIN 193 at position
+4 written alone. It prints every peak and the worst, and fails above
+0.06 UI.
 ``make tb-nrz-acquire`` runs the test ``nrz_acquire`` in nrz_26g on the short
 and mid channels at +/-100 and +/-200 ppm with seeds 1 to 3 (``NRZ_SEEDS``),
 two runs at a time (``TB_JOBS``). The test counts the sequencer's climbs from
@@ -181,7 +189,7 @@ Knob               Meaning
 ``TO``             mode after the switch in ``mode_switch``
 ``PPM``            transmitter offset, positive for a faster transmitter
 ``SEED``           model seed (data, noise, start phase, slice mismatch)
-``CHANNEL``        short, mid or long, from ``dv/tests/cases/channel``
+``CHANNEL``        short, mid, long or clean, from ``dv/tests/cases/channel``
 ``SNR``            signal-to-noise ratio in dB at the ADC input
 ``SJ_UIPP``        sinusoidal jitter, UI peak to peak, at ``SJ_MHZ``
 ``RJ_UI``          random jitter, UI rms
@@ -189,6 +197,8 @@ Knob               Meaning
 ``SKEW_UI``        largest slice skew error in UI (0 by default)
 ``DETECT``         slicer, dfe1 or mlse
 ``MAIN``           FFE main position (``MAIN2`` is the second one of ``ts_relock``)
+``MAIN_TAP``       main tap written to FFE_MAIN alone, with no FFE_TAP or FFE_PRE1 write,
+                   so the free taps start from their preset (taps file if not given)
 ``PRECODE``        1/(1+D) precoding at both ends, ``GRAY`` Gray coding
 ``PRBS``           0 random data, 1 to 3 for PRBS7, PRBS15 and PRBS31
 ``DATA_CYCLES``    length of the checked stretches, 600 blocks by default
@@ -837,10 +847,11 @@ Test               What it checks
                    horizontally at 24 LSB (-20, 0 and +20 codes). Every scan must complete
                    with EYE_COUNT equal to the dwell times SYMBOLS, and each eye fraction is
                    compared with the model's. The fractions must rise away from the centre
-                   in both directions. The scoreboard must see no bit error across the scans
-                   at PI offset zero, and no new alignment, no offset change and no fall of
-                   ``pcs_valid`` from before the first scan to after the last. Bursts at a
-                   PI offset may carry bit errors.
+                   in both directions. The scoreboard must see no bit error and no fall of
+                   ``pcs_valid`` across the scans at PI offset zero. From before the first
+                   scan to after the last it must see no bit error, no offset change, no
+                   slip, and exactly one new alignment per gap in ``pcs_valid``, which the
+                   bursts at a PI offset leave.
 ``eye_lock_mask``  Three eye scans on the locked lane, each of 32 bursts. A burst is 64 blocks
                    or half a lock-monitor window if that is shorter, which gives bursts of 64
                    and a dwell of 2,048 blocks at 16 symbols, and 32 and 1,024 at 144. The
@@ -857,16 +868,26 @@ Test               What it checks
                    and no lock, lol, los or timeout event. The model's phase must show as
                    many bursts as the schedule, every block of the first burst on the ramp
                    towards the scan's own offset, and the last counted block of every burst
-                   at the offset. ``pcs_valid`` must stay high, every block decided at the
-                   normal phase must be clean, and the scoreboard must see no new alignment
-                   and no slip. The bursts must bring bit errors to the blocks decided at the
-                   offset. FFE_TAP_LIVE, LVL_TARGET_LIVE, LVL_THR_LIVE and TRIM_LIVE must read
+                   at the offset. ``pcs_valid`` must be low exactly on the blocks that the
+                   scan holds back (see ``eye_pcs``), no block with it high may carry a bit
+                   error, and the scoreboard must see no slip and one new alignment per gap,
+                   always to the same offset. FFE_TAP_LIVE, LVL_TARGET_LIVE, LVL_THR_LIVE and TRIM_LIVE must read
                    the same from scan cycle 64 as in a second read that is timed to end 48
                    cycles before the scan and must end inside it. EYE_COUNT must be the dwell
                    times SYMBOLS, and EYE_ERR must be 0 at level offset 0, because the table
                    is frozen and the second slicer then repeats the early decisions, and must
                    match the model at 12 and -12 LSB. After the scans the lane must keep lock
                    and clean data for four windows.
+``eye_pcs``        Step 4 of the bring-up on the clean channel at 0 ppm and 0.25 LSB of
+                   noise, checked at the PCS port. Four scans at EYE_PI_OFFSET +40, -40, +24
+                   and -24 codes, each with EYE_LVL_OFFSET 0 and EYE_CTRL 0x0080_1001
+                   (dwell 128, burst 16, enable) and a COMMIT. Every scan must raise
+                   eye_done, and ``pi_code`` must show one run near the offset per
+                   scheduled burst. No block with ``pcs_valid`` high may carry a bit error,
+                   ``pcs_valid`` must be low exactly on the blocks that the scan holds back,
+                   and no symbol may be lost or repeated. The test prints the wrong symbols
+                   that reached the port as valid and how many of them had ``pcs_lowconf``
+                   clear.
 =================  ===========================================================================
 
 The counts of ``mon_prbs_los`` are exact because the checker is locked
@@ -883,7 +904,21 @@ collection. So the model knows the true level of every output and needs
 nothing from the design but the taps and, for the eye scan, the thresholds
 of LVL_THR_LIVE. Its SNR is the square of half the mean level spacing over
 the mean square error about the mean of each (level, previous level) pair,
-which is where the adapted targets settle.
+which is where the adapted targets settle. The loop moves the sampling
+phase from block to block, and the targets cannot follow it, so the SNR
+register sees the error of every phase the lane sampled at about the mean
+over all of them. The model therefore takes its SNR over the phases of the
+newest 2^11 blocks before the read, two SNR windows, which hold the window
+the register shows. It runs its 32,768 symbols at each phase of those
+blocks, to 1/512 UI, weighted by the number of blocks. The test also prints
+the figure at the mean phase alone and the phases' spread.
+
+On the 16-symbol build the phases spread by 0.012 to 0.015 UI rms at 30 dB
+and 0.010 to 0.012 UI at 25 dB. With seeds 1 to 7 of ``make mon_hist_snr
+BUILD_SIZE=reduced SEED=<n>`` the register reads 0.04 to 0.23 dB below the
+model at 30 dB and 0.01 to 0.17 dB at 25 dB. Taken at the mean phase alone,
+as the test did before, the model lies 0.44 to 0.68 dB and 0.08 to 0.31 dB
+above the register, which made the 30 dB check fail in four of the seven.
 
 For the eye scan we do not assume how the code ramps into a burst. The
 model's phase of every block sampled during the scan is kept, and the blocks
@@ -997,6 +1032,36 @@ which opened with a burst, the third scan's first burst began with three
 blocks at -7.8, -15.6 and -23.4 codes, towards the -48 of the scan before,
 and reached +48 only near its tenth block.
 
+The blocks a scan holds back follow the interface's rule. Output block
+``b`` has ``pcs_valid`` low when ``pi_code`` carried a non-zero applied
+offset in any cycle from ``b - T - 2`` to ``b - 1``, with ``T`` 1 at 144
+symbols and 3 at 16. The ports do not show the applied offset, so the test
+finds it in ``pi_code``. Through a burst and the slew back the tracking code
+moves by the held frequency alone, ``f`` codes a block in the direction the
+code drifts over the whole recording. A run starts at the first code 4 codes
+or more (half the slew) towards the offset from the tracking code, carried
+forward by ``f`` from the cycle before, and lasts until the code is back
+within a code of the tracking code. When tracking takes part of the slew the
+last step back can be smaller than 4 codes, so the run does not end on the
+start threshold. A run counts when it comes within one slew of the offset. One that
+has not done so after ``ceil(|P| / slew) + 2`` cycles is taken as tracking.
+Every counted run's cycles carry an applied offset, and the number of runs
+must equal the scheduled bursts. The rule then gives the expected
+``pcs_valid`` of every output block whose cycles were all recorded, and it
+must match the port in every one. For example, a burst at +40 codes with
+slew 8 at 0 ppm shows codes 8, 16, 24, 32 and 40 above the tracking code,
+then 40 for the rest of the burst and 32, 24, 16 and 8 on the way back,
+which holds back 22 output blocks at 144 symbols.
+
+This is exact at 0 ppm, where the offset moves in whole slews. At a
+frequency offset tracking takes part of the slew, and the last step back can
+be a code or two that the port cannot tell from tracking, so a run found in
+``pi_code`` may end a cycle early. That is the likely reason why, on the RTL
+of 9db23b6, which holds the blocks back, ``eye_pcs`` and ``mon_bringup``
+pass at 16 symbols while the ``_valid`` checks of ``eye_lock_mask``
+(100 ppm) differ from the port in 26 to 36 of about 2,350 held-back blocks
+per scan. A tolerance of one cycle at each end of a run has not been built.
+
 The unit results on the working tree at the time of writing were:
 
 ==========================================  ==================================================
@@ -1037,7 +1102,34 @@ Run                                         Result
                                             pass all 61
 ==========================================  ==================================================
 
-The ``mon_prbs_los`` figure predates the post-burst hold of ``hrx_lf``.
+The ``mon_prbs_los`` figure predates the post-burst hold of ``hrx_lf``, and
+the ``eye_lock_mask`` figures the hold-back rule. On the RTL of 296c243,
+which has no hold-back yet, the eye-scan tests as they stand now gave:
+
+==========================================  ==================================================
+Run                                         Result
+==========================================  ==================================================
+``make eye_pcs BUILD_SIZE=full``            32 passed, 8 failed (every ``_data`` and
+                                            ``_valid`` check). Lock in 352,944 UI. Each scan
+                                            shows its 8 bursts in ``pi_code``, and the rule
+                                            holds back 176 blocks at +/-40 codes and 160 at
+                                            +/-24, on none of which ``pcs_valid`` is low.
+                                            4,721, 5,049, 156 and 279 wrong symbols reach the
+                                            port as valid at +40, -40, +24 and -24 codes,
+                                            2,765, 3,119, 0 and 1 of them with ``pcs_lowconf``
+                                            clear. No symbol lost or repeated. 39 to 46 s of
+                                            CPU at ``-O0`` (55 to 158 s of wall time)
+``make eye_pcs BUILD_SIZE=reduced``         32 passed, 8 failed, the same checks. 192 and 176
+                                            blocks held back by the rule, 489, 456, 33 and 53
+                                            bit errors on valid blocks, 3 s of wall time
+``make mon_bringup BUILD_SIZE=reduced``     40 passed, 1 failed: ``mon_bringup_stream`` with
+                                            803 bit errors from the scans at +/-20 codes
+``make eye_lock_mask BUILD_SIZE=reduced``   56 passed, 6 failed (``_valid`` and
+                                            ``_offset_data`` of each scan). 32 runs in
+                                            ``pi_code`` per scan, 2,342 to 2,370 blocks held
+                                            back by the rule, 9,046 to 16,281 bit errors on
+                                            valid blocks decided near the offset
+==========================================  ==================================================
 
 Design-review tests
 ~~~~~~~~~~~~~~~~~~~
@@ -2226,6 +2318,13 @@ Test                      144     16       Reason
 ========================  ======  =======  ========================================================
 ``top_acquire``           yes     yes      acquisition target at 144, same climb in UI at 16
 ``top_sj``                yes              tracking target (0.06 UI) is defined at 144 symbols
+``sj_clean_40db``, ...    yes              the tracking target across the SNR range: the clean channel at
+                                           42.0 dB (``sj_clean_42db``, no noise before the quantizer),
+                                           39.6 dB at +200 and -200 ppm (``sj_clean_40db_minus``) and at
+                                           32.0 dB (``sj_clean_32db``), the mid channel at 25.0 dB with
+                                           FFE_MAIN 193 alone at both offsets (``sj_mid_25db``,
+                                           ``sj_mid_25db_minus``)
+``eye_pcs``               yes     yes      PCS data under eye scans, at the size of the target and at 16
 ``ts_relock``             yes     yes      timestamp target at 144, exact formula at both sizes
 ``pi_wrap``               yes     yes      passes at 16, its known failure (``pi_wrap_full``) is at 144
 ``pi_wrap_ramp``          yes     yes      wrap corner case at the fastest ramp, slowest loop at 144
@@ -2263,7 +2362,11 @@ shared machine, took 146 s of CPU time. The 14 runs added with the
 false-zone, DETECT-commit and readout checks took 1.1 to 5.3 s of CPU time
 each. ``acquire_hang_0ppm``, which was in the list before, runs to the
 testbench's watchdog in 15.9 s. The wait for a covered CDR_PPM read adds up
-to about 16,500 cycles to a run.
+to about 16,500 cycles to a run. Since then ``eye_pcs`` was added at both sizes, which took 3 s of
+wall time at 16 symbols and 55 to 158 s (39 to 46 s of CPU) at 144, and
+the six tracking runs at 144 symbols, which took 35 to 86 s each (20 to
+28 s of CPU), all at ``-O0`` on the shared machine. Together they add about
+180 s of CPU, or under two minutes on the 2 cores CI aims at.
 
 Build and run times
 ~~~~~~~~~~~~~~~~~~~
@@ -2649,6 +2752,44 @@ engine and the monitor in place, did worse than the table above in
 ``make top_acquire BUILD_SIZE=reduced MODE=nrz_26g`` on the 24 cases. 14 runs
 locked on the first climb, 9 on a later one (811,344 to 6,828,784 UI) and
 one (mid, -100 ppm, seed 3) not within the testbench's 540,000 cycles.
+
+Tracking across the SNR range
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tracking target holds wherever the lane is meant to run, from 25 dB at
+the ADC up to the quantization alone (``doc/interface.rst``, Operating
+conditions). We ran ``top_sj`` in pam4_53g with 0.2 UIpp at 2 MHz on the
+RTL of 296c243, seed 1, in the 144-symbol build at ``-O0`` as CI builds it,
+at both ends of the range and in between. The mid channel at the low end
+and at 28.9 dB has FFE_MAIN 193 at position 4 written alone, so the free
+taps start from their preset. The SNR column is at the ADC with the
+quantization.
+
+=================  =========  ===========  =======  ==========  =========  ===========================
+Channel            SNR        Noise (LSB)  ppm      Peak (UI)   RMS (UI)   Run
+=================  =========  ===========  =======  ==========  =========  ===========================
+clean              42.0 dB    0            +200     0.0761      0.0271     ``sj_clean_42db``
+clean              42.0 dB    0            -200     0.0816      0.0294
+clean              39.6 dB    0.25         +200     0.0805      0.0286     ``sj_clean_40db``
+clean              39.6 dB    0.25         -200     0.0787      0.0281     ``sj_clean_40db_minus``
+clean              35.6 dB    0.53         +200     0.0636      0.0235
+clean              35.6 dB    0.53         -200     0.0670      0.0201
+clean              32.0 dB    0.87         +200     0.0509      0.0185     ``sj_clean_32db``
+mid, taps file     29.5 dB    0.86         +200     0.0540      0.0209     ``top_sj``
+mid, 193 alone     28.9 dB    0.93         +200     0.0683      0.0291
+mid, 193 alone     28.9 dB    0.93         -200     0.0622      0.0281
+mid, 193 alone     25.0 dB    1.50         +200     0.0688      0.0320     ``sj_mid_25db``
+mid, 193 alone     25.0 dB    1.50         -200     0.0731      0.0337     ``sj_mid_25db_minus``
+=================  =========  ===========  =======  ==========  =========  ===========================
+
+The target is missed at both ends and at 35.6 and 28.9 dB, and met only at
+32.0 dB on the clean channel and at 29.5 dB on the mid channel with its taps
+file. ``sj_mid_25db`` also carried 1 wrong bit in 172,800 with ``pcs_valid``
+high. Each row without a run name was made with the same binary and the
+knobs of its row (``SNR=200``, ``43.28``, ``36.7``, ``32.45``, ``30``,
+``29.3`` and ``25.16``), and ``make tb-sj-range BUILD_SIZE=full`` runs the
+named points. A run took 21 to 86 s of wall time and 18 to 28 s of CPU on
+the shared machine, and the six runs of the CI list add about 135 s of CPU.
 
 Tracking at 144 symbols
 ~~~~~~~~~~~~~~~~~~~~~~~

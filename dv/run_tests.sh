@@ -23,8 +23,8 @@ top_reduced=$(make -s tb-tests-reduced)
 # Runs of a listed test with other knobs, as name=test:plusarg:..., for cover
 # points that no default run reaches, for the downward frequency step, for
 # the other modes of the false-zone, wrong-lock and DETECT-commit tests, for
-# the readout at -200 ppm, and for seeds that fail inside the operating
-# conditions. A seed run gives the Verilator seed that make gives it, which
+# the readout at -200 ppm, for the tracking target across the SNR range,
+# and for seeds that fail inside the operating conditions. A seed run gives the Verilator seed that make gives it, which
 # is the seed.
 variants="commit_tables_pam4_26g=commit_tables:+MODE=pam4_26g
 reach_pam4_26g_short=reach:+MODE=pam4_26g:+CHANNEL=short:+PPM=200
@@ -58,7 +58,13 @@ ramp_hold_pam4_26g=ramp_hold:+SEED=1:+MODE=pam4_26g:+CHANNEL=short:+PPM=0:+SNR=3
 ramp_hold_nrz_26g=ramp_hold:+SEED=1:+MODE=nrz_26g:+CHANNEL=short:+PPM=0:+SNR=31:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+DATA_CYCLES=6000:+verilator+seed+1
 timeout_climb_preset_minus=timeout_climb:+SEED=1:+MODE=pam4_53g:+CHANNEL=short:+PPM=-123:+SNR=31:+MAIN_TAP=150:+verilator+seed+1
 timeout_climb_nrz=timeout_climb:+SEED=1:+MODE=nrz_26g:+CHANNEL=short:+PPM=-200:+SNR=31:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+verilator+seed+1
-walk_26g_prbs7_taps=top_acquire:+SEED=11:+MODE=pam4_26g:+CHANNEL=short:+PPM=0:+SNR=31:+DETECT=dfe1:+PRECODE=1:+GRAY=1:+PRBS=1:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+DATA_CYCLES=20000:+verilator+seed+11"
+walk_26g_prbs7_taps=top_acquire:+SEED=11:+MODE=pam4_26g:+CHANNEL=short:+PPM=0:+SNR=31:+DETECT=dfe1:+PRECODE=1:+GRAY=1:+PRBS=1:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+DATA_CYCLES=20000:+verilator+seed+11
+sj_clean_42db=top_sj:+CHANNEL=clean:+SNR=200:+PPM=200
+sj_clean_40db=top_sj:+CHANNEL=clean:+SNR=43.28:+PPM=200
+sj_clean_40db_minus=top_sj:+CHANNEL=clean:+SNR=43.28:+PPM=-200
+sj_clean_32db=top_sj:+CHANNEL=clean:+SNR=32.45:+PPM=200
+sj_mid_25db=top_sj:+CHANNEL=mid:+SNR=25.16:+MAIN_TAP=193:+PPM=200
+sj_mid_25db_minus=top_sj:+CHANNEL=mid:+SNR=25.16:+MAIN_TAP=193:+PPM=-200"
 top_full="$top_full long_26g_climb_plus long_26g_climb_minus"
 # Loop faults at 144 symbols: the climb after a timeout from the tap preset,
 # the NRZ first climb, the ramp of the operating conditions at 26.5625 GBd
@@ -74,6 +80,8 @@ top_reduced="$top_reduced los_relock_late_pam4 los_relock_late_nrz long_26g_firs
 top_reduced="$top_reduced lock_bit_acquire lock_bit_relock_short lock_bit_relock_mid timeout_relock_short"
 top_reduced="$top_reduced ppm_readout_walk_26g walk_26g_prbs7"
 top_full="$top_full ppm_readout_settle_nrz"
+top_full="$top_full sj_clean_42db sj_clean_40db sj_clean_40db_minus sj_clean_32db sj_mid_25db"
+top_full="$top_full sj_mid_25db_minus"
 top_reduced="$top_reduced nrz_relock_lobe_hold"
 
 # The checks that a run's entry in dv/known_issues.txt excuses, one a line:

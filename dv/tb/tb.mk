@@ -15,7 +15,7 @@ TB_TESTS := top_acquire top_sj pi_wrap pi_wrap_ramp single_level los_relock sigd
 # Tests of the detector, the adaptation and the monitor
 TB_TESTS_MLSE := detect_short mlse_fullscale detect_switch
 TB_TESTS_ADAPT := adapt_converge commit_tables
-TB_TESTS_MON := mon_prbs_los mon_hist_snr mon_bringup eye_lock_mask
+TB_TESTS_MON := mon_prbs_los mon_hist_snr mon_bringup eye_lock_mask eye_pcs
 TB_TESTS_LONG := long_bringup
 TB_TESTS += $(TB_TESTS_MLSE) $(TB_TESTS_ADAPT) $(TB_TESTS_MON) $(TB_TESTS_LONG)
 TB_TESTS_REVIEW := hist_after_reset eye_long_dwell
@@ -44,8 +44,8 @@ TB_TESTS_LOOP := timeout_climb ramp_hold
 # freq_step runs at 16 symbols only in CI, because its run time in the -O0
 # build at 144 has not been measured, although its step is hardest there.
 TB_TESTS_FULL := top_acquire top_sj ts_relock pi_wrap pi_wrap_ramp \
-	$(filter detect_short detect_ber,$(TB_TESTS_MLSE)) $(TB_TESTS_LONG)
-TB_TESTS_REDUCED := top_acquire ts_relock pi_wrap pi_wrap_ramp $(TB_TESTS_LONG) \
+	$(filter detect_short detect_ber,$(TB_TESTS_MLSE)) $(TB_TESTS_LONG) eye_pcs
+TB_TESTS_REDUCED := top_acquire ts_relock pi_wrap pi_wrap_ramp $(TB_TESTS_LONG) eye_pcs \
 	$(filter-out $(TB_TESTS_FULL),$(TB_TESTS))
 
 # Test knobs passed through as plusargs when set on the command line
@@ -56,7 +56,7 @@ TB_KNOBS := MODE PPM SEED SJ_UIPP SJ_MHZ RJ_UI SNR FROM TO RELOCKS CHANNEL DETEC
 TB_PLUSARGS := $(foreach knob,$(TB_KNOBS),$(if $($(knob)),+$(knob)=$($(knob))))
 TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 
-.PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds tb-sj-seeds tb-nrz-acquire \
+.PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds tb-sj-seeds tb-sj-range tb-nrz-acquire \
 	tb-long-seeds tb-reach-matrix reach tb-freq-step tb-ppm-sweep tb-sweep tb-sweep-list $(TB_TESTS) \
 	$(TB_TESTS_LOOP)
 
@@ -129,6 +129,33 @@ tb-sj-seeds: $(TB_BIN)
 		if [ -z "$$peak" ]; then status=1; \
 		else worst=`echo $$peak $$worst | awk '{ print ($$1 > $$2) ? $$1 : $$2 }'`; fi; \
 	done; \
+	echo "worst peak sampling-phase error $$worst UI, target 0.06 UI"; \
+	awk -v worst=$$worst 'BEGIN { exit !(worst <= 0.06) }' || status=1; \
+	exit $$status
+# Tracking target across the lane's SNR range: top_sj in pam4_53g at +200
+# and -200 ppm with 0.2 UIpp at 2 MHz, seeds 1 to SEEDS, at each point of
+# SJ_POINTS (channel, SNR plusarg, main tap written alone or - for the taps
+# file). The SNR plusarg leaves out the ADC's quantization, so the points
+# are 42.0 (no noise), 39.6, 32.0, 29.5 and 25.0 dB at the ADC. Runs go
+# TB_JOBS at a time.
+SJ_POINTS ?= clean:200:- clean:43.28:- clean:32.45:- mid:30:- mid:25.16:193
+tb-sj-range: $(TB_BIN)
+	@mkdir -p $(TB_DIR)/logs
+	@for point in $(SJ_POINTS); do for ppm in 200 -200; do for seed in `seq 1 $(SEEDS)`; do \
+		echo "$$point $$ppm $$seed"; done; done; done | tr ':' ' ' | \
+	xargs -P $(TB_JOBS) -L 1 sh -c 'tap=""; [ "$$2" = "-" ] || tap="+MAIN_TAP=$$2"; \
+		$(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$$4 +TEST=top_sj +MODE=pam4_53g \
+		+CHANNEL=$$0 +SNR=$$1 $$tap +PPM=$$3 +SEED=$$4 +SJ_UIPP=0.2 +SJ_MHZ=2 \
+		> $(TB_DIR)/logs/sj_range_$$0_$$1_$$3_$$4.log 2>&1; true'
+	@status=0; worst=0; \
+	for point in $(SJ_POINTS); do for ppm in 200 -200; do for seed in `seq 1 $(SEEDS)`; do \
+		set -- `echo $$point | tr ':' ' '`; \
+		log=$(TB_DIR)/logs/sj_range_$$1_$$2_$${ppm}_$$seed.log; \
+		peak=`sed -n 's/.*RESULT phase_peak_ui=\([0-9.]*\).*/\1/p' $$log`; \
+		echo "$$1 SNR $$2 main tap $$3 ppm $$ppm seed $$seed: peak $${peak:-none} UI, `tail -1 $$log`"; \
+		if [ -z "$$peak" ]; then status=1; \
+		else worst=`echo $$peak $$worst | awk '{ print ($$1 > $$2) ? $$1 : $$2 }'`; fi; \
+	done; done; done; \
 	echo "worst peak sampling-phase error $$worst UI, target 0.06 UI"; \
 	awk -v worst=$$worst 'BEGIN { exit !(worst <= 0.06) }' || status=1; \
 	exit $$status
