@@ -31,7 +31,7 @@ Port                    Dir    Type                          Use
 ``mlse_pd_dec_s4``      in     ``hrx_dec_t [SYMBOLS-1:0]``   early decisions, only ``sym`` is used
 ``mlse_lvl_y_s4``       in     ``hrx_y_t [SYMBOLS-1:0]``     FFE output of the block at s4
 ``csr_lane_cfg``        in     ``hrx_cfg_t``                 active configuration
-``seq_lane_ctrl``       in     ``hrx_seq_ctrl_t``            ``lvl_adapt``, ``tgt_adapt`` and ``eye_active`` used
+``seq_lane_ctrl``       in     ``hrx_seq_ctrl_t``            ``lvl_adapt``, ``tgt_adapt``, ``lock``, ``eye_active``
 ``lf_lvl_sparse``       in     logic                         too few transitions, freezes adaptation
 ``seq_lane_reload``     in     logic                         reload of the targets (``hrx_seq``)
 ``lvl_mlse_tbl``        out    ``hrx_lvl_forms_t``           the four table forms, registered
@@ -143,10 +143,20 @@ that cycle we form its sums and enables:
 * level adaptation is on when the block is valid, ``seq_lane_ctrl.lvl_adapt``
   and ``adapt.lvl_en`` are set, and neither ``lf_lvl_sparse`` nor
   ``seq_lane_ctrl.eye_active`` is,
-* branch adaptation is on under the same conditions with ``tgt_adapt`` and
-  ``adapt.tgt_en`` in place of the level enables.
+* the block is ready for branch adaptation under the same conditions with
+  ``tgt_adapt`` and ``adapt.tgt_en`` in place of the level enables,
+* branch adaptation is on for a ready block when ``seq_lane_ctrl.lock`` is
+  low, or when it is high and the lock count ``C`` is 0.
 
 Neither depends on the detect setting, because the early decisions do not.
+
+``C`` is an 8-bit register that resets to 0. At the end of cycle ``t + 1``
+it becomes 0 when ``seq_lane_ctrl.lock`` is low, ``(C + 1) mod 256`` when
+lock is high and the block is ready, and keeps its value otherwise. So once
+the lane is locked the first ready block adapts the branches, the next 255
+ready blocks do not, and so on. For example, with every block ready from the
+first locked cycle ``u`` on, the blocks at s5 in cycles ``u``, ``u + 256``,
+``u + 512`` and so on adapt the branches.
 
 ``seq_lane_ctrl`` and ``lf_lvl_sparse`` are taken in cycle ``t + 1`` and the
 configuration (enables, ``mu_lvl``, ``mu_tgt``) is that of the block at s5.
@@ -173,6 +183,31 @@ decided at levels 1 and 2, so only the outer levels move.
 The sequencer's adaptation order (levels first, then FFE taps, then branch
 targets) comes through ``lvl_adapt`` and ``tgt_adapt``. It keeps both low in
 its eye-scan state. ``eye_active`` is a second freeze for the bursts.
+
+Branch rate in lock
+~~~~~~~~~~~~~~~~~~~
+
+We slow the branch adaptation by 256 once the lane is locked, because at the
+climb's rate the targets would take part in the clock recovery. At 144
+symbols each branch sees about nine symbols a block, so a target settles in
+a few tens of blocks, far faster than the integral path of ``TRACK``. The
+targets then follow every phase error that the loop holds for long, and in
+following it they cancel the post-cursor term ``s_k * L_{k-1}`` of the timing
+detector (Clock recovery, Lock point). Only the precursor term is left
+to pull the phase back. Under a frequency ramp the integral path needs a
+steady detector output of about 79 per block at the reset ``ki`` (12 ppm/us
+at 26.5625 GBd, 144 symbols). On the short channel at 26.5625 GBd, with every
+tap written, the precursor term alone gives at most about +35 per block on
+the early side (reference model at 31 dB), so the phase slid until a symbol
+slipped. At the slow rate a target moves by only a few quarter LSBs over
+one leg of the fastest ramp of the operating conditions, and the detector
+keeps both terms. The lock point does not move, because the targets were
+adapted at that phase before lock.
+
+The level steps keep their rate in lock. They move the four targets of a
+level together, which leaves the timing terms alone, and they follow gain
+changes of the channel and the TI-ADC at once. Every climb adapts the
+branches at the full rate.
 
 Reset and reload
 ~~~~~~~~~~~~~~~~
@@ -339,12 +374,14 @@ asserts:
   target of the copy (``lvl_sequencer_reload``),
 * the four level counts of a valid block add up to ``SYMBOLS``
   (``lvl_level_total``),
+* branch adaptation follows the lock count rule, recomputed from a count
+  of its own (``lvl_lock_rate``),
 * the spacing flag follows the rule above, recomputed from the per-branch
   targets of form 0 (``lvl_spacing_rule``),
 * the outputs are never unknown after reset.
 
-It covers a failing spacing flag and a valid block with no decision at
-levels 1 and 2.
+It covers a failing spacing flag, a valid block with no decision at
+levels 1 and 2, and a branch step in lock.
 
 Tests
 -----
