@@ -375,7 +375,8 @@ asserts:
 * the four level counts of a valid block add up to ``SYMBOLS``
   (``lvl_level_total``),
 * branch adaptation follows the lock count rule, recomputed from a count
-  of its own (``lvl_lock_rate``),
+  of its own (``lvl_lock_rate``), and a block without it leaves no branch
+  step in s6 (``lvl_lock_hold``),
 * the spacing flag follows the rule above, recomputed from the per-branch
   targets of form 0 (``lvl_spacing_rule``),
 * the outputs are never unknown after reset.

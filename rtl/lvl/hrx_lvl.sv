@@ -44,6 +44,7 @@ module hrx_lvl
   localparam int ROW_W = COUNT_W + 2;
   localparam int STEP_W = ROW_W + MU_BASE;
   localparam int SUM_W = ((STEP_W > INT_W) ? STEP_W : INT_W) + 2;
+  localparam int LOCK_COUNT_W = 8;
 
   if (SYMBOLS > 255) begin : g_count_check
     $error("the large-error count of a block must fit in 8 bits");
@@ -204,8 +205,10 @@ module hrx_lvl
   lvl_sum_t [HYPOTHESES-1:0] lvl_row_step_s5;
   lvl_sum_t [HRX_TARGETS-1:0] lvl_branch_step_s5;
   logic lvl_level_on_s5;
+  logic lvl_branch_ready_s5;
   logic lvl_branch_on_s5;
   logic lvl_reload_s5;
+  logic [LOCK_COUNT_W-1:0] lvl_lock_count;
 
   // Stage s6
   lvl_sum_t [HYPOTHESES-1:0] lvl_row_step_s6;
@@ -352,8 +355,23 @@ module hrx_lvl
   // Enables and freezes of the block at s5
   assign lvl_level_on_s5 = lvl_seq_valid_s5 && seq_lane_ctrl.lvl_adapt &&
       lvl_cfg_copy.adapt.lvl_en && !lf_lvl_sparse && !seq_lane_ctrl.eye_active;
-  assign lvl_branch_on_s5 = lvl_seq_valid_s5 && seq_lane_ctrl.tgt_adapt &&
+  assign lvl_branch_ready_s5 = lvl_seq_valid_s5 && seq_lane_ctrl.tgt_adapt &&
       lvl_cfg_copy.adapt.tgt_en && !lf_lvl_sparse && !seq_lane_ctrl.eye_active;
+  assign lvl_branch_on_s5 = lvl_branch_ready_s5 && (!seq_lane_ctrl.lock || lvl_lock_count == '0);
+
+  // Branch rate in lock
+  // Once locked, only one ready block in 256 moves the branches. At the
+  // climb's rate the targets follow the phase lag of a frequency ramp within
+  // tens of blocks and cancel the post-cursor term of the timing detector.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lvl_lock_count <= '0;
+    end else if (!seq_lane_ctrl.lock) begin
+      lvl_lock_count <= '0;
+    end else if (lvl_branch_ready_s5) begin
+      lvl_lock_count <= lvl_lock_count + 1'b1;
+    end
+  end
 
   // A restarting commit, or any commit with adaptation off, marks its first
   // block for a reload of the targets when that block reaches s5.

@@ -25,7 +25,10 @@ module hrx_lvl_checker
     input logic             [HRX_TARGETS-1:0][    SUM_W-1:0] lvl_branch_step_s6,
     input logic                                              lvl_update,
     input logic                                              lvl_reload,
-    input logic                                              seq_lane_reload
+    input logic                                              seq_lane_reload,
+    input logic                                              seq_lane_lock,
+    input logic                                              lvl_branch_ready_s5,
+    input logic                                              lvl_branch_on_s5
 );
 
   localparam int LEVEL_THRESHOLDS = HRX_THRESHOLDS / HYPOTHESES;
@@ -227,6 +230,36 @@ module hrx_lvl_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_lane_reload |=> lvl_integrator == reload_q);
 
+  // In lock the branches adapt on the first ready block and on every 256th
+  // ready block after it
+  int unsigned locked_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_ready <= 0;
+    end else if (!seq_lane_lock) begin
+      locked_ready <= 0;
+    end else if (lvl_branch_ready_s5) begin
+      locked_ready <= locked_ready + 1;
+    end
+  end
+
+  lvl_lock_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lvl_branch_on_s5 == (lvl_branch_ready_s5 && (!seq_lane_lock || locked_ready % 256 == 0)));
+
+  // A block that does not adapt the branches leaves no branch step in s6
+  lvl_lock_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && !lvl_branch_on_s5 |=> lvl_branch_step_s6 == '0);
+
+  lvl_lock_step :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_lane_lock && lvl_branch_on_s5);
+
+  lvl_lock_skip :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_lane_lock && lvl_branch_ready_s5 && !lvl_branch_on_s5);
+
   lvl_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       lvl_mlse_tbl
@@ -268,5 +301,8 @@ bind hrx_lvl hrx_lvl_checker #(
     .lvl_branch_step_s6(lvl_branch_step_s6),
     .lvl_update(lvl_update),
     .lvl_reload(lvl_reload),
-    .seq_lane_reload(seq_lane_reload)
+    .seq_lane_reload(seq_lane_reload),
+    .seq_lane_lock(seq_lane_ctrl.lock),
+    .lvl_branch_ready_s5(lvl_branch_ready_s5),
+    .lvl_branch_on_s5(lvl_branch_on_s5)
 );
