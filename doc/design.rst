@@ -116,6 +116,17 @@ to adapt. The TRACK gear is
 untouched by it. ``doc/units/cdr.rst`` gives the rules and the model's
 pull-in results.
 
+The branch targets must not take part in tracking. Their post-cursor term
+settles within tens of blocks at the climb's rate, and in lock it would
+follow any phase lag the loop holds and cancel the half of the detector that
+looks at the post-cursor. That left too little of the detector to follow
+the fastest ramp of the operating conditions at 26.5625 GBd and 144 symbols.
+Once the lane is locked we therefore adapt the branches on one block in 256,
+while the levels keep their rate (hrx_lvl: levels and branch targets, Branch
+rate in lock). This costs jitter tracking at 26.5625 GBd, where the loop's
+crossover lies near 2 MHz and the fast targets had given the detector some
+phase lead there.
+
 Precision
 ---------
 
