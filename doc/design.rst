@@ -116,6 +116,26 @@ to adapt. The TRACK gear is
 untouched by it. ``doc/units/cdr.rst`` gives the rules and the model's
 pull-in results.
 
+Segment                                          Cycles after s1
+===============================================  ==========================
+block at s1, gain and skew statistics            0
+errors of that block on ``lvl_tiadc_err_s5``     4
+offset block sums, window sums, offset errors    5, 6 and 7
+trims and residuals updated                      7 (on the closing edge)
+first block corrected with the new residuals     8
+===============================================  ==========================
+=======
+The branch targets must not take part in tracking. Their post-cursor term
+settles within tens of blocks at the climb's rate, and in lock it would
+follow any phase lag the loop holds and cancel the half of the detector that
+looks at the post-cursor. That left too little of the detector to follow
+the fastest ramp of the operating conditions at 26.5625 GBd and 144 symbols.
+Once the lane is locked we therefore adapt the branches on one block in 256,
+while the levels keep their rate (hrx_lvl: levels and branch targets, Branch
+rate in lock). This costs jitter tracking at 26.5625 GBd, where the loop's
+crossover lies near 2 MHz and the fast targets had given the detector some
+phase lead there.
+
 TI-ADC offset loop
 ------------------
 
@@ -135,16 +155,7 @@ The errors are not on the clock-recovery loop and add no stage to it. The
 path back takes 8 cycles, while a window takes at least 16, so the window
 sets the speed of the loop.
 
-===============================================  ==========================
-Segment                                          Cycles after s1
-===============================================  ==========================
-block at s1, gain and skew statistics            0
-errors of that block on ``lvl_tiadc_err_s5``     4
-offset block sums, window sums, offset errors    5, 6 and 7
-trims and residuals updated                      7 (on the closing edge)
-first block corrected with the new residuals     8
-===============================================  ==========================
-
+===============================================  ===================
 Precision
 ---------
 
