@@ -208,13 +208,20 @@ and below 144 symbols FREQ keeps the integral path open in pam4_53g, which
 left none of the 41 short-channel relocks after a timeout of the release range hanging. The
 TI-ADC offsets are now taken against the early decisions, which ended the
 phase walk of pam4_26g with precoded PRBS7 (`walk_26g_prbs7` at 16 symbols
-and its 144-symbol form run clean). Still
-listed inside the conditions are: late climbs after a timeout at negative
-offsets on the short channel (`preset-short-kicks`), the loss of data under the fastest ramp in
-the 26.5625 GBd modes at 144 symbols (`ramp-26g-144`), pam4_26g relocks
+and its 144-symbol form run clean). Once locked, the branch targets adapt
+on one block in 256, so they no longer cancel the detector's post-cursor
+half while the loop lags, and the fastest ramp of the conditions in the
+26.5625 GBd modes at 144 symbols no longer slips symbols. This costs
+jitter tracking in those modes (`sj-26g-branch-rate`). In the NRZ
+frequency detector a rise now needs a late side of an eighth of the
+period, and a step cut at the bound does not turn the direction. Still
+listed inside the conditions are: slow or failed climbs after a timeout
+from the tap preset on the short channel (`preset-short-kicks`,
+`timeout_climb_preset_full`, `preset-short-53g-bits`), pam4_26g relocks
 and climbs that stay on a false zero (`sweep-26g-flap-false-zero`,
 `sweep-26g-relock-steps`), nrz_26g relocks and slips at 144 symbols
-(`sweep-nrz-144-*`) and the long-channel first-climb misses
+(`sweep-nrz-144-*`) and the weakness of the kick rule that the
+long-channel first-climb misses of older RTL showed
 (`sweep-long-53g-climb`). The lock monitor's level check fails a lock with
 a level missing, merged or lopsided, but no check without a pattern
 checker catches a lock whose decisions are wrong only now and then
