@@ -127,8 +127,13 @@ UNIT=lf``, after the lobe hold of NRZ phase acquisition and the gap test of
 ``pam4_26g``, and ``pd`` again beside it with the same result. The ``ffe``
 row was measured once more, with ``make synth UNIT="ffe_slice ffe"``, after
 its tap word moved to a select a cycle early with a copy per group of
-slices, and the slice row came out as before. The lane's sum was not added
-up again, and its figure still holds the earlier cell counts of these
+slices, and the slice row came out as before. The ``tiadc``, ``out``,
+``lf`` and ``lvl`` rows were measured again on the RTL that ships, with
+``make synth UNIT="tiadc out"`` and ``make synth UNIT="lf lvl_error
+lvl_sign_sum lvl"``, after the offsets were taken against the decisions,
+the eye mark was carried to the output, the NRZ rise guards were added and
+the branch rate in lock was lowered. The error slice and sign tree rows came
+out as before. The lane's sum was not added up again, and its figure still holds the earlier cell counts of these
 units. Cells are standard cells and exclude the instances of other units,
 and the area includes the macros.
 
@@ -137,15 +142,15 @@ Unit           Cells    Macros  Area (um2)  Worst slack  Worst path (start, end)
 =============  =======  ======  ==========  ===========  ===================================================================================
 ffe_slice      9,011    0       1,066.9     +952 ps      ``ffe_slice_tap_s1`` input, ``sum_s2``
 ffe            12,921   0       2,140.3     +732 ps      ``history``, slice sample input ``ffe_slice_window_s1``
-tiadc          209,801  0       27,262.6    +451 ps      ``update_mu_s4``, ``gain_res``
+tiadc          222,661  0       28,826.9    +482 ps      ``update_mu_s4``, ``gain_res``
 pd             8,986    0       1,076.1     +814 ps      ``u_cfg_copy.cfg_epoch``, ``pd_lf_cs_s5``
 lvl_error      361      0       35.6        +1,863 ps    ``sym``, ``exceeds`` (target select, error, compare)
 lvl_sign_sum   1,635    0       215.6       +1,175 ps    ``term``, ``sum`` (adder tree)
-lvl            22,985   0       3,239.4     +211 ps      ``lvl_sym_s5``, ``lvl_row_step_s6`` (branch decode, sign tree, row sum)
-lf             2,826    0       366.7       +484 ps      ``u_cfg_copy.cfg_local``, ``freq_s6``
+lvl            23,437   0       3,281.9     +198 ps      ``lvl_sym_s5``, ``lvl_row_step_s6`` (branch decode, sign tree, row sum)
+lf             3,626    0       476.5       +568 ps      ``u_cfg_copy.cfg_local``, ``freq_s6``
 seq            1,828    0       267.8       +1,244 ps    ``watchdog_count_q``, ``watchdog_count_q``
 csr            8,894    0       1,259.1     +1,776 ps    ``paddr`` input, ``prdata``
-out            5,562    0       1,069.7     +829 ps      ``u_ts.ts_wrap_fwd_s1``, ``u_ts.ts_ui_s2``
+out            5,687    0       1,095.2     +1,118 ps    ``u_ts.ts_wrap_fwd_s1``, ``u_ts.ts_ui_s2``
 mlse_step      8,741    0       1,057.4     +1,041 ps    ``sample_early`` input, ``bm``
 mlse_engine    1,142    0       149.6       +958 ps      last step's ``pm_out``, ``engine_lowconf``
 mlse_window    50,596   0       18,441.9    +2,485 ps    ``window_y``, delay line ``delayed``
