@@ -1888,7 +1888,7 @@ Three further variants reproduce readout misses of the release sweep:
 ``ppm_readout_settle_nrz`` at 144 (``doc/units/cdr.rst``, Frequency
 readout). On the RTL that ships the first and the last pass, the last
 because the NRZ lobe hold now ends at ``ADAPT_LVL``. ``walk_26g_prbs7``
-fails as ``dv/known_issues.txt`` lists (``tiadc-offset-prbs7-precode``).
+passes since the TI-ADC offsets are taken against the decisions.
 
 =============================  ==============================  ==============================  ===============================
 Case                           Cause                           Fix                             Test (variant)
@@ -1996,7 +1996,7 @@ bound, and seed 1 relocked within it but then passed 16 wrong bits in
 seeds 1 and 9 of 10 timed out on the first climb and locked on the next
 within the relock bound, so ``timeout_climb_preset_minus`` runs seed 1 at
 16 symbols, where it passes and checks a climb after a timeout. The walk
-has a run at 16 symbols already (``walk_26g_prbs7_reduced``).
+has a run at 16 symbols already (``walk_26g_prbs7``).
 
 Seed sweep
 ----------
@@ -2206,7 +2206,7 @@ Failure at 16 symbols                           Runs  Class  Example and cause
                                                              the forced timeout (``preset-short-kicks``)
 ``pi_wrap_ramp_data``,                          5     data   pam4_26g: seed 1005271 (short, -149 ppm) 614,138
 ``pi_wrap_ramp_before_data``                                 errors, seed 1003213 (mid, -200 ppm) 4,396
-                                                             (``tiadc-offset-prbs7-precode``)
+                                                             (the TI-ADC offset bias of precoded PRBS7, fixed)
 ``detect_switch`` data checks                   6     data   pam4_26g with the 53.125 GBd trellis taps
                                                              (``detect-switch-26g``)
 ``soak_all_data``                               1     data   seed 1005120, nrz_26g, mid, +154 ppm: 1,010 errors
@@ -2232,8 +2232,8 @@ Failure at 16 symbols                           Runs  Class  Example and cause
 ==============================================  ====  =====  ===================================================
 Failure at 144 symbols                          Runs  Class  Example and cause
 ==============================================  ====  =====  ===================================================
-``pi_wrap_ramp_data``                           16    data   9 in pam4_26g and 7 in nrz_26g
-                                                             (``ramp-26g-144``)
+``pi_wrap_ramp_data``                           16    data   9 in pam4_26g and 7 in nrz_26g (the branch
+                                                             targets' rate in lock, fixed)
 ``acquire_data``                                1     data   seed 2000292, nrz_26g, mid, +200 ppm, slicer:
                                                              1,315 errors (NRZ lobe hold)
 ``commit_after_data``,                          2     data   seeds 2000362 and 2000301 (NRZ lobe hold)

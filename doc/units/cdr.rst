@@ -972,8 +972,8 @@ the averaged window:
 The first and third cases run in CI as seed variants. Both pass on the
 RTL that ships, the first because the NRZ lobe hold now ends at
 ``ADAPT_LVL`` and the lane locks at the cursor, the third because the climb
-changed, which leaves the walk itself in place
-(``tiadc-offset-prbs7-precode`` in ``dv/known_issues.txt``). The other two
+changed. The walk itself ended when the TI-ADC offsets were taken against
+the decisions (hrx_tiadc: TI-ADC correction). The other two
 cases are listed there as well.
 
 Small-signal model
