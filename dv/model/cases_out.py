@@ -10,8 +10,8 @@ from out import Out
 def ports(symbols):
     inputs = [("adc_valid", 1), ("csr_out_ts_arm", 1), ("csr_lane_epoch", 1),
               ("csr_lane_cfg", pkg.CFG), ("pi_code", pkg.PI_W),
-              ("seq_lane_ctrl", pkg.SEQ_CTRL), ("mlse_out_side_s56", pkg.SIDE),
-              ("mlse_out_dec_s56", pkg.Array(pkg.DEC, symbols))]
+              ("lf_out_eye_offset_s7", 1), ("seq_lane_ctrl", pkg.SEQ_CTRL),
+              ("mlse_out_side_s56", pkg.SIDE), ("mlse_out_dec_s56", pkg.Array(pkg.DEC, symbols))]
     outputs = [("out_tiadc_marker_s0", 1), ("adc_rate", 1),
                ("pcs_data", 2 * symbols), ("pcs_lowconf", symbols),
                ("pcs_marker", 1), ("pcs_valid", 1), ("out_csr_epoch", 1),
@@ -20,9 +20,13 @@ def ports(symbols):
 
 
 def stimulus(symbols, cycles, seed, commits, lock_drops, valid_gaps,
-             arm_every, pi_step, wrap_every, arms=()):
-    """commits: {cycle: (lane/ffe/ts changes, epoch delay to s56)}."""
+             arm_every, pi_step, wrap_every, arms=(), eye_runs=(), eye_rate=0.0,
+             side_gaps=()):
+    """commits: {cycle: (lane/ffe/ts changes, epoch delay to s56)}.
+    eye_runs are the cycles [a, b) of the eye-scan offset flag, side_gaps
+    those [a, b) with valid low at s56."""
     rng = np.random.default_rng(seed)
+    eye_rng = np.random.default_rng(seed + 1000)
     cfg = pkg.cfg_default()
     epoch = 0
     s56_epoch_changes = {}
@@ -48,17 +52,22 @@ def stimulus(symbols, cycles, seed, commits, lock_drops, valid_gaps,
         code = (code + step) % 128
         arm = 1 if (arm_every and t % arm_every == 2 % arm_every) or t in arms else 0
         marker = int(rng.random() < 0.1)
+        eye = int(any(a <= t < b for a, b in eye_runs))
+        if eye_rate:
+            eye |= int(eye_rng.random() < eye_rate)
         dec = [dict(sym=int(rng.integers(0, 4)), esign=int(rng.integers(0, 2)),
                     lowconf=int(rng.random() < 0.2)) for _ in range(symbols)]
         if cfg["lane"]["mode"] == pkg.MODE_NRZ_26G:
             for d in dec:
                 d["sym"] = 3 * (d["sym"] >> 1)
+        side_valid = int(rng.random() > 0.1)
+        if any(a <= t < b for a, b in side_gaps):
+            side_valid = 0
         stim.append(dict(
             adc_valid=valid, csr_out_ts_arm=arm, csr_lane_epoch=epoch,
-            csr_lane_cfg=cfg, pi_code=code,
+            csr_lane_cfg=cfg, pi_code=code, lf_out_eye_offset_s7=eye,
             seq_lane_ctrl=pkg.seq_ctrl(lock=lock),
-            mlse_out_side_s56=pkg.side(valid=int(rng.random() > 0.1), epoch=s56_epoch,
-                                       marker=marker),
+            mlse_out_side_s56=pkg.side(valid=side_valid, epoch=s56_epoch, marker=marker),
             mlse_out_dec_s56=dec))
     return stim
 
@@ -102,6 +111,23 @@ CASES = {
         valid_gaps=[(10, 16), (74, 76)] + [(t, t + 1) for t in range(110, 124, 2)],
         arm_every=0, pi_step=10, wrap_every=0,
         arms=[3, 10, 13, 30, 31, 50, 52, 70, 73, 90, 94] + list(range(110, 122))),
+    # Eye mark: flags just after reset, a 20-cycle run, single cycles four
+    # apart, a run whose marked blocks start and end beside blocks with valid
+    # low at s56, and one under a lock drop, all with precoding on so the
+    # block after each gap shows its history
+    "eye_mark": dict(
+        cycles=260, seed=18,
+        commits={2: (dict(lane=dict(precode=1)), 3), 150: (dict(lane=dict(gray=0)), 4)},
+        lock_drops=[(222, 226)], valid_gaps=[(70, 72)], arm_every=11, pi_step=6,
+        wrap_every=0,
+        eye_runs=[(0, 2), (20, 40), (60, 61), (64, 65), (90, 91), (130, 136), (160, 163)],
+        side_gaps=[(185, 189), (194, 197)]),
+    "eye_random": dict(
+        cycles=240, seed=19,
+        commits={40: (dict(lane=dict(mode=pkg.MODE_NRZ_26G)), 6),
+                 120: (dict(lane=dict(mode=pkg.MODE_PAM4_26G, precode=1)), 5)},
+        lock_drops=[(150, 153)], valid_gaps=[(30, 32)], arm_every=13, pi_step=8,
+        wrap_every=0, eye_rate=0.06),
 }
 
 # Cases whose s56 markers are the model's own s0 markers, one block later

@@ -1,6 +1,16 @@
 """hrx_out: output path, UI counter and timestamp capture."""
 
 import pkg
+from viterbi import WARMUP
+
+# Symbols before a block that reach its decisions (FFE history and detector
+# warm-up), and the stage where the output path takes the block
+EYE_REACH = WARMUP + pkg.FFE_TAPS - 1
+S56 = 4 + pkg.DET_LAT
+
+
+def eye_span(symbols):
+    return -(-EYE_REACH // symbols)
 
 
 class Out:
@@ -13,6 +23,8 @@ class Out:
         self.cfg_epoch = 0
         self.history = 0
         self.pipe = [None, None, None]
+        self.eye_flags = [0] * (eye_span(self.symbols) + 2)
+        self.eye_marks = [0] * S56
         self.port = dict(pcs_data=0, pcs_lowconf=0, pcs_marker=0, pcs_valid=0,
                          out_csr_epoch=0)
         self.adc_rate = 0
@@ -88,6 +100,12 @@ class Out:
             report["done_event"] = 0
         outputs["out_csr_ts"] = report
 
+        # Eye mark of the block at s0 and of the block at s56
+        eye_mark = int(any(self.eye_flags))
+        eye_mark_s56 = self.eye_marks[-1]
+        self.eye_marks = [eye_mark] + self.eye_marks[:-1]
+        self.eye_flags = [inp["lf_out_eye_offset_s7"]] + self.eye_flags[:-1]
+
         # Output path: s56 decode, three registers, then the port
         if side56["epoch"] != self.cfg_epoch:
             lane = cfg["lane"]
@@ -96,14 +114,14 @@ class Out:
         else:
             lane = self.cfg_lane
         data, lowconf = self.decode(lane, side56, inp["mlse_out_dec_s56"])
-        entering = dict(side=dict(side56), data=data, lowconf=lowconf)
+        entering = dict(side=dict(side56), data=data, lowconf=lowconf, eye_mark=eye_mark_s56)
         leaving = self.pipe[2]
         self.pipe = [entering] + self.pipe[:2]
         if leaving is None:
             self.port = dict(pcs_data=0, pcs_lowconf=0, pcs_marker=0,
                              pcs_valid=0, out_csr_epoch=0)
         else:
-            valid = leaving["side"]["valid"] & lock
+            valid = leaving["side"]["valid"] & (1 - leaving["eye_mark"]) & lock
             self.port = dict(
                 pcs_data=leaving["data"] if valid else 0,
                 pcs_lowconf=leaving["lowconf"] if valid else 0,

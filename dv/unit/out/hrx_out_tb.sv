@@ -21,6 +21,7 @@ module hrx_out_tb
     COL_LANE_EPOCH,
     COL_LANE_CFG,
     COL_PI_CODE,
+    COL_EYE_OFFSET,
     COL_SEQ_CTRL,
     COL_SIDE_S56,
     COL_DEC_S56,
@@ -43,6 +44,7 @@ module hrx_out_tb
       "csr_lane_epoch",
       "csr_lane_cfg",
       "pi_code",
+      "lf_out_eye_offset_s7",
       "seq_lane_ctrl",
       "mlse_out_side_s56",
       "mlse_out_dec_s56",
@@ -63,6 +65,7 @@ module hrx_out_tb
   logic csr_lane_epoch;
   hrx_cfg_t csr_lane_cfg;
   hrx_pi_t pi_code;
+  logic lf_out_eye_offset_s7;
   hrx_seq_ctrl_t seq_lane_ctrl;
   hrx_side_t mlse_out_side_s56;
   hrx_dec_t [SYMBOLS-1:0] mlse_out_dec_s56;
@@ -85,6 +88,7 @@ module hrx_out_tb
       .csr_lane_epoch(csr_lane_epoch),
       .csr_lane_cfg(csr_lane_cfg),
       .pi_code(pi_code),
+      .lf_out_eye_offset_s7(lf_out_eye_offset_s7),
       .seq_lane_ctrl(seq_lane_ctrl),
       .mlse_out_side_s56(mlse_out_side_s56),
       .mlse_out_dec_s56(mlse_out_dec_s56),
@@ -119,6 +123,7 @@ module hrx_out_tb
       COL_LANE_EPOCH: csr_lane_epoch = value[0];
       COL_LANE_CFG: csr_lane_cfg = value[$bits(hrx_cfg_t)-1:0];
       COL_PI_CODE: pi_code = value[HRX_PI_W-1:0];
+      COL_EYE_OFFSET: lf_out_eye_offset_s7 = value[0];
       COL_SEQ_CTRL: seq_lane_ctrl = value[$bits(hrx_seq_ctrl_t)-1:0];
       COL_SIDE_S56: mlse_out_side_s56 = value[$bits(hrx_side_t)-1:0];
       COL_DEC_S56: mlse_out_dec_s56 = value[$bits(mlse_out_dec_s56)-1:0];
@@ -132,6 +137,7 @@ module hrx_out_tb
     csr_lane_epoch = 1'b0;
     csr_lane_cfg = HRX_CFG_DEFAULT;
     pi_code = '0;
+    lf_out_eye_offset_s7 = 1'b0;
     seq_lane_ctrl = '0;
     mlse_out_side_s56 = '0;
     mlse_out_dec_s56 = '0;
@@ -190,6 +196,7 @@ module hrx_out_tb
         1,
         $bits(hrx_cfg_t),
         HRX_PI_W,
+        1,
         $bits(hrx_seq_ctrl_t),
         $bits(hrx_side_t),
         $bits(mlse_out_dec_s56),
