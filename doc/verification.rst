@@ -1059,10 +1059,14 @@ Test                  What it checks
                       the dwell and over the whole scan. The scan must complete with EYE_COUNT
                       equal to the dwell times SYMBOLS and the lane in LOCKED. After
                       ``(LF + 1) * 2^LW`` cycles of checked data (2,048 at 16 symbols) the
-                      scoreboard must show no slipped symbol, no new alignment, no unaligned
-                      block and the same offset, ``pcs_valid`` must not have fallen since the
-                      scan began, and STATUS must still show lock. Bit errors during the
-                      bursts are allowed and printed.
+                      scoreboard must show no slipped symbol and no unaligned block, and after
+                      every gap it must align with the shift it had before. ``pcs_valid`` must
+                      be low in exactly one run per burst, from ``HRX_LANE_LAT`` cycles after
+                      the commit to as long after the scan's end, each run lasting from
+                      ``128 + T + 1`` to ``128 + 64 + T`` cycles (the burst, up to 64 blocks of
+                      slew back and the hold span), and high at the end. STATUS must still
+                      show lock. The held-back blocks carry no data, and the bit errors of the
+                      bursts are printed.
 ====================  ==========================================================================
 
 The level comparison of ``hist_after_reset`` uses the share, mean and
@@ -1173,13 +1177,30 @@ MLSE traceback. Exempt blocks still count for slips. We keep EYE_PI_OFFSET
 within 32 codes, because the scoreboard finds a slip from the nearest
 transmitted symbol and cannot judge a sample near half a UI.
 
+The same phases decide where ``pcs_valid`` may be low. A scan holds back
+every output block whose input blocks from ``T`` before to one after were
+sampled under an offset (``T`` is 1 at 144 symbols and 3 at 16, Lane side
+of the interface specification). The data phase can only show an offset
+clear of the tracking noise, so the test allows a slightly wider span and
+requires the hold only where the offset is plain.
+
 =================  ===============================================================================
 Check              Rule
 =================  ===============================================================================
 ``all_data``       No bit error in a valid block outside the exempt spans.
 ``no_slip``        No slipped symbol and no block that fails alignment.
 ``idle_outputs``   Blocks with ``pcs_valid`` low carry no set bit.
-``valid``          ``pcs_valid`` never falls except after a loss of signal.
+``valid``          ``pcs_valid`` is low only after a loss of signal or on a block that a scan
+                   may hold back. That is a block whose span from ``T + 1`` input blocks before
+                   to two after (one block wider on each side than the rule, because the phase
+                   cannot show the last step back) holds a block sampled 2 codes or more from
+                   the scan's starting phase, or half the offset for offsets under 5 codes.
+                   Every cycle of such a run must qualify, from the fall to the rise.
+``eye_hold``       ``pcs_valid`` is low on every output block whose span from ``T`` blocks before
+                   to one after holds a block sampled 4 codes or more from that phase.
+``eye_stream``     After each gap of a scan hold the scoreboard aligns again with the same
+                   shift between transmitted and output symbols as before the gap, so no symbol
+                   is lost or repeated across it.
 ``los_fall``       ``pcs_valid`` falls within 8 cycles of the drop of ``sigdet_async``.
 ``relock``         ``pcs_valid`` is back within ``SD + 3 + TF + TP + 3 TA + 16 * 2^LW + 8`` cycles
                    of the return of signal detect, with the window as last committed.
@@ -1191,7 +1212,8 @@ Check              Rule
 ``bank_switch``    After a Gray or precoding change the scoreboard takes the new bank between
                    ``HRX_LANE_LAT`` and ``HRX_LANE_LAT + 4`` cycles after the COMMIT write.
 ``irq_cause``      Every IRQ_STATUS bit read as set has a cause since it was last cleared: a cycle
-                   with ``pcs_valid`` low for lock and timeout, a fall for loss of lock, the
+                   with ``pcs_valid`` low for lock and timeout, a fall for loss of lock (neither
+                   on a block that a scan may hold back), the
                    signal drop, COMMIT, TS_CAPTURE or scan for the others, or IRQ_SET.
 ``irq_pin``        ``irq`` in the first access cycle of an IRQ_STATUS read equals the OR of the
                    read bits with IRQ_ENABLE.
@@ -1203,7 +1225,8 @@ Check              Rule
 ``eye_*``          A completed scan raises eye_done within its schedule plus 32 cycles, with
                    EYE_COUNT equal to the dwell times SYMBOLS, EYE_ERR at most EYE_COUNT and 0 at
                    level offset 0. A scan ended early leaves EYE_ERR and EYE_COUNT as they were,
-                   and both keep their values between scans. The lane stays in LOCKED.
+                   and both keep their values between scans. The lane stays in LOCKED, and
+                   ``pcs_valid`` is not low outside the holds during the scan.
 ``tables_follow``  With FFE, level and target adaptation off, once the commit has left flight,
                    FFE_TAP_LIVE equals the registers and LVL_TARGET_LIVE and LVL_THR_LIVE equal
                    the per-branch form of ``doc/units/lvl.rst`` worked out from LVL_TARGET, in

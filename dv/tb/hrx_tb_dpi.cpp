@@ -424,6 +424,7 @@ double hrx_sb_stat(const char *name) {
   if (key == "slip_cycle") return double(board.first_slip_cycle);
   if (key == "slips") return double(board.slips);
   if (key == "shift") return double(board.slip_base - board.align_base);
+  if (key == "base") return double(board.slip_base);
   if (key == "slipped_blocks") return double(board.slipped_blocks);
   if (key == "alternate") return board.alternate ? 1.0 : 0.0;
   return NAN;

@@ -10,8 +10,20 @@ localparam int ReviewEyeDwell = 7000;
 localparam int ReviewEyePiOffset = 20;
 localparam int ReviewEyeLvlOffset = 24;
 localparam real ReviewDriftPerBlock = 3.0e-4;
+// Input blocks before an output block whose codes hold it back from the PCS,
+// and the most blocks the PI code takes to slew back after a burst
+localparam int ReviewHoldBack = (HRX_MLSE_WARMUP + HRX_FFE_TAPS - 1 + SYMBOLS - 1) / SYMBOLS;
+localparam int ReviewSlewBack = 64;
 
 longint review_bins[int];
+
+// Runs of pcs_valid low while the gaps are watched, and the gaps after which
+// the scoreboard found another shift than before
+bit review_gaps_on;
+longint review_run_first[$];
+longint review_run_last[$];
+int review_gap_moves;
+int review_gaps_compared;
 int review_low[4];
 int review_high[4];
 
@@ -270,6 +282,45 @@ task automatic test_hist_after_reset();
         total, review_bins.size(), bound, 0.98 * (start - lock_cycle) / 2.0, old_total));
 endtask
 
+// Every run of pcs_valid low, and the scoreboard's shift across it. The
+// scoreboard aligns again after each gap, and must find the shift it had
+// before, or a symbol was lost or repeated across the gap.
+task automatic review_eye_gaps();
+  bit open;
+  bit valid_last;
+  real base;
+  real alignments;
+  open = 1'b0;
+  valid_last = pcs_valid === 1'b1;
+  review_run_first.delete();
+  review_run_last.delete();
+  review_gap_moves = 0;
+  review_gaps_compared = 0;
+  while (review_gaps_on) begin
+    @(negedge clk);
+    #1;
+    if (open && hrx_sb_stat("alignments") != alignments) begin
+      review_gaps_compared++;
+      if (hrx_sb_stat("base") != base) review_gap_moves++;
+      open = 1'b0;
+    end
+    if (pcs_valid !== 1'b1) begin
+      if (valid_last) begin
+        review_run_first.push_back(cycle);
+        review_run_last.push_back(cycle);
+        if (!open) begin
+          open = 1'b1;
+          base = hrx_sb_stat("base");
+          alignments = hrx_sb_stat("alignments");
+        end
+      end else if (review_run_last.size() > 0) begin
+        review_run_last[review_run_last.size()-1] = cycle;
+      end
+    end
+    valid_last = pcs_valid === 1'b1;
+  end
+endtask
+
 // As the scan starts, the transmitter ramps at the fastest rate of the
 // operating conditions by ReviewDriftPerBlock UI per block away from the
 // frequency the loop holds. Held for the whole dwell, that error would move the
@@ -293,10 +344,16 @@ task automatic test_eye_long_dwell();
   real drift_scan;
   real errors_before;
   real slips_before;
-  real alignments_before;
   real unaligned_before;
-  real offset_before;
-  int falls_before;
+  longint commit_cycle;
+  longint done_cycle;
+  int bursts;
+  int scan_cycles;
+  int short_runs;
+  int long_runs;
+  int late_runs;
+  int run_least;
+  int run_most;
 
   acquire(tx_mode, main_position, "eye_long_dwell", locked, lock_symbols);
   if (!locked) return;
@@ -343,11 +400,13 @@ task automatic test_eye_long_dwell();
   apb_write(MonAddrEyeCtrl, 32'(dwell) << 16 | 32'(ReviewEyeBurst) << 8 | 32'h1);
   errors_before = hrx_sb_stat("errors");
   slips_before = hrx_sb_stat("slips");
-  alignments_before = hrx_sb_stat("alignments");
   unaligned_before = hrx_sb_stat("unaligned");
-  offset_before = hrx_sb_stat("offset");
-  falls_before = pcs_falls;
+  review_gaps_on = 1'b1;
+  fork
+    review_eye_gaps();
+  join_none
   apb_write(AddrCommit, 32'h1);
+  commit_cycle = apb_done_cycle;
 
   // Ramp until the scan is done, adding up what a loop held since the commit
   // would have drifted
@@ -365,6 +424,7 @@ task automatic test_eye_long_dwell();
     drift_scan += (tx_ppm - held_ppm) * SYMBOLS * 1.0e-6;
   end
 
+  done_cycle = cycle;
   apb_read(AddrIrqStatus, value);
   check(value[MonIrqEyeDone], "eye_long_dwell_done", $sformatf(
         "IRQ_STATUS 0x%08h after %0d cycles", value, cycle - start));
@@ -386,15 +446,40 @@ task automatic test_eye_long_dwell();
   apb_write(MonAddrEyeCtrl, 32'h0);
   mon_commit();
   run_data((LockFailWindows + 1) << lock_window_default(), "eye_long_dwell_after");
-  check(hrx_sb_stat("slips") == slips_before && hrx_sb_stat("alignments") == alignments_before &&
-        hrx_sb_stat("unaligned") == unaligned_before && hrx_sb_stat("offset") == offset_before,
+  review_gaps_on = 1'b0;
+  @(negedge clk);
+  #2;
+  check(hrx_sb_stat("slips") == slips_before && hrx_sb_stat("unaligned") == unaligned_before &&
+        review_gap_moves == 0 && review_gaps_compared == review_run_first.size(),
         "eye_long_dwell_stream", $sformatf(
-        "%0.0f slipped symbols, %0.0f new alignments, %0.0f unaligned blocks, offset %0.0f to %0.0f",
-        hrx_sb_stat("slips") - slips_before, hrx_sb_stat("alignments") - alignments_before,
-        hrx_sb_stat("unaligned") - unaligned_before, offset_before, hrx_sb_stat("offset")));
-  check(pcs_falls == falls_before && pcs_valid === 1'b1, "eye_long_dwell_valid", $sformatf(
-        "pcs_valid fell %0d times from the scan's start to the end of the data after it",
-        pcs_falls - falls_before));
+        "%0.0f slipped symbols, %0.0f unaligned blocks, %0d of %0d gaps compared moved the stream",
+        hrx_sb_stat("slips") - slips_before, hrx_sb_stat("unaligned") - unaligned_before,
+        review_gap_moves, review_gaps_compared));
+
+  // Each burst holds back one run of blocks, from the first one sampled at the
+  // offset until its slew back and the hold span after it: at least the burst
+  // and the hold span, and at most ReviewSlewBack blocks more. The runs come
+  // between the COMMIT and the scan's end, and pcs_valid is high otherwise.
+  eye_schedule(int'(dwell), ReviewEyeBurst, scan_cycles, bursts);
+  run_least = ReviewEyeBurst + ReviewHoldBack + 1;
+  run_most = ReviewEyeBurst + ReviewSlewBack + ReviewHoldBack;
+  short_runs = 0;
+  long_runs = 0;
+  late_runs = 0;
+  foreach (review_run_first[r]) begin
+    int length;
+    length = int'(review_run_last[r] - review_run_first[r] + 1);
+    if (length < run_least) short_runs++;
+    if (length > run_most) long_runs++;
+    if (review_run_first[r] < commit_cycle + HRX_LANE_LAT ||
+        review_run_last[r] > done_cycle + HRX_LANE_LAT)
+      late_runs++;
+  end
+  check(review_run_first.size() == bursts && short_runs == 0 && long_runs == 0 && late_runs == 0 &&
+        pcs_valid === 1'b1, "eye_long_dwell_valid", $sformatf(
+        {"%0d runs of pcs_valid low for %0d bursts, %0d shorter than %0d blocks, %0d longer ",
+         "than %0d, %0d outside the scan, pcs_valid %b at the end"}, review_run_first.size(),
+        bursts, short_runs, run_least, long_runs, run_most, late_runs, pcs_valid));
   apb_read(AddrStatus, value);
   check(value[0] && value[11:8] == 4'(HRX_SEQ_LOCKED), "eye_long_dwell_still_locked", $sformatf(
         "STATUS 0x%08h after %0d cycles of data", value,

@@ -14,6 +14,11 @@ localparam int SoakSpanAhead = 1;
 // A block counts as sampled under an eye-scan offset when its data phase lies
 // this many codes or more from the phase before the scan
 localparam real SoakOffsetCodes = 2.0;
+// Input blocks before an output block whose codes hold it back from the PCS
+localparam int SoakHoldBack = (HRX_MLSE_WARMUP + HRX_FFE_TAPS - 1 + SYMBOLS - 1) / SYMBOLS;
+// A block whose data phase lies this far from the phase before the scan is
+// surely under the offset, clear of the tracking noise
+localparam real SoakHoldCodes = 4.0;
 // The scoreboard finds a slip from the nearest transmitted symbol, so the
 // scan offsets stay a quarter UI clear of the half-UI point
 localparam int SoakPiOffsetLimit = 32;
@@ -60,10 +65,28 @@ bit soak_fall_expected;
 int soak_unexpected_falls;
 string soak_fall_text;
 
-// Scans with a nonzero PI offset: first and last input block, phase before
+// pcs_valid low outside the eye-scan holds, for the interrupt causes
+longint soak_unheld_low_cycle;
+longint soak_unheld_fall_cycle;
+bit soak_run_expected;
+bit soak_run_counted;
+
+// An open eye-scan gap in the stream: the scoreboard's shift and alignment
+// count at its start
+bit soak_gap_open;
+real soak_gap_base;
+real soak_gap_alignments;
+longint soak_gap_cycle;
+int soak_gaps;
+
+// Scans with a nonzero PI offset: first and last input block, the last one
+// inside the operation, the phase before and the smallest offset in codes
+// that counts as applied
 longint soak_scan_first[$];
 longint soak_scan_last[$];
+longint soak_scan_end[$];
 real soak_scan_base[$];
+real soak_scan_least[$];
 
 int soak_checks[string];
 int soak_failures[string];
@@ -141,11 +164,27 @@ task automatic soak_record();
     soak_valid.push_back(pcs_valid === 1'b1);
     soak_errors.push_back(int'(errors_now - errors_last));
     soak_lowconf.push_back(hrx_sb_stat("lowconf"));
-    if (pcs_valid !== 1'b1) soak_low_cycle = cycle;
-    if (valid_last && pcs_valid !== 1'b1 && !soak_fall_expected) begin
-      soak_unexpected_falls++;
-      if (soak_fall_text == "") begin
-        soak_fall_text = $sformatf("first in cycle %0d, op %0d (%s)", cycle, soak_op, soak_op_text);
+    soak_record_gap(valid_last);
+    if (pcs_valid !== 1'b1) begin
+      bit held;
+      held = soak_held(cycle);
+      soak_low_cycle = cycle;
+      if (!held) soak_unheld_low_cycle = cycle;
+      if (valid_last) begin
+        soak_run_expected = soak_fall_expected;
+        soak_run_counted = 1'b0;
+        if (!held) soak_unheld_fall_cycle = cycle;
+      end
+
+      // Every cycle of a run that no loss of signal explains must be held
+      // back by a scan, from the fall to the rise
+      if (!soak_run_expected && !soak_fall_expected && !held && !soak_run_counted) begin
+        soak_unexpected_falls++;
+        soak_run_counted = 1'b1;
+        if (soak_fall_text == "") begin
+          soak_fall_text = $sformatf("first in cycle %0d, op %0d (%s)", cycle, soak_op,
+                                     soak_op_text);
+        end
       end
     end
     valid_last  = pcs_valid === 1'b1;
@@ -166,6 +205,63 @@ function automatic real soak_mean_phase(input longint first, input longint last)
   end
   return $atan2(sum_sin, sum_cos) / (2.0 * 3.14159265358979);
 endfunction
+
+// Codes between the data phase of input block k and the phase before scan s,
+// or -1 outside the scan
+function automatic real soak_scan_codes(input int s, input longint k, input longint last);
+  if (k < soak_scan_first[s] || k > last) return -1.0;
+  if (k < soak_origin || k - soak_origin >= soak_phase.size()) return -1.0;
+  return soak_abs(mon_wrap(soak_phase[k-soak_origin] - soak_scan_base[s])) * 128.0;
+endfunction
+
+// pcs_valid may be low in port_cycle when an input block from SoakHoldBack
+// before its output block to the one after was sampled under a scan offset.
+// The data phase cannot show the last step back when it is below the
+// threshold, so the span reaches one block further on each side.
+function automatic bit soak_held(input longint port_cycle);
+  longint block;
+  block = port_cycle - HRX_LANE_LAT;
+  foreach (soak_scan_first[s]) begin
+    for (longint k = block - SoakHoldBack - 1; k <= block + 2; k++) begin
+      if (soak_scan_codes(s, k, soak_scan_last[s]) >= soak_scan_least[s]) return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+// pcs_valid must be low in port_cycle when an input block of the hold span
+// of its output block lay clearly at a scan offset
+function automatic bit soak_must_hold(input longint port_cycle);
+  longint block;
+  block = port_cycle - HRX_LANE_LAT;
+  foreach (soak_scan_first[s]) begin
+    for (longint k = block - SoakHoldBack; k <= block + 1; k++) begin
+      if (soak_scan_codes(s, k, soak_scan_end[s]) >= SoakHoldCodes) return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+// The scoreboard aligns again after every gap in the stream. After a gap of
+// a scan hold it must find the shift it had before, so no symbol was lost or
+// repeated across the gap.
+task automatic soak_record_gap(input bit valid_last);
+  if (soak_gap_open && hrx_sb_stat("alignments") != soak_gap_alignments) begin
+    soak_gaps++;
+    soak_check(hrx_sb_stat("base") == soak_gap_base, "eye_stream", $sformatf(
+               "the stream after the hold from cycle %0d is %0.0f symbols off its place before it",
+               soak_gap_cycle, hrx_sb_stat("base") - soak_gap_base));
+    soak_gap_open = 1'b0;
+  end
+  if (soak_fall_expected) soak_gap_open = 1'b0;
+  if (valid_last && pcs_valid !== 1'b1 && !soak_fall_expected && !soak_gap_open &&
+      soak_held(cycle)) begin
+    soak_gap_open = 1'b1;
+    soak_gap_base = hrx_sb_stat("base");
+    soak_gap_alignments = hrx_sb_stat("alignments");
+    soak_gap_cycle = cycle;
+  end
+endtask
 
 // An output block is exempt when an input block of its decision span was
 // sampled under the offset of a scan
@@ -252,7 +348,8 @@ endfunction
 
 // IRQ_STATUS: irq follows the enabled bits, and every set bit has a cause
 // since it was last cleared. Lock and timeout need a cycle with pcs_valid
-// low, loss of lock a fall of pcs_valid, the others their request.
+// low, loss of lock a fall of pcs_valid, neither held back by an eye scan,
+// and the others their request.
 task automatic soak_irq_read(output logic [31:0] value);
   longint cause;
   int slack;
@@ -264,11 +361,13 @@ task automatic soak_irq_read(output logic [31:0] value);
     if (!value[k]) continue;
     case (k)
       IrqLock, IrqTimeout: begin
-        cause = soak_low_cycle > soak_irq_cause[k] ? soak_low_cycle : soak_irq_cause[k];
+        cause = soak_unheld_low_cycle > soak_irq_cause[k] ? soak_unheld_low_cycle :
+            soak_irq_cause[k];
         slack = 4;
       end
       IrqLol: begin
-        cause = pcs_fall_cycle > soak_irq_cause[k] ? pcs_fall_cycle : soak_irq_cause[k];
+        cause = soak_unheld_fall_cycle > soak_irq_cause[k] ? soak_unheld_fall_cycle :
+            soak_irq_cause[k];
         slack = 4;
       end
       IrqLos: begin
@@ -662,7 +761,7 @@ task automatic soak_op_eye();
   longint start;
   longint stop;
   real base;
-  int falls_before;
+  int unexpected_before;
 
   pi_offset = soak_pick(0, 3) == 0 ? 0 : soak_pick(-SoakPiOffsetLimit, SoakPiOffsetLimit);
   lvl_offset = soak_pick(0, 3) == 0 ? 0 : soak_pick(-40, 40);
@@ -678,7 +777,7 @@ task automatic soak_op_eye();
     soak_write(MonAddrEyeLvlOffset, 32'(lvl_offset) & 32'hFF);
     soak_commit(1'b0);
   end
-  falls_before = pcs_falls;
+  unexpected_before = soak_unexpected_falls;
   base = soak_mean_phase(cycle - 64, cycle - 1);
   if (one_commit) begin
     soak_write(MonAddrEyePiOffset, 32'(pi_offset) & 32'h7F);
@@ -692,7 +791,10 @@ task automatic soak_op_eye();
   if (pi_offset != 0) begin
     soak_scan_first.push_back(start);
     soak_scan_last.push_back(start + 2 * CommitFlightCycles + scan_cycles + 64);
+    soak_scan_end.push_back(soak_scan_last[$]);
     soak_scan_base.push_back(base);
+    soak_scan_least.push_back((pi_offset < 0 ? -pi_offset : pi_offset) > 2.0 * SoakOffsetCodes ?
+                              SoakOffsetCodes : (pi_offset < 0 ? -pi_offset : pi_offset) / 2.0);
   end
 
   // Completion comes within the scan, the load and the ten cycles of the
@@ -734,9 +836,10 @@ task automatic soak_op_eye();
     soak_irq_expect(MonIrqEyeDone, "eye_done");
   end
   soak_read(AddrStatus, status);
-  soak_check(status[0] && status[11:8] == 4'(HRX_SEQ_LOCKED) && pcs_falls == falls_before, "eye_lock",
-             $sformatf("STATUS 0x%08h after the scan, %0d falls of pcs_valid", status,
-                       pcs_falls - falls_before));
+  soak_check(status[0] && status[11:8] == 4'(HRX_SEQ_LOCKED) &&
+             soak_unexpected_falls == unexpected_before, "eye_lock", $sformatf(
+             "STATUS 0x%08h after the scan, pcs_valid low %0d times outside the scan's holds",
+             status, soak_unexpected_falls - unexpected_before));
 
   // eye_en back to 0, so the next scan is a new request. A scan picked to
   // be ended early may have completed first, and still needs it.
@@ -744,7 +847,10 @@ task automatic soak_op_eye();
     soak_write(MonAddrEyeCtrl, 32'(dwell) << 16 | 32'(burst) << 8);
     soak_commit(1'b0);
   end
-  if (pi_offset != 0) soak_scan_last[soak_scan_last.size()-1] = cycle + HRX_LANE_LAT;
+  if (pi_offset != 0) begin
+    soak_scan_last[soak_scan_last.size()-1] = cycle + HRX_LANE_LAT;
+    soak_scan_end[soak_scan_end.size()-1] = cycle;
+  end
   soak_disturb_cycle = cycle;
 endtask
 
@@ -1083,6 +1189,8 @@ task automatic test_soak();
   int checked_errors;
   int bad_blocks;
   longint first_bad;
+  int missed_holds;
+  longint first_missed;
   string kinds_text;
 
   if (!$value$plusargs("SOAK_OPS=%d", ops)) ops = SoakCiOps;
@@ -1105,6 +1213,8 @@ task automatic test_soak();
   soak_irq_enable = 32'h1 << IrqLock;
   soak_hist_clean_cycle = origin_cycle + 256;
   soak_low_cycle = cycle;
+  soak_unheld_low_cycle = cycle;
+  soak_unheld_fall_cycle = pcs_fall_cycle;
   for (int k = 0; k < 7; k++) soak_irq_cause[k] = -1;
   fork
     soak_record();
@@ -1167,8 +1277,20 @@ task automatic test_soak();
   check(hrx_sb_stat("idle_errors") == 0.0, "soak_idle_outputs", $sformatf(
         "%0.0f blocks with pcs_valid low carried a set bit", hrx_sb_stat("idle_errors")));
   check(soak_unexpected_falls == 0, "soak_valid", $sformatf(
-        "pcs_valid fell %0d times without a loss of signal %s", soak_unexpected_falls,
-        soak_fall_text));
+        "pcs_valid low %0d times outside a loss of signal and the eye-scan holds %s",
+        soak_unexpected_falls, soak_fall_text));
+
+  // Blocks decided clearly at a scan offset never reach the PCS as valid
+  missed_holds = 0;
+  first_missed = -1;
+  for (int i = 0; i < soak_valid.size(); i++) begin
+    if (!soak_valid[i] || !soak_must_hold(soak_origin + i)) continue;
+    missed_holds++;
+    if (first_missed < 0) first_missed = soak_origin + i;
+  end
+  check(missed_holds == 0, "soak_eye_hold", $sformatf(
+        "%0d blocks with pcs_valid high whose span was %0.0f codes or more off (first at cycle %0d), %0d gaps of scans",
+        missed_holds, SoakHoldCodes, first_missed, soak_gaps));
 
   kinds_text = "";
   for (int k = 0; k < SoakKinds; k++) begin
@@ -1182,8 +1304,9 @@ task automatic test_soak();
           "%0d of %0d checks failed, first: %s", soak_failures[name], soak_checks[name],
           soak_first_failure[name]));
   end
-  $display("RESULT soak ops=%0d cycles=%0d scans=%0d exempt_blocks=%0d checked_errors=%0d", soak_op - 1,
-           soak_errors.size(), soak_scan_first.size(), exempt_blocks, checked_errors);
+  $display("RESULT soak ops=%0d cycles=%0d scans=%0d gaps=%0d exempt_blocks=%0d checked_errors=%0d",
+           soak_op - 1, soak_errors.size(), soak_scan_first.size(), soak_gaps, exempt_blocks,
+           checked_errors);
 endtask
 
 `HRX_TB_TEST(soak)
