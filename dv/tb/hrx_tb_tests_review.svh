@@ -354,6 +354,7 @@ task automatic test_eye_long_dwell();
   int late_runs;
   int run_least;
   int run_most;
+  string runs_text;
 
   acquire(tx_mode, main_position, "eye_long_dwell", locked, lock_symbols);
   if (!locked) return;
@@ -461,14 +462,21 @@ task automatic test_eye_long_dwell();
   // and the hold span, and at most ReviewSlewBack blocks more. The runs come
   // between the COMMIT and the scan's end, and pcs_valid is high otherwise.
   eye_schedule(int'(dwell), ReviewEyeBurst, scan_cycles, bursts);
-  run_least = ReviewEyeBurst + ReviewHoldBack + 1;
-  run_most = ReviewEyeBurst + ReviewSlewBack + ReviewHoldBack;
   short_runs = 0;
   long_runs = 0;
   late_runs = 0;
+  runs_text = "";
   foreach (review_run_first[r]) begin
     int length;
+    int burst_blocks;
+    // The last burst takes what is left of the dwell
+    burst_blocks = r == bursts - 1 ? int'(dwell) - (bursts - 1) * ReviewEyeBurst : ReviewEyeBurst;
+    run_least = burst_blocks + ReviewHoldBack + 1;
+    run_most = burst_blocks + ReviewSlewBack + ReviewHoldBack;
     length = int'(review_run_last[r] - review_run_first[r] + 1);
+    if ((length < run_least || length > run_most) && runs_text == "")
+      runs_text = $sformatf(", run %0d from cycle %0d lasted %0d cycles", r, review_run_first[r],
+                            length);
     if (length < run_least) short_runs++;
     if (length > run_most) long_runs++;
     if (review_run_first[r] < commit_cycle + HRX_LANE_LAT ||
@@ -477,9 +485,10 @@ task automatic test_eye_long_dwell();
   end
   check(review_run_first.size() == bursts && short_runs == 0 && long_runs == 0 && late_runs == 0 &&
         pcs_valid === 1'b1, "eye_long_dwell_valid", $sformatf(
-        {"%0d runs of pcs_valid low for %0d bursts, %0d shorter than %0d blocks, %0d longer ",
-         "than %0d, %0d outside the scan, pcs_valid %b at the end"}, review_run_first.size(),
-        bursts, short_runs, run_least, long_runs, run_most, late_runs, pcs_valid));
+        {"%0d runs of pcs_valid low for %0d bursts, %0d shorter than their burst and the hold ",
+         "span, %0d longer than that and the slew back, %0d outside the scan, pcs_valid %b at ",
+         "the end%s"}, review_run_first.size(), bursts, short_runs, long_runs, late_runs,
+        pcs_valid, runs_text));
   apb_read(AddrStatus, value);
   check(value[0] && value[11:8] == 4'(HRX_SEQ_LOCKED), "eye_long_dwell_still_locked", $sformatf(
         "STATUS 0x%08h after %0d cycles of data", value,

@@ -1191,6 +1191,7 @@ task automatic test_soak();
   longint first_bad;
   int missed_holds;
   longint first_missed;
+  string missed_text;
   string kinds_text;
 
   if (!$value$plusargs("SOAK_OPS=%d", ops)) ops = SoakCiOps;
@@ -1286,11 +1287,27 @@ task automatic test_soak();
   for (int i = 0; i < soak_valid.size(); i++) begin
     if (!soak_valid[i] || !soak_must_hold(soak_origin + i)) continue;
     missed_holds++;
-    if (first_missed < 0) first_missed = soak_origin + i;
+    if (first_missed < 0) begin
+      first_missed = soak_origin + i;
+      missed_text = "";
+      foreach (soak_scan_first[s]) begin
+        if (first_missed - HRX_LANE_LAT + 1 < soak_scan_first[s] ||
+            first_missed - HRX_LANE_LAT - SoakHoldBack > soak_scan_end[s])
+          continue;
+        missed_text = {missed_text, $sformatf(" scan %0d from %0d to %0d at", s, soak_scan_first[s],
+                                              soak_scan_end[s])};
+        for (longint k = first_missed - HRX_LANE_LAT - SoakHoldBack - 4;
+             k <= first_missed - HRX_LANE_LAT + 4; k++)
+          missed_text = {missed_text, $sformatf(" %0.1f", soak_scan_codes(s, k, soak_scan_end[s]))};
+      end
+      missed_text = {missed_text, ", pcs_valid"};
+      for (int j = i - 8; j <= i + 8; j++)
+        if (j >= 0 && j < soak_valid.size()) missed_text = {missed_text, $sformatf("%0d", soak_valid[j])};
+    end
   end
   check(missed_holds == 0, "soak_eye_hold", $sformatf(
-        "%0d blocks with pcs_valid high whose span was %0.0f codes or more off (first at cycle %0d), %0d gaps of scans",
-        missed_holds, SoakHoldCodes, first_missed, soak_gaps));
+        "%0d blocks with pcs_valid high whose span was %0.0f codes or more off (first at cycle %0d:%s), %0d gaps of scans",
+        missed_holds, SoakHoldCodes, first_missed, missed_text, soak_gaps));
 
   kinds_text = "";
   for (int k = 0; k < SoakKinds; k++) begin
