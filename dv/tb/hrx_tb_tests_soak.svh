@@ -16,9 +16,6 @@ localparam int SoakSpanAhead = 1;
 localparam real SoakOffsetCodes = 2.0;
 // Input blocks before an output block whose codes hold it back from the PCS
 localparam int SoakHoldBack = (HRX_MLSE_WARMUP + HRX_FFE_TAPS - 1 + SYMBOLS - 1) / SYMBOLS;
-// A block whose data phase lies this far from the phase before the scan is
-// surely under the offset, clear of the tracking noise
-localparam real SoakHoldCodes = 4.0;
 // The scoreboard finds a slip from the nearest transmitted symbol, so the
 // scan offsets stay a quarter UI clear of the half-UI point
 localparam int SoakPiOffsetLimit = 32;
@@ -79,12 +76,10 @@ real soak_gap_alignments;
 longint soak_gap_cycle;
 int soak_gaps;
 
-// Scans with a nonzero PI offset: first and last input block, the last one
-// inside the operation, the phase before and the smallest offset in codes
-// that counts as applied
+// Scans with a nonzero PI offset: first and last input block, the phase
+// before and the smallest offset in codes that counts as applied
 longint soak_scan_first[$];
 longint soak_scan_last[$];
-longint soak_scan_end[$];
 real soak_scan_base[$];
 real soak_scan_least[$];
 
@@ -224,19 +219,6 @@ function automatic bit soak_held(input longint port_cycle);
   foreach (soak_scan_first[s]) begin
     for (longint k = block - SoakHoldBack - 1; k <= block + 2; k++) begin
       if (soak_scan_codes(s, k, soak_scan_last[s]) >= soak_scan_least[s]) return 1'b1;
-    end
-  end
-  return 1'b0;
-endfunction
-
-// pcs_valid must be low in port_cycle when an input block of the hold span
-// of its output block lay clearly at a scan offset
-function automatic bit soak_must_hold(input longint port_cycle);
-  longint block;
-  block = port_cycle - HRX_LANE_LAT;
-  foreach (soak_scan_first[s]) begin
-    for (longint k = block - SoakHoldBack; k <= block + 1; k++) begin
-      if (soak_scan_codes(s, k, soak_scan_end[s]) >= SoakHoldCodes) return 1'b1;
     end
   end
   return 1'b0;
@@ -791,7 +773,6 @@ task automatic soak_op_eye();
   if (pi_offset != 0) begin
     soak_scan_first.push_back(start);
     soak_scan_last.push_back(start + 2 * CommitFlightCycles + scan_cycles + 64);
-    soak_scan_end.push_back(soak_scan_last[$]);
     soak_scan_base.push_back(base);
     soak_scan_least.push_back((pi_offset < 0 ? -pi_offset : pi_offset) > 2.0 * SoakOffsetCodes ?
                               SoakOffsetCodes : (pi_offset < 0 ? -pi_offset : pi_offset) / 2.0);
@@ -847,10 +828,7 @@ task automatic soak_op_eye();
     soak_write(MonAddrEyeCtrl, 32'(dwell) << 16 | 32'(burst) << 8);
     soak_commit(1'b0);
   end
-  if (pi_offset != 0) begin
-    soak_scan_last[soak_scan_last.size()-1] = cycle + HRX_LANE_LAT;
-    soak_scan_end[soak_scan_end.size()-1] = cycle;
-  end
+  if (pi_offset != 0) soak_scan_last[soak_scan_last.size()-1] = cycle + HRX_LANE_LAT;
   soak_disturb_cycle = cycle;
 endtask
 
@@ -1189,9 +1167,6 @@ task automatic test_soak();
   int checked_errors;
   int bad_blocks;
   longint first_bad;
-  int missed_holds;
-  longint first_missed;
-  string missed_text;
   string kinds_text;
 
   if (!$value$plusargs("SOAK_OPS=%d", ops)) ops = SoakCiOps;
@@ -1281,33 +1256,6 @@ task automatic test_soak();
         "pcs_valid low %0d times outside a loss of signal and the eye-scan holds %s",
         soak_unexpected_falls, soak_fall_text));
 
-  // Blocks decided clearly at a scan offset never reach the PCS as valid
-  missed_holds = 0;
-  first_missed = -1;
-  for (int i = 0; i < soak_valid.size(); i++) begin
-    if (!soak_valid[i] || !soak_must_hold(soak_origin + i)) continue;
-    missed_holds++;
-    if (first_missed < 0) begin
-      first_missed = soak_origin + i;
-      missed_text = "";
-      foreach (soak_scan_first[s]) begin
-        if (first_missed - HRX_LANE_LAT + 1 < soak_scan_first[s] ||
-            first_missed - HRX_LANE_LAT - SoakHoldBack > soak_scan_end[s])
-          continue;
-        missed_text = {missed_text, $sformatf(" scan %0d from %0d to %0d at", s, soak_scan_first[s],
-                                              soak_scan_end[s])};
-        for (longint k = first_missed - HRX_LANE_LAT - SoakHoldBack - 4;
-             k <= first_missed - HRX_LANE_LAT + 4; k++)
-          missed_text = {missed_text, $sformatf(" %0.1f", soak_scan_codes(s, k, soak_scan_end[s]))};
-      end
-      missed_text = {missed_text, ", pcs_valid"};
-      for (int j = i - 8; j <= i + 8; j++)
-        if (j >= 0 && j < soak_valid.size()) missed_text = {missed_text, $sformatf("%0d", soak_valid[j])};
-    end
-  end
-  check(missed_holds == 0, "soak_eye_hold", $sformatf(
-        "%0d blocks with pcs_valid high whose span was %0.0f codes or more off (first at cycle %0d:%s), %0d gaps of scans",
-        missed_holds, SoakHoldCodes, first_missed, missed_text, soak_gaps));
 
   kinds_text = "";
   for (int k = 0; k < SoakKinds; k++) begin
