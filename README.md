@@ -217,7 +217,10 @@ frequency detector a rise now needs a late side of an eighth of the
 period, and a step cut at the bound does not turn the direction. Still
 listed inside the conditions are: slow or failed climbs after a timeout
 from the tap preset on the short channel (`preset-short-kicks`,
-`timeout_climb_preset_full`, `preset-short-53g-bits`), pam4_26g relocks
+`timeout_climb_preset_full`, `preset-short-53g-bits`), among them
+`timeout_relock_short`, which passed before and relocks late with the
+TI-ADC offset change and the slow branch rate together (each alone
+passes it), pam4_26g relocks
 and climbs that stay on a false zero (`sweep-26g-flap-false-zero`,
 `sweep-26g-relock-steps`), nrz_26g relocks and slips at 144 symbols
 (`sweep-nrz-144-*`) and the weakness of the kick rule that the
