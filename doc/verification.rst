@@ -2218,6 +2218,24 @@ Size     Runs   Pass   Data  Hang  Other  Crash
 144      567    483    23    14    47     0
 =======  =====  =====  ====  ====  =====  =====
 
+Fresh ranges ran on the RTL of 296c243, before the fixes of the TI-ADC
+offsets, the branch rate in lock, the NRZ rise guards and the eye-scan hold
+were merged. At 144 symbols ``make tb-sweep BUILD_SIZE=full BUILD=build_full
+TB_OPT=-O1 SWEEP_FIRST=4000000 SWEEP_RUNS=200 SWEEP_JOBS=1`` passed 179 of
+200 runs in 6,132 s of run time, with 8 of wrong data, 1 hang and 12 other
+failures. The wrong data were six ``pi_wrap_ramp`` runs in the 26.5625 GBd
+modes (the ramp fault that the branch rate in lock fixes), ``relock_reload``
+4000015 after its forced timeout in pam4_53g on the short channel
+(``preset-short-kicks``) and ``freq_step`` 4000103 (nrz_26g, mid, 7 bit
+errors after a step of -22 ppm). The hang was ``detect_switch`` 4000157 in
+pam4_26g (``detect-switch-26g``). The other failures were
+``relock_reload_timeout_adapted`` (5), ``relock_reload_lol_fall`` (3,
+``relock-reload-stimulus``), ``freq_step_settle`` (2) and
+``lock_ppm_readout`` after a step (2, ``freq-step-ppm-readout``). At 16
+symbols the range from 3000000 was stopped after 251 runs to free the
+machine. 246 passed, 3 failed ``relock_reload_lol_fall`` and 2 were ended by
+hand, so they count as not run. Neither range has run on the RTL that ships.
+
 A release has no wrong data and no hang inside the operating conditions, so
 this is not a release tally. The failures, by size:
 
