@@ -2237,7 +2237,7 @@ machine. 246 passed, 3 failed ``relock_reload_lol_fall`` and 2 were ended by
 hand, so they count as not run. Neither range has run on the RTL that ships.
 
 A release has no wrong data and no hang inside the operating conditions, so
-this is not a release tally. The failures, by size:
+this is not a release tally. The failures of the range run on b7e9fa8, by size:
 
 ==============================================  ====  =====  ===================================================
 Failure at 16 symbols                           Runs  Class  Example and cause
