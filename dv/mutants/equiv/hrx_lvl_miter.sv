@@ -110,6 +110,7 @@ module hrx_lvl_miter
       u_original.lvl_prev_s5 == u_mutant.lvl_prev_s5 &&
       u_original.lvl_sign_s5 == u_mutant.lvl_sign_s5 &&
       u_original.lvl_reload_s5 == u_mutant.lvl_reload_s5 &&
+      u_original.lvl_lock_count == u_mutant.lvl_lock_count &&
       u_original.lvl_row_step_s6 == u_mutant.lvl_row_step_s6 &&
       u_original.lvl_branch_step_s6 == u_mutant.lvl_branch_step_s6 &&
       u_original.lvl_integrator == u_mutant.lvl_integrator;
