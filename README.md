@@ -316,4 +316,4 @@ tolerance, and each names its source.
 | Monitor counters, snapshots, eye accumulators and one histogram bin saturate and never wrap, SYMBOLS 4 | `make formal PROP=mon_counters`, in the CI run below | proved by k-induction of depth 14 | |
 | Each unit alone at full size, ASAP7 RVT slow corner, before placement | `make synth` | every unit meets the period, the thinnest being the FFE adaptation at +173 ps. The top's own level (+264 ps) is from the RTL of 19f313b. Every unit's figure is in `doc/synthesis.rst` | 2,604 ps |
 | Whole lane, each unit once per instance | `make synth-lane` | 4,591,958 cells and 4 RAM macros, 575,473.1 um2 (RTL of ba041ba) | reported |
-| CI on this 8-core machine, clean clone, empty HOME and the system's PATH | `bash .ci/run` | exit 0 in 774 s (13 min) and 4,083 s of CPU: lint 45, elab 58, test with coverage 456, coverage 2, formal 87, mutants 127 s wall, beside testbench runs of other work (RTL of 6d6636a). 55 of 55 mutants killed or proved equivalent, 81 test runs of which 78 passed and 3 failed as listed (`pi_wrap_full`, `walk_26g_prbs7_reduced`, `mon_hist_snr_reduced`), every proof passed | about 30 minutes (`ci-time`) |
+| CI on this 8-core machine, clean clone, empty HOME and the system's PATH | `bash .ci/run` | on a clone of e01c81b beside a layout run: lint 65 s and elab 94 s passed, and the test step with coverage took 1,146 s wall and 5,305 s of CPU. 83 of 95 runs passed and 12 failed, 8 of them on the checks their entries name. The other four (`ramp_hold_pam4_26g_full`, `timeout_climb_preset_minus_reduced`, `timeout_relock_short_reduced`, `nrz_relock_lobe_hold_reduced`) are listed since with the checks they failed. `make coverage` then gave lines 98.9 % and branches 97.6 % with every cover point hit, `make mutants` killed 55 of 55 (M24's equivalence proof passes with the miter change made after it), and every proof but `seq_bound`, which was stopped unfinished on the loaded machine, passed. The full run of this commit is CI's own | about 30 minutes (`ci-time`) |
