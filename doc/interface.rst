@@ -202,7 +202,8 @@ and it would then not be flagged at all.
 Under the static offset of these conditions CDR_PPM reads the offset to
 within 1 ppm, and to within 3 ppm with the sinusoidal jitter on top, as
 described under Lane side. A window that holds a frequency step or part of
-a ramp is not covered.
+a ramp is not covered, and neither is one that starts less than ``2^P``
+blocks after the step or the end of the ramp.
 
 Lock criteria
 -------------
@@ -737,7 +738,12 @@ is added. This holds in every mode and in both builds, with the reset values
 of CDR_KP and CDR_KI (lowered by 3 in the reduced build). While the
 frequency ramps, the integrator lags the transmitter by about
 ``2^(CDR_KI - CDR_KP)`` blocks (256 at those values). A window that holds
-a frequency step, part of a ramp or a loss of signal is not covered. A move
+a frequency step, part of a ramp or a loss of signal is not covered. The
+integrator then still pulls in for a few hundred blocks, so a window that
+starts less than ``2^P`` blocks after a step or the end of a ramp is not
+covered either. A read made once the frequency has been static, and
+STATUS.lock set, for ``3 * 2^P + 1`` cycles in a row (3,073 cycles in the
+full build, 24,577 in the reduced one) returns a covered mean. A move
 of the lock point by ``d`` UI within a window (after a commit of FFE taps or
 DETECT, say) adds up to about ``d`` divided by the window's length in UI,
 0.8 ppm for 0.1 UI in the reduced build. The error budget is in
