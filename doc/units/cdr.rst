@@ -208,20 +208,26 @@ In every cycle, with the block at s5 and its bank ``cfg``:
 3. The loop is held when ``cdr_hold`` is high or ``eye_settle`` (see Code
    generator) is not 0. The detector error ``e`` is ``total``, or 0 when the
    block is sparse or the loop is held.
-4. The shifts follow the gear (below). ``p_step = e * 2^(20 - kp_eff)`` and
-   ``i_step = e * 2^(20 - ki_eff)``, exact integers. In gear ``FREQ``
+4. The filter error ``f`` is ``e`` limited to ``-b`` and ``+b`` in gear
+   ``TRACK`` (gear value 3 too) when ``cfg.mode`` is ``pam4_53g``, and ``e``
+   itself in every other gear and mode. The bound ``b`` is ``128 >> B``, 128 at
+   144 symbols and 16 at 16, with the block shift ``B`` of the frequency
+   detector (see Tracking bound). The frequency detector and the NRZ lobe
+   hold still take ``e``.
+5. The shifts follow the gear (below). ``p_step = f * 2^(20 - kp_eff)`` and
+   ``i_step = f * 2^(20 - ki_eff)``, exact integers. In gear ``FREQ``
    ``i_step`` is 0 when ``cfg.mode`` is ``pam4_26g`` or ``nrz_26g`` (the
    26.5625 GBd modes) and in every mode below 144 symbols, and ``p_step`` is
    0 as well when ``cfg.mode`` is ``nrz_26g``.
-5. The frequency step ``f_step`` is ``fd_step`` when the gear is ``FREQ``,
+6. The frequency step ``f_step`` is ``fd_step`` when the gear is ``FREQ``,
    and 0 in the other gears. The kick ``k_step`` is 0 unless ``fd_kick`` is
    1, the gear is ``FREQ`` and the loop is not held. It is then 2^25 (32
    codes) when ``cfg.mode`` is ``pam4_53g`` and 2^24 (16 codes) in the
    26.5625 GBd modes.
-6. ``phase`` becomes ``(phase + freq + p_step + k_step) mod 2^27``, with the
+7. ``phase`` becomes ``(phase + freq + p_step + k_step) mod 2^27``, with the
    value of ``freq`` before this update, and with 2^26 (half a UI) added
    when ``cdr_freq_clear`` is high.
-7. ``freq`` becomes 0 when ``cdr_freq_clear`` is high (the sequencer's
+8. ``freq`` becomes 0 when ``cdr_freq_clear`` is high (the sequencer's
    ``TIMEOUT``), whatever the gear and the holds. Otherwise it keeps its
    value when the loop is held or ``cdr_freq_hold`` is high. In the
    remaining cycles it becomes ``freq + f_step`` for a sparse block and for a
@@ -230,9 +236,9 @@ In every cycle, with the block at s5 and its bank ``cfg``:
    ``cfg.mode`` at ``nrz_26g`` and ``lvl_adapt`` low whose class (step 3 of
    the frequency detector) is EARLY or LATE.
 
-The clear in step 7 means that a climb after a timeout starts with ``freq``
+The clear in step 8 means that a climb after a timeout starts with ``freq``
 at 0, while a climb after loss of signal, loss of lock or a restart starts
-from the value ``freq`` held (``doc/units/seq.rst``). The half UI of step 6
+from the value ``freq`` held (``doc/units/seq.rst``). The half UI of step 7
 moves a climb that timed out on a false zero of the dead zone into a lobe,
 and one that timed out near the lock point into the dead zone, which the
 kick of the PAM4 modes leaves. In ``nrz_26g`` it lands near the wrap, where
@@ -305,6 +311,39 @@ compare stays off the path into the shifter. ``f_step`` and ``k_step`` come
 from registers, so they add no logic behind the detector sum. The lobe
 hold picks between ``freq + f_step`` and the full sum last, beside the sparse
 test, so the class compare runs beside the shift and the add.
+
+The tracking bound adds two compares of ``total`` against the constant
+``b`` and a select in front of the shifter.
+
+Tracking bound
+~~~~~~~~~~~~~~
+
+The sign-error terms saturate once the phase error moves the equalized
+error by more than the noise. The detector's slope at the lock point
+therefore grows as the noise falls, while its output beyond about 0.03 UI
+stays near 2.4 per kept term, about 260 per block at 144 symbols. Near the
+quantization alone the whole swing from -260 to +260 lies within about
+0.01 UI of the lock point, so the detector is a bang-bang detector there and
+the loop's step is its largest proportional step, about one code per block
+at ``kp`` 8. Against the 9-cycle delay that step sustains a limit cycle of
+about +/-0.06 UI at a static offset. A plain gain cannot help, because a
+bang-bang loop's step is set by the output swing, not by the slope.
+
+In ``TRACK`` in ``pam4_53g`` we therefore limit the filter error to
+``+/-b``. Near 25 dB the lock point's slope is about 3,000 to 4,500 per UI
+and the tracking error stays within about 0.03 UI, so the blocks rarely
+reach 128 and the loop keeps its small-signal gain. Near the quantization
+alone the bound halves the bang-bang step to half a code per block, which
+halves the limit cycle. At 16 symbols ``kp`` is 3 lower and a block holds
+about a ninth of the terms, so ``b`` shrinks by ``B`` and the step stays
+half a code per block.
+
+The acquisition gears keep the plain error, because the frequency detector
+and the pull-in use the lobes' full height. The 26.5625 GBd modes keep it in
+``TRACK`` as well. They update at half the rate against the same 2 MHz
+jitter, whose slope is then about 0.9 codes per block, more than the
+bounded step gives, and in the loop model the bound raises their peak error
+on the clean channel.
 
 Frequency detector
 ~~~~~~~~~~~~~~~~~~
