@@ -127,6 +127,8 @@ class Lf:
         # at 15 in pam4_53g
         self.run_max = 63
         self.run_fast_max = 15
+        # TRACK in pam4_53g bounds the filter error to +/-128 at 144 symbols
+        self.track_bound = 128 >> block_shift
         self.reset()
 
     def reset(self):
@@ -200,9 +202,12 @@ class Lf:
         # NRZ frequency acquisition opens the proportional path, and both
         # 26.5625 GBd modes open the integral path, as every mode does below
         # 144 symbols
-        p_step = 0 if freq_gear and nrz else error * (1 << (FRAC_W - kp_eff))
+        bounded = gear not in (pkg.GEAR_FREQ, pkg.GEAR_PHASE) and not slow
+        bound = self.track_bound
+        filter_error = max(-bound, min(bound, error)) if bounded else error
+        p_step = 0 if freq_gear and nrz else filter_error * (1 << (FRAC_W - kp_eff))
         freq_open = freq_gear and (slow or self.symbols < 144)
-        i_step = 0 if freq_open else error * (1 << (FRAC_W - ki_eff))
+        i_step = 0 if freq_open else filter_error * (1 << (FRAC_W - ki_eff))
         # NRZ phase acquisition integrates only blocks near a crossing until
         # the levels adapt
         if (nrz and gear == pkg.GEAR_PHASE and not ctrl["lvl_adapt"]
