@@ -54,6 +54,10 @@ module hrx_lf
 
   localparam bit FREQ_OPEN_FAST = SYMBOLS < 144;
 
+  // Tracking bound, 128 at 144 symbols and 16 at 16
+  localparam int BLOCK_SHIFT = $clog2(144 / SYMBOLS + 1) - 1;
+  localparam logic signed [HRX_PD_W-1:0] TRACK_BOUND = HRX_PD_W'(128 >> BLOCK_SHIFT);
+
   typedef struct packed {
     hrx_mode_e mode;
     hrx_cfg_cdr_t cdr;
@@ -183,10 +187,24 @@ module hrx_lf
   assign nrz_open_s5 = gear_freq_s5 && fd_nrz_s5;
   assign freq_open_s5 = gear_freq_s5 && (slow_mode_s5 || FREQ_OPEN_FAST);
 
+  // Near the quantization alone the detector is a bang-bang detector within
+  // 0.01 UI of lock, so in TRACK the bound sets the loop's step and with it
+  // the limit cycle. The 26.5625 GBd modes need the full step for the jitter.
+  logic gear_track_s5;
+  logic track_bound_s5;
+  logic signed [HRX_PD_W-1:0] track_error_s5;
+  logic signed [HRX_PD_W-1:0] filter_error_s5;
+
+  assign gear_track_s5 = !gear_freq_s5 && seq_lane_ctrl.cdr_gear != HRX_GEAR_PHASE;
+  assign track_bound_s5 = gear_track_s5 && !slow_mode_s5;
+  assign track_error_s5 = (pd_total_s5 > TRACK_BOUND) ? TRACK_BOUND :
+      (pd_total_s5 < -TRACK_BOUND) ? -TRACK_BOUND : pd_total_s5;
+  assign filter_error_s5 = track_bound_s5 ? track_error_s5 : pd_total_s5;
+
   // Only the bits the phase keeps modulo 2^27 are formed
-  assign p_shifted_s5 = PHASE_W'(STEP_W'(pd_total_s5) <<< kp_left_s5);
+  assign p_shifted_s5 = PHASE_W'(STEP_W'(filter_error_s5) <<< kp_left_s5);
   assign p_step_s5 = (p_hold_s5 || nrz_open_s5) ? '0 : p_shifted_s5;
-  assign i_step_s5 = freq_open_s5 ? '0 : STEP_W'(pd_total_s5) <<< ki_left_s5;
+  assign i_step_s5 = freq_open_s5 ? '0 : STEP_W'(filter_error_s5) <<< ki_left_s5;
 
   // Frequency detector
   hrx_lf_fd_t lf_fd_block_s5;

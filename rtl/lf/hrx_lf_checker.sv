@@ -36,7 +36,10 @@ module hrx_lf_checker
     input logic level_adapt,
     input logic nrz_mode,
     input logic lobe_seen,
-    input logic integral_lobe_hold
+    input logic integral_lobe_hold,
+    input logic track_bound,
+    input logic signed [HRX_PD_W-1:0] pd_total,
+    input logic signed [HRX_PD_W-1:0] filter_error
 );
 
   localparam int WIDE_W = STEP_W + 3;
@@ -278,6 +281,26 @@ module hrx_lf_checker
       !block_sparse_s5 && !lf_lvl_sparse |=> !lf_lvl_sparse)
   else $error("lf: sparse flag rose without a sparse block");
 
+  // Tracking bound
+  localparam int BLOCK_SHIFT = $clog2(144 / SYMBOLS + 1) - 1;
+  localparam int BOUND = 128 >> BLOCK_SHIFT;
+
+  a_track_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_bound |-> filter_error == ((int'(pd_total) > BOUND) ? HRX_PD_W'(BOUND) :
+          (int'(pd_total) < -BOUND) ? -HRX_PD_W'(BOUND) : pd_total))
+  else $error("lf: tracking error %0d from a total of %0d", filter_error, pd_total);
+
+  a_plain_error :
+  assert property (@(posedge clk) disable iff (!rst_n) !track_bound |-> filter_error == pd_total)
+  else $error("lf: error %0d outside the tracking bound's scope, total %0d", filter_error,
+               pd_total);
+
+  a_bound_scope :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_bound |-> !gear_freq && !gear_phase && !slow_mode)
+  else $error("lf: tracking bound outside TRACK in pam4_53g");
+
   // Cover points: the code wraps forward (127 to 0 side) and backward
   c_pi_wrap_forward :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -324,5 +347,8 @@ bind hrx_lf hrx_lf_checker #(
     .level_adapt(seq_lane_ctrl.lvl_adapt),
     .nrz_mode(fd_nrz_s5),
     .lobe_seen(fd_lf_lobe_s5),
-    .integral_lobe_hold(integral_lobe_hold_s5)
+    .integral_lobe_hold(integral_lobe_hold_s5),
+    .track_bound(track_bound_s5),
+    .pd_total(pd_total_s5),
+    .filter_error(filter_error_s5)
 );
