@@ -26,7 +26,7 @@ endif
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Irtl/common \
 	--x-assign unique --x-initial unique -CFLAGS -O1
 
-.PHONY: all lint lint-header test elab formal mutants model model-acquire model-step model-readout coverage clean FORCE
+.PHONY: all lint lint-header test elab formal mutants model model-acquire model-track model-step model-readout coverage clean FORCE
 
 all: lint test elab
 
@@ -97,6 +97,10 @@ model:
 # NRZ acquisition in the loop model at 144 and 16 symbols
 model-acquire:
 	$(PYTHON) dv/model/loop.py
+
+# Tracking peak across the SNR range at both sizes, with the plain and the bounded error
+model-track:
+	$(PYTHON) dv/model/loop.py track
 
 # Frequency steps in the tracking gear, with the step assists tried for them
 model-step:

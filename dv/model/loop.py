@@ -85,13 +85,27 @@ def curve_mean(means, position, last):
     return means[index] + fraction * (means[index + 1] - means[index])
 
 
+def track_bound(symbols=144, slow=False):
+    """Bound of the filter error in TRACK, None where the plain error is taken."""
+    if slow:
+        return None
+    return 128 >> ((144 // symbols).bit_length() - 1)
+
+
+def bounded(error, bound):
+    return error if bound is None else max(-bound, min(bound, error))
+
+
 def simulate(curve, kp, ki, slew=8, ppm=200.0, sj_uipp=0.2, sj_hz=2e6, baud=channel.BAUD,
-             symbols=144, settle=6000, blocks=20000, seed=7):
+             symbols=144, settle=6000, blocks=20000, seed=7, bound="rtl"):
     """Time-domain loop with the fixed-point filter, slew limit and 9-cycle delay.
 
     Returns the per-sample sampling-phase error after settling, in UI of the
-    mode, about its mean (the lock point).
+    mode, about its mean (the lock point). The filter bounds its error as
+    hrx_lf does in TRACK unless bound is None or another bound.
     """
+    if bound == "rtl":
+        bound = track_bound(symbols, baud < channel.BAUD)
     rng = np.random.default_rng(seed)
     total_blocks = settle + blocks
     first = curve["phases"][0] - curve["lock"]
@@ -124,7 +138,7 @@ def simulate(curve, kp, ki, slew=8, ppm=200.0, sj_uipp=0.2, sj_hz=2e6, baud=chan
 
         # The block at s0 in cycle c is filtered in cycle c + 5
         pending.append(total)
-        e = pending.pop(0)
+        e = bounded(pending.pop(0), bound)
         code, move = code_step(phase, code, slew)
         unwrapped += move
         phase = (phase + freq + e * (1 << (FRAC_W - kp_eff))) % (1 << PHASE_W)
@@ -201,6 +215,104 @@ def report(name="mid", snr_db=25.0):
         result = simulate(s_curve(channel.get(name), snr), kp, ki)
         lines.append(f"loop pam4_53g {snr:g} dB kp {kp} ki {ki}: peak {peak_text(result)}")
     return lines
+
+
+# Tracking across the SNR range at the ADC
+
+TRACK_POINTS = (("clean", 200.0), ("clean", 43.28), ("clean", 36.0), ("clean", 32.45),
+                ("mid", 45.0), ("mid", 35.0), ("mid", 30.0), ("clean", 25.16), ("mid", 25.16),
+                ("short", 25.0), ("long", 25.0))
+
+
+def fine_curve(ch, snr_db, span=0.3, step=1 / 512, blocks=80, symbols=144):
+    """Detector mean, spread and count near the lock point in fine steps.
+
+    Near the quantization alone the detector swings through its whole range
+    within about 0.01 UI, which the 1/128 UI steps of s_curve do not resolve.
+    """
+    phases = np.arange(-span, span + step / 2, step)
+    means, stds, counts = [], [], []
+    for phase in phases:
+        totals, kept = pd_totals(ch, phase, snr_db, blocks=blocks * 144 // symbols,
+                                 symbols=symbols, with_count=True)
+        means.append(totals.mean())
+        stds.append(totals.std())
+        counts.append(kept.mean())
+    means = np.array(means)
+    falling = np.nonzero((means[:-1] > 0) & (means[1:] <= 0))[0]
+    k = int(falling[np.argmin(np.abs(phases[falling]))])
+    lock = phases[k] + step * means[k] / (means[k] - means[k + 1])
+    near = np.abs(phases - lock) < 0.006
+    slope = -np.polyfit(phases[near], means[near], 1)[0]
+    return dict(phases=phases, means=means, stds=np.array(stds), counts=np.array(counts),
+                lock=lock, kd=slope)
+
+
+def track_peak(curve, kp=8, ki=16, bound="rtl", slew=8, ppm=200.0, sj_uipp=0.2, sj_hz=2e6,
+               symbols=144, settle=2000, blocks=3000, seed=3, points=9):
+    """Peak sampling-phase error of the locked loop in TRACK, in UI, about its mean.
+
+    As simulate, but each block's mean and spread are taken over the phases
+    of its own samples, because at 200 ppm a block of 144 symbols spans
+    0.029 UI, wider than the detector's swing near the quantization alone.
+    The jitter starts at a random phase of the seed.
+    """
+    if bound == "rtl":
+        bound = track_bound(symbols)
+    rng = np.random.default_rng(seed)
+    total_blocks = settle + blocks
+    n = np.arange(total_blocks * symbols)
+    start = rng.uniform(0, 2 * np.pi)
+    theta = ppm * 1e-6 * n + sj_uipp / 2 * np.sin(2 * np.pi * sj_hz * n / channel.BAUD + start)
+    theta = theta.reshape(total_blocks, symbols)
+    picks = np.linspace(0, symbols - 1, points).astype(int)
+    phase = 0
+    freq = int(round(ppm * 1e-6 * symbols * 128 * (1 << FRAC_W)))
+    code = 0
+    unwrapped = 0
+    codes = np.zeros(total_blocks + 1, dtype=np.int64)
+    pending = [0] * 5
+    limit = 6 * symbols
+    for c in range(total_blocks):
+        effective = codes[c - 2] if c >= 2 else 0
+        error = effective / 128.0 - theta[c, picks] + curve["lock"]
+        mean = np.interp(error, curve["phases"], curve["means"]).mean()
+        spread = np.interp(error, curve["phases"], curve["stds"]).mean()
+        total = int(round(mean + rng.normal(0, spread)))
+        pending.append(max(-limit, min(limit, total)) & ~1)
+        e = bounded(pending.pop(0), bound)
+        code, move = code_step(phase, code, slew)
+        unwrapped += move
+        phase = (phase + freq + e * (1 << (FRAC_W - kp))) % (1 << PHASE_W)
+        freq = max(-(1 << 23), min((1 << 23) - 1, freq + e * (1 << (FRAC_W - ki))))
+        codes[c + 1] = unwrapped
+    effective = np.concatenate([[0, 0], codes[:total_blocks - 2]])
+    errors = (effective[:, None] / 128.0 - theta)[settle:]
+    return float(np.max(np.abs(errors - errors.mean())))
+
+
+def tracking_range_report(points=TRACK_POINTS, seeds=(3, 4, 5), symbols=144):
+    """Worst peak over seeds and +/-200 ppm with 0.2 UIpp at 2 MHz, plain and bounded."""
+    shift = (144 // symbols).bit_length() - 1
+    kp, ki = 8 - shift, 16 - shift
+    lines = []
+    for name, snr in points:
+        curve = fine_curve(channel.get(name), snr, symbols=symbols)
+        peaks = {}
+        for label, bound in (("plain", None), ("bounded", "rtl")):
+            peaks[label] = max(track_peak(curve, kp, ki, bound=bound, ppm=ppm, seed=seed,
+                                          symbols=symbols, settle=2000 * 144 // symbols,
+                                          blocks=3000 * 144 // symbols)
+                               for ppm in (200.0, -200.0) for seed in seeds)
+        lines.append(f"track {name} {snr:g} dB at {symbols} symbols: Kd {curve['kd']:.0f} per UI, "
+                     f"peak {peaks['plain']:.4f} UI plain, {peaks['bounded']:.4f} UI bounded")
+    return lines
+
+
+def tracking_range_report_size(symbols):
+    points = TRACK_POINTS if symbols == 144 else (("clean", 200.0), ("clean", 43.28),
+                                                  ("mid", 30.0), ("mid", 25.16), ("short", 25.0))
+    return tracking_range_report(points, symbols=symbols)
 
 
 def lock_point(ch, main=4, step=1 / 1024):
@@ -356,6 +468,9 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
         if (nrz and gear == GEAR_PHASE and lobe_hold
                 and fd.lf.lobe_class(e, n, nrz) != cdr.LOBE_NONE):
             i_e = 0
+        if gear == GEAR_TRACK:
+            bound = track_bound(symbols, slow or nrz)
+            p_e, i_e = bounded(p_e, bound), bounded(i_e, bound)
         phase = (phase + freq + p_e * (1 << (FRAC_W - kp_eff)) + k_step) % (1 << PHASE_W)
         freq = max(-(1 << 23), min((1 << 23) - 1,
                                    freq + i_e * (1 << (FRAC_W - ki_eff)) + f_step))
@@ -460,9 +575,19 @@ def acquisition_group(group):
 
 
 if __name__ == "__main__":
+    import multiprocessing
+    import sys
+
+    # Tracking across the SNR range, both block sizes side by side
+    if sys.argv[1:] == ["track"]:
+        with multiprocessing.Pool(2) as pool:
+            for lines in pool.imap(tracking_range_report_size, (144, 16)):
+                for text in lines:
+                    print(text, flush=True)
+        sys.exit(0)
+
     # pam4_26g and NRZ acquisition at both block sizes, as quoted in the
     # clock-recovery spec, two groups at a time
-    import multiprocessing
 
     with multiprocessing.Pool(2) as pool:
         for lines in pool.imap(acquisition_group, acquisition_groups()):
