@@ -14,6 +14,7 @@ module saturation_lf
 );
 
   localparam int BLOCK_SHIFT = $clog2(144 / SYMBOLS + 1) - 1;
+  localparam int TRACK_BOUND = 128 >> BLOCK_SHIFT;
   localparam int WIDE_W = 40;
   localparam logic signed [WIDE_W-1:0] FREQ_MAX = WIDE_W'(2 ** (HRX_FREQ_W - 1) - 1);
   localparam logic signed [WIDE_W-1:0] FREQ_MIN = -WIDE_W'(2 ** (HRX_FREQ_W - 1));
@@ -102,6 +103,7 @@ module saturation_lf
   wide_t freq_now;
   logic [HRX_PD_CNT_W-1:0] kept;
   logic signed [HRX_PD_W-1:0] error_q;
+  logic signed [HRX_PD_W-1:0] error_track;
   logic [HRX_PD_CNT_W-1:0] kept_q;
   logic signed [HRX_PD_W:0] pair;
   logic [HRX_PD_CNT_W:0] pair_count;
@@ -143,12 +145,18 @@ module saturation_lf
       default: ki_raised = int'(bank_cdr.ki);
     endcase
     ki_eff = (ki_raised < 0) ? 0 : (ki_raised > 20) ? 20 : ki_raised;
+    // TRACK in pam4_53g bounds the error of the integral path
+    if (seq_lane_ctrl.cdr_gear != HRX_GEAR_FREQ && seq_lane_ctrl.cdr_gear != HRX_GEAR_PHASE &&
+        !bank_slow)
+      error_track = (int'(error) > TRACK_BOUND) ? HRX_PD_W'(TRACK_BOUND) :
+          (int'(error) < -TRACK_BOUND) ? -HRX_PD_W'(TRACK_BOUND) : error;
+    else error_track = error;
     // Frequency acquisition opens the integral path at 26.5625 GBd, and in
     // every mode below 144 symbols
     if (seq_lane_ctrl.cdr_gear == HRX_GEAR_FREQ && (bank_slow || BLOCK_SHIFT > 0))
       step_integral = '0;
     else if (lobe_hold) step_integral = '0;
-    else step_integral = WIDE_W'(error) <<< (20 - ki_eff);
+    else step_integral = WIDE_W'(error_track) <<< (20 - ki_eff);
     if (seq_lane_ctrl.cdr_gear != HRX_GEAR_FREQ) step_detector = '0;
     else if (bank_nrz || bank_nrz_last_q) step_detector = FD_STEP_NRZ;
     else step_detector = FD_STEP;
