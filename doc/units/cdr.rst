@@ -331,19 +331,58 @@ bang-bang loop's step is set by the output swing, not by the slope.
 
 In ``TRACK`` in ``pam4_53g`` we therefore limit the filter error to
 ``+/-b``. Near 25 dB the lock point's slope is about 3,000 to 4,500 per UI
-and the tracking error stays within about 0.03 UI, so the blocks rarely
-reach 128 and the loop keeps its small-signal gain. Near the quantization
+and the tracking error stays within about 0.03 UI, so most blocks stay
+inside the bound and the loop keeps its small-signal gain. Near the quantization
 alone the bound halves the bang-bang step to half a code per block, which
 halves the limit cycle. At 16 symbols ``kp`` is 3 lower and a block holds
 about a ninth of the terms, so ``b`` shrinks by ``B`` and the step stays
 half a code per block.
 
+``make model-track`` runs the locked loop of the loop model in ``TRACK``
+with 200 ppm and 0.2 UIpp at 2 MHz across the lane's SNR range, with the
+plain and the bounded error. It takes the detector's mean and spread in
+steps of 1/512 UI and averages each block over the phases of its own
+samples, because at 200 ppm a block of 144 symbols spans 0.029 UI. The
+table gives the worst peak over seeds 3 to 5 at +200 and -200 ppm at 144
+symbols. The SNR is the noise before the quantizer as the testbench sets
+it (``SNR``), so 200 dB is the quantization alone (42.0 dB at the ADC) and
+43.28 dB is 0.25 LSB (39.6 dB at the ADC).
+
+=========  ========  ============  ===========  ===========
+Channel    SNR       ``Kd``/UI     Plain        Bounded
+=========  ========  ============  ===========  ===========
+clean      200 dB    31,500        0.109 UI     0.075 UI
+clean      43.28 dB  21,257        0.110 UI     0.077 UI
+clean      36 dB     12,734        0.101 UI     0.071 UI
+clean      32.45 dB  9,519         0.092 UI     0.064 UI
+mid        45 dB     13,295        0.093 UI     0.068 UI
+mid        35 dB     10,106        0.081 UI     0.062 UI
+mid        30 dB     6,586         0.058 UI     0.059 UI
+clean      25.16 dB  4,499         0.062 UI     0.060 UI
+mid        25.16 dB  4,120         0.063 UI     0.064 UI
+short      25 dB     2,900         0.072 UI     0.072 UI
+long       25 dB     4,159         0.064 UI     0.066 UI
+=========  ========  ============  ===========  ===========
+
+The bound takes about a third off the peak from 32 dB up and leaves the low
+end within 0.002 UI, but the model still misses 0.06 UI at both ends. At the
+top the bang-bang loop must still follow the jitter's slope of 0.44 codes
+per block with a step of 0.5, and a smaller bound (112, or 64 with ``kp`` 7)
+or a bound on the proportional path alone gave 0.076 to 0.081 UI there. At
+the bottom the short channel's slope of 2,900 per UI puts ``Kp`` at 0.09,
+and a gain of 1.5 times that helps it (0.066 UI with a bound of 80) but
+takes the mid channel at 30 dB, whose slope is 6,600 per UI, to 0.074 UI. A
+bang-bang loop with both paths of fixed size peaked above 0.16 UI or slipped
+at every setting tried. At 16 symbols the nine cycles last only 144 UI, and
+the model's peak falls from 0.080 to 0.046 UI on the clean channel.
+
 The acquisition gears keep the plain error, because the frequency detector
 and the pull-in use the lobes' full height. The 26.5625 GBd modes keep it in
 ``TRACK`` as well. They update at half the rate against the same 2 MHz
 jitter, whose slope is then about 0.9 codes per block, more than the
-bounded step gives, and in the loop model the bound raises their peak error
-on the clean channel.
+bounded step gives. In the loop model the bound raised their peak on the
+clean channel without noise from 0.110 to 0.143 UI in ``pam4_26g`` and from
+0.130 to 0.143 UI in ``nrz_26g``.
 
 Frequency detector
 ~~~~~~~~~~~~~~~~~~
