@@ -374,7 +374,9 @@ and a gain of 1.5 times that helps it (0.066 UI with a bound of 80) but
 takes the mid channel at 30 dB, whose slope is 6,600 per UI, to 0.074 UI. A
 bang-bang loop with both paths of fixed size peaked above 0.16 UI or slipped
 at every setting tried. At 16 symbols the nine cycles last only 144 UI, and
-the model's peak falls from 0.080 to 0.046 UI on the clean channel.
+the bound lowers the model's peak at every point it runs there, from 0.085
+to 0.045 UI on the clean channel without noise and to 0.041 to 0.047 UI
+over the range.
 
 The acquisition gears keep the plain error, because the frequency detector
 and the pull-in use the lobes' full height. The 26.5625 GBd modes keep it in
