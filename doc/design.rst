@@ -99,6 +99,15 @@ there is measured and reported but the loop is not built to meet 0.06 UI.
 The model's loop analysis (``doc/model.rst``) carries all three parts and
 sets the default gains.
 
+Those gains hold near 25 dB. The detector's error signs saturate once the
+phase error moves the equalized error by more than the noise, so near the
+quantization alone its output swings from about -260 to +260 within
+0.01 UI of lock and the loop dithers by its largest proportional step, a
+code per block. In TRACK in pam4_53g the filter therefore bounds the block
+total to +/-128 (16 at 16 symbols), which halves that step and leaves the
+small-signal gain near 25 dB alone. The clock-recovery document (Tracking
+bound) gives the rule and the model's figures across the SNR range.
+
 The same delay limits how far the proportional path can pull. The
 detector's average output peaks at a few hundred per block, so at the
 default gain the proportional step holds only about one code per block
