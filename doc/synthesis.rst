@@ -133,7 +133,8 @@ slices, and the slice row came out as before. The ``tiadc``, ``out``,
 lvl_sign_sum lvl"``, after the offsets were taken against the decisions,
 the eye mark was carried to the output, the NRZ rise guards were added and
 the branch rate in lock was lowered. The error slice and sign tree rows came
-out as before. The lane's sum was not added up again, and its figure still holds the earlier cell counts of these
+out as before. The ``lf`` row was measured once more, with ``make synth
+UNIT=lf``, after the tracking bound was added. The lane's sum was not added up again, and its figure still holds the earlier cell counts of these
 units. Cells are standard cells and exclude the instances of other units,
 and the area includes the macros.
 
@@ -147,7 +148,7 @@ pd             8,986    0       1,076.1     +814 ps      ``u_cfg_copy.cfg_epoch`
 lvl_error      361      0       35.6        +1,863 ps    ``sym``, ``exceeds`` (target select, error, compare)
 lvl_sign_sum   1,635    0       215.6       +1,175 ps    ``term``, ``sum`` (adder tree)
 lvl            23,437   0       3,281.9     +198 ps      ``lvl_sym_s5``, ``lvl_row_step_s6`` (branch decode, sign tree, row sum)
-lf             3,626    0       476.5       +568 ps      ``u_cfg_copy.cfg_local``, ``freq_s6``
+lf             3,649    0       479.5       +452 ps      ``pd_lf_cs_s5``, ``u_fd.fd_step_s6``
 seq            1,828    0       267.8       +1,244 ps    ``watchdog_count_q``, ``watchdog_count_q``
 csr            8,894    0       1,259.1     +1,776 ps    ``paddr`` input, ``prdata``
 out            5,687    0       1,095.2     +1,118 ps    ``u_ts.ts_wrap_fwd_s1``, ``u_ts.ts_ui_s2``
