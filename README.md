@@ -92,6 +92,7 @@ review in `doc/design_review.rst`. The software register header is
 | `make mutants` | the 50 one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL |
 | `make model CH=long SNR=21` | the reference model writes the channel, ADC vectors and expected outputs |
 | `make model-acquire` | acquisition in the loop model at 144 and 16 symbols |
+| `make model-track` | the tracking peak of the loop model across the SNR range at both sizes, with the plain and the bounded error of the tracking gear |
 | `make model-step` | frequency steps in the tracking gear of the loop model, with the step assists tried for them |
 | `make model-readout` | the CDR_PPM readout error in the loop model, as window means and single blocks, at both sizes |
 | `make tb-acquire-seeds SEEDS=20` | the acquisition target over 20 seeds at +/-200 ppm |
@@ -263,11 +264,13 @@ These known issues stand too (`dv/known_issues.txt`):
   dfe1 at BER 1e-4 at 144 symbols and 0.86 to 1.02 dB at 16, against at
   least 1.0 dB, and only seed 1 reaches it (`target:detection`).
 * The tracking target is missed in pam4_53g at both ends of the lane's
-  SNR range, with a peak of 0.076 to 0.082 UI on the clean channel at
-  39.6 and 42.0 dB and 0.069 to 0.073 UI on the mid channel at 25.0 dB,
-  and met only in between. On the mid channel at 30 dB it is met with a
-  thin margin (0.0589 UI against 0.06 UI). It is missed in pam4_26g
-  (0.1447 UI) and nrz_26g (0.1048 UI, `target:tracking`).
+  SNR range. With the tracking bound of `hrx_lf` the clean channel peaks
+  at 0.0476 to 0.0672 UI at 42.0 dB, where one of three seeds misses, and
+  the mid channel with FFE_MAIN 193 alone at 0.0672 to 0.0738 UI at
+  25.0 dB and 0.0598 to 0.0678 UI at 28.9 dB. From 32.0 to 39.6 dB on the
+  clean channel and on the mid channel at 29.5 dB with its taps file
+  every run meets it, with at most 0.0595 UI. It is missed in pam4_26g
+  and nrz_26g (`target:tracking`).
 * Under the tracking target's jitter the first-climb rules of `hrx_lf`
   leave pam4_26g with 1 wrong bit in 172,800 (`sj-26g-climb-rules`).
 
@@ -298,8 +301,9 @@ tolerance, and each names its source.
 | Frequency step from +100 to -100 ppm while locked, outside the operating conditions, 144 symbols | `make pi_wrap BUILD_SIZE=full` | 3 symbols slip and 3,484 of 46,080 bits are wrong until `pcs_valid` falls, 11,952 UI after the first slipped block reaches the port, and the lane relocks on its first climb 350,208 UI later (`pi_wrap_full`). The same step at 16 symbols (`BUILD_SIZE=reduced`) causes no slip (RTL of 1e56709) | at most 29,088 UI of slipped data and 479,232 UI to relock (`doc/interface.rst`, Operating conditions) |
 | Wrap of the PI code through 127 to 0 and back under a ramp of 12 ppm/us between +100 and -100 ppm | `make pi_wrap_ramp BUILD_SIZE=full` and `BUILD_SIZE=reduced` | both ways at both sizes (44 forward and 47 back at 144 symbols, 138 each at 16), no slip, no bit error, `pcs_valid` high throughout, peak phase error 0.061 UI at 144 and 0.059 UI at 16 (RTL of 1e56709) | no symbol lost or repeated, `pcs_valid` high (`doc/interface.rst`, Operating conditions) |
 | Switch from pam4_53g to nrz_26g under traffic, 16 symbols | `make test TEST=mode_switch FROM=pam4_53g TO=nrz_26g BUILD_SIZE=reduced` | relock after 21,760 cycles, 20 checks pass | |
-| Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, mid channel, seeds 1 to 5, 144 symbols | `make tb-sj-seeds SEEDS=5 BUILD_SIZE=full` | 0.0462 to 0.0589 UI, worst 0.0589 UI in seed 2 (RTL of 6d6636a, `TB_OPT=-O1`) | 0.06 UI |
-| Same across the SNR range at the ADC, +/-200 ppm, seed 1, 144 symbols: clean channel at 42.0 dB (no noise), 39.6 dB (0.25 LSB) and 32.0 dB, mid channel at 25.0 dB (1.50 LSB) with FFE_MAIN 193 at position 4 alone | `make top_sj BUILD_SIZE=full CHANNEL=<channel> SNR=<snr> PPM=<ppm>` (`SNR=200`, `43.28`, `32.45`, and `25.16 MAIN_TAP=193` on the mid channel), the points of `make tb-sj-range` | 0.0761 and 0.0816 UI at 42.0 dB, 0.0805 and 0.0787 UI at 39.6 dB, 0.0509 UI at 32.0 dB (+200 ppm), 0.0688 and 0.0731 UI at 25.0 dB with 1 bit error at +200 ppm (RTL of 296c243, `doc/verification.rst`, Tracking across the SNR range) | 0.06 UI, missed at both ends |
+| Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, mid channel, seeds 1 to 5, 144 symbols | `make tb-sj-seeds SEEDS=5 BUILD_SIZE=full` | 0.0512 to 0.0555 UI, worst 0.0555 UI in seed 2 (RTL of c53b4f4, `TB_OPT=-O1`) | 0.06 UI |
+| Same across the SNR range at the ADC, +200 and -200 ppm, seeds 1 to 3, 144 symbols: clean channel at 42.0 dB (no noise), 39.6 dB (0.25 LSB), 35.6 dB and 32.0 dB, mid channel at 29.5 dB with its taps file, and at 28.9 and 25.0 dB (1.50 LSB) with FFE_MAIN 193 at position 4 alone | `make tb-sj-range BUILD_SIZE=full TB_OPT=-O1 SEEDS=3 SJ_POINTS="clean:200:- clean:43.28:- clean:36.7:- clean:32.45:- mid:30:- mid:29.3:193 mid:25.16:193"`, one run with `make top_sj BUILD_SIZE=full TB_OPT=-O1 CHANNEL=<channel> SNR=<snr> PPM=<ppm> SEED=<seed>` (and `MAIN_TAP=193`) | 0.0476 to 0.0672 UI at 42.0 dB (seed 1 misses with 0.0621 and 0.0672 UI), 0.0481 to 0.0595 UI at 39.6 dB, 0.0455 to 0.0563 UI at 35.6 dB, 0.0469 to 0.0545 UI at 32.0 dB, 0.0532 to 0.0555 UI at 29.5 dB, 0.0598 to 0.0678 UI at 28.9 dB (5 of 6 miss) and 0.0672 to 0.0738 UI at 25.0 dB (every run misses, two with 1 wrong bit) (RTL of c53b4f4, `TB_OPT=-O1`). On 296c243 seed 1 gave 0.0761 and 0.0816 UI at 42.0 dB and 0.0688 and 0.0731 UI at 25.0 dB (`doc/verification.rst`, Tracking across the SNR range) | 0.06 UI, missed at both ends |
+| Same, 16 symbols, seed 1: clean channel at 42.0 and 39.6 dB at +200 and -200 ppm, mid channel at 29.5 dB with its taps file at +200 ppm | `make top_sj BUILD_SIZE=reduced CHANNEL=<channel> SNR=<snr> PPM=<ppm>` (`SNR=200`, `43.28` and `30`) | 0.0388 to 0.0409 UI at 42.0 dB, 0.0361 and 0.0388 UI at 39.6 dB, 0.0341 UI at 29.5 dB (RTL of c53b4f4) | 0.06 UI |
 | Same, pam4_26g and nrz_26g, seed 1, in UI of the mode | `make top_sj MODE=<mode> BUILD_SIZE=full TB_OPT=-O1` | 0.1447 UI in pam4_26g, which locks on the first climb with 1 bit error in 172,800 (`sj-26g-climb-rules`). 0.1048 UI in nrz_26g, which locks on the first climb in 352,944 UI with no bit error (RTL of 9ef6005) | 0.06 UI, missed. NRZ lock within 481,968 UI at 144 symbols (`doc/units/cdr.rst`, NRZ acquisition bound), met |
 | Timestamp error over 50 relocks in each mode, main positions 4 and 9, 144 symbols | `make ts_relock RELOCKS=50 BUILD_SIZE=full` | 306 captures, worst 0.00 PI steps, LATENCY_UI constant, 2,475 checks passed (RTL of 6d6636a, `TB_OPT=-O1`) | 2 PI steps |
 | SNR at BER 1e-4, long channel, closed loop, 2,000,000 symbols per point, 144 symbols, seeds 1 to 3 | `make tb-detect-ber BUILD_SIZE=full SEED=<n>` | gain of mlse over dfe1 1.01, 0.80 and 0.84 dB (seed 1 mlse 18.89 dB and dfe1 19.90 dB, RTL of 6d6636a, `TB_OPT=-O1`) | at least 1.0 dB, missed |
