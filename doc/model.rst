@@ -555,7 +555,8 @@ against the transmitted levels and the default mask 0x7BDE. ``Kd`` is its
 slope at the lock point and the detector noise is the standard deviation of
 the block total there. The loop model then uses that curve with Gaussian
 detector noise, the exact filter arithmetic of ``hrx_lf`` (20 fraction bits,
-power-of-two shifts, saturating integrator), integer PI codes with slew 8,
+power-of-two shifts, saturating integrator, and in pam4_53g the tracking
+bound of +/-128 on the block total), integer PI codes with slew 8,
 the 9-cycle delay, and a phase that moves within every block, so the
 200 ppm ramp shows as the in-block sawtooth. The input is 200 ppm plus
 0.2 UIpp sinusoidal jitter at 2 MHz, both in UIs of the mode. The error is
@@ -565,7 +566,7 @@ blocks of settling, about its mean (the lock point).
 The detector gain is far higher than the 700 per UI that the earlier reset
 value ``kp`` = 6 was chosen for, and it grows with SNR because the sign of
 the error gets sharper as the noise falls. At ``kp`` = 6 the pam4_53g loop
-is unstable. The reset gains in ``hrx_pkg`` are now ``kp`` = 8 and
+rings at the tracking bound. The reset gains in ``hrx_pkg`` are now ``kp`` = 8 and
 ``ki`` = 16, which the analysis confirms.
 
 .. list-table::
@@ -580,7 +581,7 @@ is unstable. The reset gains in ``hrx_pkg`` are now ``kp`` = 8 and
      - 3897
      - kp 6, ki 14
      - 0.476
-     - unstable
+     - 0.181 UI
    * - pam4_53g
      - 3897
      - kp 8, ki 16 (reset)
@@ -622,11 +623,11 @@ slow for the jitter.
      - kp + 8
      - kp + 9
    * - 7
-     - 0.140
-     - 0.133
-     - 0.127
-     - 0.131
-     - 0.128
+     - 0.109
+     - 0.107
+     - 0.099
+     - 0.099
+     - 0.098
    * - 8
      - 0.059
      - 0.067
@@ -634,17 +635,17 @@ slow for the jitter.
      - 0.064
      - 0.065
    * - 9
-     - unstable
-     - 0.136
-     - 0.111
-     - 0.102
-     - 0.098
+     - 0.199
+     - 0.152
+     - 0.133
+     - 0.122
+     - 0.116
 
-At the reset gains the error splits as 0.033 UI from 200 ppm alone (the
+At the reset gains the error splits as 0.032 UI from 200 ppm alone (the
 sawtooth, PI rounding and dither), 0.051 UI from the jitter alone, and
 0.016 UI with neither (rounding and dither). Across SNR the peak is
-0.082 UI at 21 dB and 0.067 UI at 30 dB. ``ki`` = 13 gives 0.059 UI at
-25 dB but rings at 30 dB, so we keep ``ki`` = 16.
+0.084 UI at 21 dB and 0.057 UI at 30 dB. ``ki`` = 13 gives 0.061 UI at
+25 dB but rang at 30 dB without the tracking bound, so we keep ``ki`` = 16.
 
 The 0.06 UI target is therefore missed by a few thousandths of a UI at
 25 dB and by about 0.02 UI at 21 dB, so the tracking test should state its
@@ -661,6 +662,13 @@ transmitted levels, which earlier runs took, the outer targets sat 4 % lower
 and the S-curves of the 26.5625 GBd modes had stronger late lobes than the
 lane sees, so those runs passed cases that the closed loop failed. The
 figures are in the clock-recovery unit document (Acquisition).
+
+``make model-track`` runs the same loop across the lane's SNR range with
+the plain and the bounded error, on the clean, short, mid and long
+channels. Near the quantization alone the detector's swing lies within
+about 0.01 UI, so this model takes the curve in 1/512 UI steps and each
+block's mean and spread over the phases of its own samples. Its figures are
+in the clock-recovery unit document (Tracking bound).
 
 ``dv/model/step.py`` (``make model-step``) runs the loop of the acquisition
 model locked in ``TRACK``, over a whole-UI S-curve so that the phase can
