@@ -1550,8 +1550,8 @@ Assertion                Rule
 ``a_eye_hold_reported``  ``lf_seq_eye_hold_s7`` is high whenever ``pi_applied`` is not 0 or
                          the loop is held without ``cdr_hold``
 ``a_eye_hold_release``   with ``eye_active`` low, a low ``lf_seq_eye_hold_s7`` stays low
-``a_track_bound``        in ``TRACK`` in ``pam4_53g`` the filter error is ``total`` limited to ``-b`` and
-                         ``+b``
+``a_track_bound``        in ``TRACK`` in ``pam4_53g`` the filter error is ``total`` limited to
+                         ``-b`` and ``+b``
 ``a_plain_error``        outside ``TRACK`` in ``pam4_53g`` the filter error is ``total``
 ``a_bound_scope``        the bound acts only in ``TRACK`` (gear value 3 too) in ``pam4_53g``
 ``a_sparse_zero``        a sparse block adds no proportional step
