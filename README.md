@@ -265,12 +265,13 @@ These known issues stand too (`dv/known_issues.txt`):
   least 1.0 dB, and only seed 1 reaches it (`target:detection`).
 * The tracking target is missed in pam4_53g at both ends of the lane's
   SNR range. With the tracking bound of `hrx_lf` the clean channel peaks
-  at 0.0476 to 0.0672 UI at 42.0 dB, where one of three seeds misses, and
-  the mid channel with FFE_MAIN 193 alone at 0.0672 to 0.0738 UI at
-  25.0 dB and 0.0598 to 0.0678 UI at 28.9 dB. From 32.0 to 39.6 dB on the
-  clean channel and on the mid channel at 29.5 dB with its taps file
-  every run meets it, with at most 0.0595 UI. It is missed in pam4_26g
-  and nrz_26g (`target:tracking`).
+  at 0.0464 to 0.0672 UI at 42.0 dB over seeds 1 to 10 at both signs, with
+  3 of 20 runs over 0.06 UI, and 2 of 20 miss at 39.6 dB (0.0612 UI at
+  worst). The mid channel with FFE_MAIN 193 alone peaks at 0.0672 to
+  0.0738 UI at 25.0 dB and 0.0598 to 0.0678 UI at 28.9 dB. At 32.0 and
+  35.6 dB on the clean channel and on the mid channel at 29.5 dB with its
+  taps file every run meets it, with at most 0.0563 UI. It is missed in
+  pam4_26g and nrz_26g (`target:tracking`).
 * Under the tracking target's jitter the first-climb rules of `hrx_lf`
   leave pam4_26g with 1 wrong bit in 172,800 (`sj-26g-climb-rules`).
 
@@ -302,7 +303,7 @@ tolerance, and each names its source.
 | Wrap of the PI code through 127 to 0 and back under a ramp of 12 ppm/us between +100 and -100 ppm | `make pi_wrap_ramp BUILD_SIZE=full` and `BUILD_SIZE=reduced` | both ways at both sizes (44 forward and 47 back at 144 symbols, 138 each at 16), no slip, no bit error, `pcs_valid` high throughout, peak phase error 0.061 UI at 144 and 0.059 UI at 16 (RTL of 1e56709) | no symbol lost or repeated, `pcs_valid` high (`doc/interface.rst`, Operating conditions) |
 | Switch from pam4_53g to nrz_26g under traffic, 16 symbols | `make test TEST=mode_switch FROM=pam4_53g TO=nrz_26g BUILD_SIZE=reduced` | relock after 21,760 cycles, 20 checks pass | |
 | Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, mid channel, seeds 1 to 5, 144 symbols | `make tb-sj-seeds SEEDS=5 BUILD_SIZE=full` | 0.0512 to 0.0555 UI, worst 0.0555 UI in seed 2 (RTL of c53b4f4, `TB_OPT=-O1`) | 0.06 UI |
-| Same across the SNR range at the ADC, +200 and -200 ppm, seeds 1 to 3, 144 symbols: clean channel at 42.0 dB (no noise), 39.6 dB (0.25 LSB), 35.6 dB and 32.0 dB, mid channel at 29.5 dB with its taps file, and at 28.9 and 25.0 dB (1.50 LSB) with FFE_MAIN 193 at position 4 alone | `make tb-sj-range BUILD_SIZE=full TB_OPT=-O1 SEEDS=3 SJ_POINTS="clean:200:- clean:43.28:- clean:36.7:- clean:32.45:- mid:30:- mid:29.3:193 mid:25.16:193"`, one run with `make top_sj BUILD_SIZE=full TB_OPT=-O1 CHANNEL=<channel> SNR=<snr> PPM=<ppm> SEED=<seed>` (and `MAIN_TAP=193`) | 0.0476 to 0.0672 UI at 42.0 dB (seed 1 misses with 0.0621 and 0.0672 UI), 0.0481 to 0.0595 UI at 39.6 dB, 0.0455 to 0.0563 UI at 35.6 dB, 0.0469 to 0.0545 UI at 32.0 dB, 0.0532 to 0.0555 UI at 29.5 dB, 0.0598 to 0.0678 UI at 28.9 dB (5 of 6 miss) and 0.0672 to 0.0738 UI at 25.0 dB (every run misses, two with 1 wrong bit) (RTL of c53b4f4, `TB_OPT=-O1`). On 296c243 seed 1 gave 0.0761 and 0.0816 UI at 42.0 dB and 0.0688 and 0.0731 UI at 25.0 dB (`doc/verification.rst`, Tracking across the SNR range) | 0.06 UI, missed at both ends |
+| Same across the SNR range at the ADC, +200 and -200 ppm, seeds 1 to 3, 144 symbols: clean channel at 42.0 dB (no noise), 39.6 dB (0.25 LSB), 35.6 dB and 32.0 dB, mid channel at 29.5 dB with its taps file, and at 28.9 and 25.0 dB (1.50 LSB) with FFE_MAIN 193 at position 4 alone | `make tb-sj-range BUILD_SIZE=full TB_OPT=-O1 SEEDS=3 SJ_POINTS="clean:200:- clean:43.28:- clean:36.7:- clean:32.45:- mid:30:- mid:29.3:193 mid:25.16:193"`, one run with `make top_sj BUILD_SIZE=full TB_OPT=-O1 CHANNEL=<channel> SNR=<snr> PPM=<ppm> SEED=<seed>` (and `MAIN_TAP=193`) | 0.0476 to 0.0672 UI at 42.0 dB (seed 1 misses with 0.0621 and 0.0672 UI, and over seeds 1 to 10 with `SEEDS=10` 3 of 20 runs miss), 0.0481 to 0.0595 UI at 39.6 dB (2 of 20 miss over seeds 1 to 10, 0.0612 UI at worst), 0.0455 to 0.0563 UI at 35.6 dB, 0.0469 to 0.0545 UI at 32.0 dB, 0.0532 to 0.0555 UI at 29.5 dB, 0.0598 to 0.0678 UI at 28.9 dB (5 of 6 miss) and 0.0672 to 0.0738 UI at 25.0 dB (every run misses, two with 1 wrong bit) (RTL of c53b4f4, `TB_OPT=-O1`). On 296c243 seed 1 gave 0.0761 and 0.0816 UI at 42.0 dB and 0.0688 and 0.0731 UI at 25.0 dB (`doc/verification.rst`, Tracking across the SNR range) | 0.06 UI, missed at both ends |
 | Same, 16 symbols, seed 1: clean channel at 42.0 and 39.6 dB at +200 and -200 ppm, mid channel at 29.5 dB with its taps file at +200 ppm | `make top_sj BUILD_SIZE=reduced CHANNEL=<channel> SNR=<snr> PPM=<ppm>` (`SNR=200`, `43.28` and `30`) | 0.0388 to 0.0409 UI at 42.0 dB, 0.0361 and 0.0388 UI at 39.6 dB, 0.0341 UI at 29.5 dB (RTL of c53b4f4) | 0.06 UI |
 | Same, pam4_26g and nrz_26g, seed 1, in UI of the mode | `make top_sj MODE=<mode> BUILD_SIZE=full TB_OPT=-O1` | 0.1447 UI in pam4_26g, which locks on the first climb with 1 bit error in 172,800 (`sj-26g-climb-rules`). 0.1048 UI in nrz_26g, which locks on the first climb in 352,944 UI with no bit error (RTL of 9ef6005) | 0.06 UI, missed. NRZ lock within 481,968 UI at 144 symbols (`doc/units/cdr.rst`, NRZ acquisition bound), met |
 | Timestamp error over 50 relocks in each mode, main positions 4 and 9, 144 symbols | `make ts_relock RELOCKS=50 BUILD_SIZE=full` | 306 captures, worst 0.00 PI steps, LATENCY_UI constant, 2,475 checks passed (RTL of 6d6636a, `TB_OPT=-O1`) | 2 PI steps |
