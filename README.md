@@ -312,7 +312,8 @@ tolerance, and each names its source.
 | CDR_PPM against the transmitter's offset, every mode at -200, -100, -20, -5, 0, +5, +20, +100 and +200 ppm and with 0.2 UIpp at 2 MHz at -200, 0 and +200 ppm, 8 seeds each, 16 symbols | `make tb-ppm-sweep BUILD_SIZE=reduced PPM_SEEDS=8 PPM_SEED=200300` | 288 runs, worst error 0.375 ppm static and 0.4375 ppm with the jitter (RTL of 28c9105) | 1 ppm static, 3 ppm with the jitter (`doc/interface.rst`, CDR_PPM) |
 | Windowed fixed-point MLSE against a full-length float Viterbi, long channel, 18.81 dB | `make model` | 3 of 1,000,080 symbols differ | at most 1e-5 |
 | FFE against its float twin on the same taps | `make model` | within 0.500 LSB | 1 LSB |
-| Tracking error predicted by the loop model, pam4_53g, mid channel | `make model` | 0.064 UI at 25 dB, 0.082 UI at 21 dB | 0.06 UI |
+| Tracking error predicted by the loop model, pam4_53g, mid channel | `make model` | 0.064 UI at 25 dB, 0.084 UI at 21 dB, 0.057 UI at 30 dB | 0.06 UI |
+| Same across the SNR range, clean, short, mid and long channels, worst of seeds 3 to 5 at +/-200 ppm, 144 symbols | `make model-track` | with the tracking bound 0.075 and 0.077 UI on the clean channel at 42.0 and 39.6 dB (0.109 and 0.110 UI without it), 0.059 UI on the mid channel at 30 dB, 0.064 to 0.072 UI at 25 dB on the mid, long and short channels. At 16 symbols 0.041 to 0.047 UI | 0.06 UI |
 | Monitor SNR against the model's SNR over the sampled phases, mid channel, 16 symbols | `make mon_hist_snr BUILD_SIZE=reduced SEED=<n>` | 19.62 dB against 19.67 dB at 30 dB and 16.43 dB against 16.43 dB at 25 dB in seed 1, and within 0.23 dB over seeds 1 to 7 (RTL of 296c243) | 0.5 dB, the test's tolerance (`doc/verification.rst`) |
 | Eye scan at PI offset 0, level offsets 0, 8, 20, 26, 30 LSB, 16 symbols | `make test TEST=mon_bringup BUILD_SIZE=reduced` | error fractions 0, 0, 0.00128, 0.0767, 0.297 (model 0, 0, 0.00185, 0.0774, 0.307), no symbol lost or gained (RTL of b194f8c) | |
 | Eye scan at level offset 24 LSB, PI offsets -20, 0, +20 codes | same | error fractions 0.313, 0.023, 0.209 (model 0.310, 0.027, 0.218, RTL of b194f8c) | every block decided near a non-zero applied PI offset reaches the PCS with `pcs_valid` low, and every other locked block with `pcs_valid` high and no bit error (`doc/interface.rst`, Register map, Lane side) |
