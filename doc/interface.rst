@@ -209,13 +209,13 @@ Lock criteria
 
 The sequencer's lock monitor judges the lane in windows of ``2^LW`` blocks
 (LOCK_CTRL.window) while it climbs through ``DETECT`` and while it is locked
-in ``LOCKED``. A window is good when it passes both checks below and bad
+in ``LOCKED``. A window is good when it passes all three checks below and bad
 otherwise. In ``DETECT`` the lane locks at the end of the ``LG``-th good
 window in a row, and in ``LOCKED`` it declares loss of lock at the end of the
 ``LF``-th bad window in a row (LOCK_CTRL). No window is judged in ``EYE``.
 The counting rules are in ``doc/units/seq.rst`` (Lock monitor).
 
-Both checks use the early decisions of the 1-tap DFE and the adapted branch
+The checks use the early decisions of the 1-tap DFE and the adapted branch
 targets ``t(a, p)`` that LVL_TARGET_LIVE reads, and only valid blocks count.
 
 The error check passes when the window holds at most LOCK_LIMIT large
@@ -257,6 +257,66 @@ unused for most of a window, such as a long idle run of one level, fails the
 use rule too, so the lane needs scrambled or random data to lock and to stay
 locked. A short run does no harm, and a run of 2,000 symbols of one level
 inside a window of the reset size still leaves every level above its bound.
+
+The margin check sees a lock whose levels are in place but whose decisions
+are wrong now and then, again with no pattern checker. It estimates the raw
+error rate from the share of early decisions that lie close to a threshold.
+Take the previous early decision ``q`` of a decision as its branch. The
+thresholds of branch ``q`` are those that the early DFE slices with,
+``h(q, j) = floor((t(j, q) + t(j + 1, q)) / 2)`` for ``j`` = 0 to 2 in the
+PAM4 modes and the single ``h(q) = floor((t(0, q) + t(3, q)) / 2)`` in
+nrz_26g. Each threshold has a margin of a quarter of the gap it splits,
+``M(q, j) = floor((t(j + 1, q) - t(j, q)) / 4)`` in PAM4 and
+``M(q) = floor((t(3, q) - t(0, q)) / 4)`` in nrz_26g, which is half the
+distance from either target to the threshold. A decision is near when its
+FFE output ``y`` gives ``|4 y - h| <= M`` for a threshold of its branch. With
+``c`` the number of near decisions in the valid blocks of the window and
+``N`` as above, the window fails the margin check when this rule fails.
+
+=======  ========  =========================================  ======================
+Rule     Modes     Passes when                                Judged
+=======  ========  =========================================  ======================
+margin   all       ``32 c <= N``                              at the window end
+=======  ========  =========================================  ======================
+
+The factors 4 and 32 are fixed like those of the level check. We designed
+them for a lock with 1e-4 of its early decisions wrong. With Gaussian noise
+of deviation ``s`` on the FFE output and ``d`` the distance from a target to
+a threshold, a decision crosses a threshold it borders with probability
+``Q(d / s)`` and is near it with probability ``Q(d / (2s)) - Q(3d / (2s))``. A
+PAM4 decision borders 1.5 thresholds on average and an NRZ decision one.
+Then 1e-4 of the decisions wrong means ``d / s = 3.82`` and a near share of
+4.2 % in PAM4, and ``d / s = 3.72`` and 3.1 % in nrz_26g. The limit of 1/32
+(3.1 %) is reached at 3.5e-5 wrong in PAM4 and at 1e-4 in nrz_26g. A PAM4
+lock with 1e-5 of its decisions wrong (``d / s = 4.35``) gives 2.2 %, which
+is 181 near decisions in the 8,192 of a reset window of the reduced build
+against a limit of 256. The counts are large enough that their spread
+within a window is small against the gap between these figures.
+
+Good locks sit far below the limit. The table gives the near count per
+window of the reduced build (8,192 decisions, limit 256) in top-level runs
+with seed 1 at +200 ppm and the reset registers, measured before the check
+was added. The SNR column is the testbench's noise knob, and 25.16 gives
+25 dB at the ADC on the mid channel. The top_sj run writes FFE_MAIN with 193
+at position 4.
+
+==========  =======  ========  ===================  ============  ============  ================
+Mode        Channel  SNR       Test                 Locked        Near count,   Near count,
+                                                    windows       mean          largest
+==========  =======  ========  ===================  ============  ============  ================
+pam4_53g    short    25.16     top_acquire          32            4.8           12
+pam4_53g    mid      25.16     top_acquire          32            10.3          19
+pam4_53g    long     25.16     top_acquire          32            31.9          50
+pam4_53g    mid      25.16     top_sj, 0.2 UIpp     32            71.3          118
+pam4_26g    long     25.16     top_acquire          32            3.5           8
+nrz_26g     long     25.16     top_acquire          32            0             0
+pam4_53g    mid      17        top_acquire          32            1,077         1,152
+==========  =======  ========  ===================  ============  ============  ================
+
+The DETECT windows of the 25 dB runs held at most 93. At SNR 17 the lane
+locked with the error check alone and passed 2.35e-3 of its bits wrong, and
+its count of 13 % of the decisions agrees with the Gaussian figure for that
+error rate. Every window of that run was over the limit.
 
 A bad window in ``DETECT`` counts like any other bad window. It breaks the
 good run and delays the lock by the settle time of Operating conditions.

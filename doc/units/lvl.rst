@@ -13,7 +13,8 @@ unit also computes the error of every early decision against its target, one sta
 after the decisions (s5), counts the large ones for the sequencer's lock
 monitor and passes the errors on to the tap adaptation. For the lock
 monitor's level check it also counts the decisions of each level and flags
-level means whose spacing no working lock gives.
+level means whose spacing no working lock gives, and for its margin check it
+counts the decisions that lie close to a threshold.
 
 All targets, thresholds and errors are in quarter LSBs of the FFE output
 (``HRX_TGT_FRAC = 2``). Cycle ``t = 0`` below is the first cycle after the
@@ -40,6 +41,7 @@ Port                    Dir    Type                          Use
 ``lvl_seq_valid_s5``    out    logic                         the block at s5 was valid, registered
 ``lvl_seq_levels_s5``   out    ``hrx_level_count_t``         decisions at each level of the block at s5, registered
 ``lvl_seq_spacing_ok``  out    logic                         the level means pass the spacing rules, registered
+``lvl_seq_near_s5``     out    8 bits                        decisions near a threshold in the block at s5, registered
 ``lvl_adapt_err_s5``    out    see below                     error of every symbol of the block at s5, registered
 ======================  =====  ============================  ==================================================
 
@@ -61,7 +63,7 @@ otherwise. The configuration of the block at s5 is always the copy.
 ==========================  ==========================================================
 Field                       Use
 ==========================  ==========================================================
-``lane.mode``               form of the register view, and reload on change
+``lane.mode``               form of the register view and of the margin check, and reload on change
 ``ffe.main_pos``            reload on change
 ``adapt.lvl_en``            enables level adaptation, and reload when off with tgt_en
 ``adapt.tgt_en``            enables per-branch adaptation
@@ -121,6 +123,44 @@ A commit that reloads the targets (the first block at s5 in cycle ``t``)
 changes the table at the end of cycle ``t + 1`` and the flag at the end of
 cycle ``t + 2``. The early DFE slices with the new table from cycle
 ``t + 2``, so the counts follow in cycle ``t + 4``.
+
+Margin check
+------------
+
+One more count feeds the margin check of the lock monitor (interface
+specification, Lock criteria). It is formed with the errors, from the same
+inputs and the same table register.
+
+For the block at s4 in cycle ``t``, with samples ``y_k`` and previous
+decisions ``q_k`` as under Errors at s5, take the table register of cycle
+``t`` in form 0 for a block whose configuration at s4 has a PAM4 mode and in
+form 1 for one in nrz_26g. These are the per-branch forms that the early
+DFE slices with. For ``j`` = 0, 1 and 2, ``h(p, j)`` is the threshold
+``thr[3p + j]`` of that form, and its margin is
+
+``M(p, j) = floor((target[hi] - target[lo]) / 4)``
+
+with ``lo = 4j + p`` and ``hi = 4(j + 1) + p`` in form 0 and ``lo = p`` and
+``hi = 12 + p`` in form 1, from the targets of the same form. So the margin
+is a quarter of the gap that the threshold splits, and in form 1 all three
+thresholds and margins of a branch are the same. Symbol ``k`` is near when
+``-M(q_k, j) <= 4 y_k - h(q_k, j) <= M(q_k, j)`` for at least one ``j``. A
+margin below 0, which crossed targets give, makes no symbol near. The
+decision ``d_k`` itself does not enter.
+
+In cycle ``t + 1`` ``lvl_seq_near_s5`` is the number of near symbols of the
+block. Like the other counts it is given for invalid blocks too and is 0 in
+cycle 0. For example, with the reset table a PAM4 sample of 16 LSBs after
+any previous decision is near the threshold at 0, whose margin is 64
+quarter LSBs, one of 48 LSBs is near the threshold at 256, and samples of
+17 to 47 LSBs are near none. In nrz_26g the
+same table gives one threshold at 0 with a margin of 192, so every sample
+from -48 to 48 LSBs is near.
+
+The margins are held in a register of their own beside the table register.
+It loads on the same edges from the same integrators, so in every cycle it
+holds the margins of the table register of that cycle, and it resets to the
+margins of the reset table.
 
 Adaptation
 ----------
@@ -303,9 +343,12 @@ Module                 Instances                              Work
 =====================  =====================================  ===========================================================
 ``hrx_lvl_error``      ``g_symbol[k].u_error``, one a symbol  target select by ``4 d_k + q_k``, error ``e_k``, large-error
                                                               compare and error sign
+``hrx_lvl_near``       ``g_near[k].u_near``, one a symbol     threshold and margin select by ``q_k``, three distance
+                                                              compares
 ``hrx_lvl_sign_sum``   ``g_branch[b].u_sign_sum`` (16),       balanced adder tree over ``SYMBOLS`` 2-bit signed terms
-                       ``u_large_count`` and
-                       ``g_level[a].u_level_count`` (4)
+                       ``u_large_count``,
+                       ``g_level[a].u_level_count`` (4) and
+                       ``u_near_count``
 =====================  =====================================  ===========================================================
 
 The branch decode stays in ``hrx_lvl``. At s5 the sign ``g_k`` goes to tree
@@ -321,10 +364,11 @@ Timing
 ===========  ======================================================================
 Register     Work before it
 ===========  ======================================================================
-s5           16:1 target select, error, large-error compare and count, level counts
+s5           16:1 target select, error, large-error compare and count, level counts,
+             near compares and count
 s6           per-branch sign sums (balanced trees of 2-bit terms), level sums, shifts
 integrators  three-input 29-bit add, saturation
-table        target rows, midpoints, four forms
+table        target rows, midpoints, four forms, margins
 spacing      three subtractions and four compares on the level means
 ===========  ======================================================================
 
@@ -381,10 +425,13 @@ asserts:
   step in s6 (``lvl_lock_hold``),
 * the spacing flag follows the rule above, recomputed from the per-branch
   targets of form 0 (``lvl_spacing_rule``),
+* the near count of a valid block follows the margin rule, recomputed from
+  the per-branch targets of form 0 with thresholds and margins of its own
+  (``lvl_near_count``),
 * the outputs are never unknown after reset.
 
 It covers a failing spacing flag, a valid block with no decision at
-levels 1 and 2, and a branch step in lock.
+levels 1 and 2, a valid block with a near decision and a branch step in lock.
 
 Tests
 -----

@@ -31,6 +31,7 @@ Port                     Dir  Type                  Use
 ``lvl_seq_valid_s5``     in   logic                 the block at s5 was valid
 ``lvl_seq_levels_s5``    in   4 x 8 bits            early decisions at each level in the block at s5
 ``lvl_seq_spacing_ok``   in   logic                 the level means of ``hrx_lvl``'s table pass the spacing rules
+``lvl_seq_near_s5``      in   8 bits                early decisions near a threshold in the block at s5
 ``lf_seq_eye_hold_s7``   in   logic                 ``hrx_lf`` still has an eye-scan offset applied or holds the loop after one
 ``seq_lane_ctrl``        out  ``hrx_seq_ctrl_t``    gears, holds, adaptation enables, lock, eye scan
 ``seq_lane_reload``      out  logic                 reload of the adapted state, to ``hrx_ffe``, ``hrx_adapt`` and ``hrx_lvl``
@@ -277,7 +278,8 @@ Lock monitor
 The monitor runs in ``DETECT`` and ``LOCKED``. It counts blocks in a window
 (``win_count``, 16 bits), sums the error counts of the valid blocks of the
 window (``err_sum``, 17 bits), sums the decisions of each level over the
-valid blocks (``level_sum``, four of 24 bits), remembers whether the
+valid blocks (``level_sum``, four of 24 bits), sums the near decisions of
+the valid blocks (``near_sum``, 24 bits), remembers whether the
 spacing flag was low in the window (``spacing_bad``) and keeps a good run,
 a bad run and a count of finished windows in ``DETECT`` (4 bits each,
 saturating at 15). All of these are cleared by every transition and stay at
@@ -293,22 +295,26 @@ In a cycle of ``DETECT`` or ``LOCKED`` without a transition:
 * The use rule fails when ``16 n_a < N`` for any level in the PAM4 modes,
   or when ``8 n_0 < N`` or ``8 n_3 < N`` in nrz_26g, with the mode of our
   copy.
+* ``c = near_sum + lvl_seq_near_s5`` if ``lvl_seq_valid_s5`` is high, else
+  ``near_sum``. The margin rule fails when ``32 c > N``, in every mode.
 * The window ends when ``win_count >= 2^LW - 1``. It is bad when
-  ``sum > lock_limit``, when the use rule fails, or when
+  ``sum > lock_limit``, when the use rule or the margin rule fails, or when
   ``lvl_seq_spacing_ok`` is low in this cycle or ``spacing_bad`` is set,
   and good otherwise.
-* At a window end, ``win_count``, ``err_sum``, ``level_sum`` and
-  ``spacing_bad`` return to 0. A good window adds 1 to the good run and
+* At a window end, ``win_count``, ``err_sum``, ``level_sum``, ``near_sum``
+  and ``spacing_bad`` return to 0. A good window adds 1 to the good run and
   clears the bad run, a bad window adds 1 to the bad run and clears the
   good run, and the finished-window count adds 1.
 * Otherwise ``win_count`` adds 1, ``err_sum`` takes ``sum``, ``level_sum``
-  takes the ``n_a`` and ``spacing_bad`` is set if ``lvl_seq_spacing_ok`` is
-  low.
+  takes the ``n_a``, ``near_sum`` takes ``c`` and ``spacing_bad`` is set if
+  ``lvl_seq_spacing_ok`` is low.
 
 The error test sees wrong decisions only when they land far from the
 adapted targets, and targets adapted on wrong decisions move with them. The
-level test is there for that case. ``doc/interface.rst`` (Lock criteria)
-gives its reasons and thresholds, and ``doc/units/lvl.rst`` (Level check)
+level test is there for that case. The margin test catches a lock whose
+decisions are wrong only now and then, which passes both of the others.
+The interface specification (Lock criteria) gives the reasons and
+thresholds of both tests, and the lvl document (Level check, Margin check)
 the counts and the flag.
 
 The lock test in ``DETECT`` is a good window with ``good_run + 1 >= LG``
@@ -476,10 +482,13 @@ above, ``16 * 2^LW`` for ``DETECT``, the scan length above for ``EYE``,
 ``TIMEOUT``), every climbing state runs under the watchdog, the watchdog
 bound above holds, and the events and the sticky timeout flag follow the
 table. It keeps its own level sums and spacing flag per window and asserts
-that a window end which breaks a level rule is bad (``a_level_rule_bad``)
-and that one which breaks none is bad exactly when its errors are
-(``a_level_rule_kept``). It covers windows made bad by the level test
-alone in ``LOCKED`` and in ``DETECT``. ``TIMEOUT`` must hold the loop in
+that a window end which breaks a level rule is bad (``a_level_rule_bad``).
+It also keeps its own sum of near decisions and asserts that a window end
+which breaks the margin rule is bad (``a_margin_rule_bad``), and that one
+which breaks neither a level rule nor the margin rule is bad exactly when
+its large errors are (``a_level_rule_kept``). It covers windows made bad by
+the level test alone and by the margin test alone, in ``LOCKED`` and in
+``DETECT``. ``TIMEOUT`` must hold the loop in
 ``FREQ`` with ``cdr_freq_clear``
 high, and no other state may raise that bit (``a_timeout_clears``,
 ``a_clear_only_timeout``). It also asserts that ``seq_lane_reload`` is high exactly in the
@@ -540,7 +549,7 @@ other cycles.
 
 The SymbiYosys proof ``seq_bound`` runs on ``hrx_seq`` with
 ``sigdet_async``, ``adc_valid``, the error count and its valid, the level
-counts, the spacing flag, the epoch,
+counts, the spacing flag, the near count, the epoch,
 ``mon.eye_en``, ``lane.mode``, ``ffe.main_pos`` and ``lf_seq_eye_hold_s7``
 free in every cycle. The hold is assumed to stay high for at most 73
 cycles in a row outside ``cdr_hold``, the bound given under Eye scan. The
