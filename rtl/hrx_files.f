@@ -25,6 +25,7 @@ rtl/mlse/hrx_mlse_window.sv
 rtl/mlse/hrx_mlse.sv
 rtl/lvl/hrx_lvl_error.sv
 rtl/lvl/hrx_lvl_sign_sum.sv
+rtl/lvl/hrx_lvl_near.sv
 rtl/lvl/hrx_lvl.sv
 rtl/pd/hrx_pd.sv
 rtl/lf/hrx_lf_fd.sv

@@ -23,6 +23,7 @@ ffe          rtl/ffe/hrx_ffe.sv
 lf           rtl/lf/hrx_lf.sv
 lvl_error    rtl/lvl/hrx_lvl_error.sv
 lvl_sign_sum rtl/lvl/hrx_lvl_sign_sum.sv
+lvl_near     rtl/lvl/hrx_lvl_near.sv
 lvl          rtl/lvl/hrx_lvl.sv
 mlse_step    rtl/mlse/hrx_mlse_step.sv
 mlse_engine  rtl/mlse/hrx_mlse_engine.sv

@@ -34,6 +34,7 @@ module seq_bound_top
     input logic errors_valid,
     input hrx_level_count_t levels,
     input logic spacing_ok,
+    input logic [7:0] near,
     input logic eye_hold
 );
 
@@ -93,6 +94,7 @@ module seq_bound_top
       .lvl_seq_valid_s5(errors_valid),
       .lvl_seq_levels_s5(levels),
       .lvl_seq_spacing_ok(spacing_ok),
+      .lvl_seq_near_s5(near),
       .lf_seq_eye_hold_s7(eye_hold),
       .seq_lane_ctrl(ctrl),
       .seq_lane_reload(reload),

@@ -11,7 +11,8 @@
 // blocks. A commit that asks for it and the sequencer's reload put the
 // integrators back on the targets of the registers. For the lock monitor's
 // level check we also count the decisions of each level at s5 and flag level
-// means whose spacing no working lock would give.
+// means whose spacing no working lock would give, and for its margin check we
+// count the decisions that lie close to a threshold of their branch.
 module hrx_lvl
   import hrx_pkg::*;
 #(
@@ -32,6 +33,7 @@ module hrx_lvl
     output logic                                          lvl_seq_valid_s5,
     output hrx_level_count_t                              lvl_seq_levels_s5,
     output logic                                          lvl_seq_spacing_ok,
+    output logic             [        7:0]                lvl_seq_near_s5,
     output logic             [SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_adapt_err_s5
 );
 
@@ -163,6 +165,37 @@ module hrx_lvl
     return ok;
   endfunction
 
+  // Margins of the thresholds, a fixed share of the gap between the two
+  // targets that each threshold splits, for the per-branch form of each mode
+  typedef hrx_tgt_t [HRX_THRESHOLDS-1:0] lvl_margin_t;
+  typedef lvl_margin_t [1:0] lvl_margins_t;
+
+  function automatic lvl_margins_t lvl_margins(input lvl_int_array_t integrator);
+    lvl_margins_t margin;
+    logic signed [HRX_TGT_W:0] gap;
+    int low;
+    int high;
+    for (int nrz = 0; nrz < 2; nrz++) begin
+      for (int p = 0; p < HYPOTHESES; p++) begin
+        for (int j = 0; j < LEVEL_THRESHOLDS; j++) begin
+          if (nrz != 0) begin
+            low  = p;
+            high = HYPOTHESES * (HYPOTHESES - 1) + p;
+          end else begin
+            low  = HYPOTHESES * j + p;
+            high = HYPOTHESES * (j + 1) + p;
+          end
+          gap = (HRX_TGT_W + 1)'($signed(integrator[high][INT_W-1:INT_FRAC])) -
+              (HRX_TGT_W + 1)'($signed(integrator[low][INT_W-1:INT_FRAC]));
+          margin[nrz][LEVEL_THRESHOLDS*p+j] = HRX_TGT_W'(gap >>> HRX_LOCK_MARGIN_SHIFT);
+        end
+      end
+    end
+    return margin;
+  endfunction
+
+  localparam lvl_margins_t MARGIN_RESET = lvl_margins(INT_RESET);
+
   localparam logic SPACING_RESET = lvl_spacing_ok(
       lvl_means(TBL_RESET[MEAN_FORM]), HRX_CFG_DEFAULT.lane.mode
   );
@@ -184,6 +217,14 @@ module hrx_lvl
   logic [SYMBOLS-1:0][1:0] lvl_sign_s4;
   lvl_count_t lvl_large_count_s4;
   logic [HRX_SYM_W-1:0] lvl_last_sym;
+
+  // Decisions near a threshold in the block at s4
+  lvl_margins_t lvl_margin;
+  logic lvl_nrz_s4;
+  hrx_tgt_t [HRX_THRESHOLDS-1:0] lvl_thr_s4;
+  hrx_tgt_t [HRX_THRESHOLDS-1:0] lvl_margin_s4;
+  logic [SYMBOLS-1:0][1:0] lvl_near_s4;
+  lvl_count_t lvl_near_count_s4;
 
   // Decisions per level of the block at s4
   logic [HRX_LEVELS-1:0][SYMBOLS-1:0][1:0] lvl_level_term_s4;
@@ -233,7 +274,8 @@ module hrx_lvl
           lvl_cfg_copy,
           lvl_cfg_epoch,
           lvl_large_count_s4,
-          lvl_level_count_s4
+          lvl_level_count_s4,
+          lvl_near_count_s4
       };
 
   hrx_cfg_copy #(
@@ -288,6 +330,32 @@ module hrx_lvl
       .sum (lvl_large_count_s4)
   );
 
+  // Near decisions, in the per-branch form of the block's own mode
+  assign lvl_nrz_s4 = (lvl_cfg_load ? csr_lane_cfg.lane.mode : lvl_cfg_copy.lane.mode) ==
+      HRX_MODE_NRZ_26G;
+  assign lvl_thr_s4 = lvl_mlse_tbl[hrx_lvl_form(HRX_DETECT_DFE1,
+                                               lvl_nrz_s4 ? HRX_MODE_NRZ_26G : HRX_MODE_PAM4_53G)].thr;
+  assign lvl_margin_s4 = lvl_margin[lvl_nrz_s4];
+
+  for (genvar k = 0; k < SYMBOLS; k++) begin : g_near
+    hrx_lvl_near u_near (
+        .sample (mlse_lvl_y_s4[k]),
+        .prev   (lvl_prev_s4[k]),
+        .thr    (lvl_thr_s4),
+        .margin (lvl_margin_s4),
+        .is_near(lvl_near_s4[k][0])
+    );
+
+    assign lvl_near_s4[k][1] = 1'b0;
+  end
+
+  hrx_lvl_sign_sum #(
+      .SYMBOLS(SYMBOLS)
+  ) u_near_count (
+      .term(lvl_near_s4),
+      .sum (lvl_near_count_s4)
+  );
+
   // Level use, again as +1 terms
   always_comb begin
     for (int a = 0; a < HRX_LEVELS; a++) begin
@@ -315,6 +383,7 @@ module hrx_lvl
       lvl_seq_errors_s5 <= '0;
       lvl_seq_valid_s5 <= 1'b0;
       lvl_seq_levels_s5 <= '0;
+      lvl_seq_near_s5 <= '0;
       lvl_adapt_err_s5 <= '0;
     end else begin
       lvl_last_sym <= mlse_pd_dec_s4[SYMBOLS-1].sym;
@@ -328,6 +397,7 @@ module hrx_lvl
       for (int a = 0; a < HRX_LEVELS; a++) begin
         lvl_seq_levels_s5[a] <= HRX_LEVEL_COUNT_W'(lvl_level_count_s4[a]);
       end
+      lvl_seq_near_s5 <= 8'(lvl_near_count_s4);
       lvl_adapt_err_s5 <= lvl_err_s4;
     end
   end
@@ -449,12 +519,14 @@ module hrx_lvl
     end
   end
 
-  // Table register, every form
+  // Table register, every form, and the margins of its per-branch forms
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lvl_mlse_tbl <= TBL_RESET;
+      lvl_margin <= MARGIN_RESET;
     end else begin
       lvl_mlse_tbl <= lvl_forms(lvl_integrator);
+      lvl_margin <= lvl_margins(lvl_integrator);
     end
   end
 

@@ -28,7 +28,11 @@ module hrx_lvl_checker
     input logic                                              seq_lane_reload,
     input logic                                              seq_lane_lock,
     input logic                                              lvl_branch_ready_s5,
-    input logic                                              lvl_branch_on_s5
+    input logic                                              lvl_branch_on_s5,
+    input hrx_y_t           [    SYMBOLS-1:0]                mlse_lvl_y_s4,
+    input logic             [    SYMBOLS-1:0][HRX_SYM_W-1:0] lvl_prev_s4,
+    input logic                                              lvl_nrz_s4,
+    input logic             [            7:0]                lvl_seq_near_s5
 );
 
   localparam int LEVEL_THRESHOLDS = HRX_THRESHOLDS / HYPOTHESES;
@@ -146,6 +150,49 @@ module hrx_lvl_checker
   lvl_spacing_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
       started |-> lvl_seq_spacing_ok == spacing_expected_q);
+
+  // Near decisions recounted from the per-branch targets, with thresholds
+  // and margins of our own
+  int near_expected;
+  int near_expected_q;
+
+  always_comb begin
+    int low;
+    int high;
+    int threshold;
+    int margin;
+    int distance;
+    logic near;
+    near_expected = 0;
+    for (int k = 0; k < SYMBOLS; k++) begin
+      near = 1'b0;
+      for (int j = 0; j < LEVEL_THRESHOLDS; j++) begin
+        low  = lvl_nrz_s4 ? int'(lvl_prev_s4[k]) : HYPOTHESES * j + int'(lvl_prev_s4[k]);
+        high = lvl_nrz_s4 ? HYPOTHESES * (HYPOTHESES - 1) + int'(lvl_prev_s4[k]) :
+            HYPOTHESES * (j + 1) + int'(lvl_prev_s4[k]);
+        threshold = (int'(lvl_mlse_tbl[0].target[low]) + int'(lvl_mlse_tbl[0].target[high])) >>> 1;
+        margin = (int'(lvl_mlse_tbl[0].target[high]) - int'(lvl_mlse_tbl[0].target[low])) >>> 2;
+        distance = 4 * int'(mlse_lvl_y_s4[k]) - threshold;
+        near = near || (distance <= margin && distance >= -margin);
+      end
+      near_expected += int'(near);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      near_expected_q <= 0;
+    end else begin
+      near_expected_q <= near_expected;
+    end
+  end
+
+  lvl_near_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && lvl_seq_valid_s5 |-> int'(lvl_seq_near_s5) == near_expected_q);
+
+  lvl_near_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) lvl_seq_valid_s5 && lvl_seq_near_s5 != '0);
 
   lvl_spacing_fails :
   cover property (@(posedge clk) disable iff (!rst_n) started && !lvl_seq_spacing_ok);
@@ -304,5 +351,9 @@ bind hrx_lvl hrx_lvl_checker #(
     .seq_lane_reload(seq_lane_reload),
     .seq_lane_lock(seq_lane_ctrl.lock),
     .lvl_branch_ready_s5(lvl_branch_ready_s5),
-    .lvl_branch_on_s5(lvl_branch_on_s5)
+    .lvl_branch_on_s5(lvl_branch_on_s5),
+    .mlse_lvl_y_s4(mlse_lvl_y_s4),
+    .lvl_prev_s4(lvl_prev_s4),
+    .lvl_nrz_s4(lvl_nrz_s4),
+    .lvl_seq_near_s5(lvl_seq_near_s5)
 );

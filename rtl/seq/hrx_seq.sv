@@ -1,7 +1,8 @@
 // Start-up sequencer and lock supervisor of the lane.
 // We debounce signal detect, walk the clock recovery and the adaptation
 // through a fixed climb to lock, and then watch the error rate, the spacing
-// of the adapted levels and the use of each level in windows.
+// of the adapted levels, the use of each level and the share of decisions
+// close to a threshold in windows.
 // One acquisition watchdog bounds every climb however often signal detect
 // comes and goes, and the locked state hosts the eye scan. A climb after a
 // loss of lock, a loss of signal or a timeout asks the adaptation units to
@@ -22,6 +23,7 @@ module hrx_seq
     input logic lvl_seq_valid_s5,
     input hrx_level_count_t lvl_seq_levels_s5,
     input logic lvl_seq_spacing_ok,
+    input logic [7:0] lvl_seq_near_s5,
     input logic lf_seq_eye_hold_s7,
     output hrx_seq_ctrl_t seq_lane_ctrl,
     output logic seq_lane_reload,
@@ -35,6 +37,7 @@ module hrx_seq
   localparam int ERR_SUM_W = $bits(HRX_CFG_DEFAULT.seq.lock_limit) + 1;
   localparam int LEVEL_SUM_W = WINDOW_W + HRX_LEVEL_COUNT_W;
   localparam int USE_W = LEVEL_SUM_W + HRX_LOCK_USE_SHIFT_PAM4;
+  localparam int NEAR_W = LEVEL_SUM_W + HRX_LOCK_NEAR_SHIFT;
   localparam int RUN_W = $bits(HRX_CFG_DEFAULT.seq.lock_good);
   localparam int EYE_COUNT_W = $bits(HRX_CFG_DEFAULT.mon.burst);
   localparam int DWELL_W = $bits(HRX_CFG_DEFAULT.mon.dwell);
@@ -251,6 +254,11 @@ module hrx_seq
   logic level_rare;
   logic spacing_bad_q;
   logic spacing_bad_next;
+  logic [LEVEL_SUM_W-1:0] near_sum_q;
+  logic [LEVEL_SUM_W-1:0] near_sum_next;
+  logic [LEVEL_SUM_W-1:0] near_sum_block;
+  logic large_bad;
+  logic near_bad;
   logic errors_bad;
   logic levels_bad;
   logic detect_settled;
@@ -313,7 +321,7 @@ module hrx_seq
   assign err_sum_block = err_sum_total[ERR_SUM_W] ? '1 : err_sum_total[ERR_SUM_W-1:0];
   assign window_last = (WINDOW_W'(1) << cfg_q.seq.lock_window) - 1'b1;
   assign window_end = window_count_q >= window_last;
-  assign errors_bad = err_sum_block > (ERR_SUM_W)'(cfg_q.seq.lock_limit);
+  assign large_bad = err_sum_block > (ERR_SUM_W)'(cfg_q.seq.lock_limit);
 
   // Level use of the window so far. A window never holds more than 2^15
   // blocks of at most 255 decisions, so the sums do not overflow.
@@ -335,6 +343,11 @@ module hrx_seq
       end
     end
   end
+
+  // Margin check, against the decisions of the same valid blocks
+  assign near_sum_block = near_sum_q + (lvl_seq_valid_s5 ? LEVEL_SUM_W'(lvl_seq_near_s5) : '0);
+  assign near_bad = (NEAR_W'(near_sum_block) << HRX_LOCK_NEAR_SHIFT) > NEAR_W'(level_total);
+  assign errors_bad = large_bad || near_bad;
 
   assign levels_bad = level_rare || spacing_bad_q || !lvl_seq_spacing_ok;
   assign window_bad = errors_bad || levels_bad;
@@ -502,10 +515,12 @@ module hrx_seq
     detect_windows_next = detect_windows_q;
     level_sum_next = level_sum_q;
     spacing_bad_next = spacing_bad_q;
+    near_sum_next = near_sum_q;
     if (state_change) begin
       window_count_next = '0;
       err_sum_next = '0;
       level_sum_next = '0;
+      near_sum_next = '0;
       spacing_bad_next = 1'b0;
       good_run_next = '0;
       bad_run_next = '0;
@@ -515,6 +530,7 @@ module hrx_seq
         window_count_next = '0;
         err_sum_next = '0;
         level_sum_next = '0;
+        near_sum_next = '0;
         spacing_bad_next = 1'b0;
         if (window_bad) begin
           good_run_next = '0;
@@ -528,6 +544,7 @@ module hrx_seq
         window_count_next = window_count_q + 1'b1;
         err_sum_next = err_sum_block;
         level_sum_next = level_sum_block;
+        near_sum_next = near_sum_block;
         spacing_bad_next = spacing_bad_q || !lvl_seq_spacing_ok;
       end
     end
@@ -595,6 +612,7 @@ module hrx_seq
       bad_run_q <= '0;
       detect_windows_q <= '0;
       level_sum_q <= '0;
+      near_sum_q <= '0;
       spacing_bad_q <= 1'b0;
       eye_pending_q <= 1'b0;
       eye_burst_q <= 1'b0;
@@ -612,6 +630,7 @@ module hrx_seq
       bad_run_q <= bad_run_next;
       detect_windows_q <= detect_windows_next;
       level_sum_q <= level_sum_next;
+      near_sum_q <= near_sum_next;
       spacing_bad_q <= spacing_bad_next;
       eye_pending_q <= eye_pending_next;
       eye_burst_q <= eye_burst_next;

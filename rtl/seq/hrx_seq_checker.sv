@@ -28,7 +28,8 @@ module hrx_seq_checker
     input logic lvl_seq_valid_s5,
     input hrx_level_count_t lvl_seq_levels_s5,
     input logic lvl_seq_spacing_ok,
-    input logic errors_bad
+    input logic [7:0] lvl_seq_near_s5,
+    input logic large_bad
 );
 
   localparam int COUNT_W = WATCHDOG_W + 2;
@@ -444,9 +445,9 @@ module hrx_seq_checker
     end
   end
 
-  // Level check of the windows, with sums of our own. A window that breaks
-  // a spacing or use rule is bad, and one that breaks neither is bad only
-  // through its errors.
+  // Level and margin checks of the windows, with sums of our own. A window
+  // that breaks a spacing, use or margin rule is bad, and one that breaks
+  // none is bad only through its large errors.
   localparam int LEVEL_SUM_W = 32;
 
   logic monitoring;
@@ -455,6 +456,9 @@ module hrx_seq_checker
   logic [LEVEL_SUM_W-1:0] use_total;
   logic spacing_low_q;
   logic level_rule_broken;
+  logic [LEVEL_SUM_W-1:0] near_q;
+  logic [LEVEL_SUM_W-1:0] near_now;
+  logic margin_rule_broken;
 
   assign monitoring = state_q inside {HRX_SEQ_DETECT, HRX_SEQ_LOCKED};
 
@@ -473,17 +477,22 @@ module hrx_seq_checker
         level_rule_broken = level_rule_broken || use_now[a] * 16 < use_total;
       end
     end
+    near_now = near_q + (lvl_seq_valid_s5 ? LEVEL_SUM_W'(lvl_seq_near_s5) : '0);
+    margin_rule_broken = near_now * 32 > use_total;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       use_q <= '0;
+      near_q <= '0;
       spacing_low_q <= 1'b0;
     end else if (state_change || !monitoring || window_end) begin
       use_q <= '0;
+      near_q <= '0;
       spacing_low_q <= 1'b0;
     end else begin
       use_q <= use_now;
+      near_q <= near_now;
       spacing_low_q <= spacing_low_q || !lvl_seq_spacing_ok;
     end
   end
@@ -492,18 +501,31 @@ module hrx_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     monitoring && window_end && level_rule_broken |-> window_bad);
 
+  a_margin_rule_bad :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    monitoring && window_end && margin_rule_broken |-> window_bad);
+
   a_level_rule_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-    monitoring && window_end && !level_rule_broken |-> window_bad == errors_bad);
+    monitoring && window_end && !level_rule_broken && !margin_rule_broken |->
+        window_bad == large_bad);
 
   // Cover points
   c_level_window_bad :
   cover property (@(posedge clk) disable iff (!rst_n)
-    state_q == HRX_SEQ_LOCKED && window_end && window_bad && !errors_bad);
+    state_q == HRX_SEQ_LOCKED && window_end && window_bad && !large_bad && level_rule_broken);
 
   c_level_detect_bad :
   cover property (@(posedge clk) disable iff (!rst_n)
-    state_q == HRX_SEQ_DETECT && window_end && window_bad && !errors_bad);
+    state_q == HRX_SEQ_DETECT && window_end && window_bad && !large_bad && level_rule_broken);
+
+  c_margin_window_bad :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    state_q == HRX_SEQ_LOCKED && window_end && window_bad && !large_bad && !level_rule_broken);
+
+  c_margin_detect_bad :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    state_q == HRX_SEQ_DETECT && window_end && window_bad && !large_bad && !level_rule_broken);
 
   c_los_while_locked :
   cover property (@(posedge clk) disable iff (!rst_n) seq_csr_status.los_event && $past(locked));
@@ -543,5 +565,6 @@ bind hrx_seq hrx_seq_checker u_checker (
     .lvl_seq_valid_s5(lvl_seq_valid_s5),
     .lvl_seq_levels_s5(lvl_seq_levels_s5),
     .lvl_seq_spacing_ok(lvl_seq_spacing_ok),
-    .errors_bad(errors_bad)
+    .lvl_seq_near_s5(lvl_seq_near_s5),
+    .large_bad(large_bad)
 );

@@ -108,6 +108,7 @@ module hrx_top
   logic lvl_seq_valid_s5;
   hrx_level_count_t lvl_seq_levels_s5;
   logic lvl_seq_spacing_ok;
+  logic [7:0] lvl_seq_near_s5;
   logic lf_lvl_sparse;
   logic lf_seq_eye_hold_s7;
   logic lf_out_eye_offset_s7;
@@ -181,6 +182,7 @@ module hrx_top
       .lvl_seq_valid_s5(lvl_seq_valid_s5),
       .lvl_seq_levels_s5(lvl_seq_levels_s5),
       .lvl_seq_spacing_ok(lvl_seq_spacing_ok),
+      .lvl_seq_near_s5(lvl_seq_near_s5),
       .lf_seq_eye_hold_s7(lf_seq_eye_hold_s7),
       .seq_lane_ctrl(seq_lane_ctrl),
       .seq_lane_reload(seq_lane_reload),
@@ -263,6 +265,7 @@ module hrx_top
       .lvl_seq_valid_s5(lvl_seq_valid_s5),
       .lvl_seq_levels_s5(lvl_seq_levels_s5),
       .lvl_seq_spacing_ok(lvl_seq_spacing_ok),
+      .lvl_seq_near_s5(lvl_seq_near_s5),
       .lvl_adapt_err_s5(lvl_adapt_err_s5)
   );
 
