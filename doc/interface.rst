@@ -310,13 +310,18 @@ pam4_53g    long     25.16     top_acquire          32            31.9          
 pam4_53g    mid      25.16     top_sj, 0.2 UIpp     32            71.3          118
 pam4_26g    long     25.16     top_acquire          32            3.5           8
 nrz_26g     long     25.16     top_acquire          32            0             0
+pam4_53g    mid      21        top_acquire          39            214           265
+pam4_53g    mid      20        top_acquire          39            356           398
 pam4_53g    mid      17        top_acquire          32            1,077         1,152
 ==========  =======  ========  ===================  ============  ============  ================
 
-The DETECT windows of the 25 dB runs held at most 93. At SNR 17 the lane
-locked with the error check alone and passed 2.35e-3 of its bits wrong, and
-its count of 13 % of the decisions agrees with the Gaussian figure for that
-error rate. Every window of that run was over the limit.
+The DETECT windows of the 25 dB runs held at most 93. Below the SNR range
+the lane locked with the error check alone and passed wrong bits: 1.1e-5 of
+them at SNR 21, 7.0e-5 at SNR 20 and 2.35e-3 at SNR 17. A Gray-coded PAM4
+symbol error costs one of its two bits, so about twice these shares of the
+decisions were wrong, and the counts agree with the Gaussian figures for
+those error rates. Every window at SNR 20 and 17 was over the limit, and at
+SNR 21 a few were.
 
 A bad window in ``DETECT`` counts like any other bad window. It breaks the
 good run and delays the lock by the settle time of Operating conditions.
