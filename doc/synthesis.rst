@@ -133,7 +133,10 @@ slices, and the slice row came out as before. The ``tiadc``, ``out``,
 lvl_sign_sum lvl"``, after the offsets were taken against the decisions,
 the eye mark was carried to the output, the NRZ rise guards were added and
 the branch rate in lock was lowered. The error slice and sign tree rows came
-out as before. The lane's sum was not added up again, and its figure still holds the earlier cell counts of these
+out as before. The ``lvl_near``, ``lvl`` and ``seq`` rows were measured again
+after the margin check of the lock monitor was added, with ``make synth
+UNIT="lvl_error lvl_sign_sum lvl_near lvl seq"``, and the error slice and
+sign tree rows came out as before. The lane's sum was not added up again, and its figure still holds the earlier cell counts of these
 units. Cells are standard cells and exclude the instances of other units,
 and the area includes the macros.
 
@@ -146,9 +149,10 @@ tiadc          222,661  0       28,826.9    +482 ps      ``update_mu_s4``, ``gai
 pd             8,986    0       1,076.1     +814 ps      ``u_cfg_copy.cfg_epoch``, ``pd_lf_cs_s5``
 lvl_error      361      0       35.6        +1,863 ps    ``sym``, ``exceeds`` (target select, error, compare)
 lvl_sign_sum   1,635    0       215.6       +1,175 ps    ``term``, ``sum`` (adder tree)
-lvl            23,437   0       3,281.9     +198 ps      ``lvl_sym_s5``, ``lvl_row_step_s6`` (branch decode, sign tree, row sum)
+lvl_near       567      0       62.2        +1,876 ps    ``prev``, ``is_near`` (threshold select, distance compares)
+lvl            24,220   0       3,415.9     +43 ps       configuration epoch, ``lvl_seq_near_s5`` (mode select, margin slice, tree)
 lf             3,626    0       476.5       +568 ps      ``u_cfg_copy.cfg_local``, ``freq_s6``
-seq            1,828    0       267.8       +1,244 ps    ``watchdog_count_q``, ``watchdog_count_q``
+seq            3,212    0       451.2       +503 ps      ``level_sum_q``, ``watchdog_count_q`` (window rules, lock test)
 csr            8,894    0       1,259.1     +1,776 ps    ``paddr`` input, ``prdata``
 out            5,687    0       1,095.2     +1,118 ps    ``u_ts.ts_wrap_fwd_s1``, ``u_ts.ts_ui_s2``
 mlse_step      8,741    0       1,057.4     +1,041 ps    ``sample_early`` input, ``bm``
@@ -171,8 +175,8 @@ top's own level (reset synchronizers and glue), timed with every unit linked
 through its model, so its worst path runs from one unit's output register
 into the next unit's input logic.
 
-The lvl row excludes its 144 error slices and 17 sign trees, which add
-79,779 cells and 8,790 um2. Flat, the level unit entered ``abc`` with
+The lvl row excludes its 144 error slices, 144 margin slices and 22 sign
+trees, which add 169,602 cells and 18,826 um2. Flat, the level unit entered ``abc`` with
 108,525 generic cells and had not finished after 63 CPU minutes, while its
 own level now maps in 44 s. The three rows of the level unit were measured
 in a separate build folder, with ``lvl_error`` and ``lvl_sign_sum`` run before

@@ -379,17 +379,18 @@ library, placed and buffered in OpenROAD without timing repair, missed by
 966 ps on that path. With the split, the same flow with timing repair meets
 the cycle at 16 symbols, and its worst path is now the s5 stage.
 
-At 144 symbols the unit meets the cycle before placement with 211 ps of
-slack (``make synth UNIT=lvl``, with the error slice and the sign tree linked
-through their own timing models, see Synthesis and timing). The worst path
-runs from ``lvl_sym_s5`` through the branch decode, one sign tree
-(1,361 ps of it), the row sum and the step shift into ``lvl_row_step_s6``.
-The large-error count (``lvl_seq_errors_s5``), which goes through an error
-slice and a tree in the s4 stage, follows with 240 ps of slack. These
-figures predate the level counts and the spacing flag, which have not been
-synthesized yet. A level count is a 2-bit compare and the same tree, so its
-path is shorter than the large-error count's, and the flag starts and ends
-at a register.
+At 144 symbols the unit meets the cycle before placement with 43 ps of
+slack (``make synth UNIT="lvl_error lvl_sign_sum lvl_near lvl"``, with the
+error slice, the margin slice and the sign tree linked through their own
+timing models, see Synthesis and timing). The worst path is the near count.
+It runs from the epoch of the configuration copy through the mode select of
+the block at s4, which picks the thresholds and margins of one form for all
+144 margin slices, then through a slice and a tree into the top bit of
+``lvl_seq_near_s5``. The path through the branch decode, one sign tree, the
+row sum and the step shift into ``lvl_row_step_s6`` follows with 197 ps.
+A level count is a 2-bit compare and the same tree, so its path is shorter
+than the near count's, and the spacing flag and the margin register start
+and end at a register.
 
 Tap adaptation
 --------------
