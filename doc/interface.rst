@@ -323,6 +323,16 @@ decisions were wrong, and the counts agree with the Gaussian figures for
 those error rates. Every window at SNR 20 and 17 was over the limit, and at
 SNR 21 a few were.
 
+The check judges a share, so a window must hold enough decisions for the
+count to settle. With the 1.4 % of the jittered 25 dB lock above, a window
+of 1,024 decisions goes over its limit of 32 by chance about once in 30,000
+windows, one of 512 about once in 600, and one of 32 (LOCK_CTRL.window 1 at
+16 symbols) in one window of 13. These are Poisson figures from the counts
+in the table, not runs. Software that wants the margin check to hold a good
+lock must therefore keep at least 1,024 decisions in a window, which is
+LOCK_CTRL.window 6 or more at 16 symbols and 3 or more at 144. The reset
+windows hold 8,192 and 9,216.
+
 A bad window in ``DETECT`` counts like any other bad window. It breaks the
 good run and delays the lock by the settle time of Operating conditions.
 A lane whose level check keeps failing never locks, and ``DETECT`` ends in
