@@ -333,6 +333,13 @@ lock must therefore keep at least 1,024 decisions in a window, which is
 LOCK_CTRL.window 6 or more at 16 symbols and 3 or more at 144. The reset
 windows hold 8,192 and 9,216.
 
+No register eases the margin check or turns it off. A locked lane whose
+noise rises until more than about 3.5e-5 of its PAM4 decisions are wrong
+therefore loses lock, and the lane cannot be held locked to measure a bit
+error rate near 1e-4. On the long channel with the trellis setup at 19 dB,
+for example, dfe1 passes about 5e-4 of its bits wrong and the near count is
+about 7 % of the decisions.
+
 A bad window in ``DETECT`` counts like any other bad window. It breaks the
 good run and delays the lock by the settle time of Operating conditions.
 A lane whose level check keeps failing never locks, and ``DETECT`` ends in
