@@ -247,7 +247,10 @@ model of each size gives ``lf_seq_eye_hold_s7``.
        while they hold, in the cycles where a commit of new LVL_TARGET values
        is at s4 and at s5), ``lock_rate`` (lock high over more than two counts
        of 256 ready blocks, low and high again, with invalid and sparse blocks
-       and an eye burst while locked). The
+       and an eye burst while locked), ``margin_check`` (samples spread over
+       the thresholds and their margins with the targets frozen at the reset
+       table, at targets whose gaps differ by branch, and in nrz_26g at those
+       targets and with the outer targets crossed, where no sample is near). The
        decisions come from the early-DFE model closed around the ``hrx_lvl``
        model, which picks the form of each block from its detect field and
        mode. All four forms, the register view and ``lvl_adapt_err_s5`` are
@@ -309,7 +312,11 @@ model of each size gives ``lf_seq_eye_hold_s7``.
        in the leading gap), ``fall_reload`` (the reload after a loss of lock
        with a restart in its ``FREQ``, after a loss of signal from ``LOCKED``
        with a restart in ``WAIT_SD``, and none after a restart from
-       ``LOCKED``). ``eye_short`` (one-commit scans with bursts of 1
+       ``LOCKED``), ``margin_check`` (the margin rule with four-block
+       windows of 64 decisions: near counts at the bound of 2 that lock and
+       hold, one over it for a single bad window, a run over it that loses
+       the lock and holds off the next one in ``DETECT``, the same in NRZ, and
+       invalid blocks of 16 near decisions that do not count). ``eye_short`` (one-commit scans with bursts of 1
        and 2 blocks) and ``eye_long_return`` (bursts of 16 at offsets of
        -64, 56, 8 and 63) run the sequencer model together with the
        ``hrx_lf`` model, which gives ``lf_seq_eye_hold_s7`` and sees each

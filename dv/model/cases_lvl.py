@@ -19,7 +19,7 @@ def ports(symbols):
     outputs = [("lvl_mlse_tbl", pkg.Array(pkg.LVL_TBL, 4)), ("lvl_csr_tbl", pkg.LVL_TBL),
                ("lvl_seq_errors_s5", 8), ("lvl_seq_valid_s5", 1),
                ("lvl_seq_levels_s5", pkg.Array(8, 4)), ("lvl_seq_spacing_ok", 1),
-               ("lvl_adapt_err_s5", pkg.Array(pkg.ERR_W, symbols))]
+               ("lvl_seq_near_s5", 8), ("lvl_adapt_err_s5", pkg.Array(pkg.ERR_W, symbols))]
     return inputs, outputs
 
 
@@ -161,6 +161,22 @@ def cases(symbols):
                                lock=int(40 <= t < 640 or 700 <= t),
                                eye_active=int(500 <= t < 510)),
         lambda t: int(t in (300, 301, 302) or t == 760), invalid=[(200, 205), (720, 722)])
+
+    # Samples spread over the thresholds and their margins with the targets
+    # frozen: the reset table, targets whose gaps differ by branch, then NRZ
+    # with those targets and with the outer targets crossed, whose negative
+    # margin makes no sample near
+    rng = np.random.default_rng(68)
+    y = rng.integers(-100, 101, size=(200, symbols))
+    by_branch = [pkg.TGT_LVL[i // 4] + 5 * (i % 4) * (i // 4 - 1) - 3 * (i % 4) for i in range(16)]
+    crossed = [pkg.TGT_LVL[3 - i // 4] + 2 * (i % 4) for i in range(16)]
+    result["margin_check"] = build(
+        symbols, 200, 68, y,
+        {2: dict(adapt=dict(frozen)),
+         60: dict(adapt=dict(target=by_branch)),
+         110: dict(lane=dict(mode=pkg.MODE_NRZ_26G)),
+         160: dict(adapt=dict(target=crossed))},
+        lambda t: pkg.seq_ctrl(lvl_adapt=1, tgt_adapt=1), lambda t: 0, invalid=[(80, 83)])
     return result
 
 

@@ -16,7 +16,7 @@ def ports():
     inputs = [("sigdet_async", 1), ("adc_valid", 1), ("csr_lane_cfg", pkg.CFG),
               ("tiadc_seq_side_s1", pkg.SIDE), ("lvl_seq_errors_s5", 8),
               ("lvl_seq_valid_s5", 1), ("lvl_seq_levels_s5", pkg.Array(8, 4)),
-              ("lvl_seq_spacing_ok", 1), ("lf_seq_eye_hold_s7", 1)]
+              ("lvl_seq_spacing_ok", 1), ("lvl_seq_near_s5", 8), ("lf_seq_eye_hold_s7", 1)]
     outputs = [("seq_lane_ctrl", pkg.SEQ_CTRL), ("seq_lane_reload", 1),
                ("seq_csr_status", pkg.SEQ_STATUS)]
     return inputs, outputs
@@ -31,7 +31,7 @@ BALANCED = [4, 4, 4, 4]
 
 
 def build(cycles, seed, commits, sigdet, valid, errors, hold=lambda t: 0,
-          levels=lambda t: BALANCED, spacing=lambda t: 1, block_valid=None):
+          levels=lambda t: BALANCED, spacing=lambda t: 1, block_valid=None, near=lambda t: 0):
     rng = np.random.default_rng(seed)
     schedule = stim.Schedule(commits, 0)
     out = []
@@ -42,7 +42,7 @@ def build(cycles, seed, commits, sigdet, valid, errors, hold=lambda t: 0,
                         lvl_seq_errors_s5=errors(t, rng),
                         lvl_seq_valid_s5=(block_valid or valid)(t),
                         lvl_seq_levels_s5=list(levels(t)), lvl_seq_spacing_ok=spacing(t),
-                        lf_seq_eye_hold_s7=hold(t)))
+                        lvl_seq_near_s5=near(t), lf_seq_eye_hold_s7=hold(t)))
     return out
 
 
@@ -71,7 +71,7 @@ def eye_loop(symbols, cycles, seed, commits):
         seq_inp = dict(sigdet_async=1, adc_valid=1, csr_lane_cfg=cfg,
                        tiadc_seq_side_s1=pkg.side(epoch=seq_epoch), lvl_seq_errors_s5=0,
                        lvl_seq_valid_s5=1, lvl_seq_levels_s5=list(BALANCED),
-                       lvl_seq_spacing_ok=1, lf_seq_eye_hold_s7=hold)
+                       lvl_seq_spacing_ok=1, lvl_seq_near_s5=0, lf_seq_eye_hold_s7=hold)
         seq_model.step(seq_inp)
         seq_stimulus.append(seq_inp)
         lf_stimulus.append(lf_inp)
@@ -204,6 +204,31 @@ def cases():
         lambda t: 1, lambda t: 1, lambda t, rng: 0,
         levels=level_use, spacing=lambda t: int(t not in (60, 61) and not 80 <= t < 95),
         block_valid=lambda t: 0 if 420 <= t and t % 3 == 0 else 1)
+
+    # The margin check with no large errors and the levels in use. A window
+    # of four blocks holds 64 decisions, so two near ones pass and three fail.
+    # Near decisions on every second block sit at the bound, one more costs
+    # one window, a run of three a window loses the lock, and the same run
+    # in DETECT holds off the lock. Invalid blocks with many near decisions
+    # do not count. Then the same in NRZ.
+    def margin_near(t):
+        if 130 <= t < 175 or 290 <= t < 340:
+            return 1 if t % 4 else 0
+        if t in (90, 250):
+            return 2
+        if 360 <= t:
+            return 16 if t % 5 == 0 else int(t % 8 == 1)
+        return 1 - t % 2
+
+    def margin_levels(t):
+        return [8, 0, 0, 8] if t >= 200 else BALANCED
+
+    result["margin_check"] = build(
+        460, 92,
+        {0: merge(SMALL, dict(seq=dict(watchdog=90))), 200: dict(lane=dict(mode=pkg.MODE_NRZ_26G))},
+        lambda t: 1, lambda t: 1, lambda t, rng: 0,
+        levels=margin_levels, near=margin_near,
+        block_valid=lambda t: 0 if 360 <= t and t % 5 == 0 else 1)
     return result
 
 

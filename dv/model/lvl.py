@@ -13,6 +13,9 @@ FORMS_KIND = pkg.Array(pkg.LVL_TBL, FORMS)
 # the outer span (doc/interface.rst, Lock criteria)
 SPACING_SHIFT = 3
 
+# Margin check: each threshold's margin is a quarter of the gap it splits
+MARGIN_SHIFT = 2
+
 
 def form_of(detect, mode):
     return 2 * int(detect == pkg.DETECT_SLICER) + int(mode == pkg.MODE_NRZ_26G)
@@ -47,6 +50,21 @@ def spacing_ok(table, mode):
     return int(ok)
 
 
+def margins(form_table, form):
+    """Threshold and margin pairs of each previous decision p, in the
+    per-branch form 0 (PAM4) or 1 (nrz_26g)."""
+    target = [pkg.signed(v, pkg.TGT_W) for v in form_table["target"]]
+    thr = [pkg.signed(v, pkg.TGT_W) for v in form_table["thr"]]
+    pairs = []
+    for p in range(4):
+        row = []
+        for j in range(3):
+            lo, hi = (p, 12 + p) if form == 1 else (4 * j + p, 4 * (j + 1) + p)
+            row.append((thr[3 * p + j], (target[hi] - target[lo]) >> MARGIN_SHIFT))
+        pairs.append(row)
+    return pairs
+
+
 def make_table(integrators, lane=None):
     """All four forms, or with a lane configuration only the form it picks."""
     upper = [v >> INT_FRAC for v in integrators]
@@ -73,6 +91,7 @@ class Lvl:
         self.err_valid = 0
         self.err_s5 = [0] * self.symbols
         self.levels = [0] * 4
+        self.near = 0
         self.spacing = spacing_ok(self.table, self.cfg["lane"]["mode"])
         self.lock_count = 0
 
@@ -83,7 +102,7 @@ class Lvl:
                        lvl_csr_tbl=dict(target=list(view["target"]), thr=list(view["thr"])),
                        lvl_seq_errors_s5=self.errors, lvl_seq_valid_s5=self.err_valid,
                        lvl_seq_levels_s5=list(self.levels), lvl_seq_spacing_ok=self.spacing,
-                       lvl_adapt_err_s5=list(self.err_s5))
+                       lvl_seq_near_s5=self.near, lvl_adapt_err_s5=list(self.err_s5))
         side = inp["mlse_pd_side_s4"]
         live = inp["csr_lane_cfg"]
         ctrl = inp["seq_lane_ctrl"]
@@ -127,22 +146,30 @@ class Lvl:
         magnitude = 4 * block_cfg["seq"]["lock_err_mag"]
         # Per-branch targets, as the early decisions use in every detect setting
         target = [pkg.signed(v, pkg.TGT_W) for v in self.table[0]["target"]]
+        # Thresholds and margins of the form the early DFE slices with
+        near_form = int(block_cfg["lane"]["mode"] == pkg.MODE_NRZ_26G)
+        pairs = margins(self.table[near_form], near_form)
         dec = inp["mlse_pd_dec_s4"]
         ys = inp["mlse_lvl_y_s4"]
         errors = []
         decided = []
         previous = self.prev
         count = 0
+        near = 0
         for k in range(self.symbols):
             d = dec[k]["sym"]
-            e = 4 * pkg.signed(ys[k], pkg.Y_W) - target[4 * d + previous]
+            y4 = 4 * pkg.signed(ys[k], pkg.Y_W)
+            e = y4 - target[4 * d + previous]
             errors.append(e)
             decided.append((d, previous))
             if e > magnitude or e < -magnitude:
                 count += 1
+            if any(-m <= y4 - h <= m for h, m in pairs[previous]):
+                near += 1
             previous = d
         self.prev = dec[self.symbols - 1]["sym"]
         self.errors = count
+        self.near = near
         self.err_valid = side["valid"]
         self.err_s5 = errors
         self.levels = [sum(1 for k in range(self.symbols) if dec[k]["sym"] == a)

@@ -13,6 +13,9 @@ LOCKED_STATES = [S["LOCKED"], S["EYE"]]
 USE_SHIFT_PAM4 = 4
 USE_SHIFT_NRZ = 3
 
+# Margin check of a window: at most 1/32 of the decisions near a threshold
+MARGIN_SHIFT = 5
+
 # hrx_lf copies the bank at s5, four cycles after the sequencer at s1, and a
 # scan's first burst waits for it. The leading gap is at least three cycles.
 COPY_LAG = 4
@@ -61,6 +64,7 @@ class Seq:
         self.win_count = 0
         self.err_sum = 0
         self.level_sum = [0] * 4
+        self.near_sum = 0
         self.spacing_bad = 0
         self.good_run = 0
         self.bad_run = 0
@@ -113,8 +117,10 @@ class Seq:
                 rare = any(level_sum[a] << USE_SHIFT_NRZ < used for a in (0, 3))
             else:
                 rare = any(n << USE_SHIFT_PAM4 < used for n in level_sum)
+            near_sum = self.near_sum + (inp["lvl_seq_near_s5"] if inp["lvl_seq_valid_s5"] else 0)
+            marginal = near_sum << MARGIN_SHIFT > used
             spacing_bad = self.spacing_bad or not inp["lvl_seq_spacing_ok"]
-            good = total <= cfg["lock_limit"] and not rare and not spacing_bad
+            good = total <= cfg["lock_limit"] and not rare and not marginal and not spacing_bad
 
         # Eye scan evaluation: a gap ends once it is long enough, hrx_lf has
         # released the loop and, before the first burst, its copy holds the bank
@@ -185,11 +191,13 @@ class Seq:
         if transition or not monitoring:
             self.win_count = self.err_sum = self.good_run = self.bad_run = self.windows = 0
             self.level_sum = [0] * 4
+            self.near_sum = 0
             self.spacing_bad = 0
         elif window_end:
             self.win_count = 0
             self.err_sum = 0
             self.level_sum = [0] * 4
+            self.near_sum = 0
             self.spacing_bad = 0
             if good:
                 self.good_run = min(self.good_run + 1, 15)
@@ -202,6 +210,7 @@ class Seq:
             self.win_count = min(self.win_count + 1, (1 << 16) - 1)
             self.err_sum = total
             self.level_sum = level_sum
+            self.near_sum = near_sum
             self.spacing_bad = int(spacing_bad)
 
         # Eye-scan registers, a scan opens with a settle gap
