@@ -231,117 +231,123 @@ Knob               Meaning
                    ``PRE1``, so without them the free taps start from the preset
 ``CLIMBS``         climbs that ``timeout_climb`` watches for a lock (4 by default)
 ``RAMP_PPM``       peak of the ``ramp_hold`` triangle (100 by default)
+``ADC_SNR``        SNR at the ADC in dB, quantization included, in place of ``SNR``
+``NOISE_SNR``      raised noise of ``lock_margin_noise``, as ``SNR`` (see Lock-margin tests)
 =================  ==================================================================
 
-=====================  ==========================================================================
-Test                   What it checks
-=====================  ==========================================================================
-``top_acquire``        Lock from signal detect, in UI, against 400,000 UI in pam4_53g at 144
-                       symbols. Then error-free data, the live FFE taps (equal to the
-                       programmed ones when FFE adaptation is off), the CDR_PPM readout
-                       (checked at every lock of every test, see CDR_PPM readout check),
-                       LATENCY_UI and one timestamp.
-``top_sj``             Peak sampling-phase error after lock under ``SJ_UIPP`` at ``SJ_MHZ``,
-                       against 0.06 UI in pam4_53g and reported in the 26.5625 GBd modes.
-``pi_wrap``            Error-free data without a slip while ``pi_code`` wraps through 127
-                       to 0 at ``+PPM``. The transmitter then steps to ``-PPM`` in traffic,
-                       a step outside the operating conditions. Where the lane slips, the
-                       test measures the time from the first slipped block on the PCS
-                       port to the fall of ``pcs_valid`` and from the fall to its rise,
-                       and checks both against the bounds of the interface
-                       specification (Operating conditions). Then error-free data and
-                       wraps back at ``-PPM``.
-``pi_wrap_ramp``       After lock at ``+PPM`` the transmitter offset ramps linearly to
-                       ``-PPM`` and back, each leg ``RAMP_US`` long, by default at the
-                       fastest ramp of the operating conditions (12 ppm/us, legs of
-                       16.7 us at 100 ppm, a 30 kHz triangle). No bit error, no slip, no
-                       drop of ``pcs_valid``, wraps of ``pi_code`` in both directions, and
-                       the model's offset reached both ends. The peak sampling-phase error
-                       over the ramp is reported.
-``freq_step``          The transmitter offset steps by ``STEP_PPM`` at a seeded cycle after
-                       lock. A step within the operating conditions must pass with no slip,
-                       no bit error and no fall of ``pcs_valid``, and a larger one within
-                       the bounds for a slipping lane. See Frequency-step test
-                       (``make freq_step STEP_PPM=40``).
-``single_level``       See Adaptation tests.
-``los_relock``         Signal detect and the signal drop while locked, then ``adc_valid``
-                       drops. ``pcs_valid`` falls within 8 cycles and the lane relocks.
-``sigdet_flap``        Without signal for longer than the acquisition watchdog, IRQ_STATUS
-                       holds only commit_done, because the watchdog starts on signal detect.
-                       A signal that arrives after that still locks.
-                       Signal detect dropping for 2 to 10 cycles every 24 to 324 cycles ends
-                       in lock or timeout within the watchdog, and the lane locks once it
-                       settles.
-``reset_lane``         Lane reset in traffic. ``pcs_valid`` low, lane registers and
-                       TS_CAPTURE give PSLVERR, STATUS.lane_reset, shadows kept. A lane access
-                       set up in the cycle ``rst_n`` rises or the next one gives PSLVERR, and
-                       one set up a cycle later completes normally, each with one wait state.
-                       Then relock, data and a timestamp counted from the new origin.
-``reset_apb``          APB reset in traffic. Lock and data undisturbed, shadows at their
-                       defaults (LOCK_CTRL with the build's window), IRQ state cleared, an
-                       access in the first cycle after release.
-``commit_back2back``   Three COMMITs in a row: STATUS.commit_busy and commit_pending, one
-                       held commit fires after the first leaves flight, the rest merge.
-``commit_inflight``    A LANE_CTRL write and COMMIT during a commit in flight. The held commit
-                       carries the write and its blocks decode with it.
-``commit_detect``      DETECT commits to slicer and back to dfe1 under traffic, no errors.
-``commit_precode``     PRECODE commits under traffic. Blocks of the old epoch decode without,
-                       the new with, and the edge is ``HRX_LANE_LAT`` after the commit.
-``commit_ffe_main``    A new main position restarts the climb, relocks, and LATENCY_UI
-                       follows the new position. Every valid block is checked (see below).
-``mode_switch``        ``FROM`` to ``TO`` under traffic, relock, data in the new mode and a
-                       timestamp. Every valid block is checked (see below).
-``ts_relock``          ``RELOCKS`` relocks per mode (all three) and main position (``MAIN`` and
-                       ``MAIN2``). Arrival time within 2 PI steps of the model, PI_PHASE,
-                       the marked block, LATENCY_UI equal to its formula and constant.
-                       Every valid block is checked (see below).
-``ui_pause``           ``adc_valid`` low for 1,000 cycles while locked, relock, and a
-                       timestamp still within 2 PI steps.
-``false_zone``         Four climbs that start -0.42, -0.35, -0.49 and +0.5 UI from the lock
-                       point, the first from power-up and the others after a loss of
-                       signal. Each must lock on that climb within the acquisition bound
-                       and carry every bit, and a climb after a timeout within the relock
-                       bound. See False-zone and DETECT-commit tests.
-``commit_detect_all``  DETECT commits through every ordered pair of detectors, with the
-                       tables adapting and then frozen. The sampling phase must stay
-                       within 0.06 UI of the lock point, the lock and ``pcs_valid`` must
-                       hold, and no bit may be wrong.
-``relock_reload``      The climbs after a loss of lock, a loss of signal and a timeout start
-                       from the registers.
-                       Each time the live taps and targets are first shown to differ from
-                       the start values, and then read in ``PHASE`` of the next climb. After
-                       a fall every FFE_TAP_LIVE must equal the start tap that the test
-                       works out from its own writes (see Relock reload test) and every
-                       LVL_TARGET_LIVE the LVL_TARGET it wrote or the reset value.
-                       The loss of lock must relock within the relock bound of the
-                       interface specification, the climb after the timeout within the
-                       same bound counted from the timeout, and the data after each
-                       relock must be error-free.
-``timeout_climb``      The bring-up registers are written while ``rst_n`` holds the lane in
-                       reset, and signal detect is high when it leaves reset, so the first
-                       climb starts at the implicit commit. Every climb must end in lock
-                       or a timeout within SEQ_WATCHDOG, and after each timeout
-                       ``pcs_valid`` must rise within the relock bound counted from the
-                       cycle in which ``irq`` shows IRQ_STATUS.timeout. In nrz_26g on the
-                       short and mid reaches within 200 ppm the first climb must also lock
-                       within the NRZ acquisition bound, counted from the cycle the lane
-                       leaves reset. Then error-free data without a slip. Only a variant
-                       runs it (``TB_TESTS_LOOP``).
-``ramp_hold``          After lock at ``PPM`` the transmitter follows a triangle between
-                       ``+RAMP_PPM`` and ``-RAMP_PPM`` at 12 ppm/us for ``DATA_CYCLES``,
-                       joined on its rising leg at the locked offset. No slip, no bit
-                       error, no fall of ``pcs_valid``, and both ends of the triangle
-                       reached. Only a variant runs it (``TB_TESTS_LOOP``).
-``wrong_lock``         A lock on wrong decisions made by register writes
-                       (``dv/tb/hrx_tb_tests_lock.svh``, ``TB_TESTS_LOCK``), in each mode
-                       (``wrong_lock_pam4_26g``, ``wrong_lock_nrz_26g``). With LOCK_LIMIT
-                       and the error magnitude opened and level and target adaptation off,
-                       a commit of the live targets must keep the lock with clean data, and
-                       a commit of zero targets must take ``pcs_valid`` low within
-                       ``12 + (LF + 1) * 2^LW`` blocks of the COMMIT write, clear
-                       STATUS.lock, set IRQ_STATUS.lol and leave the next climb to time
-                       out. Written back, the registers must let the lane relock.
-=====================  ==========================================================================
+=======================  ==========================================================================
+Test                     What it checks
+=======================  ==========================================================================
+``top_acquire``          Lock from signal detect, in UI, against 400,000 UI in pam4_53g at 144
+                         symbols. Then error-free data, the live FFE taps (equal to the
+                         programmed ones when FFE adaptation is off), the CDR_PPM readout
+                         (checked at every lock of every test, see CDR_PPM readout check),
+                         LATENCY_UI and one timestamp.
+``top_sj``               Peak sampling-phase error after lock under ``SJ_UIPP`` at ``SJ_MHZ``,
+                         against 0.06 UI in pam4_53g and reported in the 26.5625 GBd modes.
+``pi_wrap``              Error-free data without a slip while ``pi_code`` wraps through 127
+                         to 0 at ``+PPM``. The transmitter then steps to ``-PPM`` in traffic,
+                         a step outside the operating conditions. Where the lane slips, the
+                         test measures the time from the first slipped block on the PCS
+                         port to the fall of ``pcs_valid`` and from the fall to its rise,
+                         and checks both against the bounds of the interface
+                         specification (Operating conditions). Then error-free data and
+                         wraps back at ``-PPM``.
+``pi_wrap_ramp``         After lock at ``+PPM`` the transmitter offset ramps linearly to
+                         ``-PPM`` and back, each leg ``RAMP_US`` long, by default at the
+                         fastest ramp of the operating conditions (12 ppm/us, legs of
+                         16.7 us at 100 ppm, a 30 kHz triangle). No bit error, no slip, no
+                         drop of ``pcs_valid``, wraps of ``pi_code`` in both directions, and
+                         the model's offset reached both ends. The peak sampling-phase error
+                         over the ramp is reported.
+``freq_step``            The transmitter offset steps by ``STEP_PPM`` at a seeded cycle after
+                         lock. A step within the operating conditions must pass with no slip,
+                         no bit error and no fall of ``pcs_valid``, and a larger one within
+                         the bounds for a slipping lane. See Frequency-step test
+                         (``make freq_step STEP_PPM=40``).
+``single_level``         See Adaptation tests.
+``los_relock``           Signal detect and the signal drop while locked, then ``adc_valid``
+                         drops. ``pcs_valid`` falls within 8 cycles and the lane relocks.
+``sigdet_flap``          Without signal for longer than the acquisition watchdog, IRQ_STATUS
+                         holds only commit_done, because the watchdog starts on signal detect.
+                         A signal that arrives after that still locks.
+                         Signal detect dropping for 2 to 10 cycles every 24 to 324 cycles ends
+                         in lock or timeout within the watchdog, and the lane locks once it
+                         settles.
+``reset_lane``           Lane reset in traffic. ``pcs_valid`` low, lane registers and
+                         TS_CAPTURE give PSLVERR, STATUS.lane_reset, shadows kept. A lane access
+                         set up in the cycle ``rst_n`` rises or the next one gives PSLVERR, and
+                         one set up a cycle later completes normally, each with one wait state.
+                         Then relock, data and a timestamp counted from the new origin.
+``reset_apb``            APB reset in traffic. Lock and data undisturbed, shadows at their
+                         defaults (LOCK_CTRL with the build's window), IRQ state cleared, an
+                         access in the first cycle after release.
+``commit_back2back``     Three COMMITs in a row: STATUS.commit_busy and commit_pending, one
+                         held commit fires after the first leaves flight, the rest merge.
+``commit_inflight``      A LANE_CTRL write and COMMIT during a commit in flight. The held commit
+                         carries the write and its blocks decode with it.
+``commit_detect``        DETECT commits to slicer and back to dfe1 under traffic, no errors.
+``commit_precode``       PRECODE commits under traffic. Blocks of the old epoch decode without,
+                         the new with, and the edge is ``HRX_LANE_LAT`` after the commit.
+``commit_ffe_main``      A new main position restarts the climb, relocks, and LATENCY_UI
+                         follows the new position. Every valid block is checked (see below).
+``mode_switch``          ``FROM`` to ``TO`` under traffic, relock, data in the new mode and a
+                         timestamp. Every valid block is checked (see below).
+``ts_relock``            ``RELOCKS`` relocks per mode (all three) and main position (``MAIN`` and
+                         ``MAIN2``). Arrival time within 2 PI steps of the model, PI_PHASE,
+                         the marked block, LATENCY_UI equal to its formula and constant.
+                         Every valid block is checked (see below).
+``ui_pause``             ``adc_valid`` low for 1,000 cycles while locked, relock, and a
+                         timestamp still within 2 PI steps.
+``false_zone``           Four climbs that start -0.42, -0.35, -0.49 and +0.5 UI from the lock
+                         point, the first from power-up and the others after a loss of
+                         signal. Each must lock on that climb within the acquisition bound
+                         and carry every bit, and a climb after a timeout within the relock
+                         bound. See False-zone and DETECT-commit tests.
+``commit_detect_all``    DETECT commits through every ordered pair of detectors, with the
+                         tables adapting and then frozen. The sampling phase must stay
+                         within 0.06 UI of the lock point, the lock and ``pcs_valid`` must
+                         hold, and no bit may be wrong.
+``relock_reload``        The climbs after a loss of lock, a loss of signal and a timeout start
+                         from the registers.
+                         Each time the live taps and targets are first shown to differ from
+                         the start values, and then read in ``PHASE`` of the next climb. After
+                         a fall every FFE_TAP_LIVE must equal the start tap that the test
+                         works out from its own writes (see Relock reload test) and every
+                         LVL_TARGET_LIVE the LVL_TARGET it wrote or the reset value.
+                         The loss of lock must relock within the relock bound of the
+                         interface specification, the climb after the timeout within the
+                         same bound counted from the timeout, and the data after each
+                         relock must be error-free.
+``timeout_climb``        The bring-up registers are written while ``rst_n`` holds the lane in
+                         reset, and signal detect is high when it leaves reset, so the first
+                         climb starts at the implicit commit. Every climb must end in lock
+                         or a timeout within SEQ_WATCHDOG, and after each timeout
+                         ``pcs_valid`` must rise within the relock bound counted from the
+                         cycle in which ``irq`` shows IRQ_STATUS.timeout. In nrz_26g on the
+                         short and mid reaches within 200 ppm the first climb must also lock
+                         within the NRZ acquisition bound, counted from the cycle the lane
+                         leaves reset. Then error-free data without a slip. Only a variant
+                         runs it (``TB_TESTS_LOOP``).
+``ramp_hold``            After lock at ``PPM`` the transmitter follows a triangle between
+                         ``+RAMP_PPM`` and ``-RAMP_PPM`` at 12 ppm/us for ``DATA_CYCLES``,
+                         joined on its rising leg at the locked offset. No slip, no bit
+                         error, no fall of ``pcs_valid``, and both ends of the triangle
+                         reached. Only a variant runs it (``TB_TESTS_LOOP``).
+``wrong_lock``           A lock on wrong decisions made by register writes
+                         (``dv/tb/hrx_tb_tests_lock.svh``, ``TB_TESTS_LOCK``), in each mode
+                         (``wrong_lock_pam4_26g``, ``wrong_lock_nrz_26g``). With LOCK_LIMIT
+                         and the error magnitude opened and level and target adaptation off,
+                         a commit of the live targets must keep the lock with clean data, and
+                         a commit of zero targets must take ``pcs_valid`` low within
+                         ``12 + (LF + 1) * 2^LW`` blocks of the COMMIT write, clear
+                         STATUS.lock, set IRQ_STATUS.lol and leave the next climb to time
+                         out. Written back, the registers must let the lane relock.
+``lock_margin_noise``    Noise raised on a locked lane to a bit error rate of about 1e-3, then
+                         lowered at the first timeout. See Lock-margin tests.
+``lock_margin_low_snr``  A lock at 25 dB at the ADC on its first climb, then a hold of 128 lock
+                         windows with no bit error and no loss of lock. See Lock-margin tests.
+=======================  ==========================================================================
 
 ``ts_relock``, ``mode_switch`` and ``commit_ffe_main`` compare every block
 that ``doc/interface.rst`` promises to be correct. That is every block with
@@ -1634,6 +1640,96 @@ in all, until the testbench gave up after 8,430,304 UI (``make reach
 BUILD_SIZE=reduced MODE=nrz_26g CHANNEL=short PPM=200``). That run has not
 been repeated with the half UI.
 
+Lock-margin tests
+~~~~~~~~~~~~~~~~~
+
+``lock_margin_noise`` and ``lock_margin_low_snr``
+(``dv/tb/hrx_tb_tests_margin.svh``, named in ``TB_TESTS_LOCK``) check the
+margin check of the lock criteria (``doc/interface.rst``, Lock criteria)
+from the ports alone. The first makes a lane deliver wrong decisions now and
+then, and the second makes sure that good locks at the bottom of the SNR
+range are left alone.
+
+``lock_margin_noise`` locks at 30 dB on the mid channel with dfe1, runs
+``DATA_CYCLES`` of checked data and then raises the noise before the
+quantizer to ``NOISE_SNR``. The testbench changes the noise ahead of the
+block of a chosen cycle, so we know the first noisy input block ``b``
+exactly. The defaults (18.0 dB in pam4_53g, 17.0 dB in pam4_26g and 10.5 dB
+in nrz_26g) give a bit error rate of about 1e-3 at the PCS port, far above
+the rate at which the margin rule fails a window and one that the error
+check alone lets through. The test measures the rate itself, from the
+scoreboard over the valid blocks sampled under the raised noise, and checks
+it, so a change of the channel or of the noise model cannot leave the test
+running on a stimulus that no longer means anything. The checks, with the
+figures of the reduced build and the reset LOCK_CTRL, are:
+
+=================================  =================================================================
+Check                              Rule
+=================================  =================================================================
+``lock_margin_noise_stimulus``     bit error rate of the valid blocks sampled under the raised
+                                   noise from 3e-4 to 3e-3, over at least 10,000 bits
+``lock_margin_noise_fall``         ``pcs_valid`` low no later than cycle ``b + 6 + (LF + 1) * 2^LW``
+                                   (2,054 cycles after ``b``), the loss-of-lock bound of Operating
+                                   conditions, because every window from ``b`` on fails the margin
+                                   rule
+``lock_margin_noise_status``       STATUS.lock clear and IRQ_STATUS.lol set after the fall
+``lock_margin_noise_no_relock``    with the noise still high, the climb after the loss of lock ends
+                                   in a timeout within ``TF + TP + 3 TA + 16 * 2^LW`` blocks of the
+                                   fall (one window of slack), and ``pcs_valid`` never rises
+``lock_margin_noise_relock``       the noise returns to 30 dB in the cycle after ``irq`` shows the
+                                   timeout, and ``pcs_valid`` rises within the relock bound counted
+                                   from that cycle (28,928 blocks)
+``lock_margin_noise_after_*``      then ``DATA_CYCLES`` of error-free data with no slip
+=================================  =================================================================
+
+The climb after the timeout starts a cycle or two before the noise is
+lowered, which the relock bound leaves room for. We chose the defaults with
+seed 1 on a lane that kept its lock through the noise, measured over the
+2,054 cycles of the bound:
+
+=========  ==========  ==========
+Mode       NOISE_SNR   Bit error
+                       rate
+=========  ==========  ==========
+pam4_53g   18.0        8.9e-4
+pam4_53g   18.5        4.1e-4
+pam4_26g   17.0        8.6e-4
+pam4_26g   18.0        2.0e-4
+nrz_26g    10.0        1.7e-3
+nrz_26g    10.5        9.1e-4
+nrz_26g    11.0        4.6e-4
+=========  ==========  ==========
+
+``lock_margin_low_snr`` sets the noise so that the SNR at the ADC is 25 dB,
+the bottom of the range of Operating conditions, with the quantization's
+1/12 LSB^2 counted (``ADC_SNR``). On the mid channel in pam4_53g that is the
+noise knob's 25.16 dB of the ``sj_mid_25db`` runs. The lane must lock on its
+first climb (the climbs are counted through the hierarchy, as in
+``nrz_acquire``), then hold for 128 lock windows (65,536 blocks at 16
+symbols) with no bit error, no slip, no fall of ``pcs_valid``, STATUS.lock
+set and IRQ_STATUS.lol clear. ``DATA_CYCLES`` replaces the hold when it is
+given. CI runs it in each mode on the mid channel with its taps file and on
+the long channel with its own, and in pam4_53g on the mid channel with
+FFE_MAIN 193 at position 4 alone. The runs below are seed 1, dfe1 and
+100 ppm.
+
+======================================  ========  =======  ==========  =========
+Run                                     Mode      Channel  Noise knob  Wall time
+======================================  ========  =======  ==========  =========
+``lock_margin_low_snr``                 pam4_53g  mid      25.16 dB    10.4 s
+``lock_margin_low_snr_preset``          pam4_53g  mid      25.16 dB    6.1 s
+``lock_margin_low_snr_long``            pam4_53g  long     25.19 dB    6.5 s
+``lock_margin_low_snr_pam4_26g``        pam4_26g  mid      25.11 dB    10.4 s
+``lock_margin_low_snr_pam4_26g_long``   pam4_26g  long     25.14 dB    9.1 s
+``lock_margin_low_snr_nrz_26g``         nrz_26g   mid      25.06 dB    6.8 s
+``lock_margin_low_snr_nrz_26g_long``    nrz_26g   long     25.08 dB    4.8 s
+======================================  ========  =======  ==========  =========
+
+Each of them locked on its first climb, 348,464 UI after signal detect, and
+held with every bit right, 2,097,152 bits in the PAM4 modes and 1,048,576 in
+nrz_26g, on the RTL before the margin check. The three ``lock_margin_noise``
+runs take about 3 s each.
+
 Frequency-step test
 ~~~~~~~~~~~~~~~~~~~
 
@@ -2387,6 +2483,10 @@ Test                      144     16       Reason
 ``commit_detect_all``             yes      DETECT commits on a locked lane, in each mode
                                            (``commit_detect_all_pam4_26g``, ``_nrz_26g``)
 ``acquire_minus_200ppm``          yes      ``top_acquire`` and its CDR_PPM check at -200 ppm
+``lock_margin_noise``             yes      the margin check against noise raised on a locked lane, in
+                                           each mode (``lock_margin_noise_pam4_26g``, ``_nrz_26g``)
+``lock_margin_low_snr``           yes      good locks at 25 dB at the ADC on the mid and long reaches,
+                                           in each mode, see Lock-margin tests
 seed runs                         yes      the listed seeds of Faults inside the operating
                                            conditions, each its own variant
 loop faults               yes              ``timeout_climb`` and ``ramp_hold`` runs and the PRBS7
@@ -2396,7 +2496,7 @@ other tests                       yes      the rest of ``TB_TESTS_MLSE``, ``TB_T
                                            ``TB_TESTS_MON`` and ``TB_TESTS_REVIEW``
 ========================  ======  =======  ========================================================
 
-The 16-symbol list now holds 53 runs. Its top-level half of
+When the 16-symbol list held 53 runs, its top-level half of
 ``dv/run_tests.sh``, run alone two at a time with ``TEST_JOBS=2`` on the
 shared machine, took 146 s of CPU time. The 14 runs added with the
 false-zone, DETECT-commit and readout checks took 1.1 to 5.3 s of CPU time
@@ -2407,6 +2507,11 @@ wall time at 16 symbols and 55 to 158 s (39 to 46 s of CPU) at 144, and
 the six tracking runs at 144 symbols, which took 35 to 86 s each (20 to
 28 s of CPU), all at ``-O0`` on the shared machine. Together they add about
 180 s of CPU, or under two minutes on the 2 cores CI aims at.
+
+The 16-symbol list now holds 70 runs. The ten lock-margin runs at 16 symbols, run two
+at a time on the shared machine, took 3.0 to 3.6 s of wall time each for
+``lock_margin_noise`` and 4.8 to 10.4 s for ``lock_margin_low_snr``, 64 s of
+wall time and 33 s of CPU in all.
 
 Build and run times
 ~~~~~~~~~~~~~~~~~~~

@@ -64,7 +64,15 @@ sj_clean_40db=top_sj:+CHANNEL=clean:+SNR=43.28:+PPM=200
 sj_clean_40db_minus=top_sj:+CHANNEL=clean:+SNR=43.28:+PPM=-200
 sj_clean_32db=top_sj:+CHANNEL=clean:+SNR=32.45:+PPM=200
 sj_mid_25db=top_sj:+CHANNEL=mid:+SNR=25.16:+MAIN_TAP=193:+PPM=200
-sj_mid_25db_minus=top_sj:+CHANNEL=mid:+SNR=25.16:+MAIN_TAP=193:+PPM=-200"
+sj_mid_25db_minus=top_sj:+CHANNEL=mid:+SNR=25.16:+MAIN_TAP=193:+PPM=-200
+lock_margin_noise_pam4_26g=lock_margin_noise:+MODE=pam4_26g
+lock_margin_noise_nrz_26g=lock_margin_noise:+MODE=nrz_26g
+lock_margin_low_snr_preset=lock_margin_low_snr:+CHANNEL=mid:+MAIN_TAP=193
+lock_margin_low_snr_long=lock_margin_low_snr:+CHANNEL=long
+lock_margin_low_snr_pam4_26g=lock_margin_low_snr:+MODE=pam4_26g:+CHANNEL=mid
+lock_margin_low_snr_pam4_26g_long=lock_margin_low_snr:+MODE=pam4_26g:+CHANNEL=long
+lock_margin_low_snr_nrz_26g=lock_margin_low_snr:+MODE=nrz_26g:+CHANNEL=mid
+lock_margin_low_snr_nrz_26g_long=lock_margin_low_snr:+MODE=nrz_26g:+CHANNEL=long"
 top_full="$top_full long_26g_climb_plus long_26g_climb_minus"
 # Loop faults at 144 symbols: the climb after a timeout from the tap preset,
 # the NRZ first climb, the ramp of the operating conditions at 26.5625 GBd
@@ -83,6 +91,12 @@ top_full="$top_full ppm_readout_settle_nrz"
 top_full="$top_full sj_clean_42db sj_clean_40db sj_clean_40db_minus sj_clean_32db sj_mid_25db"
 top_full="$top_full sj_mid_25db_minus"
 top_reduced="$top_reduced nrz_relock_lobe_hold"
+# The margin check of the lock monitor: noise raised on a locked lane in the
+# other modes, and good locks at 25 dB at the ADC on the mid and long reaches
+top_reduced="$top_reduced lock_margin_noise_pam4_26g lock_margin_noise_nrz_26g"
+top_reduced="$top_reduced lock_margin_low_snr_preset lock_margin_low_snr_long"
+top_reduced="$top_reduced lock_margin_low_snr_pam4_26g lock_margin_low_snr_pam4_26g_long"
+top_reduced="$top_reduced lock_margin_low_snr_nrz_26g lock_margin_low_snr_nrz_26g_long"
 
 # The checks that a run's entry in dv/known_issues.txt excuses, one a line:
 # the names after checks= on the line that starts with the run's name

@@ -72,6 +72,7 @@ module hrx_tb
     real   value
   );
   import "DPI-C" function real hrx_tb_ppm();
+  import "DPI-C" function real hrx_tb_snr_db();
   import "DPI-C" function string hrx_tb_channel_name();
   import "DPI-C" function int hrx_tb_prepare_taps(
     string path,
@@ -290,6 +291,9 @@ module hrx_tb
   int block_errors;
   bit pcs_valid_last;
   bit irq_last;
+  // Noise change ahead of the block of a given cycle
+  longint noise_change_cycle = -1;
+  real noise_change_db;
 
   // Clock and cycle count
   initial clk = 1'b0;
@@ -308,6 +312,7 @@ module hrx_tb
       hrx_tb_trim(s, int'(trim_offset[s]), int'(trim_gain[s]), int'(trim_skew[s]));
     end
     hrx_tb_controls(cycle, int'(pi_code), int'(adc_rate));
+    if (cycle == noise_change_cycle) hrx_tb_set("snr_db", noise_change_db);
     hrx_tb_block(cycle, block_bits);
     for (int i = 0; i < SYMBOLS; i++) adc_sample[i] = block_bits[7*i+:7];
     if (cycle == origin_cycle) hrx_ts_origin(cycle);
@@ -425,6 +430,7 @@ module hrx_tb
   `include "hrx_tb_tests_zone.svh"
   `include "hrx_tb_tests_detect.svh"
   `include "hrx_tb_tests_lock.svh"
+  `include "hrx_tb_tests_margin.svh"
   `include "hrx_tb_tests_loop.svh"
 
   // Plusargs and test selection
@@ -543,8 +549,13 @@ module hrx_tb
     hrx_tb_set("mismatch", 1.0);
     if ($value$plusargs("PI_SIGN=%f", text_real)) hrx_tb_set("pi_sign", text_real);
     hrx_tb_segment(tx_mode, gray, precode, prbs);
+    // ADC_SNR gives the SNR at the ADC, quantization included, in place of SNR
+    if ($value$plusargs("ADC_SNR=%f", text_real)) begin
+      hrx_tb_set("adc_snr_db", text_real);
+      snr_db = hrx_tb_snr_db();
+    end
     note($sformatf(
-         "test %s seed %0d channel %s mode %0d ppm %0.1f snr %0.1f dB symbols %0d",
+         "test %s seed %0d channel %s mode %0d ppm %0.1f snr %0.2f dB symbols %0d",
          test_name,
          seed,
          hrx_tb_channel_name(),

@@ -322,6 +322,8 @@ void hrx_tb_set(const char *name, double value) {
 
 double hrx_tb_ppm() { return lane().ppm; }
 
+double hrx_tb_snr_db() { return lane().snr_db; }
+
 const char *hrx_tb_channel_name() { return lane().channel_name.c_str(); }
 
 // Taps from the model's file where it has them, else from our own solver

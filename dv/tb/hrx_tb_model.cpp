@@ -17,6 +17,8 @@ constexpr double kPi = 3.14159265358979323846;
 constexpr int kFfeTaps = 24;
 constexpr int kTapMin = -256;
 constexpr int kTapMax = 255;
+constexpr double kQuantizationPower = 1.0 / 12.0;
+constexpr double kNoNoiseSnrDb = 200.0;
 
 // FFE output LSBs per unit level (the targets are +/-128 and +/-384 in
 // quarter LSBs) divided by the FFE gain of 2 at a main tap of 128
@@ -258,6 +260,13 @@ void Lane::set_real(const std::string &name, double value) {
   else if (name == "snr_db") {
     snr_db = value;
     ffe_runs_.clear();
+  } else if (name == "adc_snr_db") {
+    // The SNR at the ADC counts the rounding too, 1/12 LSB^2, so the noise
+    // before the quantizer gets what is left of that budget
+    double power = signal_power();
+    double budget = power / std::pow(10.0, value / 10.0) - kQuantizationPower;
+    snr_db = budget > 0.0 ? 10.0 * std::log10(power / budget) : kNoNoiseSnrDb;
+    ffe_runs_.clear();
   } else if (name == "ffe_main") {
     ffe_main = int(value);
     ffe_runs_.clear();
@@ -392,7 +401,8 @@ double Lane::level_value(int mode, int level) const {
   return value;
 }
 
-double Lane::noise_sigma() const {
+// Received power at the cursor phase, in LSB^2, for the mode on the line
+double Lane::signal_power() const {
   if (segments_.empty()) return 0.0;
   int mode = segments_.back().mode;
   const Pulse &pulse = pulse_for(mode);
@@ -404,8 +414,11 @@ double Lane::noise_sigma() const {
   double level_power = 0.0;
   for (int a = 0; a < 4; a++) level_power += level_value(mode, a) * level_value(mode, a) / 4.0;
   if (mode == kNrzSlow) level_power = level_value(mode, 3) * level_value(mode, 3);
-  double power = energy * level_power;
-  return std::sqrt(power / std::pow(10.0, snr_db / 10.0));
+  return energy * level_power;
+}
+
+double Lane::noise_sigma() const {
+  return std::sqrt(signal_power() / std::pow(10.0, snr_db / 10.0));
 }
 
 double Lane::waveform(double time) {

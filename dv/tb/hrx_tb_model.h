@@ -138,6 +138,7 @@ class Lane {
   double level_value(int mode, int level) const;
   void retime(double new_ppm);
   void follow_ramp();
+  double signal_power() const;
   double noise_sigma() const;
   const Controls &latest_controls() const;
 

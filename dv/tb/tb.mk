@@ -28,7 +28,7 @@ TB_TESTS_FREQ := freq_step
 TB_TESTS += $(TB_TESTS_FREQ)
 TB_TESTS_ZONE := false_zone commit_detect_all
 TB_TESTS += $(TB_TESTS_ZONE)
-TB_TESTS_LOCK := wrong_lock
+TB_TESTS_LOCK := wrong_lock lock_margin_noise lock_margin_low_snr
 TB_TESTS += $(TB_TESTS_LOCK)
 # Climb bounds from lane release and the long ramp, run in CI only as
 # variants of dv/run_tests.sh with the knobs of their cases
@@ -52,7 +52,7 @@ TB_TESTS_REDUCED := top_acquire ts_relock pi_wrap pi_wrap_ramp $(TB_TESTS_LONG) 
 TB_KNOBS := MODE PPM SEED SJ_UIPP SJ_MHZ RJ_UI SNR FROM TO RELOCKS CHANNEL DETECT \
 	MAIN MAIN2 PRECODE GRAY PRBS DATA_CYCLES WATCHDOG CDR_KP CDR_KI FAST_TIMERS \
 	TS_MODES SEQ_WATCHDOG PI_SIGN VERBOSE ADAPT_CTRL MISMATCH SKEW_UI RAMP_US SOAK_OPS STEP_UI \
-	STEP_PPM START_UI MAIN_TAP PRE1 FFE_TAPS CLIMBS RAMP_PPM
+	STEP_PPM START_UI MAIN_TAP PRE1 FFE_TAPS CLIMBS RAMP_PPM ADC_SNR NOISE_SNR
 TB_PLUSARGS := $(foreach knob,$(TB_KNOBS),$(if $($(knob)),+$(knob)=$($(knob))))
 TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 
