@@ -504,6 +504,7 @@ localparam int EyeHoldBlocks = (HRX_MLSE_WARMUP + HRX_FFE_TAPS - 1 + SYMBOLS - 1
 localparam int EyeApplyCodes = 4;
 
 bit eye_record_applied[$];
+int eye_edge_forgiven;
 
 // Tracking code drift in codes per cycle under the held frequency. CDR_PPM
 // gives its size, and the codes over the whole recording its sign.
@@ -566,27 +567,51 @@ function automatic int eye_mark_applied(input int pi_offset, input int slew, inp
   return runs;
 endfunction
 
+// Output block i of the recording is held back by the rule when pi_code
+// carried an applied offset in any cycle of its reach
+function automatic bit eye_rule_low(input int i);
+  int block;
+  bit expected_low;
+  block = i - HRX_LANE_LAT;
+  expected_low = 1'b0;
+  for (int c = block - EyeHoldBlocks - 2; c <= block - 1; c++)
+    expected_low |= eye_record_applied[c];
+  return expected_low;
+endfunction
+
 // pcs_valid against the hold-back rule over the recording, for the output
-// blocks whose whole reach was recorded
+// blocks whose whole reach was recorded. With edge_slack set, a block that
+// differs is forgiven when the rule changes between it and a neighbour. A
+// found run of pi_code can be a cycle off at either end when tracking takes
+// part of the slew, because the last step back is then a code or two, like
+// tracking itself (at 100 ppm, say). eye_edge_forgiven counts them.
 function automatic void eye_valid_rule(output int held, output int held_expected,
-                                       output int mismatches, output int first_mismatch);
+                                       output int mismatches, output int first_mismatch,
+                                       input bit edge_slack = 1'b0);
+  int first;
+  int last;
+  first = HRX_LANE_LAT + EyeHoldBlocks + 2;
+  last = eye_record_valid.size() - 1;
   held = 0;
   held_expected = 0;
   mismatches = 0;
   first_mismatch = -1;
-  for (int i = HRX_LANE_LAT + EyeHoldBlocks + 2; i < eye_record_valid.size(); i++) begin
-    int block;
+  eye_edge_forgiven = 0;
+  for (int i = first; i <= last; i++) begin
     bit expected_low;
-    block = i - HRX_LANE_LAT;
-    expected_low = 1'b0;
-    for (int c = block - EyeHoldBlocks - 2; c <= block - 1; c++)
-      expected_low |= eye_record_applied[c];
+    bit run_edge;
+    expected_low = eye_rule_low(i);
     held += !eye_record_valid[i];
     held_expected += expected_low;
-    if (expected_low == eye_record_valid[i]) begin
-      mismatches++;
-      if (first_mismatch < 0) first_mismatch = i;
+    if (expected_low != eye_record_valid[i]) continue;
+    run_edge = (i > first && eye_rule_low(i - 1) != expected_low) ||
+        (i < last && eye_rule_low(i + 1) != expected_low);
+    if (edge_slack && run_edge) begin
+      eye_edge_forgiven++;
+      continue;
     end
+    mismatches++;
+    if (first_mismatch < 0) first_mismatch = i;
   end
 endfunction
 
@@ -1070,11 +1095,12 @@ task automatic eye_lock_scan(input string name, input int pi_offset, input int l
     end
   end
   runs = eye_mark_applied(pi_offset, slew, drift_codes_pi);
-  eye_valid_rule(held, held_expected, mismatches, first_mismatch);
+  eye_valid_rule(held, held_expected, mismatches, first_mismatch, 1'b1);
   check(runs == bursts && mismatches == 0, {name, "_valid"}, $sformatf(
         {"%0d runs of pi_code near the offset for %0d bursts. pcs_valid low in %0d of %0d ",
-         "cycles, %0d held back by the rule, %0d blocks differ, %0d falls"}, runs, bursts,
-        valid_low, eye_record_valid.size(), held_expected, mismatches, pcs_falls - falls_before));
+         "cycles, %0d held back by the rule, %0d blocks differ, %0d more at a run edge, ",
+         "%0d falls"}, runs, bursts, valid_low, eye_record_valid.size(), held_expected,
+        mismatches, eye_edge_forgiven, pcs_falls - falls_before));
   check(normal_blocks > 0 && normal_errors == 0, {name, "_normal_data"}, $sformatf(
         "%0d bit errors in %0d blocks decided at the normal phase", normal_errors, normal_blocks));
   check(offset_errors == 0, {name, "_offset_data"}, $sformatf(
