@@ -1727,8 +1727,16 @@ Run                                     Mode      Channel  Noise knob  Wall time
 
 Each of them locked on its first climb, 348,464 UI after signal detect, and
 held with every bit right, 2,097,152 bits in the PAM4 modes and 1,048,576 in
-nrz_26g, on the RTL before the margin check. The three ``lock_margin_noise``
-runs take about 3 s each.
+nrz_26g, with and without the margin check in the RTL. The wall times are
+those without it.
+
+With the margin check in the RTL, every ``lock_margin_noise`` run of seed 1
+passes. ``pcs_valid`` falls 1,431 cycles after ``b`` in each mode, the climb
+that follows times out 28,928 cycles after the fall, and the lane relocks
+21,762 cycles after the timeout with clean data. Without it the two PAM4
+runs keep their lock through the noise (``dv/known_issues.txt``), while
+nrz_26g loses it 1,431 cycles after ``b`` on the error check alone. Each run
+takes 3 to 8 s.
 
 Frequency-step test
 ~~~~~~~~~~~~~~~~~~~
