@@ -55,6 +55,9 @@ task automatic test_lock_margin_noise();
   logic [31:0] lock_ctrl;
   logic [31:0] status;
   logic [31:0] events;
+  // A choice between two string literals comes out padded to the longer one
+  string rose_word = "rose under the noise";
+  string low_word = "low";
 
   if (!$value$plusargs("NOISE_SNR=%f", noisy_snr)) noisy_snr = MarginNoiseSnrDb[tx_mode];
   acquire(tx_mode, main_position, "lock_margin_noise", locked, lock_symbols);
@@ -119,7 +122,7 @@ task automatic test_lock_margin_noise();
         timeout_cycle >= 0 ? $sformatf("climb ended %0d cycles after the fall",
                                        timeout_cycle - fall_cycle) :
             "no lock or timeout within the climb",
-        events[6:0], pcs_rise_cycle > fall_cycle ? "rose under the noise" : "low"));
+        events[6:0], pcs_rise_cycle > fall_cycle ? rose_word : low_word));
 
   // Back to the starting noise at the timeout. The climb after it has begun
   // a cycle or two earlier, which the relock bound absorbs.
