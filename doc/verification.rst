@@ -1676,13 +1676,13 @@ Check                              Rule
 ``lock_margin_noise_no_relock``    with the noise still high, the climb after the loss of lock ends
                                    in a timeout within ``TF + TP + 3 TA + 16 * 2^LW`` blocks of the
                                    fall (one window of slack), and ``pcs_valid`` never rises
-``lock_margin_noise_relock``       the noise returns to 30 dB in the cycle after ``irq`` shows the
-                                   timeout, and ``pcs_valid`` rises within the relock bound counted
-                                   from that cycle (28,928 blocks)
+``lock_margin_noise_relock``       the noise returns to 30 dB once the test has read the timeout
+                                   from IRQ_STATUS, and ``pcs_valid`` rises within the relock bound
+                                   counted from the cycle in which ``irq`` showed it (28,928 blocks)
 ``lock_margin_noise_after_*``      then ``DATA_CYCLES`` of error-free data with no slip
 =================================  =================================================================
 
-The climb after the timeout starts a cycle or two before the noise is
+The climb after the timeout starts a few cycles before the noise is
 lowered, which the relock bound leaves room for. We chose the defaults with
 seed 1 on a lane that kept its lock through the noise, measured over the
 2,054 cycles of the bound:

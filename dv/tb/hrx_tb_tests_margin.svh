@@ -125,7 +125,7 @@ task automatic test_lock_margin_noise();
         events[6:0], pcs_rise_cycle > fall_cycle ? rose_word : low_word));
 
   // Back to the starting noise at the timeout. The climb after it has begun
-  // a cycle or two earlier, which the relock bound absorbs.
+  // a few cycles earlier, which the relock bound absorbs.
   if (timeout_cycle < 0) timeout_cycle = cycle;
   noise_change_db = snr_db;
   noise_change_cycle = cycle + 1;
