@@ -29,6 +29,7 @@ module hrx_lvl_tb
     COL_VALID_S5,
     COL_LEVELS_S5,
     COL_SPACING,
+    COL_NEAR_S5,
     COL_ERR_S5,
     COL_COUNT
   } column_e;
@@ -49,6 +50,7 @@ module hrx_lvl_tb
       "lvl_seq_valid_s5",
       "lvl_seq_levels_s5",
       "lvl_seq_spacing_ok",
+      "lvl_seq_near_s5",
       "lvl_adapt_err_s5"
   };
 
@@ -67,6 +69,7 @@ module hrx_lvl_tb
   logic lvl_seq_valid_s5;
   hrx_level_count_t lvl_seq_levels_s5;
   logic lvl_seq_spacing_ok;
+  logic [7:0] lvl_seq_near_s5;
   logic [SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_adapt_err_s5;
 
   hrx_lvl #(
@@ -87,6 +90,7 @@ module hrx_lvl_tb
       .lvl_seq_valid_s5(lvl_seq_valid_s5),
       .lvl_seq_levels_s5(lvl_seq_levels_s5),
       .lvl_seq_spacing_ok(lvl_seq_spacing_ok),
+      .lvl_seq_near_s5(lvl_seq_near_s5),
       .lvl_adapt_err_s5(lvl_adapt_err_s5)
   );
 
@@ -98,6 +102,7 @@ module hrx_lvl_tb
       COL_VALID_S5: return wide_t'(lvl_seq_valid_s5);
       COL_LEVELS_S5: return wide_t'(lvl_seq_levels_s5);
       COL_SPACING: return wide_t'(lvl_seq_spacing_ok);
+      COL_NEAR_S5: return wide_t'(lvl_seq_near_s5);
       COL_ERR_S5: return wide_t'(lvl_adapt_err_s5);
       default: return '0;
     endcase
@@ -188,6 +193,7 @@ module hrx_lvl_tb
         1,
         $bits(hrx_level_count_t),
         1,
+        8,
         $bits(lvl_adapt_err_s5)
     };
 

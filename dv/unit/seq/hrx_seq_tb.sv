@@ -17,6 +17,7 @@ module hrx_seq_tb;
   logic lvl_seq_valid_s5;
   hrx_level_count_t lvl_seq_levels_s5;
   logic lvl_seq_spacing_ok;
+  logic [7:0] lvl_seq_near_s5;
   logic lf_seq_eye_hold_s7;
   hrx_seq_ctrl_t seq_lane_ctrl;
   logic seq_lane_reload;
@@ -33,6 +34,7 @@ module hrx_seq_tb;
       .lvl_seq_valid_s5(lvl_seq_valid_s5),
       .lvl_seq_levels_s5(lvl_seq_levels_s5),
       .lvl_seq_spacing_ok(lvl_seq_spacing_ok),
+      .lvl_seq_near_s5(lvl_seq_near_s5),
       .lf_seq_eye_hold_s7(lf_seq_eye_hold_s7),
       .seq_lane_ctrl(seq_lane_ctrl),
       .seq_lane_reload(seq_lane_reload),
@@ -72,6 +74,7 @@ module hrx_seq_tb;
     lvl_seq_valid_s5 = 1'b0;
     lvl_seq_levels_s5 = {HRX_LEVELS{8'd4}};
     lvl_seq_spacing_ok = 1'b1;
+    lvl_seq_near_s5 = '0;
     lf_seq_eye_hold_s7 = 1'b0;
     cycle = 0;
     fall_climb = 1'b0;
@@ -89,6 +92,7 @@ module hrx_seq_tb;
         "lvl_seq_valid_s5": return 1;
         "lvl_seq_levels_s5": return $bits(hrx_level_count_t);
         "lvl_seq_spacing_ok": return 1;
+        "lvl_seq_near_s5": return 8;
         "lf_seq_eye_hold_s7": return 1;
         "seq_lane_ctrl": return $bits(hrx_seq_ctrl_t);
         "seq_lane_reload": return 1;
@@ -111,6 +115,7 @@ module hrx_seq_tb;
         "lvl_seq_valid_s5": lvl_seq_valid_s5 = value[0];
         "lvl_seq_levels_s5": lvl_seq_levels_s5 = value[$bits(hrx_level_count_t)-1:0];
         "lvl_seq_spacing_ok": lvl_seq_spacing_ok = value[0];
+        "lvl_seq_near_s5": lvl_seq_near_s5 = value[7:0];
         "lf_seq_eye_hold_s7": lf_seq_eye_hold_s7 = value[0];
         default: ;
       endcase
