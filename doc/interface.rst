@@ -277,11 +277,13 @@ FFE output ``y`` gives ``|4 y - h| <= M`` for a threshold of its branch. With
 =======  ========  =========================================  ======================
 Rule     Modes     Passes when                                Judged
 =======  ========  =========================================  ======================
-margin   all       ``32 c <= N``                              at the window end
+margin   all       ``2^K c <= N``                             at the window end
 =======  ========  =========================================  ======================
 
-The factors 4 and 32 are fixed like those of the level check. We designed
-them for a lock with 1e-4 of its early decisions wrong. With Gaussian noise
+``K`` is LOCK_CTRL.margin, 5 at reset, so that a window may hold one near
+decision in 32. The factor 4 of the margin is fixed like those of the level
+check. We designed the reset limit for a lock with 1e-4 of its early
+decisions wrong. With Gaussian noise
 of deviation ``s`` on the FFE output and ``d`` the distance from a target to
 a threshold, a decision crosses a threshold it borders with probability
 ``Q(d / s)`` and is near it with probability ``Q(d / (2s)) - Q(3d / (2s))``. A
@@ -334,12 +336,15 @@ lock must therefore keep at least 1,024 decisions in a window, which is
 LOCK_CTRL.window 6 or more at 16 symbols and 3 or more at 144. The reset
 windows hold 8,192 and 9,216.
 
-No register eases the margin check or turns it off. A locked lane whose
-noise rises until more than about 3.5e-5 of its PAM4 decisions are wrong
-therefore loses lock, and the lane cannot be held locked to measure a bit
-error rate near 1e-4. On the long channel with the trellis setup at 19 dB,
-for example, dfe1 passes about 5e-4 of its bits wrong and the near count is
-about 7 % of the decisions.
+With the reset limit a locked lane whose noise rises until more than about
+3.5e-5 of its PAM4 decisions are wrong loses lock. To hold a lock while it
+measures a higher bit error rate, software lowers LOCK_CTRL.margin. Each
+step down doubles the share of near decisions allowed, and 0 turns the
+check off, because ``c`` never exceeds ``N``. On the long channel with the
+trellis setup at 19 dB, for example, dfe1 passes about 5e-4 of its bits
+wrong and the near count is about 7 % of the decisions, which needs
+LOCK_CTRL.margin 3 or lower. A commit of the field takes effect like one
+of the other fields of LOCK_CTRL (``doc/units/seq.rst``, Lock monitor).
 
 A bad window in ``DETECT`` counts like any other bad window. It breaks the
 good run and delays the lock by the settle time of Operating conditions.
@@ -704,9 +709,9 @@ Offset  Name               Type    Fields                                       
 0x074   SEQ_PHASE          RW-S    [19:0] phase acquisition time, blocks                     512
 0x078   SEQ_ADAPT          RW-S    [19:0] time per adaptation step, blocks                   256
 0x07C   SEQ_WATCHDOG       RW-S    [23:0] acquisition watchdog, blocks                       16384
-0x080   LOCK_CTRL          RW-S    [3:0] window (log2 blocks), [7:4] good windows,           0x0012_0326,
-                                   [11:8] fail windows, [23:16] error magnitude              0x0012_0329 at
-                                                                                             16 symbols
+0x080   LOCK_CTRL          RW-S    [3:0] window (log2 blocks), [7:4] good windows,           0x0512_0326,
+                                   [11:8] fail windows, [23:16] error magnitude,             0x0512_0329 at
+                                   [27:24] margin                                            16 symbols
 0x084   LOCK_LIMIT         RW-S    [15:0] errors allowed per window                          960
 0x088   TS_CTRL            RW-S    [2:0] pi_delay                                            2
 0x08C   EYE_PI_OFFSET      RW-S    [6:0] signed PI offset                                    0

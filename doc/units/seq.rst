@@ -64,6 +64,7 @@ Field                        Use
 ``seq.lock_good``            consecutive good windows to lock (``LG``)
 ``seq.lock_fail``            consecutive bad windows for loss of lock (``LF``)
 ``seq.lock_limit``           errors a window may hold and still be good
+``seq.lock_margin``          log2 of the decisions per near decision allowed (``K``)
 ``mon.eye_en``               eye-scan request
 ``mon.burst``                blocks per eye-scan burst and shortest settle gap (``B``)
 ``mon.dwell``                total burst blocks of one scan (``D``)
@@ -296,7 +297,9 @@ In a cycle of ``DETECT`` or ``LOCKED`` without a transition:
   or when ``8 n_0 < N`` or ``8 n_3 < N`` in nrz_26g, with the mode of our
   copy.
 * ``c = near_sum + lvl_seq_near_s5`` if ``lvl_seq_valid_s5`` is high, else
-  ``near_sum``. The margin rule fails when ``32 c > N``, in every mode.
+  ``near_sum``. The margin rule fails when ``2^K c > N``, in every mode, and
+  never when ``K`` is 0, because ``c <= N``. ``K`` is 4 bits, so ``2^K c``
+  needs 39 bits.
 * The window ends when ``win_count >= 2^LW - 1``. It is bad when
   ``sum > lock_limit``, when the use rule or the margin rule fails, or when
   ``lvl_seq_spacing_ok`` is low in this cycle or ``spacing_bad`` is set,
