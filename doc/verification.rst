@@ -1871,13 +1871,19 @@ static offset and to 3 ppm with the sinusoidal jitter of the operating
 conditions. A read is covered once STATUS.lock has been set for
 ``2^(P+1) + 1`` cycles in a row (16,385 at 16 symbols). The testbench sees
 lock at the port, so it counts that span from the rise of ``pcs_valid``,
-which comes ``HRX_LANE_LAT`` cycles later. It also requires the model's
-offset to have stayed the same over the span and no COMMIT write in it,
-because the specification adds the move of the lock point that a commit of
-taps or DETECT can bring to the limit, and the testbench does not measure
-that move. The tolerance is one constant (``PpmReadoutTolerance``, with
-``PpmReadoutJitterTolerance`` for runs with ``SJ_UIPP``) and the coverage
-rule one function (``ppm_readout_valid``), both in
+which comes ``HRX_LANE_LAT`` cycles later. It also requires no COMMIT write
+in the span, because the specification adds the move of the lock point that
+a commit of taps or DETECT can bring to the limit, and the testbench does
+not measure that move. After the model's offset changes (a step, the end of
+a ramp or the step of ``pi_wrap``) a window that starts less than ``2^P``
+blocks after it is not covered, so a read also waits until the offset has been
+static for ``3 * 2^P + 1 + HRX_LANE_LAT`` cycles (24,637 at 16 symbols and
+3,133 at 144). The specification asks for lock over the same cycles, but a
+lock that rose after the change drops its first window, so the lock span
+already keeps such a read off the early windows. The tolerance is one
+constant (``PpmReadoutTolerance``, with ``PpmReadoutJitterTolerance`` for
+runs with ``SJ_UIPP``) and the coverage rule one function
+(``ppm_readout_valid``), both in
 ``dv/tb/hrx_tb_lane.svh``.
 
 Every test that waits for lock through ``wait_lock`` or the reach tests'
@@ -1886,9 +1892,9 @@ Every test that waits for lock through ``wait_lock`` or the reach tests'
 the check is armed, and when the test has ended the testbench waits on the
 lock until the read is covered and checks it then, so that the wait does not
 move the test's own steps. That adds up to about 16,500 cycles to a run at
-16 symbols. A lock that falls during that wait, as in the soak seeds that lose
-lock, or an offset that moves, leaves the read uncovered, and the run notes
-it.
+16 symbols, and up to about 24,700 after a change of the offset. A lock
+that falls during that wait, as in the soak seeds that lose lock, or an
+offset that moves, leaves the read uncovered, and the run notes it.
 We first tried the wait at the lock itself, and it hid the wrong bit of
 ``lock_bit_acquire``, which then fell before the test's data check, and it
 overran the phase history of ``reach``. ``false_zone`` waits and checks
@@ -1987,8 +1993,8 @@ Five runs at 144 symbols check the loop faults that the release's cases
 name, each with the register values of its case and a seed that shows the
 fault on the RTL that ships. The climb runs write their registers while
 the lane is in reset, so the first climb starts at the implicit commit with
-signal detect already high. Every run is listed in ``dv/known_issues.txt``
-with the checks it fails today, except ``timeout_climb_nrz``, which passes.
+signal detect already high. A run that fails today is listed in
+``dv/known_issues.txt`` with the checks it fails.
 
 ===========================  ===============================================  ==============================  =====================
 Run (``_full``)              Rule                                             Knobs                           Today (seed)
@@ -1997,9 +2003,11 @@ Run (``_full``)              Rule                                             Kn
                              within the relock bound of the timeout           ``MAIN_TAP=150``, +200 ppm      after a timeout (2)
 ``timeout_climb_nrz``        first climb within the NRZ acquisition bound,    nrz_26g, short, every tap,      locks on the first
                              and the timeout rule above                       -200 ppm                        climb (1)
-``ramp_hold_pam4_26g``       no slip, no bit error, ``pcs_valid`` high        pam4_26g, short, every tap,     23 symbols slip (1)
-                             under the ramp of the operating conditions       12,000 ramp blocks
-``ramp_hold_nrz_26g``        as above                                         nrz_26g, 6,000 ramp blocks      6 symbols slip (1)
+``ramp_hold_pam4_26g``       no slip, no bit error, ``pcs_valid`` high        pam4_26g, short, every tap,     passes, CDR_PPM 19.38
+                             under the ramp of the operating conditions,      12,000 ramp blocks              ppm with the far end
+                             CDR_PPM after it                                                                 19.4 ppm slow (1)
+``ramp_hold_nrz_26g``        as above                                         nrz_26g, 6,000 ramp blocks      passes, 9.69 ppm at
+                                                                                                              9.7 ppm slow (1)
 ``walk_26g_prbs7_taps``      no slip and no bit error after lock              pam4_26g, short, every tap,     17 symbols slip (11)
                                                                               precoded Gray PRBS7, 20,000
                                                                               data blocks
@@ -2231,7 +2239,8 @@ errors after a step of -22 ppm). The hang was ``detect_switch`` 4000157 in
 pam4_26g (``detect-switch-26g``). The other failures were
 ``relock_reload_timeout_adapted`` (5), ``relock_reload_lol_fall`` (3,
 ``relock-reload-stimulus``), ``freq_step_settle`` (2) and
-``lock_ppm_readout`` after a step (2, ``freq-step-ppm-readout``). At 16
+``lock_ppm_readout`` after a step (2, read before the windows that the
+interface covers, which the testbench now waits for). At 16
 symbols the range from 3000000 was stopped after 251 runs to free the
 machine. 246 passed, 3 failed ``relock_reload_lol_fall`` and 2 were ended by
 hand, so they count as not run. Neither range has run on the RTL that ships.

@@ -229,9 +229,18 @@ function automatic longint ppm_readout_span();
   return 2 * ppm_window_blocks() + 1 + HRX_LANE_LAT;
 endfunction
 
+// After a change of the offset the windows that start within 2^P blocks of
+// it are not covered, so a read also waits until the offset has been static
+// for 3 * 2^P + 1 cycles. The specification asks for lock over the same
+// cycles, but a lock that rose after the change drops its first window, and
+// the lock span alone then keeps the read off the early windows.
+function automatic longint ppm_static_span();
+  return 3 * ppm_window_blocks() + 1 + HRX_LANE_LAT;
+endfunction
+
 function automatic bit ppm_readout_valid();
   return pcs_valid === 1'b1 && pcs_rise_cycle >= 0 && cycle - pcs_rise_cycle >= ppm_readout_span() &&
-      cycle - ppm_static_cycle >= ppm_readout_span() &&
+      cycle - ppm_static_cycle >= ppm_static_span() &&
       cycle - apb_commit_cycle >= ppm_readout_span();
 endfunction
 
@@ -250,7 +259,7 @@ task automatic ppm_readout_wait(input string name);
   logic [31:0] value;
   longint start;
   start = cycle;
-  while (!ppm_readout_valid() && cycle - start <= ppm_readout_span() + 4 * HRX_LANE_LAT) begin
+  while (!ppm_readout_valid() && cycle - start <= ppm_static_span() + 4 * HRX_LANE_LAT) begin
     @(negedge clk);
   end
   ppm_check_armed = 1'b0;
