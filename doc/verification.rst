@@ -177,6 +177,14 @@ two runs at a time (``TB_JOBS``). The test counts the sequencer's climbs from
 signal detect to lock through the top's hierarchy, and each run must lock on
 its first climb and within the NRZ acquisition bound of
 ``doc/units/cdr.rst``. The target prints every lock time and is not in CI.
+``NRZ_CHANNELS``, ``NRZ_PPMS`` and ``NRZ_KNOBS`` change the case. ``make
+tb-nrz-filed`` runs the filed case of the short channel with it, every tap
+written as filed (FFE_MAIN 113 at position 4, FFE_PRE1 6 and FFE_TAP[5..11]
+of -2, -4, -2, -1, -1, -1 and -1) at 31 dB, at the four offsets on seeds 1
+to 4 (``NRZ_FILED_SEEDS``). Its bound at 144 symbols is 3,347 blocks from
+signal detect. On the RTL that ships all 16 runs lock on the first climb
+2,451 blocks (352,944 UI) after signal detect with no bit error after lock,
+in 5 s of wall time each at ``TB_OPT=-O1``.
 Without knobs a test
 runs pam4_53g on the mid channel at 30 dB SNR, main position 4, dfe1, Gray
 coding without precoding, random data, seed 1 and 100 ppm (200 ppm for

@@ -56,7 +56,7 @@ TB_KNOBS := MODE PPM SEED SJ_UIPP SJ_MHZ RJ_UI SNR FROM TO RELOCKS CHANNEL DETEC
 TB_PLUSARGS := $(foreach knob,$(TB_KNOBS),$(if $($(knob)),+$(knob)=$($(knob))))
 TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 
-.PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds tb-sj-seeds tb-sj-range tb-nrz-acquire \
+.PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds tb-sj-seeds tb-sj-range tb-nrz-acquire tb-nrz-filed \
 	tb-long-seeds tb-reach-matrix reach tb-freq-step tb-ppm-sweep tb-sweep tb-sweep-list $(TB_TESTS) \
 	$(TB_TESTS_LOOP)
 
@@ -161,18 +161,24 @@ tb-sj-range: $(TB_BIN)
 	exit $$status
 # NRZ acquisition: short and mid channel, +/-100 and +/-200 ppm, seeds 1 to 3.
 # Every run must lock on its first climb and within the bound, and each
-# lock time is printed. Runs go TB_JOBS at a time.
+# lock time is printed. Runs go TB_JOBS at a time. NRZ_CHANNELS, NRZ_PPMS
+# and NRZ_KNOBS (extra plusargs) pick another case, and NRZ_TAG keeps its
+# logs apart.
 NRZ_SEEDS ?= 1 2 3
+NRZ_CHANNELS ?= short mid
+NRZ_PPMS ?= 100 -100 200 -200
+NRZ_KNOBS ?=
+NRZ_TAG ?= nrz_acquire
 tb-nrz-acquire: $(TB_BIN)
 	@mkdir -p $(TB_DIR)/logs
-	@for channel in short mid; do for ppm in 100 -100 200 -200; do for seed in $(NRZ_SEEDS); do \
+	@for channel in $(NRZ_CHANNELS); do for ppm in $(NRZ_PPMS); do for seed in $(NRZ_SEEDS); do \
 		echo "$$channel $$ppm $$seed"; done; done; done | \
 	xargs -P $(TB_JOBS) -L 1 sh -c '$(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$$2 \
-		+TEST=nrz_acquire +MODE=nrz_26g +CHANNEL=$$0 +PPM=$$1 +SEED=$$2 \
-		> $(TB_DIR)/logs/nrz_acquire_$$0_$$1_$$2.log 2>&1; true'
+		+TEST=nrz_acquire +MODE=nrz_26g +CHANNEL=$$0 +PPM=$$1 +SEED=$$2 $(NRZ_KNOBS) \
+		> $(TB_DIR)/logs/$(NRZ_TAG)_$$0_$$1_$$2.log 2>&1; true'
 	@status=0; worst=0; \
-	for channel in short mid; do for ppm in 100 -100 200 -200; do for seed in $(NRZ_SEEDS); do \
-		log=$(TB_DIR)/logs/nrz_acquire_$${channel}_$${ppm}_$${seed}.log; \
+	for channel in $(NRZ_CHANNELS); do for ppm in $(NRZ_PPMS); do for seed in $(NRZ_SEEDS); do \
+		log=$(TB_DIR)/logs/$(NRZ_TAG)_$${channel}_$${ppm}_$${seed}.log; \
 		lock=`sed -n 's/.*RESULT lock_ui=\(-*[0-9]*\) climbs=\([0-9]*\) bound_ui=\([0-9]*\).*/\1 \2 \3/p' $$log`; \
 		set -- $$lock; last=`tail -1 $$log`; \
 		if [ -z "$$lock" ]; then climb="no result"; status=1; \
@@ -182,6 +188,14 @@ tb-nrz-acquire: $(TB_BIN)
 		echo "$$channel $$ppm ppm seed $$seed: lock $${1:-none} UI, $$climb, bound $${3:-none} UI, $$last"; \
 	done; done; done; \
 	echo "slowest lock $$worst UI"; exit $$status
+# The filed NRZ case: the short channel with every tap written as filed for
+# it, 31 dB, at the four offsets on seeds 1 to 4. Its bound is 3,347 blocks
+# at 144 symbols.
+NRZ_FILED_SEEDS ?= 1 2 3 4
+NRZ_FILED_KNOBS := +SNR=31 +MAIN_TAP=113 +PRE1=6 +FFE_TAPS=-2,-4,-2,-1,-1,-1,-1
+tb-nrz-filed: $(TB_BIN)
+	@$(MAKE) --no-print-directory tb-nrz-acquire NRZ_CHANNELS=short NRZ_SEEDS="$(NRZ_FILED_SEEDS)" \
+		NRZ_KNOBS="$(NRZ_FILED_KNOBS)" NRZ_TAG=nrz_filed
 # Long channel from the bring-up writes alone, seeds 1 to LONG_SEEDS at the
 # build's size: every seed must lock on its first climb with clean data
 LONG_SEEDS ?= 3
