@@ -184,7 +184,9 @@ of -2, -4, -2, -1, -1, -1 and -1) at 31 dB, at the four offsets on seeds 1
 to 4 (``NRZ_FILED_SEEDS``). Its bound at 144 symbols is 3,347 blocks from
 signal detect. On the RTL that ships all 16 runs lock on the first climb
 2,451 blocks (352,944 UI) after signal detect with no bit error after lock,
-in 5 s of wall time each at ``TB_OPT=-O1``.
+in 5 s of wall time each at ``TB_OPT=-O1``, and so do all 16 on the RTL of
+296c243, before the NRZ rise guards, so the filed misses do not show here
+(``nrz-144-short-climb``).
 Without knobs a test
 runs pam4_53g on the mid channel at 30 dB SNR, main position 4, dfe1, Gray
 coding without precoding, random data, seed 1 and 100 ppm (200 ppm for
