@@ -1301,13 +1301,39 @@ MLSE traceback. Exempt blocks still count for slips. We keep EYE_PI_OFFSET
 within 32 codes, because the scoreboard finds a slip from the nearest
 transmitted symbol and cannot judge a sample near half a UI.
 
-The same phases decide where ``pcs_valid`` may be low. A scan holds back
-every output block whose input blocks from ``T`` before to one after were
-sampled under an offset (``T`` is 1 at 144 symbols and 3 at 16, Lane side
-of the interface specification). The data phase can only show an offset
-clear of the tracking noise, so the test allows a slightly wider span. It
-does not require the hold, because outside the offsets the data phase
-wanders 3 to 4.4 codes from the phase before the scan in these runs.
+Where ``pcs_valid`` may be low comes from ``pi_code`` instead, because the
+data phase cannot show an offset of a code or two against the tracking
+noise. A scan holds back output block ``b`` when ``pi_code`` carried an
+applied offset in any cycle from ``b - T - 2`` to ``b - 1`` (``T`` is 1 at
+144 symbols and 3 at 16, Lane side of the interface specification). The
+test records ``pi_code`` in every cycle and places the bursts of each scan
+with a non-zero EYE_PI_OFFSET once the scan has ended, from the scan's own
+schedule (``doc/units/seq.rst``, Eye scan). That is ``max(D, 1)`` burst
+blocks in bursts of ``B``, each followed by a gap of ``max(B, R + 10)``
+blocks, with the offset moving by the slew less the tracking step in every
+cycle of its ramps. The first burst is the start within
+``2 * HRX_LANE_LAT + B + 16`` cycles of the COMMIT whose offset steps best
+match ``pi_code`` over all the bursts, and a burst whose gap the schedule
+leaves open (``R + 10 > B``, at 144 symbols) is placed by its own opening
+steps. A run lasts from the first cycle of its burst to ``R - 1`` cycles
+after its last, with ``R`` at its largest, ``ceil(|o| / (slew - t))`` for a
+tracking step ``t`` of ``ceil(f)`` codes and at least 1. A tracking step in
+the cycle of a one-code offset step can hide it or fake one, so every run is
+widened by one cycle at each end (``SoakRunSlack``). A scan ended early
+stops in the load cycle of the aborting COMMIT, no earlier than the cycle
+after its write and the end of the flight of the scan's own COMMIT. A burst
+that may have been cut there ends where its opening steps and the steps
+back from the offset they reached match ``pi_code`` best, and counts only
+when that match is at least half of a perfect one. The low cycles of
+``pcs_valid`` during a scan are judged once its runs are placed. For example, a scan at EYE_PI_OFFSET -2 with ``B`` 15 and ``D`` 312
+at 16 symbols has 21 bursts that start 30 cycles apart, 15 blocks each but
+the last of 12. A run of 15 cycles is placed as 17, so it may hold back 21
+output blocks where the rule gives 19. The test does not require the hold.
+
+``SOAK_DROP=n`` shows that the rule still catches a lane that holds back
+too much. The record then sees ``pcs_valid`` low in the ``n``-th cycle after
+every low run during a scan. ``SOAK_TRACE=1`` notes ``pi_code`` over every
+scan with the first burst and the last run cycle that the test placed.
 
 =================  ===============================================================================
 Check              Rule
@@ -1316,11 +1342,12 @@ Check              Rule
 ``no_slip``        No slipped symbol and no block that fails alignment.
 ``idle_outputs``   Blocks with ``pcs_valid`` low carry no set bit.
 ``valid``          ``pcs_valid`` is low only after a loss of signal or on a block that a scan
-                   may hold back. That is a block whose span from ``T + 1`` input blocks before
-                   to two after (one block wider on each side than the rule, because the phase
-                   cannot show the last step back) holds a block sampled 2 codes or more from
-                   the scan's starting phase, or half the offset for offsets under 5 codes.
-                   Every cycle of such a run must qualify, from the fall to the rise.
+                   may hold back, that is one whose cycles of ``pi_code`` from ``T + 2`` before
+                   to one before meet a run of the scan. Every cycle of such a run of
+                   ``pcs_valid`` must qualify, from the fall to the rise.
+``eye_schedule``   Every burst of a completed scan is found on ``pi_code``, and the offset
+                   steps at the ends of the placed bursts add up to at least half of what the
+                   ramps give.
 ``eye_stream``     After each gap of a scan hold the scoreboard aligns again with the same
                    shift between transmitted and output symbols as before the gap, so no symbol
                    is lost or repeated across it.
@@ -1427,6 +1454,19 @@ Run                                                                            R
 
 No run has shown a fault of the design. The test has not been run at 144
 symbols.
+
+A 16-symbol sweep from seed 5000000 failed ``soak_valid`` and
+``soak_eye_lock`` in 12 of its 14 soak runs, every one at an EYE_PI_OFFSET
+of under 5 codes, when the held blocks still came from the data phase.
+With the runs placed on ``pi_code`` all 12 pass every check (seeds 5000034,
+5000055, 5000076, 5000097, 5000118, 5000139, 5000160, 5000181, 5000202,
+5000223, 5000244 and 5000265 with their sweep knobs and ``SOAK_OPS=400``,
+170 to 310 checks and 21 to 40 s each), and so do the five soak runs of CI.
+``nrz_relock_lobe_hold`` passes 176 checks in 20.7 s. With ``SOAK_DROP=2``
+it fails ``soak_valid`` (88 low runs outside the holds) and
+``soak_eye_lock`` (17 of 24 scans), while ``SOAK_DROP=1`` passes, because
+one block more at either end of a hold lies within the slack of its run
+(``soak-eye-slack``).
 
 Phase-step test
 ~~~~~~~~~~~~~~~

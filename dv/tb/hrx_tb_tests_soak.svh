@@ -11,11 +11,16 @@ localparam int SoakCiOps = 120;
 // propagation, and the MLSE traceback one ahead
 localparam int SoakSpanBack = 4;
 localparam int SoakSpanAhead = 1;
-// A block counts as sampled under an eye-scan offset when its data phase lies
-// this many codes or more from the phase before the scan
+// A block counts as sampled under an eye-scan offset, for the data checks,
+// when its data phase lies this many codes or more from the phase before
+// the scan
 localparam real SoakOffsetCodes = 2.0;
 // Input blocks before an output block whose codes hold it back from the PCS
 localparam int SoakHoldBack = (HRX_MLSE_WARMUP + HRX_FFE_TAPS - 1 + SYMBOLS - 1) / SYMBOLS;
+// A tracking step in the cycle of an offset step of one code can hide it or
+// fake one, so every found run of the applied offset is widened by a cycle
+// at each end
+localparam int SoakRunSlack = 1;
 // The scoreboard finds a slip from the nearest transmitted symbol, so the
 // scan offsets stay a quarter UI clear of the half-UI point
 localparam int SoakPiOffsetLimit = 32;
@@ -76,12 +81,32 @@ real soak_gap_alignments;
 longint soak_gap_cycle;
 int soak_gaps;
 
-// Scans with a nonzero PI offset: first and last input block, the phase
-// before and the smallest offset in codes that counts as applied
+// Scans with a nonzero PI offset: first and last input block and the phase
+// before, for the data checks
 longint soak_scan_first[$];
 longint soak_scan_last[$];
 real soak_scan_base[$];
-real soak_scan_least[$];
+
+// pi_code of every recorded cycle, and the cycles of pi_code that may carry
+// an applied offset, one run per burst
+int soak_code[$];
+longint soak_run_first[$];
+longint soak_run_last[$];
+
+// While a scan's runs are not yet found, the low cycles of pcs_valid wait
+// here with their fall flag and the loss-of-signal flag of their cycle
+bit soak_scan_pending;
+longint soak_deferred_cycle[$];
+bit soak_deferred_fall[$];
+bit soak_deferred_expected[$];
+
+// SOAK_DROP=n makes the record see pcs_valid low n cycles after each low run
+// during a scan, as a lane that holds back a block too many would show it
+int soak_drop_after;
+longint soak_real_low_cycle;
+
+// SOAK_TRACE=1 notes pi_code over every scan with its placed bursts
+bit soak_trace;
 
 int soak_checks[string];
 int soak_failures[string];
@@ -142,11 +167,35 @@ function automatic real soak_abs(input real value);
   return value < 0.0 ? -value : value;
 endfunction
 
+// A cycle with pcs_valid low. Every cycle of a run that no loss of signal
+// explains must be held back by a scan, from the fall to the rise.
+function automatic void soak_judge_low(input longint low_cycle, input bit fall,
+                                       input bit fall_expected);
+  bit held;
+  held = soak_held(low_cycle);
+  soak_low_cycle = low_cycle;
+  if (!held) soak_unheld_low_cycle = low_cycle;
+  if (fall) begin
+    soak_run_expected = fall_expected;
+    soak_run_counted = 1'b0;
+    if (!held) soak_unheld_fall_cycle = low_cycle;
+  end
+  if (!soak_run_expected && !fall_expected && !held && !soak_run_counted) begin
+    soak_unexpected_falls++;
+    soak_run_counted = 1'b1;
+    if (soak_fall_text == "") begin
+      soak_fall_text = $sformatf("first in cycle %0d, op %0d (%s)", low_cycle, soak_op,
+                                 soak_op_text);
+    end
+  end
+endfunction
+
 // Record of every cycle
 task automatic soak_record();
   real errors_last;
   real errors_now;
   bit valid_last;
+  bit valid_seen;
   errors_last = hrx_sb_stat("errors");
   valid_last  = pcs_valid;
   @(negedge clk);
@@ -159,30 +208,23 @@ task automatic soak_record();
     soak_valid.push_back(pcs_valid === 1'b1);
     soak_errors.push_back(int'(errors_now - errors_last));
     soak_lowconf.push_back(hrx_sb_stat("lowconf"));
+    soak_code.push_back(int'(pi_code));
     soak_record_gap(valid_last);
-    if (pcs_valid !== 1'b1) begin
-      bit held;
-      held = soak_held(cycle);
-      soak_low_cycle = cycle;
-      if (!held) soak_unheld_low_cycle = cycle;
-      if (valid_last) begin
-        soak_run_expected = soak_fall_expected;
-        soak_run_counted = 1'b0;
-        if (!held) soak_unheld_fall_cycle = cycle;
-      end
-
-      // Every cycle of a run that no loss of signal explains must be held
-      // back by a scan, from the fall to the rise
-      if (!soak_run_expected && !soak_fall_expected && !held && !soak_run_counted) begin
-        soak_unexpected_falls++;
-        soak_run_counted = 1'b1;
-        if (soak_fall_text == "") begin
-          soak_fall_text = $sformatf("first in cycle %0d, op %0d (%s)", cycle, soak_op,
-                                     soak_op_text);
-        end
+    valid_seen = pcs_valid === 1'b1;
+    if (!valid_seen) soak_real_low_cycle = cycle;
+    else if (soak_drop_after > 0 && soak_scan_pending &&
+             cycle - soak_real_low_cycle == soak_drop_after)
+      valid_seen = 1'b0;
+    if (!valid_seen) begin
+      if (soak_scan_pending) begin
+        soak_deferred_cycle.push_back(cycle);
+        soak_deferred_fall.push_back(valid_last);
+        soak_deferred_expected.push_back(soak_fall_expected);
+      end else begin
+        soak_judge_low(cycle, valid_last, soak_fall_expected);
       end
     end
-    valid_last  = pcs_valid === 1'b1;
+    valid_last  = valid_seen;
     errors_last = errors_now;
     @(negedge clk);
   end
@@ -201,25 +243,14 @@ function automatic real soak_mean_phase(input longint first, input longint last)
   return $atan2(sum_sin, sum_cos) / (2.0 * 3.14159265358979);
 endfunction
 
-// Codes between the data phase of input block k and the phase before scan s,
-// or -1 outside the scan
-function automatic real soak_scan_codes(input int s, input longint k, input longint last);
-  if (k < soak_scan_first[s] || k > last) return -1.0;
-  if (k < soak_origin || k - soak_origin >= soak_phase.size()) return -1.0;
-  return soak_abs(mon_wrap(soak_phase[k-soak_origin] - soak_scan_base[s])) * 128.0;
-endfunction
-
-// pcs_valid may be low in port_cycle when an input block from SoakHoldBack
-// before its output block to the one after was sampled under a scan offset.
-// The data phase cannot show the last step back when it is below the
-// threshold, so the span reaches one block further on each side.
+// Output block b leaves the port HRX_LANE_LAT cycles after input block b,
+// and the interface holds it back when pi_code carried an applied offset in
+// any cycle from b - SoakHoldBack - 2 to b - 1
 function automatic bit soak_held(input longint port_cycle);
   longint block;
   block = port_cycle - HRX_LANE_LAT;
-  foreach (soak_scan_first[s]) begin
-    for (longint k = block - SoakHoldBack - 1; k <= block + 2; k++) begin
-      if (soak_scan_codes(s, k, soak_scan_last[s]) >= soak_scan_least[s]) return 1'b1;
-    end
+  foreach (soak_run_first[r]) begin
+    if (soak_run_first[r] <= block - 1 && soak_run_last[r] >= block - SoakHoldBack - 2) return 1'b1;
   end
   return 1'b0;
 endfunction
@@ -237,7 +268,7 @@ task automatic soak_record_gap(input bit valid_last);
   end
   if (soak_fall_expected) soak_gap_open = 1'b0;
   if (valid_last && pcs_valid !== 1'b1 && !soak_fall_expected && !soak_gap_open &&
-      soak_held(cycle)) begin
+      (soak_scan_pending || soak_held(cycle))) begin
     soak_gap_open = 1'b1;
     soak_gap_base = hrx_sb_stat("base");
     soak_gap_alignments = hrx_sb_stat("alignments");
@@ -726,6 +757,230 @@ task automatic soak_op_lock();
   soak_lock_window = window;
 endtask
 
+// pi_code of cycle c and its step from the cycle before, the short way round
+function automatic int soak_code_at(input longint c);
+  if (c < soak_origin || c - soak_origin >= soak_code.size()) return -1;
+  return soak_code[c-soak_origin];
+endfunction
+
+function automatic int soak_code_step(input longint c);
+  if (soak_code_at(c) < 0 || soak_code_at(c - 1) < 0) return 0;
+  return (soak_code_at(c) - soak_code_at(c - 1) + 192) % 128 - 64;
+endfunction
+
+// How well the offset steps of a ramp (steps towards the offset, or away
+// from it with sign negated) match pi_code from cycle c on
+function automatic int soak_ramp_score(input longint c, input int sign, input int steps[$]);
+  int score;
+  score = 0;
+  foreach (steps[j]) score += steps[j] * sign * soak_code_step(c + j);
+  return score;
+endfunction
+
+// A scan's schedule as the sequencer runs it (doc/units/seq.rst, Eye scan):
+// max(D, 1) burst blocks in bursts of B, each followed by a gap of
+// max(B, R + 10) blocks, R being the cycles of the return ramp. The offset
+// moves by the slew less the tracking step in each cycle, so the ramp takes
+// between ramp_min and ramp_max cycles. An abort ends the scan in the load
+// cycle of its commit, which is no earlier than the cycle after the write
+// and no earlier than the end of the flight of the commit that started the
+// scan, and no later than abort_load.
+int soak_fit_sign;
+int soak_fit_steps[$];
+int soak_fit_ideal;
+int soak_fit_burst;
+int soak_fit_dwell;
+int soak_fit_bursts;
+int soak_fit_ramp_max;
+int soak_fit_gap_min;
+int soak_fit_gap_max;
+longint soak_fit_limit;
+longint soak_fit_abort_load;
+int soak_fit_found;
+int soak_fit_ideal_total;
+
+// Score of a burst from burst_start to burst_end whose ramp may have been cut
+// short: the opening steps it had time for, and the steps back from the
+// offset they reached. ideal is the score of a perfect match.
+function automatic int soak_cut_score(input longint burst_start, input longint burst_end,
+                                      output int ideal);
+  int up[$];
+  int down[$];
+  int reached;
+  int slew;
+  reached = 0;
+  foreach (soak_fit_steps[j]) begin
+    if (j > burst_end - burst_start) break;
+    up.push_back(soak_fit_steps[j]);
+    reached += soak_fit_steps[j];
+  end
+  slew = soak_fit_steps.size() > 0 ? soak_fit_steps[0] : 1;
+  for (int rest = reached; rest > 0; rest -= slew) down.push_back(rest < slew ? rest : slew);
+  ideal = 0;
+  foreach (up[j]) ideal += up[j] * up[j];
+  foreach (down[j]) ideal += down[j] * down[j];
+  return soak_ramp_score(burst_start, soak_fit_sign, up) +
+      soak_ramp_score(burst_end + 1, -soak_fit_sign, down);
+endfunction
+
+// Places every burst from a first burst start and returns how well the
+// offset steps match pi_code. A burst whose gap the schedule does not fix
+// is placed by its opening steps, and a burst that an abort may have cut
+// ends where pi_code steps back. With keep set the runs are added to the
+// held runs, each widened by SoakRunSlack.
+function automatic int soak_place_bursts(input longint first, input bit keep);
+  int score;
+  longint previous_end;
+  score = 0;
+  soak_fit_found = 0;
+  soak_fit_ideal_total = 0;
+  previous_end = -1;
+  for (int k = 0; k < soak_fit_bursts; k++) begin
+    int length;
+    int cut_score;
+    int cut_ideal;
+    bit cut;
+    longint burst_start;
+    longint burst_end;
+    length = k < soak_fit_bursts - 1 ? soak_fit_burst : soak_fit_dwell - k * soak_fit_burst;
+
+    // Opening steps
+    burst_start = k == 0 ? first : previous_end + 1 + soak_fit_gap_min;
+    for (longint c = burst_start + 1; k > 0 && c <= previous_end + 1 + soak_fit_gap_max; c++) begin
+      if (soak_ramp_score(c, soak_fit_sign, soak_fit_steps) >
+          soak_ramp_score(burst_start, soak_fit_sign, soak_fit_steps))
+        burst_start = c;
+    end
+    burst_end = burst_start + length - 1;
+
+    // A burst the abort may have cut ends where its opening steps and the
+    // steps back from the offset they reached match best, the later one of
+    // equals, and is there only when that match is at least half of what it
+    // would be
+    cut = soak_fit_abort_load >= 0 &&
+        burst_end + soak_fit_ramp_max >= soak_fit_limit - CommitFlightCycles;
+    if (cut) begin
+      longint latest;
+      int best;
+      int best_ideal;
+      if (burst_start > soak_fit_abort_load + 8) break;
+      latest = burst_end < soak_fit_abort_load + 8 ? burst_end : soak_fit_abort_load + 8;
+      best = -1;
+      best_ideal = 0;
+      for (longint c = burst_start; c <= latest; c++) begin
+        int ideal;
+        int match;
+        match = soak_cut_score(burst_start, c, ideal);
+        if (match >= best) begin
+          best = match;
+          best_ideal = ideal;
+          burst_end = c;
+        end
+      end
+      if (best <= 0 || 2 * best < best_ideal) break;
+      cut_score = best;
+      cut_ideal = best_ideal;
+    end else if (burst_end + soak_fit_ramp_max > soak_fit_limit) begin
+      break;
+    end
+
+    if (keep) begin
+      soak_run_first.push_back(burst_start - SoakRunSlack);
+      soak_run_last.push_back(burst_end + soak_fit_ramp_max - 1 + SoakRunSlack);
+    end
+    soak_fit_found++;
+    if (cut) begin
+      score += cut_score;
+      soak_fit_ideal_total += cut_ideal;
+    end else begin
+      score += soak_ramp_score(burst_start, soak_fit_sign, soak_fit_steps) +
+          soak_ramp_score(burst_end + 1, -soak_fit_sign, soak_fit_steps);
+      soak_fit_ideal_total += 2 * soak_fit_ideal;
+    end
+    previous_end = burst_end;
+  end
+  return score;
+endfunction
+
+// Finds the runs of the applied offset of one scan on pi_code and adds them
+// to the held runs. The first burst is the start, within the leading gap's
+// reach after the COMMIT, that best matches the steps of every burst.
+function automatic void soak_scan_runs(input int pi_offset, input int burst, input int dwell,
+                                       input longint start, input longint abort_cycle);
+  int magnitude;
+  int slew;
+  int drift;
+  int ramp_min;
+  int best_score;
+  int score;
+  longint best_start;
+
+  magnitude = pi_offset < 0 ? -pi_offset : pi_offset;
+  slew = apb_written.exists(int'(SoakAddrCdrCtrl)) ? int'(apb_written[int'(SoakAddrCdrCtrl)][11:8]) :
+      int'(HRX_CFG_DEFAULT.cdr.slew);
+  drift = int'($ceil(soak_abs(hrx_tb_ppm()) * 1.0e-6 * SYMBOLS * 128.0));
+  if (drift < 1) drift = 1;
+  if (drift > slew - 1) drift = slew - 1;
+  soak_fit_sign = pi_offset < 0 ? -1 : 1;
+  soak_fit_steps.delete();
+  for (int rest = magnitude; rest > 0; rest -= slew) soak_fit_steps.push_back(rest < slew ? rest : slew);
+  soak_fit_ideal = 0;
+  foreach (soak_fit_steps[j]) soak_fit_ideal += soak_fit_steps[j] * soak_fit_steps[j];
+  ramp_min = (magnitude + slew - 1) / slew;
+  soak_fit_ramp_max = (magnitude + slew - drift - 1) / (slew - drift);
+  soak_fit_gap_min = burst > ramp_min + 10 ? burst : ramp_min + 10;
+  soak_fit_gap_max = burst > soak_fit_ramp_max + 10 ? burst : soak_fit_ramp_max + 10;
+  soak_fit_burst = burst;
+  soak_fit_dwell = dwell > 1 ? dwell : 1;
+  soak_fit_bursts = (soak_fit_dwell + burst - 1) / burst;
+  soak_fit_limit = soak_origin + soak_code.size() - 1;
+  soak_fit_abort_load = -1;
+  if (abort_cycle >= 0) begin
+    soak_fit_abort_load = abort_cycle + 1;
+    if (soak_fit_abort_load < start + CommitFlightCycles + 2)
+      soak_fit_abort_load = start + CommitFlightCycles + 2;
+    soak_fit_limit = soak_fit_abort_load - 2;
+  end
+
+  best_score = 0;
+  best_start = -1;
+  for (longint first = start + 1; first <= start + 2 * CommitFlightCycles + burst + 16; first++) begin
+    score = soak_place_bursts(first, 1'b0);
+    if (score > best_score) begin
+      best_score = score;
+      best_start = first;
+    end
+  end
+  score = 0;
+  soak_fit_found = 0;
+  soak_fit_ideal_total = 0;
+  if (best_start >= 0) score = soak_place_bursts(best_start, 1'b1);
+  if (soak_trace) begin
+    string text;
+    text = "";
+    for (longint c = start; c <= soak_origin + soak_code.size() - 1; c++)
+      text = {text, $sformatf(" %0d", soak_code_at(c))};
+    note($sformatf("soak scan from cycle %0d, abort write %0d, first burst %0d, runs to %0d, pi_code:%s",
+                   start, abort_cycle, best_start,
+                   soak_run_last.size() > 0 ? soak_run_last[soak_run_last.size()-1] : -1, text));
+  end
+  soak_check(2 * score >= soak_fit_ideal_total &&
+             (abort_cycle >= 0 || soak_fit_found == soak_fit_bursts), "eye_schedule", $sformatf(
+             "%0d of %0d bursts found on pi_code from cycle %0d, steps matching %0d of %0d",
+             soak_fit_found, soak_fit_bursts, best_start, score, soak_fit_ideal_total));
+endfunction
+
+// The runs of a scan are known, so the low cycles kept back meanwhile are
+// judged in their order
+function automatic void soak_scan_judge();
+  soak_scan_pending = 1'b0;
+  foreach (soak_deferred_cycle[i])
+    soak_judge_low(soak_deferred_cycle[i], soak_deferred_fall[i], soak_deferred_expected[i]);
+  soak_deferred_cycle.delete();
+  soak_deferred_fall.delete();
+  soak_deferred_expected.delete();
+endfunction
+
 // One eye scan, completed or ended early by a commit of eye_en = 0
 task automatic soak_op_eye();
   logic [31:0] value;
@@ -742,6 +997,7 @@ task automatic soak_op_eye();
   bit done;
   longint start;
   longint stop;
+  longint abort_cycle;
   real base;
   int unexpected_before;
 
@@ -766,6 +1022,7 @@ task automatic soak_op_eye();
     soak_write(MonAddrEyeLvlOffset, 32'(lvl_offset) & 32'hFF);
   end
   soak_write(MonAddrEyeCtrl, 32'(dwell) << 16 | 32'(burst) << 8 | 32'h1);
+  if (pi_offset != 0) soak_scan_pending = 1'b1;
   soak_write(AddrCommit, 32'h1);
   start = apb_done_cycle;
   soak_irq_cause[IrqCommitDone] = start + CommitFlightCycles;
@@ -774,8 +1031,6 @@ task automatic soak_op_eye();
     soak_scan_first.push_back(start);
     soak_scan_last.push_back(start + 2 * CommitFlightCycles + scan_cycles + 64);
     soak_scan_base.push_back(base);
-    soak_scan_least.push_back((pi_offset < 0 ? -pi_offset : pi_offset) > 2.0 * SoakOffsetCodes ?
-                              SoakOffsetCodes : (pi_offset < 0 ? -pi_offset : pi_offset) / 2.0);
   end
 
   // Completion comes within the scan, the load and the ten cycles of the
@@ -789,9 +1044,11 @@ task automatic soak_op_eye();
     done = value[MonIrqEyeDone];
   end
   ended = abort && !done;
+  abort_cycle = -1;
   if (ended) begin
     soak_write(MonAddrEyeCtrl, 32'(dwell) << 16 | 32'(burst) << 8);
     soak_commit(1'b0, 1'b1);
+    abort_cycle = soak_commit_cycle;
     wait_cycles(16);
     soak_irq_read(value);
     done = value[MonIrqEyeDone];
@@ -817,6 +1074,10 @@ task automatic soak_op_eye();
     soak_irq_expect(MonIrqEyeDone, "eye_done");
   end
   soak_read(AddrStatus, status);
+  if (pi_offset != 0) begin
+    soak_scan_runs(pi_offset, burst, dwell, start, abort_cycle);
+    soak_scan_judge();
+  end
   soak_check(status[0] && status[11:8] == 4'(HRX_SEQ_LOCKED) &&
              soak_unexpected_falls == unexpected_before, "eye_lock", $sformatf(
              "STATUS 0x%08h after the scan, pcs_valid low %0d times outside the scan's holds",
@@ -1170,6 +1431,8 @@ task automatic test_soak();
   string kinds_text;
 
   if (!$value$plusargs("SOAK_OPS=%d", ops)) ops = SoakCiOps;
+  if (!$value$plusargs("SOAK_DROP=%d", soak_drop_after)) soak_drop_after = 0;
+  soak_trace = $test$plusargs("SOAK_TRACE");
   if (!$test$plusargs("WATCHDOG=")) watchdog_cycles = cycle + 60000 * BlockScale + longint'(ops) *
       60000;
   soak_state = 32'h9E37_79B9 ^ 32'(seed);
