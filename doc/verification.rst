@@ -182,7 +182,7 @@ tb-nrz-filed`` runs the filed case of the short channel with it, every tap
 written as filed (FFE_MAIN 113 at position 4, FFE_PRE1 6 and FFE_TAP[5..11]
 of -2, -4, -2, -1, -1, -1 and -1) at 31 dB, at the four offsets on seeds 1
 to 4 (``NRZ_FILED_SEEDS``). Its bound at 144 symbols is 3,347 blocks from
-signal detect. On the RTL that ships all 16 runs lock on the first climb
+signal detect. On the RTL of 8fb9c60 all 16 runs lock on the first climb
 2,451 blocks (352,944 UI) after signal detect with no bit error after lock,
 in 5 s of wall time each at ``TB_OPT=-O1``, and so do all 16 on the RTL of
 296c243, before the NRZ rise guards, so the filed misses do not show here
@@ -1458,10 +1458,12 @@ symbols.
 A 16-symbol sweep from seed 5000000 failed ``soak_valid`` and
 ``soak_eye_lock`` in 12 of its 14 soak runs, every one at an EYE_PI_OFFSET
 of under 5 codes, when the held blocks still came from the data phase.
-With the runs placed on ``pi_code`` all 12 pass every check (seeds 5000034,
-5000055, 5000076, 5000097, 5000118, 5000139, 5000160, 5000181, 5000202,
-5000223, 5000244 and 5000265 with their sweep knobs and ``SOAK_OPS=400``,
-170 to 310 checks and 21 to 40 s each), and so do the five soak runs of CI.
+With the runs placed on ``pi_code`` all 12 pass every check on the RTL of
+8fb9c60 (seeds 5000034, 5000055, 5000076, 5000097, 5000118, 5000139,
+5000160, 5000181, 5000202, 5000223, 5000244 and 5000265 with their sweep
+knobs and ``SOAK_OPS=400``, 170 to 310 checks and 21 to 40 s each), and so
+do the two other soak runs of that sweep, seeds 1 to 3, seed 4 with
+``SOAK_OPS=2000`` (1,095 checks in 148 s) and the five soak runs of CI.
 ``nrz_relock_lobe_hold`` passes 176 checks in 20.7 s. With ``SOAK_DROP=2``
 it fails ``soak_valid`` (88 low runs outside the holds) and
 ``soak_eye_lock`` (17 of 24 scans), while ``SOAK_DROP=1`` passes, because
