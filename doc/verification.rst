@@ -177,6 +177,16 @@ two runs at a time (``TB_JOBS``). The test counts the sequencer's climbs from
 signal detect to lock through the top's hierarchy, and each run must lock on
 its first climb and within the NRZ acquisition bound of
 ``doc/units/cdr.rst``. The target prints every lock time and is not in CI.
+``NRZ_CHANNELS``, ``NRZ_PPMS`` and ``NRZ_KNOBS`` change the case. ``make
+tb-nrz-filed`` runs the filed case of the short channel with it, every tap
+written as filed (FFE_MAIN 113 at position 4, FFE_PRE1 6 and FFE_TAP[5..11]
+of -2, -4, -2, -1, -1, -1 and -1) at 31 dB, at the four offsets on seeds 1
+to 4 (``NRZ_FILED_SEEDS``). Its bound at 144 symbols is 3,347 blocks from
+signal detect. On the RTL of 8fb9c60 all 16 runs lock on the first climb
+2,451 blocks (352,944 UI) after signal detect with no bit error after lock,
+in 5 s of wall time each at ``TB_OPT=-O1``, and so do all 16 on the RTL of
+296c243, before the NRZ rise guards, so the filed misses do not show here
+(``nrz-144-short-climb``).
 Without knobs a test
 runs pam4_53g on the mid channel at 30 dB SNR, main position 4, dfe1, Gray
 coding without precoding, random data, seed 1 and 100 ppm (200 ppm for
@@ -1297,13 +1307,39 @@ MLSE traceback. Exempt blocks still count for slips. We keep EYE_PI_OFFSET
 within 32 codes, because the scoreboard finds a slip from the nearest
 transmitted symbol and cannot judge a sample near half a UI.
 
-The same phases decide where ``pcs_valid`` may be low. A scan holds back
-every output block whose input blocks from ``T`` before to one after were
-sampled under an offset (``T`` is 1 at 144 symbols and 3 at 16, Lane side
-of the interface specification). The data phase can only show an offset
-clear of the tracking noise, so the test allows a slightly wider span. It
-does not require the hold, because outside the offsets the data phase
-wanders 3 to 4.4 codes from the phase before the scan in these runs.
+Where ``pcs_valid`` may be low comes from ``pi_code`` instead, because the
+data phase cannot show an offset of a code or two against the tracking
+noise. A scan holds back output block ``b`` when ``pi_code`` carried an
+applied offset in any cycle from ``b - T - 2`` to ``b - 1`` (``T`` is 1 at
+144 symbols and 3 at 16, Lane side of the interface specification). The
+test records ``pi_code`` in every cycle and places the bursts of each scan
+with a non-zero EYE_PI_OFFSET once the scan has ended, from the scan's own
+schedule (``doc/units/seq.rst``, Eye scan). That is ``max(D, 1)`` burst
+blocks in bursts of ``B``, each followed by a gap of ``max(B, R + 10)``
+blocks, with the offset moving by the slew less the tracking step in every
+cycle of its ramps. The first burst is the start within
+``2 * HRX_LANE_LAT + B + 16`` cycles of the COMMIT whose offset steps best
+match ``pi_code`` over all the bursts, and a burst whose gap the schedule
+leaves open (``R + 10 > B``, at 144 symbols) is placed by its own opening
+steps. A run lasts from the first cycle of its burst to ``R - 1`` cycles
+after its last, with ``R`` at its largest, ``ceil(|o| / (slew - t))`` for a
+tracking step ``t`` of ``ceil(f)`` codes and at least 1. A tracking step in
+the cycle of a one-code offset step can hide it or fake one, so every run is
+widened by one cycle at each end (``SoakRunSlack``). A scan ended early
+stops in the load cycle of the aborting COMMIT, no earlier than the cycle
+after its write and the end of the flight of the scan's own COMMIT. A burst
+that may have been cut there ends where its opening steps and the steps
+back from the offset they reached match ``pi_code`` best, and counts only
+when that match is at least half of a perfect one. The low cycles of
+``pcs_valid`` during a scan are judged once its runs are placed. For example, a scan at EYE_PI_OFFSET -2 with ``B`` 15 and ``D`` 312
+at 16 symbols has 21 bursts that start 30 cycles apart, 15 blocks each but
+the last of 12. A run of 15 cycles is placed as 17, so it may hold back 21
+output blocks where the rule gives 19. The test does not require the hold.
+
+``SOAK_DROP=n`` shows that the rule still catches a lane that holds back
+too much. The record then sees ``pcs_valid`` low in the ``n``-th cycle after
+every low run during a scan. ``SOAK_TRACE=1`` notes ``pi_code`` over every
+scan with the first burst and the last run cycle that the test placed.
 
 =================  ===============================================================================
 Check              Rule
@@ -1312,11 +1348,12 @@ Check              Rule
 ``no_slip``        No slipped symbol and no block that fails alignment.
 ``idle_outputs``   Blocks with ``pcs_valid`` low carry no set bit.
 ``valid``          ``pcs_valid`` is low only after a loss of signal or on a block that a scan
-                   may hold back. That is a block whose span from ``T + 1`` input blocks before
-                   to two after (one block wider on each side than the rule, because the phase
-                   cannot show the last step back) holds a block sampled 2 codes or more from
-                   the scan's starting phase, or half the offset for offsets under 5 codes.
-                   Every cycle of such a run must qualify, from the fall to the rise.
+                   may hold back, that is one whose cycles of ``pi_code`` from ``T + 2`` before
+                   to one before meet a run of the scan. Every cycle of such a run of
+                   ``pcs_valid`` must qualify, from the fall to the rise.
+``eye_schedule``   Every burst of a completed scan is found on ``pi_code``, and the offset
+                   steps at the ends of the placed bursts add up to at least half of what the
+                   ramps give.
 ``eye_stream``     After each gap of a scan hold the scoreboard aligns again with the same
                    shift between transmitted and output symbols as before the gap, so no symbol
                    is lost or repeated across it.
@@ -1423,6 +1460,21 @@ Run                                                                            R
 
 No run has shown a fault of the design. The test has not been run at 144
 symbols.
+
+A 16-symbol sweep from seed 5000000 failed ``soak_valid`` and
+``soak_eye_lock`` in 12 of its 14 soak runs, every one at an EYE_PI_OFFSET
+of under 5 codes, when the held blocks still came from the data phase.
+With the runs placed on ``pi_code`` all 12 pass every check on the RTL of
+8fb9c60 (seeds 5000034, 5000055, 5000076, 5000097, 5000118, 5000139,
+5000160, 5000181, 5000202, 5000223, 5000244 and 5000265 with their sweep
+knobs and ``SOAK_OPS=400``, 170 to 310 checks and 21 to 40 s each), and so
+do the two other soak runs of that sweep, seeds 1 to 3, seed 4 with
+``SOAK_OPS=2000`` (1,095 checks in 148 s) and the five soak runs of CI.
+``nrz_relock_lobe_hold`` passes 176 checks in 20.7 s. With ``SOAK_DROP=2``
+it fails ``soak_valid`` (88 low runs outside the holds) and
+``soak_eye_lock`` (17 of 24 scans), while ``SOAK_DROP=1`` passes, because
+one block more at either end of a hold lies within the slack of its run
+(``soak-eye-slack``).
 
 Phase-step test
 ~~~~~~~~~~~~~~~
@@ -1975,13 +2027,19 @@ static offset and to 3 ppm with the sinusoidal jitter of the operating
 conditions. A read is covered once STATUS.lock has been set for
 ``2^(P+1) + 1`` cycles in a row (16,385 at 16 symbols). The testbench sees
 lock at the port, so it counts that span from the rise of ``pcs_valid``,
-which comes ``HRX_LANE_LAT`` cycles later. It also requires the model's
-offset to have stayed the same over the span and no COMMIT write in it,
-because the specification adds the move of the lock point that a commit of
-taps or DETECT can bring to the limit, and the testbench does not measure
-that move. The tolerance is one constant (``PpmReadoutTolerance``, with
-``PpmReadoutJitterTolerance`` for runs with ``SJ_UIPP``) and the coverage
-rule one function (``ppm_readout_valid``), both in
+which comes ``HRX_LANE_LAT`` cycles later. It also requires no COMMIT write
+in the span, because the specification adds the move of the lock point that
+a commit of taps or DETECT can bring to the limit, and the testbench does
+not measure that move. After the model's offset changes (a step, the end of
+a ramp or the step of ``pi_wrap``) a window that starts less than ``2^P``
+blocks after it is not covered, so a read also waits until the offset has been
+static for ``3 * 2^P + 1 + HRX_LANE_LAT`` cycles (24,637 at 16 symbols and
+3,133 at 144). The specification asks for lock over the same cycles, but a
+lock that rose after the change drops its first window, so the lock span
+already keeps such a read off the early windows. The tolerance is one
+constant (``PpmReadoutTolerance``, with ``PpmReadoutJitterTolerance`` for
+runs with ``SJ_UIPP``) and the coverage rule one function
+(``ppm_readout_valid``), both in
 ``dv/tb/hrx_tb_lane.svh``.
 
 Every test that waits for lock through ``wait_lock`` or the reach tests'
@@ -1990,9 +2048,9 @@ Every test that waits for lock through ``wait_lock`` or the reach tests'
 the check is armed, and when the test has ended the testbench waits on the
 lock until the read is covered and checks it then, so that the wait does not
 move the test's own steps. That adds up to about 16,500 cycles to a run at
-16 symbols. A lock that falls during that wait, as in the soak seeds that lose
-lock, or an offset that moves, leaves the read uncovered, and the run notes
-it.
+16 symbols, and up to about 24,700 after a change of the offset. A lock
+that falls during that wait, as in the soak seeds that lose lock, or an
+offset that moves, leaves the read uncovered, and the run notes it.
 We first tried the wait at the lock itself, and it hid the wrong bit of
 ``lock_bit_acquire``, which then fell before the test's data check, and it
 overran the phase history of ``reach``. ``false_zone`` waits and checks
@@ -2091,8 +2149,8 @@ Five runs at 144 symbols check the loop faults that the release's cases
 name, each with the register values of its case and a seed that shows the
 fault on the RTL that ships. The climb runs write their registers while
 the lane is in reset, so the first climb starts at the implicit commit with
-signal detect already high. Every run is listed in ``dv/known_issues.txt``
-with the checks it fails today, except ``timeout_climb_nrz``, which passes.
+signal detect already high. A run that fails today is listed in
+``dv/known_issues.txt`` with the checks it fails.
 
 ===========================  ===============================================  ==============================  =====================
 Run (``_full``)              Rule                                             Knobs                           Today (seed)
@@ -2101,9 +2159,11 @@ Run (``_full``)              Rule                                             Kn
                              within the relock bound of the timeout           ``MAIN_TAP=150``, +200 ppm      after a timeout (2)
 ``timeout_climb_nrz``        first climb within the NRZ acquisition bound,    nrz_26g, short, every tap,      locks on the first
                              and the timeout rule above                       -200 ppm                        climb (1)
-``ramp_hold_pam4_26g``       no slip, no bit error, ``pcs_valid`` high        pam4_26g, short, every tap,     23 symbols slip (1)
-                             under the ramp of the operating conditions       12,000 ramp blocks
-``ramp_hold_nrz_26g``        as above                                         nrz_26g, 6,000 ramp blocks      6 symbols slip (1)
+``ramp_hold_pam4_26g``       no slip, no bit error, ``pcs_valid`` high        pam4_26g, short, every tap,     passes, CDR_PPM 19.38
+                             under the ramp of the operating conditions,      12,000 ramp blocks              ppm with the far end
+                             CDR_PPM after it                                                                 19.4 ppm slow (1)
+``ramp_hold_nrz_26g``        as above                                         nrz_26g, 6,000 ramp blocks      passes, 9.69 ppm at
+                                                                                                              9.7 ppm slow (1)
 ``walk_26g_prbs7_taps``      no slip and no bit error after lock              pam4_26g, short, every tap,     17 symbols slip (11)
                                                                               precoded Gray PRBS7, 20,000
                                                                               data blocks
@@ -2335,7 +2395,8 @@ errors after a step of -22 ppm). The hang was ``detect_switch`` 4000157 in
 pam4_26g (``detect-switch-26g``). The other failures were
 ``relock_reload_timeout_adapted`` (5), ``relock_reload_lol_fall`` (3,
 ``relock-reload-stimulus``), ``freq_step_settle`` (2) and
-``lock_ppm_readout`` after a step (2, ``freq-step-ppm-readout``). At 16
+``lock_ppm_readout`` after a step (2, read before the windows that the
+interface covers, which the testbench now waits for). At 16
 symbols the range from 3000000 was stopped after 251 runs to free the
 machine. 246 passed, 3 failed ``relock_reload_lol_fall`` and 2 were ended by
 hand, so they count as not run. Neither range has run on the RTL that ships.
