@@ -214,7 +214,8 @@ In every cycle, with the block at s5 and its bank ``cfg``:
    26.5625 GBd modes) and in every mode below 144 symbols, and ``p_step`` is
    0 as well when ``cfg.mode`` is ``nrz_26g``.
 5. The frequency step ``f_step`` is ``fd_step`` when the gear is ``FREQ``,
-   and 0 in the other gears. The kick ``k_step`` is 0 unless ``fd_kick`` is
+   or when the gear is ``PHASE`` and ``cfg.mode`` is ``pam4_53g`` at 144
+   symbols, and 0 otherwise. The kick ``k_step`` is 0 unless ``fd_kick`` is
    1, the gear is ``FREQ`` and the loop is not held. It is then 2^25 (32
    codes) when ``cfg.mode`` is ``pam4_53g`` and 2^24 (16 codes) in the
    26.5625 GBd modes.
@@ -337,11 +338,13 @@ error. At 16 symbols this adds several times the detector's 27 ppm step per
 slipped UI. At 26.5625 GBd the early lobe reaches only about 1.3 per kept
 term and the phase slips, and a closed integral path would run ``freq`` the
 wrong way to its rail on the mid and long channels. In ``pam4_53g`` the
-programmed taps give an early lobe of about 1.8 per kept term (the model at
-30 dB), but the tap preset of ``doc/units/ffe.rst`` over-equalizes the short
-channel. Against the targets of ``FREQ`` its S-curve then has a
-falling zero near -0.25 UI with an early lobe of only about 0.35 per kept
-term beside a late lobe of about -1.4. Any pull-in from the late side, the
+programmed taps give early lobes of about 1.6 to 1.8 per kept term and late
+lobes of about -2.2 to -2.4 (the model at 30 dB, 144 symbols). The tap preset of the
+FFE document (hrx_ffe: Start taps) over-equalizes the short channel, and
+against the targets of ``FREQ`` its S-curve has a falling zero near
+-0.23 UI, an early lobe that peaks at about 0.85 per kept term and a late
+lobe of about -1.5 (the model at 31 dB, at either block size). Its mean over
+a UI is about -0.2 per kept term. Any pull-in from the late side, the
 kick's included, gathers a negative ``freq`` that the weak early lobe cannot
 hold, the phase slips earlier through the late lobe again, and the integral
 path ran ``freq`` past -2,000 ppm within about 6,000 blocks of ``FREQ`` in
@@ -355,17 +358,55 @@ integral path again and pulls in what the proportional path held. At 144
 symbols ``pam4_53g`` keeps the integral path closed, because the loop model
 then acquires better with it (108 of 108 runs of the table under
 Acquisition, against 104 with it open, from ``acquisition_report()`` in
-``dv/model/loop.py``). Opening it there did not help the climbs from the
-preset on the short channel either. In ``relock_reload`` at +123 ppm and
-31 dB the climb after the timeout then relocked late or not at all, where
-the closed path relocks within the bound (``dv/known_issues.txt``,
-``preset-short-kicks``). At 16 symbols the same report passes all 108 runs either way. With the path
-open no run ends ``FREQ`` within 40 ppm of the offset (93 did with it
-closed), because the proportional path holds the offset on a lobe until
-``PHASE`` pulls it in, as in ``pam4_26g``. A negative offset from the preset
-on the short channel still has to be held by the weak early lobe, and the
-climb after a timeout then often locks only on a later climb
-(``dv/known_issues.txt``, ``preset-short-kicks``).
+``dv/model/loop.py``). At 16 symbols the same report passes all 108 runs
+either way. With the path open no run ends ``FREQ`` within 40 ppm of the
+offset (93 did with it closed), because the proportional path holds the
+offset on a lobe until ``PHASE`` pulls it in, as in ``pam4_26g``.
+
+At 144 symbols the preset's S-curve defeats the detector in two ways. First,
+the pair holds about 216 kept terms, so its noise is only about 0.19 per
+kept term and the early lobe of 0.85 hardly ever clears the full threshold
+of 1. The detector then sees one lobe per UI and takes no step, while the
+closed integral path adds the curve's negative mean over every slipped UI.
+Second, even a detector that sees both lobes loses against that mean once
+the error is small. A UI slipped at an error of ``x`` LSBs lasts
+``2^27 / x`` blocks, and at the ``FREQ`` gain (``ki_eff`` 14) the mean
+gathered over it exceeds one step of 2^19 below about 20 ppm. That is also
+about as much as the proportional path holds on the weak early lobe, so a
+climb that leaves ``FREQ`` 20 ppm or more below the offset slips on in
+``PHASE``, where the integral path runs ``freq`` further down. In the loop
+model at +123 ppm ``FREQ`` ended between -85 and +27 ppm, and the climb
+after a timeout starts in the same place, because it clears ``freq`` and
+reloads the preset.
+
+``pam4_53g`` at 144 symbols therefore takes three rules that leave its lock
+behaviour alone. Its blocks class against three quarters of the kept terms,
+which the preset's early lobe clears while the dead zone of every model
+channel stays below it at 30 dB. The largest excursion there is a dip of about -0.4
+per kept term just early of the programmed short channel's early lobe, and
+a half threshold took that dip for a lobe and stepped the wrong way (82 of
+the 108 runs of the table passed). The weak lobe is also narrow, so the gap
+at the lock crossing can outlast its span, and a change then counts as a
+slip when its gap is shorter than the gap before the last change, as in
+``pam4_26g``. Finally the PAM4 rule keeps stepping in ``PHASE`` and the
+adaptation steps, without kicks, so a residue that the early lobe cannot
+hold is stepped in rather than left to the integral path. In lock the
+detector is silent, so a climb that ends ``FREQ`` near the offset takes no
+step in ``PHASE``.
+
+In the loop model with the preset on the short channel at 31 dB
+(``acquire`` at -200, -123, -80, +80, +123 and +200 ppm, seeds 1 to 8, with
+``PHASE`` lasting through the adaptation steps) the three rules lock 48 of
+48 runs with every one settled in ``FREQ``, against 24 locked and 9
+settled without them. The threshold alone locks 39, and the threshold with
+the gap test 40. The table under Acquisition still passes 108 of 108 runs.
+At 16 symbols the pair's noise is about 0.55 per kept term and the
+detector steps on noise at the lock crossing. There the same runs lock 43
+of 48 without the rules and 37 with them, so the smaller block keeps the
+full threshold, the span test and the steps of ``FREQ`` alone. A
+negative offset from the preset on the short channel then still has to be
+held by the weak early lobe, and the climb after a timeout can lock only on
+a later climb (``dv/known_issues.txt``, ``preset-short-kicks``).
 
 The NRZ S-curve has no dead zone. Its lobes meet at the lock point and again
 at the wrap, 0.38 to 0.45 UI from it on the model's channels. On the short
@@ -569,15 +610,16 @@ In every cycle, with ``e`` from the filter stage:
    0 otherwise.
 2. ``pair = e + fd_error`` (14 bits signed) and ``pair_n = n + fd_count``
    (10 bits).
-3. The threshold ``limit`` is ``pair_n``, or when ``cfg.mode`` (the bank of
-   the block at s5) is ``nrz_26g``, ``floor(pair_n / 4)`` at ``B`` = 0 and
-   ``floor(pair_n / 8)`` at larger ``B``. The class is
+3. The threshold ``limit`` is ``pair_n``, with two exceptions that take
+   ``cfg.mode`` from the bank of the block at s5. In ``nrz_26g`` it is
+   ``floor(pair_n / 4)`` at ``B`` = 0 and ``floor(pair_n / 8)`` at larger
+   ``B``. In ``pam4_53g`` at ``B`` = 0 it is ``pair_n - floor(pair_n / 4)``. The class is
    EARLY when ``pair > limit``, LATE when ``pair < -limit`` and NONE
    otherwise.
 4. A change is seen when the class is not NONE, ``fd_lobe`` is not NONE and
    the class differs from ``fd_lobe``. A slip is a change with
-   ``fd_gap < fd_span``, or in ``pam4_26g`` a change with
-   ``fd_gap < fd_span`` or ``fd_gap < fd_last_gap``.
+   ``fd_gap < fd_span``, or in ``pam4_26g``, and in ``pam4_53g`` at ``B`` = 0,
+   a change with ``fd_gap < fd_span`` or ``fd_gap < fd_last_gap``.
 5. At the end of the cycle, for a class other than NONE, ``fd_span`` becomes
    ``min(fd_span + fd_gap + 1, R)`` if the class equals ``fd_lobe`` and 1
    otherwise, ``fd_lobe`` becomes the class and ``fd_gap`` becomes 0. For
@@ -612,8 +654,9 @@ In every cycle, with ``e`` from the filter stage:
    step 7 cuts a step at the bound (under either rule). Otherwise it becomes
    0 on a measured rise and keeps its value.
 7. The PAM4 rule applies when the gear is ``FREQ`` and ``cfg.mode`` (the
-   bank of the block at s5) is not ``nrz_26g``, and the NRZ rule when the
-   gear is ``FREQ`` and ``cfg.mode`` is ``nrz_26g``. Under the PAM4 rule
+   bank of the block at s5) is not ``nrz_26g``, and also when the gear is
+   ``PHASE``, ``cfg.mode`` is ``pam4_53g`` and ``B`` is 0. The NRZ rule
+   applies when the gear is ``FREQ`` and ``cfg.mode`` is ``nrz_26g``. Under the PAM4 rule
    ``fd_step`` becomes ``+2^(19 - B)`` for a slip into EARLY and
    ``-2^(19 - B)`` for a slip into LATE. Under the NRZ rule it becomes, on a
    measured rise with ``fd_done`` 0 and ``fd_period`` below ``2^(8 + B) - 1``,
@@ -632,7 +675,8 @@ In every cycle, with ``e`` from the filter stage:
    a zone lobe at larger ``B``. At the end of the cycle ``fd_zone_error`` and
    ``fd_zone_count`` take ``ze`` and ``zn``, or 0 at a zone end, and
    ``fd_zone_index`` adds 1 modulo ``2^(B + 1)``. They run in every cycle.
-9. ``fd_kick`` becomes 1 when the PAM4 rule applies, the loop is not held,
+9. ``fd_kick`` becomes 1 when the gear is ``FREQ``, the PAM4 rule applies,
+   the loop is not held,
    the dead-zone test sees no lobe, ``fd_quiet`` is 63 and, at ``B`` > 0,
    ``fd_kicks`` is below 4, and 0 otherwise. ``fd_kicks`` becomes 0 in an
    entry cycle (step 6) and otherwise counts the kicks up to 4.
@@ -642,9 +686,10 @@ In every cycle, with ``e`` from the filter stage:
 11. ``fd_error`` takes ``e`` and ``fd_count`` takes ``n``.
 
 The registers other than ``fd_step``, ``fd_kick`` and ``fd_quiet`` run in
-every gear and mode. Only ``FREQ`` acts on them, apart from the class that
-the lobe hold of NRZ ``PHASE`` reads, so ``TRACK`` keeps exactly the loop of
-the small-signal model below. NRZ has no kick because in lock it would only
+every gear and mode. Only ``FREQ`` acts on them, apart from the steps of
+``pam4_53g`` ``PHASE`` at 144 symbols and the class that the lobe hold of
+NRZ ``PHASE`` reads, so ``TRACK`` keeps exactly the loop of the
+small-signal model below. NRZ has no kick because in lock it would only
 move the phase, with no dead zone to leave. Summing two blocks and scaling
 the threshold with the number of kept terms (about 108 per block in PAM4 at
 144 symbols) keeps a dead-zone block from passing for a lobe at 21 dB. A
@@ -1147,17 +1192,18 @@ Case                                    Runs        Passed
 ======================================  ==========  ========================
 without the detector, ``t_freq`` 1024   108         3
 with the detector, ``t_freq`` 1024      108         108
-with the detector, ``t_freq`` 512       108         79
-``freq`` starting at minus the offset   108         91
+with the detector, ``t_freq`` 512       108         96
+``freq`` starting at minus the offset   108         108
 ======================================  ==========  ========================
 
 The last case starts ``freq`` at the opposite offset (400 to 600 ppm away),
-as after a restart that keeps a wrong value. Its 17 misses are all at
-21 dB, and every run at 30 dB passes. With ``seq.t_freq`` = 512 every miss
-but those at +200 ppm on the mid channel at 21 dB is at 250 ppm or more, so
-the default of 1024 blocks stays. Against the
-transmitted levels, which the model took before, the last two cases passed
-98 and 107 runs. These ``pam4_53g`` figures come from
+as after a restart that keeps a wrong value. With ``seq.t_freq`` = 512, 7 of
+the 12 misses are on the mid channel at 30 dB and the others one on each
+remaining channel and SNR, all that the report names at +200 ppm or more,
+so the default of 1024 blocks stays. Before the class threshold, the gap
+test and the steps of ``PHASE`` at 144 symbols (see Frequency detector) the
+last two cases passed 79 and 91 runs, and against the transmitted levels,
+which the model took before that, 98 and 107. These ``pam4_53g`` figures come from
 ``acquisition_report()`` with ``detector=False``, ``t_freq=512`` and
 ``start_ppm=-1.0`` in ``dv/model/loop.py``, which ``make model-acquire``
 does not print.
