@@ -160,6 +160,7 @@ package hrx_pkg;
     logic block_hold;
     logic loop_hold;
     logic gear_freq;
+    logic gear_phase;
     logic nrz;
     logic slow;
   } hrx_lf_fd_t;

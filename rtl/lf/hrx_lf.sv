@@ -159,6 +159,7 @@ module hrx_lf
   logic signed [STEP_W-1:0] i_step_s5;
 
   logic gear_freq_s5;
+  logic gear_phase_s5;
   hrx_mode_e block_mode_s5;
   logic fd_nrz_s5;
   logic nrz_open_s5;
@@ -166,6 +167,7 @@ module hrx_lf
   logic freq_open_s5;
 
   assign gear_freq_s5 = seq_lane_ctrl.cdr_gear == HRX_GEAR_FREQ;
+  assign gear_phase_s5 = seq_lane_ctrl.cdr_gear == HRX_GEAR_PHASE;
   assign block_mode_s5 = cfg_load_s5 ? cfg_active_s5.mode : cfg_s6.mode;
   assign fd_nrz_s5 = block_mode_s5 == HRX_MODE_NRZ_26G;
   assign slow_mode_s5 = block_mode_s5 != HRX_MODE_PAM4_53G;
@@ -201,6 +203,7 @@ module hrx_lf
           block_hold: p_hold_s5,
           loop_hold: loop_hold_s5,
           gear_freq: gear_freq_s5,
+          gear_phase: gear_phase_s5,
           nrz: fd_nrz_s5,
           slow: slow_mode_s5
       };
@@ -220,8 +223,14 @@ module hrx_lf
 
   logic signed [STEP_W-1:0] f_step_s5;
   logic [PHASE_W-1:0] k_step_s5;
+  logic phase_steps_s5;
 
-  assign f_step_s5 = gear_freq_s5 ? STEP_W'(fd_lf_step_s6) : '0;
+  // At 144 symbols pam4_53g keeps the detector's steps through PHASE and the
+  // adaptation steps, so a residue that a weak lobe cannot hold is stepped in
+  // instead of left to the integral path, which follows the lobes' mean while
+  // the phase slips. The kick stays in FREQ.
+  assign phase_steps_s5 = gear_phase_s5 && !slow_mode_s5 && !FREQ_OPEN_FAST;
+  assign f_step_s5 = (gear_freq_s5 || phase_steps_s5) ? STEP_W'(fd_lf_step_s6) : '0;
   assign k_step_s5 = (gear_freq_s5 && fd_lf_kick_s6 && !loop_hold_s5) ?
       PHASE_W'(1) << (slow_mode_s5 ? FD_KICK_SLOW_SHIFT : FD_KICK_SHIFT) : '0;
 

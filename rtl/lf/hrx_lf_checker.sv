@@ -146,9 +146,11 @@ module hrx_lf_checker
   ))
   else $error("lf: frequency integrator is not the saturated sum of its steps");
 
-  // Frequency detector acts only in the FREQ gear
+  // Frequency detector steps act in the FREQ gear, and at 144 symbols in
+  // pam4_53g PHASE as well
   a_step_gear :
-  assert property (@(posedge clk) disable iff (!rst_n) !gear_freq |-> f_step_s5 == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !gear_freq && !(gear_phase && !slow_mode && SYMBOLS >= 144) |-> f_step_s5 == '0)
   else $error("lf: frequency step outside the FREQ gear");
 
   a_kick_gear :

@@ -61,6 +61,12 @@ module hrx_lf_fd
   // eighth where the side takes more than one vote, which rides out the
   // flicker that the lower threshold brings at a crossing
   localparam int FD_NRZ_CLASS_SHIFT = (FD_BLOCK_SHIFT > 0) ? 3 : 2;
+  // At 144 symbols the pair's noise is about 0.2 per kept term, so a weak
+  // pam4_53g lobe below the full threshold never classes, as the early lobe
+  // of the tap preset on the short reach (about 0.85 per kept term) does not.
+  // Three quarters of the kept terms finds it and still clears the dead
+  // zone. The pair at 16 symbols is far noisier and keeps the full threshold.
+  localparam bit FD_FULL_BLOCK = FD_BLOCK_SHIFT == 0;
 
   typedef enum logic [1:0] {
     FD_NONE  = 2'd0,
@@ -74,6 +80,7 @@ module hrx_lf_fd
   logic p_hold_s5;
   logic loop_hold_s5;
   logic gear_freq_s5;
+  logic gear_phase_s5;
   logic fd_nrz_s5;
   logic slow_mode_s5;
   logic signed [HRX_FREQ_W-1:0] freq_s6;
@@ -83,6 +90,7 @@ module hrx_lf_fd
   assign p_hold_s5 = lf_fd_block_s5.block_hold;
   assign loop_hold_s5 = lf_fd_block_s5.loop_hold;
   assign gear_freq_s5 = lf_fd_block_s5.gear_freq;
+  assign gear_phase_s5 = lf_fd_block_s5.gear_phase;
   assign fd_nrz_s5 = lf_fd_block_s5.nrz;
   assign slow_mode_s5 = lf_fd_block_s5.slow;
   assign freq_s6 = lf_fd_freq_s6;
@@ -99,8 +107,15 @@ module hrx_lf_fd
   // The NRZ S-curve has no dead zone to tell the lock crossing from the wrap,
   // so NRZ steers by the slip rate instead and never kicks.
   logic fd_enable_s5;
+  logic fd_fast_full_s5;
+  logic fd_pam4_rule_s5;
 
   assign fd_enable_s5 = gear_freq_s5 && !fd_nrz_s5;
+  assign fd_fast_full_s5 = FD_FULL_BLOCK && !slow_mode_s5;
+
+  // At 144 symbols pam4_53g steps in PHASE as well, because the closed
+  // integral path cannot pull in a residue the weak lobe does not hold
+  assign fd_pam4_rule_s5 = fd_enable_s5 || (gear_phase_s5 && fd_fast_full_s5);
   assign fd_error_s5 = p_hold_s5 ? '0 : pd_total_s5;
   assign fd_count_s5 = p_hold_s5 ? '0 : pd_count_s5;
   assign fd_pair_s5 = PAIR_W'(fd_error_s5) + PAIR_W'(fd_error_s6);
@@ -111,8 +126,19 @@ module hrx_lf_fd
   // above the compressed outer levels, and with FFE_PRE1 at 0 on the short
   // channel the late lobe then stays near a quarter per kept term.
   assign fd_count_sum_s5 = PAIR_COUNT_W'(fd_count_s5) + PAIR_COUNT_W'(fd_count_s6);
-  assign fd_pair_count_s5 = fd_nrz_s5 ? (PAIR_W + 1)'(fd_count_sum_s5 >> FD_NRZ_CLASS_SHIFT) :
-      (PAIR_W + 1)'(fd_count_sum_s5);
+  logic [PAIR_COUNT_W-1:0] fd_count_quarter_s5;
+
+  assign fd_count_quarter_s5 = fd_count_sum_s5 >> 2;
+
+  always_comb begin
+    if (fd_nrz_s5) begin
+      fd_pair_count_s5 = (PAIR_W + 1)'(fd_count_sum_s5 >> FD_NRZ_CLASS_SHIFT);
+    end else if (fd_fast_full_s5) begin
+      fd_pair_count_s5 = (PAIR_W + 1)'(fd_count_sum_s5 - fd_count_quarter_s5);
+    end else begin
+      fd_pair_count_s5 = (PAIR_W + 1)'(fd_count_sum_s5);
+    end
+  end
 
   always_comb begin
     if ((PAIR_W + 1)'(fd_pair_s5) > fd_pair_count_s5) begin
@@ -125,10 +151,10 @@ module hrx_lf_fd
   end
 
   // Slip test: a change of lobe within the span of the lobe before it. At
-  // 26.5625 GBd the lock crossing can outlast the late lobe, so a change whose
-  // gap is shorter than the one before the last change counts as well,
-  // because every slipped UI alternates the lock crossing with the wider
-  // dead zone.
+  // 26.5625 GBd the lock crossing can outlast the late lobe, and so can it
+  // beside a weak pam4_53g lobe at 144 symbols, so a change whose gap is
+  // shorter than the one before the last change counts as well, because
+  // every slipped UI alternates the lock crossing with the wider dead zone.
   fd_lobe_e fd_lobe_s6;
   logic [FD_RUN_W-1:0] fd_span_s6;
   logic [FD_RUN_W-1:0] fd_gap_s6;
@@ -145,7 +171,8 @@ module hrx_lf_fd
   assign fd_lobe_seen_s5 = fd_class_s5 != FD_NONE;
   assign fd_change_s5 = fd_lobe_seen_s5 && fd_lobe_s6 != FD_NONE && fd_class_s5 != fd_lobe_s6;
   assign fd_slip_s5 = fd_change_s5 &&
-      (fd_gap_s6 < fd_span_s6 || (slow_mode_s5 && fd_gap_s6 < fd_last_gap_s6));
+      (fd_gap_s6 < fd_span_s6 ||
+       ((slow_mode_s5 || fd_fast_full_s5) && fd_gap_s6 < fd_last_gap_s6));
   assign fd_span_sum_s5 = (FD_RUN_W + 1)'(fd_span_s6) + (FD_RUN_W + 1)'(fd_gap_s6) + 1'b1;
   assign fd_run_max_s5 = slow_mode_s5 ? FD_RUN_MAX : FD_RUN_FAST_MAX;
 
@@ -289,7 +316,7 @@ module hrx_lf_fd
   logic signed [HRX_FREQ_W+1:0] fd_step_target_s5;
 
   always_comb begin
-    if (fd_enable_s5 && fd_slip_s5) begin
+    if (fd_pam4_rule_s5 && fd_slip_s5) begin
       fd_step_rule_s5 = (fd_class_s5 == FD_EARLY) ? HRX_FREQ_W'(1) <<< FD_STEP_SHIFT :
           -(HRX_FREQ_W'(1) <<< FD_STEP_SHIFT);
     end else if (gear_freq_s5 && fd_nrz_s5 && fd_nrz_stepped_s5) begin

@@ -4,12 +4,14 @@ module hrx_lf_fd_checker
 #(
     parameter logic signed [HRX_FREQ_W-1:0] FD_FREQ_BOUND = {1'b0, {(HRX_FREQ_W - 1) {1'b1}}},
     parameter int RUN_W = 6,
-    parameter int PERIOD_W = 8
+    parameter int PERIOD_W = 8,
+    parameter bit FULL_BLOCK = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
     input logic signed [HRX_FREQ_W-1:0] freq_s6,
     input logic gear_freq,
+    input logic gear_phase,
     input logic slow_mode,
     input logic nrz_mode,
     input logic signed [HRX_FREQ_W-1:0] fd_step_next,
@@ -27,13 +29,20 @@ module hrx_lf_fd_checker
 
   assign freq_wide = WIDE_W'(freq_s6);
 
-  // PAM4 steps follow a slip. At 53.125 GBd the gap must be shorter than the
-  // lobe before it, and at 26.5625 GBd it may instead be shorter than the gap
-  // before the last change.
+  // PAM4 steps follow a slip. The gap must be shorter than the lobe before
+  // it, and at 26.5625 GBd, or in pam4_53g at 144 symbols, it may instead be
+  // shorter than the gap before the last change.
   a_fast_slip :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gear_freq && !slow_mode && fd_step_next != '0 |-> fd_change && fd_gap < fd_span)
+      !slow_mode && fd_step_next != '0 |->
+      fd_change && (fd_gap < fd_span || (FULL_BLOCK && fd_gap < fd_last_gap)))
   else $error("lf: pam4_53g frequency step without a slip");
+
+  // pam4_53g steps in FREQ, and in PHASE too at 144 symbols
+  a_fast_step_gear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !slow_mode && fd_step_next != '0 |-> gear_freq || (FULL_BLOCK && gear_phase))
+  else $error("lf: pam4_53g frequency step outside its gears");
 
   a_slow_slip :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -64,12 +73,14 @@ endmodule
 bind hrx_lf_fd hrx_lf_fd_checker #(
     .FD_FREQ_BOUND(FD_FREQ_BOUND),
     .RUN_W(FD_RUN_W),
-    .PERIOD_W(FD_PERIOD_W)
+    .PERIOD_W(FD_PERIOD_W),
+    .FULL_BLOCK(FD_FULL_BLOCK)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
     .freq_s6(freq_s6),
     .gear_freq(gear_freq_s5),
+    .gear_phase(gear_phase_s5),
     .slow_mode(slow_mode_s5),
     .nrz_mode(fd_nrz_s5),
     .fd_step_next(fd_step_next_s5),
