@@ -1192,18 +1192,17 @@ Case                                    Runs        Passed
 ======================================  ==========  ========================
 without the detector, ``t_freq`` 1024   108         3
 with the detector, ``t_freq`` 1024      108         108
-with the detector, ``t_freq`` 512       108         96
+with the detector, ``t_freq`` 512       108         108
 ``freq`` starting at minus the offset   108         108
 ======================================  ==========  ========================
 
 The last case starts ``freq`` at the opposite offset (400 to 600 ppm away),
-as after a restart that keeps a wrong value. With ``seq.t_freq`` = 512, 7 of
-the 12 misses are on the mid channel at 30 dB and the others one on each
-remaining channel and SNR, all that the report names at +200 ppm or more,
-so the default of 1024 blocks stays. Before the class threshold, the gap
-test and the steps of ``PHASE`` at 144 symbols (see Frequency detector) the
-last two cases passed 79 and 91 runs, and against the transmitted levels,
-which the model took before that, 98 and 107. These ``pam4_53g`` figures come from
+as after a restart that keeps a wrong value. With ``seq.t_freq`` = 512 only
+76 of the runs end ``FREQ`` within 40 ppm of the offset, and the others
+depend on ``PHASE`` to pull in the rest, so the default of 1024 blocks stays. Before the class
+threshold, the gap test and the steps of ``PHASE`` at 144 symbols (see
+Frequency detector) the last two cases passed 79 and 91 runs, and against
+the transmitted levels, which the model took before that, 98 and 107. These ``pam4_53g`` figures come from
 ``acquisition_report()`` with ``detector=False``, ``t_freq=512`` and
 ``start_ppm=-1.0`` in ``dv/model/loop.py``, which ``make model-acquire``
 does not print.

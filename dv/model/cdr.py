@@ -119,6 +119,9 @@ class Lf:
         # NRZ classes against a quarter of the PAM4 threshold, and against an
         # eighth where the side takes more than one vote
         self.nrz_shift = 3 if block_shift > 0 else 2
+        # At 144 symbols pam4_53g classes against three quarters of the kept
+        # terms, takes the gap test of pam4_26g as well and steps in PHASE
+        self.full_block = block_shift == 0
         # Below 144 symbols the dead-zone test sums 2^(B+1) blocks, because a
         # single block classes as a lobe on noise too often there
         self.zone_summed = block_shift > 0
@@ -208,7 +211,8 @@ class Lf:
         if (nrz and gear == pkg.GEAR_PHASE and not ctrl["lvl_adapt"]
                 and self.lobe_class(error, count_used, nrz) != LOBE_NONE):
             i_step = 0
-        f_step = self.fd["step"] if freq_gear else 0
+        phase_steps = gear == pkg.GEAR_PHASE and not slow and self.full_block
+        f_step = self.fd["step"] if freq_gear or phase_steps else 0
         kick = kick_step(slow)
         k_step = kick if self.fd["kick"] and freq_gear and not hold else 0
         next_phase = (self.phase + self.freq + p_step + k_step) % (1 << PHASE_W)
@@ -222,7 +226,8 @@ class Lf:
         else:
             next_freq = max(-(1 << 23), min((1 << 23) - 1, self.freq + i_step + f_step))
 
-        self.fd = self.detect(error, count_used, freq_gear, nrz, hold, slow)
+        self.fd = self.detect(error, count_used, freq_gear, nrz, hold, slow,
+                              phase_gear=gear == pkg.GEAR_PHASE)
 
         # Readout: the mean of freq over each full window under lock but the
         # first after lock rises, and freq itself until the first mean after reset
@@ -253,28 +258,34 @@ class Lf:
         self.settle = next_settle
         return outputs
 
-    def lobe_class(self, error, count, nrz):
+    def lobe_class(self, error, count, nrz, slow=True):
         """Lobe class of this block and the one before."""
         fd = self.fd
         pair = error + fd["error"]
         pair_count = count + fd["count"]
-        # NRZ has no dead zone to reject, so its lobes need only a fraction
+        # NRZ has no dead zone to reject, so its lobes need only a fraction,
+        # and a weak pam4_53g lobe clears three quarters at 144 symbols
         if nrz:
             pair_count >>= self.nrz_shift
+        elif not slow and self.full_block:
+            pair_count -= pair_count >> 2
         if pair > pair_count:
             return LOBE_EARLY
         if pair < -pair_count:
             return LOBE_LATE
         return LOBE_NONE
 
-    def detect(self, error, count, freq_gear, nrz, hold, slow=False):
+    def detect(self, error, count, freq_gear, nrz, hold, slow=False, phase_gear=False):
         """Rotational frequency detector, one update per cycle."""
         fd = self.fd
-        lobe = self.lobe_class(error, count, nrz)
+        lobe = self.lobe_class(error, count, nrz, slow)
         change = lobe != LOBE_NONE and fd["lobe"] != LOBE_NONE and lobe != fd["lobe"]
         # At 26.5625 GBd the lock crossing can outlast the late lobe, but it is
-        # always shorter than the dead zone crossed before or after it
-        slip = change and (fd["gap"] < fd["span"] or (slow and fd["gap"] < fd["last_gap"]))
+        # always shorter than the dead zone crossed before or after it. The
+        # same holds beside a weak pam4_53g lobe at 144 symbols.
+        fast_full = not slow and self.full_block
+        slip = change and (fd["gap"] < fd["span"]
+                           or ((slow or fast_full) and fd["gap"] < fd["last_gap"]))
 
         # NRZ lobe side: it turns after vote_max more votes for the new lobe
         vote = fd["vote"] + (1 if lobe == LOBE_EARLY else -1 if lobe == LOBE_LATE else 0)
@@ -290,7 +301,7 @@ class Lf:
         active = freq_gear and not hold
         entry = active and not fd["active"]
         measured = rise and fd["armed"] and not entry
-        pam4_rule = freq_gear and not nrz
+        pam4_rule = (freq_gear or (phase_gear and fast_full)) and not nrz
         nrz_rule = freq_gear and nrz
 
         result = dict(fd)
@@ -373,8 +384,8 @@ class Lf:
 
         # Below 144 symbols an acquisition kicks at most four times
         spent = self.zone_summed and fd["kicks"] == 4
-        result["kick"] = int(pam4_rule and not hold and not quiet_lobe and fd["quiet"] == 63
-                             and not spent)
+        result["kick"] = int(freq_gear and not nrz and not hold and not quiet_lobe
+                             and fd["quiet"] == 63 and not spent)
         result["kicks"] = 0 if entry else fd["kicks"] + result["kick"]
         if quiet_lobe or hold or not freq_gear:
             result["quiet"] = 0

@@ -292,7 +292,8 @@ class FreqDetector:
         self.kick = 0
 
     def update(self, e, n, gear, hold, slow=False):
-        self.lf.fd = self.lf.detect(e, n, gear == GEAR_FREQ, self.nrz, hold, slow)
+        self.lf.fd = self.lf.detect(e, n, gear == GEAR_FREQ, self.nrz, hold, slow,
+                                    phase_gear=gear == GEAR_PHASE)
         self.step = self.lf.fd["step"]
         self.kick = self.lf.fd["kick"]
 
@@ -344,7 +345,10 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
         kp_eff = min(kp, 20)
         ki_eff = min(max(ki - shift, 0), 20)
         freq_gear = gear == GEAR_FREQ and detector
-        f_step = fd.step if freq_gear and steps else 0
+        # At 144 symbols pam4_53g keeps the detector's steps in PHASE
+        phase_steps = (detector and gear == GEAR_PHASE and not (slow or nrz)
+                       and symbols >= 144)
+        f_step = fd.step if (freq_gear or phase_steps) and steps else 0
         k_step = kick_step(slow or nrz) if freq_gear and fd.kick else 0
         # NRZ frequency acquisition opens the proportional path, both
         # 26.5625 GBd modes and every mode below 144 symbols open the integral
