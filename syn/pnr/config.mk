@@ -134,6 +134,10 @@ HRX_UTILIZATION_pd = 20
 HRX_UTILIZATION_csr = 25
 HRX_UTILIZATION_mlse_window = 14
 
+# The TI-ADC unit takes every slice's early-decision error for its offsets,
+# and at 50 % its global route ended with 1,593 overflows on M2 to M7
+HRX_UTILIZATION_tiadc = 40
+
 # The early DFE's nine groups are placed by a script in a grid of three by
 # three in symbol order, with their pins on the M4 and M5 tracks. The core
 # holds that grid with 10 um channels for groups of up to 82 um (about 70 um
