@@ -748,9 +748,20 @@ routing, which is further than either of its attempts got. The other window
 run was alone with ``NUM_CORES=4`` but shared the machine with seven
 testbench builds. It reached global routing after 28 minutes and was
 stopped by hand after 100 minutes, still in the router's pin access at
-about one core. None of these counts as an attempt. The window's detailed
-routing needs a machine to itself, and its peak memory there is still
-unknown.
+about one core. None of these counts as an attempt.
+
+The third attempt ran on the same RTL with ``NUM_CORES=3`` on the layout
+folder of a clean clone of 296c243. Global routing ended without overflow,
+with a worst setup slack of +1,096.3 ps at WC, after 2 h 8 min and at
+3.4 GB, of which 2 h went to the router's pin access of 88,288 instances in
+50,704 groups at about 1.7 cores. Detailed routing was then resumed from that
+result with ``NUM_CORES=5``. Its own pin access took another 1 h 47 min, and
+at the start of its first iteration the kernel killed it for memory at
+23.8 GB, beside a layout of ``tiadc`` that used about 1.3 GB. So the
+window's detailed router needs more memory than the machine has at five
+threads. Its memory grows with the number of threads, so the next attempt
+resumes from the global route with two, on a machine with nothing else
+large running.
 
 Engine placement
 ~~~~~~~~~~~~~~~~

@@ -178,7 +178,7 @@ port that they do not read.
 | `mlse_step` | full | 11,700 | 1,339.4 | +427.1 | +27.6 | +1,339.0 | +6.8 | 0 | 06ed7e5 | `make pnr UNIT=mlse_step` |
 | `mlse_slicer` | no parameter | 1,759 | 175.5 | +548.0 | +77.8 | +1,100.0 | +38.0 | 0 | 06ed7e5 | `make pnr UNIT=mlse_slicer` |
 | `mlse_dfe_cell` | no parameter | 32 | 4.4 | +1,479.0 | +26.2 | +1,523.7 | +12.6 | 0 | 06ed7e5 | `make pnr UNIT=mlse_dfe_cell` |
-| `mlse_window` | full | failed in clock tree synthesis, 2 of 2 attempts | | no setup violation after placement, hold repair left 14,587 cells unplaced | | | | | 06ed7e5 | `make pnr UNIT=mlse_window` |
+| `mlse_window` | full | failed in 3 of 3 attempts: twice in clock tree synthesis (hold repair left 14,587 cells unplaced), then with the port budgets killed for memory (23.8 GB) at the start of detailed routing | | +1,096.3 after global routing, no overflow | | | | | 296c243, window RTL unchanged since 06ed7e5 | `make pnr UNIT=mlse_window` |
 | `mlse_engine` | full | failed in clock tree synthesis, 2 of 2 attempts | | +446.6 after placement | -346.1 at the resizer's buffer limit | | | | 06ed7e5 | `make pnr UNIT=mlse_engine` |
 | `ffe` | full | no attempt ended, stopped in clock tree synthesis | | -1,097.5 after placement, -307.7 after the tree | -1,104 when stopped | | | | 06ed7e5 | `make pnr UNIT=ffe` |
 | `mlse_dfe` | full | failed at global routing (pin access), 2 of 2 attempts | | -4,099 after clock tree synthesis | -1,319 | -2,832 | -1,008 | | 06ed7e5 | `make pnr UNIT=mlse_dfe` |
