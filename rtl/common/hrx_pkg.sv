@@ -240,6 +240,7 @@ package hrx_pkg;
     logic [3:0]  lock_fail;
     logic [15:0] lock_limit;
     logic [7:0]  lock_err_mag;
+    logic [3:0]  lock_margin;
   } hrx_cfg_seq_t;
 
   typedef struct packed {logic [HRX_TS_DELAY_W-1:0] ts_pi_delay;} hrx_cfg_ts_t;
@@ -361,7 +362,8 @@ package hrx_pkg;
           lock_good: 4'd2,
           lock_fail: 4'd3,
           lock_limit: 16'd960,
-          lock_err_mag: 8'd18
+          lock_err_mag: 8'd18,
+          lock_margin: 4'd5
       },
       ts: '{ts_pi_delay: 3'd2},
       mon: '{
