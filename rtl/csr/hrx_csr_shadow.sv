@@ -113,6 +113,7 @@ module hrx_csr_shadow
         image[7:4]   = cfg.seq.lock_good;
         image[11:8]  = cfg.seq.lock_fail;
         image[23:16] = cfg.seq.lock_err_mag;
+        image[27:24] = cfg.seq.lock_margin;
       end
       ADDR_LOCK_LIMIT: image[15:0] = cfg.seq.lock_limit;
       ADDR_TS_CTRL: image[HRX_TS_DELAY_W-1:0] = cfg.ts.ts_pi_delay;
@@ -193,6 +194,7 @@ module hrx_csr_shadow
         result.seq.lock_good = image[7:4];
         result.seq.lock_fail = image[11:8];
         result.seq.lock_err_mag = image[23:16];
+        result.seq.lock_margin = image[27:24];
       end
       ADDR_LOCK_LIMIT: result.seq.lock_limit = image[15:0];
       ADDR_TS_CTRL: result.ts.ts_pi_delay = image[HRX_TS_DELAY_W-1:0];
