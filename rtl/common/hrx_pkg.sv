@@ -31,10 +31,9 @@ package hrx_pkg;
   localparam int HRX_LOCK_USE_SHIFT_NRZ = 3;
 
   // Margin check of the lock monitor. A decision is near when its FFE output
-  // lies within a quarter of the gap of a threshold of its branch, and at most
-  // 1/32 of the decisions of a window may be near.
+  // lies within a quarter of the gap of a threshold of its branch. The share
+  // of near decisions a window may hold is set by seq.lock_margin.
   localparam int HRX_LOCK_MARGIN_SHIFT = 2;
-  localparam int HRX_LOCK_NEAR_SHIFT = 5;
 
   // Viterbi engines: window steps around the decided symbols, branch-metric
   // quantization and modulo path metrics

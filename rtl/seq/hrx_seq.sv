@@ -37,7 +37,7 @@ module hrx_seq
   localparam int ERR_SUM_W = $bits(HRX_CFG_DEFAULT.seq.lock_limit) + 1;
   localparam int LEVEL_SUM_W = WINDOW_W + HRX_LEVEL_COUNT_W;
   localparam int USE_W = LEVEL_SUM_W + HRX_LOCK_USE_SHIFT_PAM4;
-  localparam int NEAR_W = LEVEL_SUM_W + HRX_LOCK_NEAR_SHIFT;
+  localparam int NEAR_W = LEVEL_SUM_W + (1 << $bits(HRX_CFG_DEFAULT.seq.lock_margin)) - 1;
   localparam int RUN_W = $bits(HRX_CFG_DEFAULT.seq.lock_good);
   localparam int EYE_COUNT_W = $bits(HRX_CFG_DEFAULT.mon.burst);
   localparam int DWELL_W = $bits(HRX_CFG_DEFAULT.mon.dwell);
@@ -346,7 +346,7 @@ module hrx_seq
 
   // Margin check, against the decisions of the same valid blocks
   assign near_sum_block = near_sum_q + (lvl_seq_valid_s5 ? LEVEL_SUM_W'(lvl_seq_near_s5) : '0);
-  assign near_bad = (NEAR_W'(near_sum_block) << HRX_LOCK_NEAR_SHIFT) > NEAR_W'(level_total);
+  assign near_bad = (NEAR_W'(near_sum_block) << cfg_q.seq.lock_margin) > NEAR_W'(level_total);
   assign errors_bad = large_bad || near_bad;
 
   assign levels_bad = level_rare || spacing_bad_q || !lvl_seq_spacing_ok;

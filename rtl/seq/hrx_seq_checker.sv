@@ -459,6 +459,7 @@ module hrx_seq_checker
   logic [LEVEL_SUM_W-1:0] near_q;
   logic [LEVEL_SUM_W-1:0] near_now;
   logic margin_rule_broken;
+  logic reset_margin_broken;
 
   assign monitoring = state_q inside {HRX_SEQ_DETECT, HRX_SEQ_LOCKED};
 
@@ -478,7 +479,8 @@ module hrx_seq_checker
       end
     end
     near_now = near_q + (lvl_seq_valid_s5 ? LEVEL_SUM_W'(lvl_seq_near_s5) : '0);
-    margin_rule_broken = near_now * 32 > use_total;
+    margin_rule_broken = (64'(near_now) << cfg_seq.lock_margin) > 64'(use_total);
+    reset_margin_broken = near_now * 32 > use_total;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -526,6 +528,10 @@ module hrx_seq_checker
   c_margin_detect_bad :
   cover property (@(posedge clk) disable iff (!rst_n)
     state_q == HRX_SEQ_DETECT && window_end && window_bad && !large_bad && !level_rule_broken);
+
+  c_margin_lowered_kept :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    state_q == HRX_SEQ_LOCKED && window_end && !window_bad && reset_margin_broken);
 
   c_los_while_locked :
   cover property (@(posedge clk) disable iff (!rst_n) seq_csr_status.los_event && $past(locked));
