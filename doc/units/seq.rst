@@ -491,7 +491,8 @@ which breaks the margin rule is bad (``a_margin_rule_bad``), and that one
 which breaks neither a level rule nor the margin rule is bad exactly when
 its large errors are (``a_level_rule_kept``). It covers windows made bad by
 the level test alone and by the margin test alone, in ``LOCKED`` and in
-``DETECT``. ``TIMEOUT`` must hold the loop in
+``DETECT``, and a good locked window that the margin rule with ``K = 5``
+would have failed (``c_margin_lowered_kept``). ``TIMEOUT`` must hold the loop in
 ``FREQ`` with ``cdr_freq_clear``
 high, and no other state may raise that bit (``a_timeout_clears``,
 ``a_clear_only_timeout``). It also asserts that ``seq_lane_reload`` is high exactly in the
