@@ -31,10 +31,9 @@ package hrx_pkg;
   localparam int HRX_LOCK_USE_SHIFT_NRZ = 3;
 
   // Margin check of the lock monitor. A decision is near when its FFE output
-  // lies within a quarter of the gap of a threshold of its branch, and at most
-  // 1/32 of the decisions of a window may be near.
+  // lies within a quarter of the gap of a threshold of its branch. The share
+  // of near decisions a window may hold is set by seq.lock_margin.
   localparam int HRX_LOCK_MARGIN_SHIFT = 2;
-  localparam int HRX_LOCK_NEAR_SHIFT = 5;
 
   // Viterbi engines: window steps around the decided symbols, branch-metric
   // quantization and modulo path metrics
@@ -241,6 +240,7 @@ package hrx_pkg;
     logic [3:0]  lock_fail;
     logic [15:0] lock_limit;
     logic [7:0]  lock_err_mag;
+    logic [3:0]  lock_margin;
   } hrx_cfg_seq_t;
 
   typedef struct packed {logic [HRX_TS_DELAY_W-1:0] ts_pi_delay;} hrx_cfg_ts_t;
@@ -362,7 +362,8 @@ package hrx_pkg;
           lock_good: 4'd2,
           lock_fail: 4'd3,
           lock_limit: 16'd960,
-          lock_err_mag: 8'd18
+          lock_err_mag: 8'd18,
+          lock_margin: 4'd5
       },
       ts: '{ts_pi_delay: 3'd2},
       mon: '{
