@@ -229,6 +229,30 @@ def cases():
         lambda t: 1, lambda t: 1, lambda t, rng: 0,
         levels=margin_levels, near=margin_near,
         block_valid=lambda t: 0 if 360 <= t and t % 5 == 0 else 1)
+
+    # The margin limit from LOCK_CTRL.margin. With K = 0 every decision
+    # of a block may be near and the lane still locks. With K = 3 a window
+    # of 64 decisions passes 8 near ones and fails 9, so a ninth in every
+    # second window costs single windows and three per block lose the lock.
+    # Committing K = 0 lets the next climb lock with every decision near,
+    # and K = 5 then loses that lock.
+    def shift_near(t):
+        if t < 120:
+            return 16
+        if t < 200:
+            return 2
+        if t < 240:
+            return 2 + int(t % 8 == 1)
+        if t < 270:
+            return 3
+        return 16
+
+    result["margin_shift"] = build(
+        420, 93,
+        {0: merge(SMALL, dict(seq=dict(watchdog=90, lock_margin=0))),
+         130: dict(seq=dict(lock_margin=3)), 280: dict(seq=dict(lock_margin=0)),
+         380: dict(seq=dict(lock_margin=5))},
+        lambda t: 1, lambda t: 1, lambda t, rng: 0, near=shift_near)
     return result
 
 

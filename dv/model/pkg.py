@@ -118,7 +118,7 @@ CFG_ADAPT = Struct([("tiadc_offset_en", 1), ("tiadc_gain_en", 1),
 CFG_SEQ = Struct([("sd_debounce", 16), ("t_freq", 20), ("t_phase", 20),
                   ("t_adapt", 20), ("watchdog", 24), ("lock_window", 4),
                   ("lock_good", 4), ("lock_fail", 4), ("lock_limit", 16),
-                  ("lock_err_mag", 8)])
+                  ("lock_err_mag", 8), ("lock_margin", 4)])
 CFG_TS = Struct([("ts_pi_delay", TS_DELAY_W)])
 CFG_MON = Struct([("eye_en", 1), ("pi_offset", PI_W), ("lvl_offset", Y_W),
                   ("dwell", 16), ("burst", 8), ("prbs", 2), ("prbs_raw", 1),

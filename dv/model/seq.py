@@ -13,9 +13,6 @@ LOCKED_STATES = [S["LOCKED"], S["EYE"]]
 USE_SHIFT_PAM4 = 4
 USE_SHIFT_NRZ = 3
 
-# Margin check of a window: at most 1/32 of the decisions near a threshold
-MARGIN_SHIFT = 5
-
 # hrx_lf copies the bank at s5, four cycles after the sequencer at s1, and a
 # scan's first burst waits for it. The leading gap is at least three cycles.
 COPY_LAG = 4
@@ -118,7 +115,7 @@ class Seq:
             else:
                 rare = any(n << USE_SHIFT_PAM4 < used for n in level_sum)
             near_sum = self.near_sum + (inp["lvl_seq_near_s5"] if inp["lvl_seq_valid_s5"] else 0)
-            marginal = near_sum << MARGIN_SHIFT > used
+            marginal = near_sum << cfg["lock_margin"] > used
             spacing_bad = self.spacing_bad or not inp["lvl_seq_spacing_ok"]
             good = total <= cfg["lock_limit"] and not rare and not marginal and not spacing_bad
 
