@@ -15,7 +15,7 @@ module hrx_csr_tb
 
   // LOCK_CTRL.window grows with floor(log2(144 / SYMBOLS))
   localparam int LOCK_WINDOW = 6 + $clog2(144 / SYMBOLS + 1) - 1;
-  localparam bit [31:0] LOCK_CTRL_RESET = 32'h0012_0320 | 32'(LOCK_WINDOW);
+  localparam bit [31:0] LOCK_CTRL_RESET = 32'h0512_0320 | 32'(LOCK_WINDOW);
   localparam int MIN_TRANS = 8 >> (LOCK_WINDOW - 6);
   localparam bit [31:0] CDR_CTRL_RESET = 32'h0000_0802 | (32'(MIN_TRANS) << 16);
 
@@ -296,6 +296,7 @@ module hrx_csr_tb
     add_field("LOCK_CTRL", "GOOD", 7, 4);
     add_field("LOCK_CTRL", "FAIL", 11, 8);
     add_field("LOCK_CTRL", "ERR_MAG", 23, 16);
+    add_field("LOCK_CTRL", "MARGIN", 27, 24);
     add_reg("LOCK_LIMIT", 'h084, K_RWS, 960);
     add_field("LOCK_LIMIT", "ERRORS", 15, 0);
     add_reg("TS_CTRL", 'h088, K_RWS, 2);
@@ -462,8 +463,8 @@ module hrx_csr_tb
         if (header.exists(key)) regs[r.name].offset = header[key];
         // The header holds the LOCK_CTRL and CDR_CTRL resets of both builds
         if (r.name == "LOCK_CTRL") begin
-          check_header_value("HRX_LOCK_CTRL_RESET", 32'h0012_0326);
-          check_header_value("HRX_LOCK_CTRL_RESET_16_SYMBOLS", 32'h0012_0329);
+          check_header_value("HRX_LOCK_CTRL_RESET", 32'h0512_0326);
+          check_header_value("HRX_LOCK_CTRL_RESET_16_SYMBOLS", 32'h0512_0329);
         end else if (r.name == "CDR_CTRL") begin
           check_header_value("HRX_CDR_CTRL_RESET", 32'h0008_0802);
           check_header_value("HRX_CDR_CTRL_RESET_16_SYMBOLS", 32'h0001_0802);
@@ -650,6 +651,7 @@ module hrx_csr_tb
     c.seq.lock_good = v[7:4];
     c.seq.lock_fail = v[11:8];
     c.seq.lock_err_mag = v[23:16];
+    c.seq.lock_margin = v[27:24];
     c.seq.lock_limit = act("LOCK_LIMIT") [15:0];
     c.ts.ts_pi_delay = act("TS_CTRL") [2:0];
     c.mon.pi_offset = act("EYE_PI_OFFSET") [6:0];
