@@ -613,7 +613,8 @@ task automatic test_reset_apb();
   apb_read(AddrCdrKp, value);
   check(value == 8, "reset_apb_kp_default", $sformatf("CDR_KP 0x%08h", value));
   apb_read(AddrLockCtrl, value);
-  check(value == {24'h0012_03, 4'h2, lock_window_default()}, "reset_apb_lock_ctrl_default",
+  check(value == {4'h0, LockMarginReset, 16'h1203, 4'h2, lock_window_default()},
+        "reset_apb_lock_ctrl_default",
         $sformatf("LOCK_CTRL 0x%08h at %0d symbols", value, SYMBOLS));
   apb_read(AddrStatus, value);
   check(value[0], "reset_apb_lock_kept", $sformatf("STATUS 0x%08h", value));

@@ -142,6 +142,46 @@ task automatic test_lock_margin_noise();
   apb_write(AddrIrqStatus, 32'h1 << IrqLock);
   check_ppm_readout("lock_margin_noise_relock");
   run_data(data_cycles, "lock_margin_noise_after");
+
+  // Margin check off, then the same noise
+  apb_write(AddrLockCtrl, lock_ctrl & ~LockCtrlMarginMask);
+  apb_write(AddrCommit, 32'h1);
+  wait_cycles(HRX_LANE_LAT + 8);
+  apb_read(AddrLockCtrl, status);
+  check(status == (lock_ctrl & ~LockCtrlMarginMask), "lock_margin_noise_off_readback", $sformatf(
+        "LOCK_CTRL 0x%08h after writing 0x%08h", status, lock_ctrl & ~LockCtrlMarginMask));
+  apb_write(AddrIrqStatus, 32'h7F);
+  falls_before = pcs_falls;
+  first_block = cycle + 1;
+  noise_change_db = noisy_snr;
+  noise_change_cycle = first_block;
+  wait_cycles(HRX_LANE_LAT + 1);
+  errors_before = hrx_sb_stat("errors");
+  bits_before = hrx_sb_stat("bits");
+  wait_cycles(int'(4 * fall_bound));
+  errors = hrx_sb_stat("errors") - errors_before;
+  bits = hrx_sb_stat("bits") - bits_before;
+  ber = bits > 0.0 ? errors / bits : 0.0;
+  $display("RESULT lock_margin_noise_off snr=%0.2f errors=%0.0f bits=%0.0f ber=%0.3e hold_cycles=%0d",
+           noisy_snr, errors, bits, ber, 4 * fall_bound);
+  check(bits >= MarginNoiseMinBits && ber >= MarginNoiseBerLow && ber <= MarginNoiseBerHigh,
+        "lock_margin_noise_off_stimulus", $sformatf(
+        "%0.0f bit errors in %0.0f bits (%0.2e) at %0.2f dB, wanted %0.0e to %0.0e over at least %0.0f bits",
+        errors, bits, ber, noisy_snr, MarginNoiseBerLow, MarginNoiseBerHigh, MarginNoiseMinBits));
+  apb_read(AddrStatus, status);
+  apb_read(AddrIrqStatus, events);
+  check(pcs_falls == falls_before && pcs_valid === 1'b1 && status[0] && !events[IrqLol],
+        "lock_margin_noise_off_kept", $sformatf(
+        "pcs_valid fell %0d times, STATUS 0x%08h and IRQ_STATUS 0x%02h over %0d noisy cycles",
+        pcs_falls - falls_before, status, events[6:0], 4 * fall_bound));
+
+  // Starting noise and reset limit again
+  noise_change_db = snr_db;
+  noise_change_cycle = cycle + 1;
+  apb_write(AddrLockCtrl, lock_ctrl);
+  apb_write(AddrCommit, 32'h1);
+  wait_cycles(HRX_LANE_LAT + 8);
+  run_data(data_cycles, "lock_margin_noise_off_after");
 endtask
 
 // A good lock at 25 dB at the ADC must lock on its first climb and hold,

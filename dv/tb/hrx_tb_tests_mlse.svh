@@ -111,6 +111,18 @@ task automatic commit_detect_setting(input int detector);
   rx_detect = detector;
 endtask
 
+// The margin check off for a BER measurement. The reset limit drops a lock
+// once more than about 3.5e-5 of the PAM4 decisions are wrong, and these
+// tests hold the lane at 1e-4 and above, so they clear LOCK_CTRL.margin
+// before raising the noise.
+task automatic margin_check_off();
+  logic [31:0] lock_ctrl;
+  apb_read(AddrLockCtrl, lock_ctrl);
+  apb_write(AddrLockCtrl, lock_ctrl & ~LockCtrlMarginMask);
+  apb_write(AddrCommit, 32'h1);
+  wait_cycles(HRX_LANE_LAT + 8);
+endtask
+
 // Bit errors and bits over a stretch of blocks at the PCS port
 task automatic count_errors(input longint blocks, output real errors, output real bits,
                             output int falls);
@@ -154,6 +166,7 @@ task automatic test_detect_short();
   trellis_acquire(int'(HRX_DETECT_DFE1), "detect_short", locked);
   if (!locked) return;
   run_data(100, "detect_short_before");
+  margin_check_off();
   if (!$value$plusargs("SNR=%f", snr)) snr = ShortSnrDb;
   total_errors = '{0.0, 0.0};
   total_bits   = '{0.0, 0.0};
@@ -239,6 +252,7 @@ task automatic test_detect_ber();
   trellis_acquire(int'(HRX_DETECT_MLSE), "detect_ber", locked);
   if (!locked) return;
   run_data(100, "detect_ber_before");
+  margin_check_off();
   ber_sweep(int'(HRX_DETECT_MLSE), start_mlse, at_mlse);
   ber_sweep(int'(HRX_DETECT_DFE1), start_dfe1, at_dfe1);
   if (at_mlse < 0 || at_dfe1 < 0) return;

@@ -1132,7 +1132,7 @@ task automatic test_eye_lock_mask();
   lock_limit = int'(HRX_CFG_DEFAULT.seq.lock_limit);
   err_mag = int'(HRX_CFG_DEFAULT.seq.lock_err_mag);
   apb_read(AddrLockCtrl, value);
-  check(value == {8'h0, 8'(err_mag), 4'h0, HRX_CFG_DEFAULT.seq.lock_fail,
+  check(value == {4'h0, LockMarginReset, 8'(err_mag), 4'h0, HRX_CFG_DEFAULT.seq.lock_fail,
                   HRX_CFG_DEFAULT.seq.lock_good, 4'(window)}, "eye_lock_ctrl", $sformatf(
         "LOCK_CTRL 0x%08h, window %0d, fail windows %0d, error magnitude %0d LSB", value, window,
         HRX_CFG_DEFAULT.seq.lock_fail, err_mag));

@@ -308,7 +308,7 @@ function automatic logic [31:0] soak_readback(input logic [11:0] addr, input log
     AddrSeqSd: return value & 32'hFFFF;
     AddrSeqFreq, AddrSeqPhase, AddrSeqAdapt: return value & 32'hF_FFFF;
     AddrSeqWatchdog: return value & 32'hFF_FFFF;
-    AddrLockCtrl: return value & 32'h00FF_0FFF;
+    AddrLockCtrl: return value & 32'h0FFF_0FFF;
     EyeAddrLockLimit: return value & 32'hFFFF;
     AddrTsCtrl: return value & 32'h7;
     MonAddrEyePiOffset: return 32'($signed(value[6:0]));
@@ -718,7 +718,8 @@ task automatic soak_op_lock();
       soak_pick(3, 6) / 8;
   soak_op_text = $sformatf("lock window %0d good %0d fail %0d magnitude %0d limit %0d", window, good,
                            fail, magnitude, limit);
-  soak_write(AddrLockCtrl, {8'h0, 8'(magnitude), 4'h0, 4'(fail), 4'(good), 4'(window)});
+  soak_write(AddrLockCtrl, {4'h0, LockMarginReset, 8'(magnitude), 4'h0, 4'(fail), 4'(good),
+                            4'(window)});
   soak_write(EyeAddrLockLimit, 32'(limit));
   soak_commit(soak_pick(0, 3) == 0);
   soak_check_readback(AddrLockCtrl);
