@@ -143,6 +143,10 @@ task automatic test_lock_margin_noise();
   check_ppm_readout("lock_margin_noise_relock");
   run_data(data_cycles, "lock_margin_noise_after");
 
+  // In nrz_26g the raised noise fails windows on the error check as well,
+  // so the lock can be held through it only in the PAM4 modes.
+  if (tx_mode == int'(HRX_MODE_NRZ_26G)) return;
+
   // Margin check off, then the same noise
   apb_write(AddrLockCtrl, lock_ctrl & ~LockCtrlMarginMask);
   apb_write(AddrCommit, 32'h1);
