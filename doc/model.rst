@@ -316,7 +316,11 @@ model of each size gives ``lf_seq_eye_hold_s7``.
        windows of 64 decisions: near counts at the bound of 2 that lock and
        hold, one over it for a single bad window, a run over it that loses
        the lock and holds off the next one in ``DETECT``, the same in NRZ, and
-       invalid blocks of 16 near decisions that do not count). ``eye_short`` (one-commit scans with bursts of 1
+       invalid blocks of 16 near decisions that do not count), ``margin_shift``
+       (the limit from ``seq.lock_margin``: a lock with every decision near
+       at ``K`` 0, a lock held at ``K`` 3 with 8 near decisions in 64 and
+       lost at 12, a relock after a commit of ``K`` 0, and the loss of that
+       lock after a commit of ``K`` 5). ``eye_short`` (one-commit scans with bursts of 1
        and 2 blocks) and ``eye_long_return`` (bursts of 16 at offsets of
        -64, 56, 8 and 63) run the sequencer model together with the
        ``hrx_lf`` model, which gives ``lf_seq_eye_hold_s7`` and sees each

@@ -380,7 +380,10 @@ only then does a commit without a restart reload them. A second commit
 brings the trellis taps and the programmed ADAPT_CTRL. The lane then locks at
 the run's ``SNR`` (30 dB by default) and the tests change the noise in
 traffic. DETECT is switched by commits, so dfe1 and mlse are measured on the
-same adapted lane.
+same adapted lane. Once locked, ``detect_short`` and ``detect_ber`` write
+LOCK_CTRL.margin 0 with a commit before they raise the noise. With the reset
+limit a lock is dropped once more than about 3.5e-5 of the PAM4 decisions
+are wrong, and these tests hold the lane near 1e-4 and above.
 
 ==================  ============================================================================
 Test                What it checks
@@ -1663,24 +1666,37 @@ it, so a change of the channel or of the noise model cannot leave the test
 running on a stimulus that no longer means anything. The checks, with the
 figures of the reduced build and the reset LOCK_CTRL, are:
 
-=================================  =================================================================
-Check                              Rule
-=================================  =================================================================
-``lock_margin_noise_stimulus``     bit error rate of the valid blocks sampled under the raised
-                                   noise from 3e-4 to 3e-3, over at least 10,000 bits
-``lock_margin_noise_fall``         ``pcs_valid`` low no later than cycle ``b + 6 + (LF + 1) * 2^LW``
-                                   (2,054 cycles after ``b``), the loss-of-lock bound of Operating
-                                   conditions, because every window from ``b`` on fails the margin
-                                   rule
-``lock_margin_noise_status``       STATUS.lock clear and IRQ_STATUS.lol set after the fall
-``lock_margin_noise_no_relock``    with the noise still high, the climb after the loss of lock ends
-                                   in a timeout within ``TF + TP + 3 TA + 16 * 2^LW`` blocks of the
-                                   fall (one window of slack), and ``pcs_valid`` never rises
-``lock_margin_noise_relock``       the noise returns to 30 dB once the test has read the timeout
-                                   from IRQ_STATUS, and ``pcs_valid`` rises within the relock bound
-                                   counted from the cycle in which ``irq`` showed it (28,928 blocks)
-``lock_margin_noise_after_*``      then ``DATA_CYCLES`` of error-free data with no slip
-=================================  =================================================================
+====================================  =================================================================
+Check                                 Rule
+====================================  =================================================================
+``lock_margin_noise_stimulus``        bit error rate of the valid blocks sampled under the raised
+                                      noise from 3e-4 to 3e-3, over at least 10,000 bits
+``lock_margin_noise_fall``            ``pcs_valid`` low no later than cycle ``b + 6 + (LF + 1) * 2^LW``
+                                      (2,054 cycles after ``b``), the loss-of-lock bound of Operating
+                                      conditions, because every window from ``b`` on fails the margin
+                                      rule
+``lock_margin_noise_status``          STATUS.lock clear and IRQ_STATUS.lol set after the fall
+``lock_margin_noise_no_relock``       with the noise still high, the climb after the loss of lock ends
+                                      in a timeout within ``TF + TP + 3 TA + 16 * 2^LW`` blocks of the
+                                      fall (one window of slack), and ``pcs_valid`` never rises
+``lock_margin_noise_relock``          the noise returns to 30 dB once the test has read the timeout
+                                      from IRQ_STATUS, and ``pcs_valid`` rises within the relock bound
+                                      counted from the cycle in which ``irq`` showed it (28,928 blocks)
+``lock_margin_noise_after_*``         then ``DATA_CYCLES`` of error-free data with no slip
+``lock_margin_noise_off_readback``    LOCK_CTRL reads back with margin 0 after the write and commit
+``lock_margin_noise_off_stimulus``    as ``lock_margin_noise_stimulus``, over ``4 (6 + (LF + 1) * 2^LW)``
+                                      cycles of the raised noise with margin 0
+``lock_margin_noise_off_kept``        no fall of ``pcs_valid``, STATUS.lock set and IRQ_STATUS.lol
+                                      clear at the end of that noise
+``lock_margin_noise_off_after_*``     the noise and LOCK_CTRL restored, then ``DATA_CYCLES`` of
+                                      error-free data with no slip
+====================================  =================================================================
+
+The ``_off`` checks run in the PAM4 modes only, after the relock. There the
+test writes LOCK_CTRL.margin 0 with a commit and raises the noise again to
+show that the field turns the margin check off at the top level. In nrz_26g
+the raised noise also fails windows on the error check, so the lane cannot
+keep its lock there.
 
 The climb after the timeout starts a few cycles before the noise is
 lowered, which the relock bound leaves room for. We chose the defaults with
