@@ -1754,6 +1754,12 @@ runs keep their lock through the noise (``dv/known_issues.txt``), while
 nrz_26g loses it 1,431 cycles after ``b`` on the error check alone. Each run
 takes 3 to 8 s.
 
+With the RTL that reads LOCK_CTRL.margin (4ad4c7b), seed 1 at 16 symbols
+passes every check in pam4_53g and pam4_26g. With margin 0 the lane keeps
+its lock over the 8,216 noisy cycles, with 194 wrong bits in 262,912
+(7.4e-4) in pam4_53g and 226 (8.6e-4) in pam4_26g. Each of these runs takes
+about 5 s in a 16-symbol build at the default optimization.
+
 Frequency-step test
 ~~~~~~~~~~~~~~~~~~~
 
