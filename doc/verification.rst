@@ -2162,18 +2162,18 @@ bring-up writes, 144 symbols:  class threshold, so both gaps   to 63 blocks     
 every first climb misses       of a UI passed 15 blocks and                                    (144 symbols)
 (sweep seeds 2000225 to        the slip tests compared
 2000540)                       saturated counts
-pam4_53g, short, tap preset,   The early lobe of the preset's  At 144 symbols pam4_53g        ``timeout_climb_preset``
-144 symbols: climbs after a    S-curve (about 0.85 per kept    classes against three quarters (144 symbols),
-timeout do not lock, 3 of 6    term) never clears the full     of the kept terms, counts a    ``timeout_relock_short``
+pam4_53g, short, tap preset,   The early lobe of the preset's  At 144 symbols pam4_53g         ``timeout_climb_preset``
+144 symbols: climbs after a    S-curve (about 0.85 per kept    classes against three quarters  (144 symbols),
+timeout do not lock, 3 of 6    term) never clears the full     of the kept terms, counts a     ``timeout_relock_short``
 runs not locked after four     class threshold, so the         short gap as a slip and steps
 climbs                         detector does not step while    in ``PHASE`` and the
                                the closed integral path adds   adaptation steps too
                                the lobes' mean over every      (``hrx_lf_fd``, ``hrx_lf``)
                                slipped UI
-A lock with its levels in      The error check allows about    The margin check counts the    ``lock_margin_noise``
-place passes wrong decisions   a tenth of a window's           early decisions within a       (3 modes),
-now and then: detect_switch    decisions to be large, and the  quarter of the gap of a        ``lock_margin_low_snr``
-seed 455039 at +0.351 UI,      level check sees only the       threshold and fails a window   (7 runs), ``detect_short``
+A lock with its levels in      The error check allows about    The margin check counts the     ``lock_margin_noise``
+place passes wrong decisions   a tenth of a window's           early decisions within a        (3 modes),
+now and then: detect_switch    decisions to be large, and the  quarter of the gap of a         ``lock_margin_low_snr``
+seed 455039 at +0.351 UI,      level check sees only the       threshold and fails a window    (7 runs), ``detect_short``
 top_acquire at SNR 17 and 20   shape and use of the levels     with more than ``N / 2^K``,
 with 2.35e-3 and 7.0e-5 of                                     ``K`` = LOCK_CTRL.margin, 5 at
 its bits wrong                                                 reset (``hrx_lvl``,
