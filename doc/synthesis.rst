@@ -603,7 +603,7 @@ Unit               Size          Cells   Area (um2)  WC setup  WC hold  BC setup
 ``lf``             16 symbols    5,478   637.9       +307.1    +30.0    +1,279.2  +5.7     0    06ed7e5  435.4       10 min     2.8 GB
 ``seq``            no parameter  3,828   424.9       +994.4    +28.0    +1,597.6  +4.1     0    06ed7e5  621.3       7 min      2.2 GB
 ``csr``            16 symbols    14,262  1,621.2     +856.8    +74.6    +1,240.0  +25.5    0    06ed7e5  572.4       16 min     5.4 GB
-``out``            16 symbols    3,388   428.2       +1,142.5  +13.2    +1,375.7  +3.6     0    06ed7e5  684.2       8 min      2.1 GB
+``out``            16 symbols    3,650   467.8       +1,316.1  +10.6    +1,450.9  +3.3     0    f4c11cb  776.5       34 min     1.7 GB
 ``adapt``          16 symbols    16,087  1,840.2     +304.1    +64.4    +1,267.4  +16.1    0    06ed7e5  434.8       23 min     5.0 GB
 ``mon``            16 symbols    38,052  5,683.4     +248.0    +53.7    +1,284.6  +21.5    0    0ccb859  424.5       99 min     10.9 GB
 ``ffe_slice``      full          13,041  1,499.8     +536.2    +24.5    +1,389.0  +3.0     0    06ed7e5  483.6       12 min     4.0 GB

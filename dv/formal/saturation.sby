@@ -22,7 +22,7 @@ abc bmc3
 [script]
 lf: read_slang hrx_pkg.sv hrx_cfg_copy.sv hrx_lf_fd.sv hrx_lf_ppm.sv hrx_lf.sv saturation.sv --top saturation_lf
 lf: prep -top saturation_lf
-lvl: read_slang hrx_pkg.sv hrx_cfg_copy.sv hrx_lvl_error.sv hrx_lvl_sign_sum.sv hrx_lvl.sv saturation.sv --top saturation_lvl
+lvl: read_slang hrx_pkg.sv hrx_cfg_copy.sv hrx_lvl_error.sv hrx_lvl_sign_sum.sv hrx_lvl_near.sv hrx_lvl.sv saturation.sv --top saturation_lvl
 lvl: prep -top saturation_lvl
 tiadc: read_slang hrx_pkg.sv hrx_cfg_copy.sv hrx_tiadc.sv saturation.sv --top saturation_tiadc
 tiadc: prep -top saturation_tiadc
@@ -38,6 +38,7 @@ rtl/lf/hrx_lf_ppm.sv
 rtl/lf/hrx_lf.sv
 rtl/lvl/hrx_lvl_error.sv
 rtl/lvl/hrx_lvl_sign_sum.sv
+rtl/lvl/hrx_lvl_near.sv
 rtl/lvl/hrx_lvl.sv
 rtl/tiadc/hrx_tiadc.sv
 rtl/adapt/hrx_adapt.sv

@@ -29,6 +29,8 @@ module hrx_lvl_miter
   hrx_level_count_t mutant_levels;
   logic original_spacing;
   logic mutant_spacing;
+  logic [7:0] original_near;
+  logic [7:0] mutant_near;
 
   hrx_lvl #(
       .SYMBOLS(SYMBOLS)
@@ -48,6 +50,7 @@ module hrx_lvl_miter
       .lvl_seq_valid_s5(original_valid),
       .lvl_seq_levels_s5(original_levels),
       .lvl_seq_spacing_ok(original_spacing),
+      .lvl_seq_near_s5(original_near),
       .lvl_adapt_err_s5(original_err)
   );
 
@@ -69,6 +72,7 @@ module hrx_lvl_miter
       .lvl_seq_valid_s5(mutant_valid),
       .lvl_seq_levels_s5(mutant_levels),
       .lvl_seq_spacing_ok(mutant_spacing),
+      .lvl_seq_near_s5(mutant_near),
       .lvl_adapt_err_s5(mutant_err)
   );
 
@@ -95,6 +99,7 @@ module hrx_lvl_miter
       assert (original_valid == mutant_valid);
       assert (original_levels == mutant_levels);
       assert (original_spacing == mutant_spacing);
+      assert (original_near == mutant_near);
     end
   end
 
@@ -113,7 +118,9 @@ module hrx_lvl_miter
       u_original.lvl_lock_count == u_mutant.lvl_lock_count &&
       u_original.lvl_row_step_s6 == u_mutant.lvl_row_step_s6 &&
       u_original.lvl_branch_step_s6 == u_mutant.lvl_branch_step_s6 &&
-      u_original.lvl_integrator == u_mutant.lvl_integrator;
+      u_original.lvl_integrator == u_mutant.lvl_integrator &&
+      u_original.lvl_margin == u_mutant.lvl_margin &&
+      u_original.lvl_seq_near_s5 == u_mutant.lvl_seq_near_s5;
 
   assign steps_zero = u_original.lvl_row_step_s6 == '0 && u_original.lvl_branch_step_s6 == '0;
 

@@ -10,7 +10,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang hrx_pkg.sv hrx_cfg_copy.sv hrx_lvl_error.sv hrx_lvl_sign_sum.sv hrx_lvl.sv hrx_lvl_mutant.sv hrx_lvl_miter.sv --top hrx_lvl_miter -G SYMBOLS=16
+read_slang hrx_pkg.sv hrx_cfg_copy.sv hrx_lvl_error.sv hrx_lvl_sign_sum.sv hrx_lvl_near.sv hrx_lvl.sv hrx_lvl_mutant.sv hrx_lvl_miter.sv --top hrx_lvl_miter -G SYMBOLS=16
 prep -top hrx_lvl_miter
 async2sync
 dffunmap
@@ -20,5 +20,6 @@ rtl/common/hrx_pkg.sv
 rtl/common/hrx_cfg_copy.sv
 rtl/lvl/hrx_lvl_error.sv
 rtl/lvl/hrx_lvl_sign_sum.sv
+rtl/lvl/hrx_lvl_near.sv
 rtl/lvl/hrx_lvl.sv
 dv/mutants/equiv/hrx_lvl_miter.sv

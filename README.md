@@ -165,13 +165,13 @@ port that they do not read.
 
 | Unit | Size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | RTL | Command |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tiadc` | 16 symbols | 54,808 | 6,665.9 | +527.3 | +72.2 | +1,421.1 | +32.7 | 0 | d70af70 | `make pnr UNIT=tiadc` |
+| `tiadc` | 16 symbols | 54,808 | 6,665.9 | +527.3 | +72.2 | +1,421.1 | +32.7 | 0 | d70af70, before the offsets were taken against the decisions. On 0911789 at 50 % utilization global routing ended with 1,593 overflows (attempt 1), and a run at 40 % is attempt 2 | `make pnr UNIT=tiadc` |
 | `lvl` | 16 symbols | 32,244 | 3,619.2 | +185.9 | +60.6 | +1,211.2 | +24.2 | 0 | e48141b | `make pnr UNIT=lvl` |
 | `pd` | 16 symbols | 1,549 | 170.4 | +1,004.2 | +17.2 | +1,580.4 | +2.8 | 0 | 06ed7e5 | `make pnr UNIT=pd` |
 | `lf` | 16 symbols | 5,478 | 637.9 | +307.1 | +30.0 | +1,279.2 | +5.7 | 0 | 06ed7e5 | `make pnr UNIT=lf` |
-| `seq` | no parameter | 3,828 | 424.9 | +994.4 | +28.0 | +1,597.6 | +4.1 | 0 | 06ed7e5 | `make pnr UNIT=seq` |
-| `csr` | 16 symbols | 14,262 | 1,621.2 | +856.8 | +74.6 | +1,240.0 | +25.5 | 0 | 06ed7e5 | `make pnr UNIT=csr` |
-| `out` | 16 symbols | 3,388 | 428.2 | +1,142.5 | +13.2 | +1,375.7 | +3.6 | 0 | 06ed7e5 | `make pnr UNIT=out` |
+| `seq` | no parameter | 7,231 | 804.0 | +241.4 | +26.4 | +1,238.3 | +10.8 | 0 | d7c684b | `make pnr UNIT=seq` |
+| `csr` | 16 symbols | 14,682 | 1,625.7 | +804.8 | +71.9 | +1,326.8 | +20.4 | 0 | f4c11cb, before LOCK_CTRL.margin | `make pnr UNIT=csr` |
+| `out` | 16 symbols | 3,650 | 467.8 | +1,316.1 | +10.6 | +1,450.9 | +3.3 | 0 | f4c11cb | `make pnr UNIT=out` |
 | `adapt` | 16 symbols | 16,087 | 1,840.2 | +304.1 | +64.4 | +1,267.4 | +16.1 | 0 | 06ed7e5 | `make pnr UNIT=adapt` |
 | `mon` (4 RAM macros) | 16 symbols | 38,052 | 5,683.4 | +248.0 | +53.7 | +1,284.6 | +21.5 | 0 | 0ccb859 | `make pnr UNIT=mon` |
 | `ffe_slice` | full | 13,041 | 1,499.8 | +536.2 | +24.5 | +1,389.0 | +3.0 | 0 | 06ed7e5 | `make pnr UNIT=ffe_slice` |
