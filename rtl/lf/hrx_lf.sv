@@ -197,7 +197,7 @@ module hrx_lf
   logic signed [HRX_PD_W-1:0] track_error_s5;
   logic signed [HRX_PD_W-1:0] filter_error_s5;
 
-  assign gear_track_s5 = !gear_freq_s5 && seq_lane_ctrl.cdr_gear != HRX_GEAR_PHASE;
+  assign gear_track_s5 = !gear_freq_s5 && !gear_phase_s5;
   assign track_bound_s5 = gear_track_s5 && !slow_mode_s5;
   assign track_error_s5 = (pd_total_s5 > TRACK_BOUND) ? TRACK_BOUND :
       (pd_total_s5 < -TRACK_BOUND) ? -TRACK_BOUND : pd_total_s5;
