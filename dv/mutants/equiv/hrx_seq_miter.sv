@@ -12,6 +12,7 @@ module hrx_seq_miter
     input logic lvl_seq_valid_s5,
     input hrx_level_count_t lvl_seq_levels_s5,
     input logic lvl_seq_spacing_ok,
+    input logic [7:0] lvl_seq_near_s5,
     input logic lf_seq_eye_hold_s7
 );
 
@@ -33,6 +34,7 @@ module hrx_seq_miter
       .lvl_seq_valid_s5(lvl_seq_valid_s5),
       .lvl_seq_levels_s5(lvl_seq_levels_s5),
       .lvl_seq_spacing_ok(lvl_seq_spacing_ok),
+      .lvl_seq_near_s5(lvl_seq_near_s5),
       .lf_seq_eye_hold_s7(lf_seq_eye_hold_s7),
       .seq_lane_ctrl(original_ctrl),
       .seq_lane_reload(original_reload),
@@ -50,6 +52,7 @@ module hrx_seq_miter
       .lvl_seq_valid_s5(lvl_seq_valid_s5),
       .lvl_seq_levels_s5(lvl_seq_levels_s5),
       .lvl_seq_spacing_ok(lvl_seq_spacing_ok),
+      .lvl_seq_near_s5(lvl_seq_near_s5),
       .lf_seq_eye_hold_s7(lf_seq_eye_hold_s7),
       .seq_lane_ctrl(mutant_ctrl),
       .seq_lane_reload(mutant_reload),
@@ -104,12 +107,13 @@ module hrx_seq_miter
       u_original.bad_run_q == u_mutant.bad_run_q &&
       u_original.detect_windows_q == u_mutant.detect_windows_q &&
       u_original.level_sum_q == u_mutant.level_sum_q &&
-      u_original.spacing_bad_q == u_mutant.spacing_bad_q;
+      u_original.spacing_bad_q == u_mutant.spacing_bad_q &&
+      u_original.near_sum_q == u_mutant.near_sum_q;
 
   assign monitor_clear = u_original.window_count_q == '0 && u_original.err_sum_q == '0 &&
       u_original.good_run_q == '0 && u_original.bad_run_q == '0 &&
       u_original.detect_windows_q == '0 && u_original.level_sum_q == '0 &&
-      u_original.spacing_bad_q == 1'b0;
+      u_original.spacing_bad_q == 1'b0 && u_original.near_sum_q == '0;
 
   assign eye_equal = u_original.eye_burst_q == u_mutant.eye_burst_q &&
       u_original.eye_count_q == u_mutant.eye_count_q &&
