@@ -57,7 +57,8 @@ adc_sample->| tiadc  |-->|  ffe  |-->| mlse: early DFE  |-->|  out  |--> pcs_dat
   steps from the slip period.
 - Start-up sequencer with debounced signal detect, gear-shifted acquisition,
   adaptation order (levels, FFE taps, targets), a lock monitor that judges
-  the errors and the spacing and use of the levels, loss-of-signal and
+  the errors, the margin of the early decisions (LOCK_CTRL.margin) and the
+  spacing and use of the levels, loss-of-signal and
   loss-of-lock recovery, one acquisition watchdog and an eye-scan schedule
   of bursts.
 - Monitor with per-level histograms in single-port RAMs (the PDK's
@@ -82,31 +83,33 @@ review in `doc/design_review.rst`. The software register header is
 | Command | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds and the small gate-level build, and the register header |
-| `make test` | every unit test at 144 and 16 symbols, and beside them the CI's top-level runs, each at the size `dv/tb/tb.mk` gives it |
-| `make test COVERAGE=1` then `make coverage` | the same runs instrumented, then line, branch and cover-point coverage against 90 % |
+| `make test` | every unit test at 144 and 16 symbols and the CI's top-level runs of `dv/run_tests.sh`, failing on any failed check that `dv/known_issues.txt` does not excuse |
+| `make test COVERAGE=1` then `make coverage` | the same runs instrumented, then line and branch coverage against 90 % and every cover point hit |
 | `make elab` | Yosys reads each build and finds no latch, loop, undriven or multiply driven net |
 | `make test TEST=unit_ffe` | one unit test |
 | `make test TEST=top_acquire MODE=pam4_53g PPM=200 SEED=3` | one top-level test at the full build (`BUILD_SIZE=reduced` for 16 symbols) |
 | `make top_sj MODE=nrz_26g BUILD_SIZE=full` | the same by the test's name (`make tb-tests` lists the names, `make tb-build` builds the testbench alone) |
 | `make formal PROP=pi_slew` | one SymbiYosys proof (`pi_slew`, `one_bank`, `out_path`, `seq_bound`, `pm_modulo`, `saturation`, `mon_counters`), or all without PROP |
-| `make mutants` | the 50 one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL |
-| `make model CH=long SNR=21` | the reference model writes the channel, ADC vectors and expected outputs |
+| `make mutants` | the 55 one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its unit test, with the equivalence proofs of the three survivors listed in `dv/mutants/equivalent.txt` |
+| `make model CH=long SNR=21` | the reference model writes the channels, the ADC vectors, every unit's vectors at both sizes and the model report |
 | `make model-acquire` | acquisition in the loop model at 144 and 16 symbols |
 | `make model-track` | the tracking peak of the loop model across the SNR range at both sizes, with the plain and the bounded error of the tracking gear |
 | `make model-step` | frequency steps in the tracking gear of the loop model, with the step assists tried for them |
 | `make model-readout` | the CDR_PPM readout error in the loop model, as window means and single blocks, at both sizes |
 | `make tb-acquire-seeds SEEDS=20` | the acquisition target over 20 seeds at +/-200 ppm |
 | `make tb-sj-seeds SEEDS=5` | the tracking target over 5 seeds |
+| `make tb-sj-range BUILD_SIZE=full SEEDS=3` | the tracking target at +/-200 ppm at the points of `SJ_POINTS` across the SNR range |
 | `make tb-detect-ber SEED=1` | the detection measurement: dfe1 and mlse BER against SNR on the long channel |
 | `make tb-nrz-acquire BUILD_SIZE=reduced` | NRZ acquisition in 24 runs against its bound |
+| `make tb-nrz-filed BUILD_SIZE=full` | the filed NRZ case on the short channel with every tap written, 16 runs that must lock on the first climb |
 | `make tb-long-seeds` | long-channel bring-up over 3 seeds |
 | `make tb-freq-step BUILD_SIZE=reduced` | frequency steps of 20 to 200 ppm on a locked lane, against the operating conditions and the bounds for a slipping lane |
 | `make tb-ppm-sweep BUILD_SIZE=reduced` | CDR_PPM against its accuracy in every mode at nine offsets from -200 to +200 ppm and with jitter at three, over seeds (`PPM_SEEDS`, `PPM_SEED`) |
 | `make tb-reach-matrix BUILD_SIZE=reduced` | every mode on the short, mid and long channels at +/-200 ppm from the bring-up writes alone, against the lock point (`make reach MODE=... CHANNEL=... PPM=...` for one case) |
-| `make tb-sweep BUILD_SIZE=reduced SWEEP_FIRST=1000000 SWEEP_RUNS=3000 SWEEP_JOBS=3` | the seed sweep: 21 top-level tests over consecutive seeds with knobs drawn inside the operating conditions, a line per failing run with its command and a tally by test and class (`doc/verification.rst`, Seed sweep) |
+| `make tb-sweep BUILD_SIZE=reduced SWEEP_FIRST=1000000 SWEEP_RUNS=3000 SWEEP_JOBS=3` | the seed sweep: 21 top-level tests over consecutive seeds with knobs drawn inside the operating conditions, a line per failing run with its command and a tally by test and class (`doc/verification.rst`, Seed sweep), and `make tb-sweep-list` prints the commands alone |
 | `make synth` | each unit synthesized alone at full size for ASAP7 and timed at 2,604 ps (`UNIT=<name>` for one), and the lane's sum (`make synth-lane`) |
 | `make pnr UNIT=seq` | one unit through the OpenROAD flow, with the routing and timing checks at both corners |
-| `make gate` | the small build's netlist from X in Icarus, and one closed-loop test on it (`GATE_SIZE=reduced` for the reduced build) |
+| `make gate` | synthesizes the small build, takes its netlist out of reset from X in Icarus and runs `top_acquire` on it (`GATE_TESTS` for other runs, `GATE_SIZE=reduced` for the reduced build) |
 
 `BUILD_SIZE=reduced` builds the 16-symbol testbench, and `TB_OPT=-O1` a
 144-symbol one that runs several times faster than the CI's `-O0` build.
@@ -115,53 +118,82 @@ lint, elab, the tests once instrumented, coverage, formal and mutants, and
 prints the time of each step (`build/ci_times.txt`). `make synth`,
 `make pnr`, `make gate`, `make model` and the long measurements are not
 part of CI. The EDA tools (Verilator 5.052, slang, Yosys with read_slang,
-SymbiYosys, Verible, and for synthesis and layout OpenSTA and the OpenROAD
-flow scripts in `$FLOW_HOME`) must be on the path.
+SymbiYosys, Verible, for the gate-level check Icarus Verilog, and for
+synthesis and layout OpenSTA and the OpenROAD flow scripts in `$FLOW_HOME`)
+must be on the path.
 
 ## Status
 
-This is not release 1.0. The release sweep found wrong data and hangs
-inside the operating conditions that are not all fixed (see below), the
-detector window (`mlse_window`) has not yet routed with the port budgets,
-and the FFE, the engine, the early DFE and the detector's level have no
-routed layout. Every feature above is in the RTL.
+This is not release 1.0. Faults inside the operating conditions are still
+open, the detection and tracking targets are missed, and the detector's
+window, engine and early DFE, the FFE and the detector's level have no routed
+layout. Every feature above is in the RTL, which last changed in d661745.
 
-The layout table and the gate-level figures below were measured on the RTL
-of 06ed7e5. Since then the FFE selects its tap word a cycle early into one
-copy per 12 slices, the early DFE is split into groups of 16 symbols that
-register their table form a cycle early and always slices with the dfe1
-form, slicer blocks are decided again at s4, the sequencer locks only TA
-blocks after the last bad DETECT window and reloads and turns the phase by
-half a UI after a timeout, the dead-zone kick of the 16-symbol build counts
-sums of 16 blocks, and CDR_PPM is a window mean. Only `ffe_slice` and
-`mlse_step`, whose RTL did not change, have been laid out again, with the
-same figures. The large units now time their ports from their own clock
-tree (`doc/synthesis.rst`, Port budgets).
+The last CI run that the known issues cite (`bash .ci/run`) was made on
+d7c684b. `dv/known_issues.txt` excuses named checks of three CI runs:
+`pi_wrap_full`, a frequency step outside the operating conditions, and
+`sj_mid_25db_full` and `sj_mid_25db_minus_full`, the tracking target at
+25 dB. Measured results gives the step times and totals of the last CI run
+recorded whole, on e01c81b. d661745 came after both runs and changes only
+how the loop filter finds its tracking gear.
 
-The netlist of the 16-symbol reduced build of the RTL of d193eac, which
-has the lock monitor's level check, the reset of the early DFE group's form
-and margin registers and the open integral path of FREQ below 144 symbols
-(709,591 cells, 92,449.2 um2), leaves reset from X in Icarus with every
-control output known over 400 edges, and passes `top_acquire` with its 14
-PASS and RESULT lines equal to the RTL's: lock at 348,464 UI, no bit error,
-13 passed and 0 failed (`make gate GATE_SIZE=reduced
-GATE_TESTS=top_acquire`, 51 minutes beside other work, peak 12.0 GB). The
-RTL that ships differs from it in the loop filter only (the NRZ lobe hold
-and the frequency detector's counters), and that netlist has not been
-checked. The other runs of the CI list have run on the netlist of 06ed7e5
-only (`dv/gate/README.md`).
+Each figure of Measured results names the RTL it was measured on. The
+acquisition and timestamp targets were met on 6d6636a. Detection is missed
+(`target:detection`, `detect_ber`), and so is tracking in pam4_53g at the
+bottom of the SNR range and in some seeds at its top, and in the
+26.5625 GBd modes (`target:tracking`, `sj-26g-branch-rate`,
+`sj-26g-climb-rules`). In the synthesis figures every unit meets 2,604 ps
+before placement, the thinnest being the level unit at +43 ps. Some rows,
+among them `lf`, `seq` and `csr`, predate the last changes of their RTL
+(Synthesis and timing, Results).
+
+The release sweep ran in full on b7e9fa8 and found wrong data and hangs
+inside the operating conditions (`tb-sweep`, Top-level verification,
+Release range). It has not yet run on this RTL. The faults fixed since
+then are listed, each with the CI run that checks it, in Top-level
+verification (Faults inside the operating conditions). These are still open
+inside the conditions:
+
+* Climbs after a timeout from the tap preset on the short channel, which
+  relock late at 16 symbols and pass bit errors after the relock at 144
+  (`preset-short-kicks`, `preset-short-53g-bits`).
+* pam4_26g climbs and relocks that rest on a false zero or step on noise
+  (`sweep-26g-flap-false-zero`, `sweep-26g-relock-steps`), and
+  `detect_switch` in pam4_26g with the trellis taps of 53.125 GBd
+  (`detect-switch-26g`, `sweep-26g-dfe1-bit`).
+* nrz_26g relocks and slips at 144 symbols (`sweep-nrz-144-relock-walk`,
+  `sweep-nrz-144-relock-steps`, `sweep-nrz-144-soak-slips`).
+* The pattern bias and the common drift of the TI-ADC gain trims
+  (`tiadc-gain-skew-pattern`, `tiadc-common-drift`), the walk of the NRZ
+  lock point under adaptation seen on older RTL (`nrz-adapt-phase-walk`)
+  and the weakness of the dead-zone kick rule (`sweep-long-53g-climb`).
+* A lock whose decisions are wrong only now and then can pass the lock
+  monitor (`wrong-data-lock-check`).
+
+Outside the conditions, a frequency step beyond 40 ppm at 144 symbols, a
+phase step that the loop does not pull in and a lone slip reach the PCS as
+wrong data with `pcs_valid` high (`pi_wrap_full`, `tx-phase-step`,
+`freq-step-unflagged-slip`, `relock-late-phase-step`). The interface
+specification bounds a lane that keeps slipping (Operating conditions), but
+not a lone slip. The remaining entries of `dv/known_issues.txt` describe
+limits of the tests, models and tools, the lock point of the 26.5625 GBd
+modes with the bring-up writes alone (`reach`), and runs not yet made or
+examined.
+
+The gate-level check last passed on the reduced netlist of d193eac, where
+the reset from X passed and `top_acquire` gave the RTL's result lines. On
+the netlist of 06ed7e5 the 16-symbol CI list of the time passed too, except
+two seed runs that did not run on it (`gate-tests`). The check has not yet
+run on this RTL, and the 144-symbol build has no netlist (`gate-full`).
 
 `make pnr UNIT=<unit>` lays out the units of the 16-symbol lane alone, and
-the FFE and the detector at full width unit by unit, with repeated
-sub-units as macros, all from `syn/pnr/config.mk` and one SDC
-(`doc/synthesis.rst`). ASAP7, 2,604 ps, slack in ps after detailed routing
-at the slow (WC) and fast (BC) corners. Every routed unit has no DRC
-violation and no unrouted net. The RTL column names the commit the run was
-made on. The runs on 06ed7e5 and on older RTL are listed as they stood,
-and the RTL that ships has changed since in the FFE, the detector, the
-sequencer and the loop filter. The runs on older RTL (`tiadc`,
-`mon`, `lvl`) differ from it only in one bit of the sequencer's control
-port that they do not read.
+the FFE and the detector at full width unit by unit with repeated
+sub-units as macros, all from `syn/pnr/config.mk` and one SDC (Synthesis
+and timing, Layout). The table gives ASAP7 at 2,604 ps, with slack in ps
+after detailed routing at the slow (WC) and fast (BC) corners. Every routed
+unit has no DRC violation and no unrouted net. The RTL column names the
+commit each run was made on. The RTL of `tiadc`, `lvl`, `lf` and `csr` has
+changed since their runs, and they have not yet been laid out on this RTL.
 
 | Unit | Size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | RTL | Command |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -184,107 +216,17 @@ port that they do not read.
 | `mlse_dfe` | full | failed at global routing (pin access), 2 of 2 attempts | | -4,099 after clock tree synthesis | -1,319 | -2,832 | -1,008 | | 06ed7e5 | `make pnr UNIT=mlse_dfe` |
 | `mlse` | full | not run, no abstract of its engine, window or early DFE | | | | | | | | `make pnr UNIT=mlse` |
 
-The window's first attempt stopped in synthesis at the flow's memory
-check, because Yosys collects its control delay line into one memory of
-10,944 bits, and the configuration now lets it through. The engine's steps
-are now placed in chain order by script, which met setup, and its hold
-failed for the window's reason (`doc/synthesis.rst`, Engine placement).
-
-A sweep of 8,168 runs of the top-level tests at 16 symbols, and a pilot of
-the new `make tb-sweep` over 3,000 more, found faults inside the operating
-conditions of `doc/interface.rst`: a false lock point near half a UI that a
-climb could not leave, a DETECT commit that moved the phase, one wrong bit
-after a lock that walked off that point, a CDR_PPM readout that showed one
-block, and frequency-detector steps that ran away. Each has its cause and
-fix in `doc/verification.rst` (Faults inside the operating conditions), and
-each reproduced seed runs in CI and passes. The two nrz_26g locks that read
-BER 0.5 carried every bit right, and the scoreboard's alignment was fixed.
-The release sweep ran in full on the RTL of b7e9fa8: 8,000 runs at 16
-symbols passed 7,828, with 18 of wrong data and 12 hangs, and 567 runs at
-144 symbols passed 483, with 23 of wrong data and 14 hangs (`make
-tb-sweep`, `doc/verification.rst`, Release range). Since then the NRZ lobe
-hold ends when the levels adapt, which removed the nrz_26g locks 0.23 to
-0.46 UI early of the cursor behind most of the wrong data at 144 symbols,
-and below 144 symbols FREQ keeps the integral path open in pam4_53g, which
-left none of the 41 short-channel relocks after a timeout of the release range hanging. The
-TI-ADC offsets are now taken against the early decisions, which ended the
-phase walk of pam4_26g with precoded PRBS7 (`walk_26g_prbs7` at 16 symbols
-and its 144-symbol form run clean). Once locked, the branch targets adapt
-on one block in 256, so they no longer cancel the detector's post-cursor
-half while the loop lags, and the fastest ramp of the conditions in the
-26.5625 GBd modes at 144 symbols no longer slips symbols. This costs
-jitter tracking in those modes (`sj-26g-branch-rate`). In the NRZ
-frequency detector a rise now needs a late side of an eighth of the
-period, and a step cut at the bound does not turn the direction. Still
-listed inside the conditions are: slow or failed climbs after a timeout
-from the tap preset on the short channel (`preset-short-kicks`,
-`timeout_climb_preset_full`, `preset-short-53g-bits`), among them
-`timeout_relock_short`, which passed before and relocks late with the
-TI-ADC offset change and the slow branch rate together (each alone
-passes it), pam4_26g relocks
-and climbs that stay on a false zero (`sweep-26g-flap-false-zero`,
-`sweep-26g-relock-steps`), nrz_26g relocks and slips at 144 symbols
-(`sweep-nrz-144-*`) and the weakness of the kick rule that the
-long-channel first-climb misses of older RTL showed
-(`sweep-long-53g-climb`). The lock monitor's level check fails a lock with
-a level missing, merged or lopsided, but no check without a pattern
-checker catches a lock whose decisions are wrong only now and then
-(`wrong-data-lock-check`). The climb after a timeout is now bound like a
-relock after a loss of lock (`doc/interface.rst`, Operating conditions).
-Three cases outside the
-conditions reach the PCS as wrong data with `pcs_valid` high:
-
-* A frequency step beyond the 40 ppm of the conditions at 144 symbols
-  (`pi_wrap_full`). The specification's 10-cycle loop lets a 200 ppm step
-  move the phase by a quarter UI before the loop answers, so no loop filter
-  passes it cleanly (`make model-step`). In `make pi_wrap` (RTL of
-  ea95e2a) steps of 56 and 58 ppm gave bit errors, and steps of 60 ppm or
-  more slipped the lane until the lock monitor dropped it.
-* A step of the transmitter's phase that the loop does not pull in, such as
-  0.35 UI late or 0.25 UI early (`tx-phase-step`). Every valid block carries
-  bit errors until `pcs_valid` falls, 20,416 UI after the step at 16
-  symbols and 27,072 UI at 144 (`make phase_step`, RTL of 8ad56a4).
-* A slip after which the loop tracks again, as after an 800 ppm step
-  (`freq-step-unflagged-slip`) or a whole-UI phase step. The lock
-  monitor's windows stay good, so it is never flagged.
-
-The interface bounds what a lane that keeps slipping passes on. When every
-lock-monitor window from the slip on fails, at most 202 blocks (29,088 UI)
-at 144 symbols and 1,994 blocks (31,904 UI) at 16 reach the port with
-slipped data and `pcs_valid` high, and the lane relocks within 3,328 and
-28,928 blocks (479,232 and 462,848 UI). Every measured run of the first two
-cases stayed within these bounds, except phase steps on the RTL before the
-reload after a fall (`doc/verification.rst`, Phase-step test). The
-interface has no rule for the bit errors of a phase step before the fall,
-and no bound for the third case.
-
-These known issues stand too (`dv/known_issues.txt`):
-
-* The detection target is missed. mlse needs 0.80 to 1.01 dB less SNR than
-  dfe1 at BER 1e-4 at 144 symbols and 0.86 to 1.02 dB at 16, against at
-  least 1.0 dB, and only seed 1 reaches it (`target:detection`).
-* The tracking target is missed in pam4_53g at both ends of the lane's
-  SNR range. With the tracking bound of `hrx_lf` the clean channel peaks
-  at 0.0464 to 0.0672 UI at 42.0 dB over seeds 1 to 10 at both signs, with
-  3 of 20 runs over 0.06 UI, and 2 of 20 miss at 39.6 dB (0.0612 UI at
-  worst). The mid channel with FFE_MAIN 193 alone peaks at 0.0672 to
-  0.0738 UI at 25.0 dB and 0.0598 to 0.0678 UI at 28.9 dB. At 32.0 and
-  35.6 dB on the clean channel and on the mid channel at 29.5 dB with its
-  taps file every run meets it, with at most 0.0563 UI. It is missed in
-  pam4_26g and nrz_26g (`target:tracking`).
-* Under the tracking target's jitter the first-climb rules of `hrx_lf`
-  leave pam4_26g with 1 wrong bit in 172,800 (`sj-26g-climb-rules`).
+Synthesis and timing gives the causes of the failed attempts (Window hold,
+Engine placement, FFE placement, Early DFE), and `pnr-partial` and
+`pnr-macro-flow` what is left.
 
 ## Measured results
 
 Each figure names the command that measured it. A figure marked
 "(RTL of <commit>)" was measured on the RTL of that commit, and every other
-figure without a mark was measured on the RTL of 06ed7e5 or f1c7fa7. The
-target measurements at 144 symbols (acquisition over 20 seeds, tracking over
-5 seeds, the reach matrix at both sizes and `ts_relock RELOCKS=50`) ran
-again on the RTL that ships (6d6636a), with the 144-symbol testbench built at
-`TB_OPT=-O1`, which simulates the same RTL faster than CI's `-O0` build.
-Detection ran again at 144 symbols only. Where the last
+figure without a mark was measured on the RTL of 06ed7e5 or f1c7fa7. A mark
+of `TB_OPT=-O1` means that the 144-symbol testbench was built at that level,
+which simulates the same RTL faster than CI's `-O0` build. Where the last
 column gives a target, it is the specification's. Its other entries are
 limits of the interface specification or of a unit document, or a test's
 tolerance, and each names its source.
