@@ -128,7 +128,7 @@ UNIT=lf``, after the lobe hold of NRZ phase acquisition and the gap test of
 row was measured once more, with ``make synth UNIT="ffe_slice ffe"``, after
 its tap word moved to a select a cycle early with a copy per group of
 slices, and the slice row came out as before. The ``tiadc``, ``out``,
-``lf`` and ``lvl`` rows were measured again on the RTL that ships, with
+``lf`` and ``lvl`` rows were measured again on the RTL of b9ba11b, with
 ``make synth UNIT="tiadc out"`` and ``make synth UNIT="lf lvl_error
 lvl_sign_sum lvl"``, after the offsets were taken against the decisions,
 the eye mark was carried to the output, the NRZ rise guards were added and
@@ -137,9 +137,13 @@ out as before. The ``lf`` row was measured once more, with ``make synth
 UNIT=lf``, after the tracking bound was added. The ``lvl_near``, ``lvl`` and
 ``seq`` rows were measured again after the margin check of the lock monitor
 was added, with ``make synth UNIT="lvl_error lvl_sign_sum lvl_near lvl seq"``,
-and the error slice and sign tree rows came out as before. The lane's sum was not added up again, and its figure still holds the earlier cell counts of these
-units. Cells are standard cells and exclude the instances of other units,
-and the area includes the macros.
+and the error slice and sign tree rows came out as before. The ``lf`` row
+predates the frequency detector rules of 144 symbols and d661745, the
+``seq`` row predates LOCK_CTRL.margin, and the ``csr`` row predates both
+LOCK_CTRL.margin and the move of the shadow bank into ``hrx_csr_shadow``.
+The lane's sum was not added up again, and its figure still holds the
+earlier cell counts of these units. Cells are standard cells and exclude
+the instances of other units, and the area includes the macros.
 
 =============  =======  ======  ==========  ===========  ===================================================================================
 Unit           Cells    Macros  Area (um2)  Worst slack  Worst path (start, end)
@@ -217,9 +221,9 @@ Whole lane, 144 symbols            4,591,958   575,473.1   4
 =================================  ==========  ==========  ======
 
 The 144 FFE slices are 1,297,584 of these cells and the 288 trellis steps
-2,517,408. Every unit meets 2,604 ps before placement, the thinnest being
-the adaptation engine (+173 ps), the level unit (+211 ps), the top's own
-level (+264 ps) and the early DFE (+304 ps).
+2,517,408. Every unit of the Results table meets 2,604 ps before placement,
+the thinnest being the level unit (+43 ps), the adaptation engine
+(+173 ps), the top's own level (+264 ps) and the early DFE (+304 ps).
 
 Fit on the build machine
 ------------------------
@@ -425,7 +429,7 @@ from the clock to its last local map, 347 ps in the three levels across the
 groups and 374 ps in the group carry, the resolution and the selects. Inside
 the group, Yosys buffers the form register's 280 loads as a chain of seven
 buffers (about 390 ps), which the flow's resizer will replace with a tree.
-No layout of this structure has run yet.
+No layout of this structure has run to the end.
 
 Floorplan
 ^^^^^^^^^
@@ -587,12 +591,14 @@ extraction. Cells and area are those of the routed netlist, including the
 clock tree and the hold buffers. Every row was measured with
 ``make pnr UNIT=<unit>`` on 4 cores, one build folder per run of units,
 outside the repository. The RTL column names the commit the run was made
-on, and 06ed7e5 is the RTL that ships. The trellis step's row is its layout with the chain pins of Engine
-placement below, run on 3 cores beside other layouts. The flow's synthesis step alone, run
-on the old and the shipping RTL, gives the same netlist for ``tiadc``,
-``lvl`` and ``mon`` except one input bit of ``seq_lane_ctrl`` that they do
-not read (``cdr_freq_clear``). The monitor's row includes its four RAM
-macros, which are not counted among its cells.
+on. The trellis step's row is its layout with the chain pins of Engine
+placement below, run on 3 cores beside other layouts. Run on 06ed7e5, the
+flow's synthesis step alone gave the same netlist for ``tiadc``, ``lvl``
+and ``mon`` as on their older RTL, except one input bit of
+``seq_lane_ctrl`` that they do not read (``cdr_freq_clear``). The RTL of
+``tiadc``, ``lvl``, ``lf`` and ``csr`` has changed since their last runs,
+and they have not yet been laid out on this RTL. The monitor's row includes
+its four RAM macros, which are not counted among its cells.
 
 =================  ============  ======  ==========  ========  =======  ========  =======  ===  =======  ==========  =========  ======
 Unit               Size          Cells   Area (um2)  WC setup  WC hold  BC setup  BC hold  DRC  RTL      fmax (MHz)  Wall time  Memory
