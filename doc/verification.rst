@@ -1802,9 +1802,8 @@ With the margin check in the RTL, every ``lock_margin_noise`` run of seed 1
 passes. ``pcs_valid`` falls 1,431 cycles after ``b`` in each mode, the climb
 that follows times out 28,928 cycles after the fall, and the lane relocks
 21,762 cycles after the timeout with clean data. Without it the two PAM4
-runs keep their lock through the noise (``dv/known_issues.txt``), while
-nrz_26g loses it 1,431 cycles after ``b`` on the error check alone. Each run
-takes 3 to 8 s.
+runs keep their lock through the noise, while nrz_26g loses it 1,431 cycles
+after ``b`` on the error check alone. Each run takes 3 to 8 s.
 
 With the RTL that reads LOCK_CTRL.margin (4ad4c7b), seed 1 at 16 symbols
 passes every check in pam4_53g and pam4_26g. With margin 0 the lane keeps
@@ -2083,7 +2082,7 @@ Faults inside the operating conditions
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Each seed below that was reproduced runs in CI at 16 symbols as a variant
-of ``dv/run_tests.sh``, and every one of them passes on the RTL that ships
+of ``dv/run_tests.sh``, and every one of them passes on the RTL of d7c684b
 (each run with the arguments that ``dv/run_tests.sh`` gives it). The soak
 seeds run only up to the operation that failed.
 The variants give the Verilator seed that ``make`` gives a run, which is
@@ -2092,8 +2091,8 @@ the model seed, because several of them pass with the values that
 Three further variants reproduce readout misses of the release sweep:
 ``ppm_readout_walk_26g`` and ``walk_26g_prbs7`` at 16 symbols and
 ``ppm_readout_settle_nrz`` at 144 (``doc/units/cdr.rst``, Frequency
-readout). On the RTL that ships the first and the last pass, the last
-because the NRZ lobe hold now ends at ``ADAPT_LVL``. ``walk_26g_prbs7``
+readout). On that RTL the first and the last pass, the last because the
+NRZ lobe hold now ends at ``ADAPT_LVL``. ``walk_26g_prbs7``
 passes since the TI-ADC offsets are taken against the decisions.
 
 =============================  ==============================  ==============================  ===============================
@@ -2184,17 +2183,18 @@ Loop faults at 144 symbols
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Five runs at 144 symbols check the loop faults that the release's cases
-name, each with the register values of its case and a seed that shows the
-fault on the RTL that ships. The climb runs write their registers while
-the lane is in reset, so the first climb starts at the implicit commit with
-signal detect already high. A run that fails today is listed in
-``dv/known_issues.txt`` with the checks it fails.
+name, each with the register values and a seed of its case. The climb runs
+write their registers while the lane is in reset, so the first climb starts
+at the implicit commit with signal detect already high. A run that fails is
+listed in ``dv/known_issues.txt`` with the checks it fails, and none of the
+five is listed now.
 
 ===========================  ===============================================  ==============================  =====================
-Run (``_full``)              Rule                                             Knobs                           Today (seed)
+Run (``_full``)              Rule                                             Knobs                           Result (seed)
 ===========================  ===============================================  ==============================  =====================
-``timeout_climb_preset``     climb after a timeout locks, ``pcs_valid``       pam4_53g, short, preset from    3 climbs time out
-                             within the relock bound of the timeout           ``MAIN_TAP=150``, +200 ppm      after a timeout (2)
+``timeout_climb_preset``     climb after a timeout locks, ``pcs_valid``       pam4_53g, short, preset from    locks on the first
+                             within the relock bound of the timeout           ``MAIN_TAP=150``, +200 ppm      climb, so no timeout
+                                                                                                              is checked (2)
 ``timeout_climb_nrz``        first climb within the NRZ acquisition bound,    nrz_26g, short, every tap,      locks on the first
                              and the timeout rule above                       -200 ppm                        climb (1)
 ``ramp_hold_pam4_26g``       no slip, no bit error, ``pcs_valid`` high        pam4_26g, short, every tap,     passes, CDR_PPM 19.38
@@ -2202,7 +2202,7 @@ Run (``_full``)              Rule                                             Kn
                              CDR_PPM after it                                                                 19.4 ppm slow (1)
 ``ramp_hold_nrz_26g``        as above                                         nrz_26g, 6,000 ramp blocks      passes, 9.69 ppm at
                                                                                                               9.7 ppm slow (1)
-``walk_26g_prbs7_taps``      no slip and no bit error after lock              pam4_26g, short, every tap,     17 symbols slip (11)
+``walk_26g_prbs7_taps``      no slip and no bit error after lock              pam4_26g, short, every tap,     passes (11)
                                                                               precoded Gray PRBS7, 20,000
                                                                               data blocks
 ===========================  ===============================================  ==============================  =====================
@@ -2397,13 +2397,10 @@ No run crashed, and none of the listed faults at 0 ppm or in nrz_26g
 Release range
 ~~~~~~~~~~~~~
 
-The release range ran in full on the RTL of b7e9fa8. The RTL that ships
-differs from it by the move of the frequency detector and the readout
-window out of ``hrx_lf`` and of the shadow bank out of ``hrx_csr``, whose
-unit vectors and CI runs are unchanged cycle for cycle, and by the
-asynchronous reset of the early DFE group's form and margin registers,
-which only the first block after a lane reset can see. The sweep has not
-run again on it.
+The release range ran in full on the RTL of b7e9fa8. The loop filter, the
+level unit, the sequencer, the TI-ADC correction, the output and the
+register file have changed since, among them the fixes of the faults that
+this range found, and the release range has not yet run on this RTL.
 
 At 16 symbols ``make tb-sweep BUILD_SIZE=reduced SWEEP_FIRST=1000000
 SWEEP_RUNS=8000 SWEEP_JOBS=4`` took 23,938 s of run time. At 144 symbols
@@ -2437,7 +2434,7 @@ pam4_26g (``detect-switch-26g``). The other failures were
 interface covers, which the testbench now waits for). At 16
 symbols the range from 3000000 was stopped after 251 runs to free the
 machine. 246 passed, 3 failed ``relock_reload_lol_fall`` and 2 were ended by
-hand, so they count as not run. Neither range has run on the RTL that ships.
+hand, so they count as not run. Neither range has yet run on this RTL.
 
 A release has no wrong data and no hang inside the operating conditions, so
 this is not a release tally. The failures of the range run on b7e9fa8, by size:
@@ -2759,8 +2756,8 @@ clean clone, which runs ``make test COVERAGE=1`` and then ``make coverage``),
 with every unit test at both sizes and the 30 top-level runs of the CI lists
 (43 passed, ``pi_wrap`` at 144 symbols failed as its known issue says, and
 its data is counted). Every one of the 42 cover points was hit, and the
-target passed. The README gives the totals of the later CI run on the RTL
-that ships, whose per-unit figures are not listed here.
+target passed. The README gives the totals of the later CI run on
+e01c81b, whose per-unit figures are not listed here.
 
 ======  ==================  ==================  ================  ================
 Unit    Lines               Lines, excl.        Branches          Branches, excl.
@@ -2792,7 +2789,7 @@ only unit tests hit are the APB error causes other than lane reset, the swap
 that meets an FFE_TAP commit and the first lock after a loss of lock. The
 only top-level loss of lock in that run was in ``pi_wrap`` at 144 symbols,
 which then ended before the lane relocked. ``pi_wrap`` now waits for the
-relock, and the coverage run has not been repeated since.
+relock, and the runs that hit each point have not been listed here since.
 
 Instrumentation costs a quarter to two fifths more CPU time in the unit
 builds and in the 144-symbol testbench, and more in the 16-symbol one. We
@@ -3051,7 +3048,7 @@ adaptation on (ADAPT_CTRL at its reset value), in pam4_53g on the mid channel
 at 30 dB with 0.2 UIpp of jitter at 2 MHz and +200 ppm. The model's loop
 analysis predicts 0.064 UI peak at 25 dB. The first table is the RTL of
 495a06f, with the start-tap preset, and the second the RTL before the preset.
-The ``pam4_26g`` and ``nrz_26g`` rows are from the RTL that ships, built
+The ``pam4_26g`` and ``nrz_26g`` rows are from the RTL of 9ef6005, built
 with ``TB_OPT=-O1``. Before the gap test of ``pam4_26g`` and the lobe hold
 of NRZ phase acquisition, which leave ``pam4_53g`` unchanged, the same runs
 gave 0.1453 UI (0.0801 UI RMS, lock on the second climb) and 0.1085 UI
