@@ -170,12 +170,13 @@ inside the conditions:
 * A lock whose decisions are wrong only now and then can pass the lock
   monitor (`wrong-data-lock-check`).
 
-Outside the conditions, a frequency step beyond 40 ppm at 144 symbols, a
-phase step that the loop does not pull in and a lone slip reach the PCS as
-wrong data with `pcs_valid` high (`pi_wrap_full`, `tx-phase-step`,
-`freq-step-unflagged-slip`, `relock-late-phase-step`). The interface
-specification bounds a lane that keeps slipping (Operating conditions), but
-not a lone slip. The remaining entries of `dv/known_issues.txt` describe
+Outside the conditions, a frequency step of 56 ppm or more at 144 symbols,
+a phase step that the loop does not pull in and a lone slip reach the PCS
+as wrong data with `pcs_valid` high (`pi_wrap_full`, `tx-phase-step`,
+`freq-step-unflagged-slip`), and after a large phase step the relock can
+take many climbs (`relock-late-phase-step`). The interface specification
+bounds a lane that keeps slipping (Operating conditions), but not a lone
+slip. The remaining entries of `dv/known_issues.txt` describe
 limits of the tests, models and tools, the lock point of the 26.5625 GBd
 modes with the bring-up writes alone (`reach`), and runs not yet made or
 examined.
@@ -183,7 +184,7 @@ examined.
 The gate-level check last passed on the reduced netlist of d193eac, where
 the reset from X passed and `top_acquire` gave the RTL's result lines. On
 the netlist of 06ed7e5 the 16-symbol CI list of the time passed too, except
-two seed runs that did not run on it (`gate-tests`). The check has not yet
+two seed runs, which were not run on it (`gate-tests`). The check has not yet
 run on this RTL, and the 144-symbol build has no netlist (`gate-full`).
 
 `make pnr UNIT=<unit>` lays out the units of the 16-symbol lane alone, and
