@@ -203,6 +203,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(HRX_RAM_LIB) \
   $(foreach macro,$(HRX_MACROS),$(call HRX_ABSTRACT,$(macro))_BC.lib)
 export ADDER_MAP_FILE :=
 
+# Setup over-repair after the clock tree and global routing. The level unit
+# routed 1.2 ps short at WC on its near-count path, because detailed routing
+# adds delay that the repairs before it did not see.
+HRX_SETUP_MARGIN_lvl = 30
+export SETUP_SLACK_MARGIN = $(or $(HRX_SETUP_MARGIN_$(HRX_UNIT)),0)
+
 # Hold repair without a buffer cap, and the summary that syn/pnr.sh reads
 HRX_REPAIR_TCL ?= $(HRX_ROOT)/syn/pnr/repair.tcl
 export PRE_CTS_TCL = $(HRX_REPAIR_TCL)
