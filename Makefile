@@ -75,11 +75,13 @@ test: $(TEST)
 endif
 
 # Mutants: every row of dv/mutants/table.tsv applied to a copy of the RTL
-# The equivalence proofs run beside the mutants, and their log is printed after them
+# The equivalence proofs run beside the mutants, and their log is printed after them.
+# The mutants are built instrumented like the unit tests of make test COVERAGE=1,
+# so that after it the compiler cache holds every object a fault leaves unchanged.
 mutants:
 	@mkdir -p $(BUILD)
 	@$(PYTHON) dv/mutants/equiv/run_equiv.py --build $(BUILD) > $(BUILD)/equiv.log 2>&1 & equiv=$$!; \
-	COVERAGE=0 $(PYTHON) dv/mutants/hrx_mutants.py run --build $(BUILD) --jobs $(JOBS); status=$$?; \
+	COVERAGE=1 $(PYTHON) dv/mutants/hrx_mutants.py run --build $(BUILD) --jobs $(JOBS); status=$$?; \
 	wait $$equiv || status=1; cat $(BUILD)/equiv.log; exit $$status
 
 # Coverage: make test COVERAGE=1 builds and runs the CI tests instrumented in

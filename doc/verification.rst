@@ -2829,8 +2829,26 @@ CI, and its unit builds partly hit the compiler cache of an earlier, stopped
 run. ``make coverage`` itself takes about 2 s.
 
 In CI the tests run once, instrumented (``make test COVERAGE=1`` in
-``.ci/run``), and ``make coverage`` follows. The mutants build their own
-units without coverage (``make mutants`` sets ``COVERAGE=0``).
+``.ci/run``), and ``make coverage`` follows. ``make mutants`` then builds
+each mutant's unit test instrumented as well, with the flags of the test
+step, so the compiler cache in ``build/ccache`` already holds every object
+that the fault leaves unchanged. The mutant runs write their coverage data
+into their own folders, where nothing reads it. We ran the mutants of two
+units both ways, two at a time on the shared machine. The plain builds
+started from an empty cache, as they did after the instrumented test step,
+and the instrumented ones after that unit's instrumented unit test.
+
+=============================  =====================  ==========================  =====================
+Mutants                        Plain (CPU s)          Instrumented (CPU s)        Verdicts
+=============================  =====================  ==========================  =====================
+``hrx_seq``, 14 rows           363                    160                         12 killed, M07 and
+                                                                                  M10 equivalent, both
+``hrx_lvl``, 10 rows           208                    112                         9 killed, M24
+                                                                                  equivalent, both
+=============================  =====================  ==========================  =====================
+
+Run alone, without the test step before it, ``make mutants`` starts from
+an empty cache and its first mutant of each unit compiles every file.
 
 Measurements
 ------------

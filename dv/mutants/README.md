@@ -1,6 +1,6 @@
 # Mutants
 
-`table.tsv` lists one-line faults in the unit RTL, and `hrx_mutants.py run` applies each one to a copy of `rtl/` under the build folder and runs the unit test named in its row.
+`table.tsv` lists one-line faults in the unit RTL, and `hrx_mutants.py run` applies each one to a copy of `rtl/` under the build folder and runs the unit test named in its row. `make mutants` builds those tests instrumented, as `make test COVERAGE=1` builds the unit tests, so after the test step most of their objects come from the compiler cache.
 
 The first 30 rows were drawn across the units of the main path. Rows M33 to
 M46 were drawn later, by the same script with `--files`, from the new RTL
