@@ -2845,7 +2845,14 @@ Mutants                        Plain (CPU s)          Instrumented (CPU s)      
                                                                                   M10 equivalent, both
 ``hrx_lvl``, 10 rows           208                    112                         9 killed, M24
                                                                                   equivalent, both
+``hrx_mlse``, 9 rows           384                    408                         9 killed, both
 =============================  =====================  ==========================  =====================
+
+The small units gain most. In ``hrx_mlse`` the first two mutants drop from
+63 and 62 s to 15 and 16 s, but M35, M51 and M52 change enough of the
+generated code to recompile most of the unit, and instrumented that costs
+about half as much again (74, 51 and 50 s plain, 110, 82 and 79 s
+instrumented).
 
 Run alone, without the test step before it, ``make mutants`` starts from
 an empty cache and its first mutant of each unit compiles every file.
