@@ -714,12 +714,15 @@ Less the data runs, the watchdog leaves a little under 56,800 cycles to lock
 in, room for three climbs that the acquisition watchdog ends and a clean fourth.
 Nothing else in the target or the test depends on the size. Its logs go to
 ``tb_full/logs`` without the seed in their names, so a run with another
-``REACH_SEED`` overwrites them. ``make tb-reach-matrix BUILD_SIZE=full
-TB_OPT=-O1`` (seed 1) locks all 18 runs on the first climb in 352,944 UI
-with no bit error, each within 0.014 UI of ``phi_A`` (pam4_53g mid the
-furthest, at -0.013 UI), and the NRZ runs well inside their bound of
-481,968 UI. With the taps files written, ``make top_acquire BUILD_SIZE=full
-TB_OPT=-O1 MODE=pam4_26g`` (seed 1) locks on the first climb in 352,944 UI
+``REACH_SEED`` overwrites them. On the RTL of d661745 ``make
+tb-reach-matrix BUILD_SIZE=full TB_OPT=-O1`` (seed 1) locks all 18 runs on
+the first climb in 352,944 UI with no bit error, and the NRZ runs well
+inside their bound of 481,968 UI. Every run settles within 0.036 UI of
+``phi_A``. pam4_53g settles early of it by 0.036 and 0.026 UI on the mid
+channel at +200 and -200 ppm and by 0.025 UI on the long channel at
+-200 ppm, where on the RTL of 6d6636a no run lay further than 0.014 UI.
+With the taps files written, ``make top_acquire BUILD_SIZE=full TB_OPT=-O1
+MODE=pam4_26g`` (seed 1) locks on the first climb in 352,944 UI
 on the short, mid and long channels at +200 and -200 ppm, within 0.019 UI
 of the cursor. The short channel at -200 ppm is the case of the gap test of
 the lobe-order rule (``doc/units/cdr.rst``, Frequency detector). Without it
@@ -732,38 +735,38 @@ channel 6 of 18, and 21 of 54 with ``freq`` starting at minus the offset,
 against 54 and 51 with it.
 
 ``make tb-reach-matrix BUILD_SIZE=reduced`` gave the table below, on the
-RTL of f09be69, which has the first-climb rules but not the reload after a
-fall. Lock times are in UI of the mode, and 348,464 UI (21,779 cycles) is the clean
-climb. Phases are in UI of the mode, positive late. Mean is the checked mean
+RTL of d661745. Lock times are in UI of the mode, and 348,464 UI (21,779
+cycles) is the clean climb. Phases are in UI of the mode, positive late. Mean is the checked mean
 sampling phase from lock and Late the mean over the second data run.
 
 =========  =======  =====  =========  ======  ========  =======  =======  ========  =======  =======
 Mode       Channel  ppm    Lock UI    Climbs  Bound UI  Mean     phi_A    Distance  Late     phi_L
 =========  =======  =====  =========  ======  ========  =======  =======  ========  =======  =======
-pam4_53g   short    +200   348,464    1       348,464   +0.026   +0.030   -0.004    +0.026   +0.010
-pam4_53g   short    -200   348,464    1       348,464   +0.026   +0.030   -0.003    +0.027   +0.010
-pam4_53g   mid      +200   348,464    1       348,464   +0.076   +0.091   -0.015    +0.079   -0.056
-pam4_53g   mid      -200   348,464    1       348,464   +0.075   +0.091   -0.016    +0.080   -0.056
-pam4_53g   long     +200   348,464    1       348,464   -0.009   -0.009   +0.001    -0.009   -0.002
-pam4_53g   long     -200   348,464    1       348,464   -0.015   -0.009   -0.005    -0.017   -0.002
+pam4_53g   short    +200   348,464    1       348,464   +0.024   +0.030   -0.006    +0.024   +0.010
+pam4_53g   short    -200   348,464    1       348,464   +0.029   +0.030   -0.001    +0.029   +0.010
+pam4_53g   mid      +200   348,464    1       348,464   +0.057   +0.091   -0.034    +0.057   -0.056
+pam4_53g   mid      -200   348,464    1       348,464   +0.056   +0.091   -0.034    +0.057   -0.056
+pam4_53g   long     +200   348,464    1       348,464   -0.016   -0.009   -0.006    -0.016   -0.002
+pam4_53g   long     -200   348,464    1       348,464   -0.009   -0.009   +0.001    -0.009   -0.002
 pam4_26g   short    +200   348,464    1       348,464   +0.104   +0.104   -0.001    +0.104   +0.086
-pam4_26g   short    -200   348,464    1       348,464   +0.104   +0.104   +0.000    +0.104   +0.086
+pam4_26g   short    -200   348,464    1       348,464   +0.103   +0.104   -0.001    +0.103   +0.086
 pam4_26g   mid      +200   348,464    1       348,464   +0.283   +0.283   +0.000    +0.283   +0.149
-pam4_26g   mid      -200   348,464    1       348,464   +0.283   +0.283   +0.000    +0.283   +0.149
-pam4_26g   long     +200   348,464    1       348,464   +0.383   +0.385   -0.002    +0.383   +0.268
-pam4_26g   long     -200   348,464    1       348,464   +0.384   +0.385   -0.001    +0.384   +0.268
-nrz_26g    short    +200   348,464    1       463,152   +0.104   +0.104   +0.001    +0.104   +0.086
+pam4_26g   mid      -200   348,464    1       348,464   +0.283   +0.283   -0.001    +0.282   +0.149
+pam4_26g   long     +200   348,464    1       348,464   +0.384   +0.385   -0.001    +0.384   +0.268
+pam4_26g   long     -200   348,464    1       348,464   +0.383   +0.385   -0.001    +0.383   +0.268
+nrz_26g    short    +200   348,464    1       463,152   +0.103   +0.104   +0.000    +0.103   +0.086
 nrz_26g    short    -200   348,464    1       463,152   +0.104   +0.104   +0.000    +0.104   +0.086
-nrz_26g    mid      +200   348,464    1       463,152   +0.283   +0.283   +0.000    +0.283   +0.149
-nrz_26g    mid      -200   348,464    1       463,152   +0.283   +0.283   +0.000    +0.283   +0.149
-nrz_26g    long     +200   348,464    1       463,152   +0.384   +0.384   +0.000    +0.384   +0.268
-nrz_26g    long     -200   348,464    1       463,152   +0.384   +0.384   +0.001    +0.384   +0.268
+nrz_26g    mid      +200   348,464    1       463,152   +0.284   +0.283   +0.000    +0.284   +0.149
+nrz_26g    mid      -200   348,464    1       463,152   +0.284   +0.283   +0.001    +0.284   +0.149
+nrz_26g    long     +200   348,464    1       463,152   +0.383   +0.384   +0.000    +0.385   +0.268
+nrz_26g    long     -200   348,464    1       463,152   +0.385   +0.384   +0.001    +0.385   +0.268
 =========  =======  =====  =========  ======  ========  =======  =======  ========  =======  =======
 
-All 18 runs pass. Every run settles within 0.016 UI of ``phi_A``
-(pam4_53g mid, the largest), and its mean from lock differs from the second
-run's by 0.005 UI at most, so the lane is already at ``phi_A`` when it locks.
-On the mid reach and at 26.5625 GBd on the long reach, ``phi_L`` lies 0.115
+All 18 runs pass. Every run settles within 0.034 UI of ``phi_A``
+(pam4_53g mid, the largest, against 0.016 UI on the RTL of f09be69), and its
+mean from lock differs from the second run's by 0.002 UI at most, so the lane
+is already where it settles when it locks.
+On the mid reach and at 26.5625 GBd on the long reach, ``phi_L`` lies 0.112
 to 0.135 UI from where the lane settles (``doc/model.rst``, Lock point on
 each reach). Before the lobe hold of NRZ phase acquisition, nrz_26g short
 at +200 ppm failed ``reach_first_climb`` and ``reach_bound``. Its first climb
@@ -3095,7 +3098,8 @@ Run, before the preset                          Seed    Peak error     RMS error
 
 Every pam4_53g run meets the specification's 0.06 UI. With the preset the
 worst is seed 2 at 0.0589 UI, 0.001 UI inside the target, so the margin is
-thin. The RMS figures are
+thin. On the RTL of d661745 the same five seeds peak at 0.0524 to 0.0551 UI
+(0.0221 to 0.0241 UI RMS), with seed 2 again the worst. The RMS figures are
 from the logs the target writes (``tb_full/logs/sj_<seed>.log``). The 26.5625 GBd modes miss the target and are listed (``target:tracking``).
 
 The phase check below was made on the RTL before the preset. We checked that the sampling phase does not move while the taps adapt. A

@@ -280,29 +280,28 @@ These known issues stand too (`dv/known_issues.txt`):
 Each figure names the command that measured it. A figure marked
 "(RTL of <commit>)" was measured on the RTL of that commit, and every other
 figure without a mark was measured on the RTL of 06ed7e5 or f1c7fa7. The
-target measurements at 144 symbols (acquisition over 20 seeds, tracking over
-5 seeds, the reach matrix at both sizes and `ts_relock RELOCKS=50`) ran
-again on the RTL that ships (6d6636a), with the 144-symbol testbench built at
-`TB_OPT=-O1`, which simulates the same RTL faster than CI's `-O0` build.
-Detection ran again at 144 symbols only. Where the last
+target measurements (acquisition over 20 seeds, tracking over 5 seeds and
+the reach matrix at both sizes) ran again on the RTL that ships (d661745),
+with the 144-symbol testbench built at `TB_OPT=-O1`, which simulates the
+same RTL faster than CI's `-O0` build. Where the last
 column gives a target, it is the specification's. Its other entries are
 limits of the interface specification or of a unit document, or a test's
 tolerance, and each names its source.
 
 | Measurement | Command | Result | Target or limit |
 | --- | --- | --- | --- |
-| Signal detect to lock, pam4_53g, mid channel, +/-200 ppm, seeds 1 to 20, 144 symbols | `make tb-acquire-seeds SEEDS=20 BUILD_SIZE=full` | 352,944 UI in all 40 runs, every run passing its data checks (RTL of 6d6636a, `TB_OPT=-O1`) | 400,000 UI |
+| Signal detect to lock, pam4_53g, mid channel, +/-200 ppm, seeds 1 to 20, 144 symbols | `make tb-acquire-seeds SEEDS=20 BUILD_SIZE=full TB_OPT=-O1` | 352,944 UI in all 40 runs, each passing its 14 checks with no bit error (RTL of d661745) | 400,000 UI |
 | Lock on the long channel from the bring-up writes alone, +/-200 ppm, seeds 1 to 3 | `make tb-long-seeds` at both sizes, and with `PPM=-200` | first climb in all 12 runs, 352,944 UI at 144 symbols and 348,464 UI at 16, no bit error (RTL of d1831f3) | first climb (`long_bringup`, `doc/verification.rst`) |
-| Reach matrix: pam4_53g, pam4_26g and nrz_26g on the short, mid and long channels, +/-200 ppm, bring-up writes alone (FFE_TAP too on the short channel), seed 1, 144 symbols | `make tb-reach-matrix BUILD_SIZE=full TB_OPT=-O1` | 18 of 18 lock on the first climb in 352,944 UI with no bit error and settle within 0.014 UI of the lock point (RTL of 6d6636a, `TB_OPT=-O1`) | first climb within the mode's bound, mean phase within 0.05 UI of the lock point `phi_A` (`doc/units/cdr.rst`, Lock point) |
-| Same, 16 symbols | `make tb-reach-matrix BUILD_SIZE=reduced` | 18 of 18 lock on the first climb in 348,464 UI with no bit error and settle within 0.018 UI of `phi_A` (RTL of 6d6636a) | same |
-| Settled phase against the cursor in the 26.5625 GBd modes | same | +0.10 UI on the short, +0.28 UI on the mid and +0.38 UI on the long channel with the bring-up writes alone, where `phi_A` lies with FFE_PRE1 at 0 (`reach`, RTL of f09be69); pam4_26g within 0.019 UI on every channel at 144 symbols with the taps files written (`make top_acquire BUILD_SIZE=full TB_OPT=-O1 MODE=pam4_26g CHANNEL=<channel>`) | reported |
+| Reach matrix: pam4_53g, pam4_26g and nrz_26g on the short, mid and long channels, +/-200 ppm, bring-up writes alone (FFE_TAP too on the short channel), seed 1, 144 symbols | `make tb-reach-matrix BUILD_SIZE=full TB_OPT=-O1` | 18 of 18 lock on the first climb in 352,944 UI with no bit error and settle within 0.036 UI of the lock point (RTL of d661745). This is worse than the 0.014 UI of 6d6636a. pam4_53g now settles 0.036 and 0.026 UI early of `phi_A` on the mid channel at +200 and -200 ppm and 0.025 UI early on the long channel at -200 ppm | first climb within the mode's bound, mean phase within 0.05 UI of the lock point `phi_A` (`doc/units/cdr.rst`, Lock point) |
+| Same, 16 symbols | `make tb-reach-matrix BUILD_SIZE=reduced` | 18 of 18 lock on the first climb in 348,464 UI with no bit error and settle within 0.034 UI of `phi_A` (RTL of d661745), worse than the 0.018 UI of 6d6636a, with pam4_53g 0.034 UI early on the mid channel at both signs | same |
+| Settled phase against the cursor in the 26.5625 GBd modes | same | +0.10 UI on the short, +0.28 UI on the mid and +0.38 UI on the long channel with the bring-up writes alone, where `phi_A` lies with FFE_PRE1 at 0 (`reach`, RTL of d661745 at both sizes); pam4_26g within 0.019 UI on every channel at 144 symbols with the taps files written (`make top_acquire BUILD_SIZE=full TB_OPT=-O1 MODE=pam4_26g CHANNEL=<channel>`) | reported |
 | Frequency steps of 20 to 200 ppm on a locked lane, pam4_53g, mid channel, seed 1, 144 symbols | `make tb-freq-step BUILD_SIZE=full TB_OPT=-O1` | every step up to 60 ppm clean (largest phase error 0.076 UI at 40 ppm). 100 and 200 ppm slip 2 and 3 symbols, 121 and 88 valid blocks carry slipped data before `pcs_valid` falls, and the lane relocks in 350,208 UI with no bit error after | no symbol lost or repeated for steps of at most 40 ppm, the bounds for a slipping lane beyond (`doc/interface.rst`, Operating conditions) |
 | Same, 16 symbols | `make tb-freq-step BUILD_SIZE=reduced` | every step clean, largest phase error 0.068 UI at 200 ppm (RTL of 74f9851) | same |
 | NRZ acquisition, short and mid channel, +/-100 and +/-200 ppm, seeds 1 to 3, 16 symbols | `make tb-nrz-acquire BUILD_SIZE=reduced` | 24 of 24 on the first climb, each at 348,464 UI (RTL of d028d4a) | first climb, within 463,152 UI (`doc/units/cdr.rst`, NRZ acquisition bound) |
 | Frequency step from +100 to -100 ppm while locked, outside the operating conditions, 144 symbols | `make pi_wrap BUILD_SIZE=full` | 3 symbols slip and 3,484 of 46,080 bits are wrong until `pcs_valid` falls, 11,952 UI after the first slipped block reaches the port, and the lane relocks on its first climb 350,208 UI later (`pi_wrap_full`). The same step at 16 symbols (`BUILD_SIZE=reduced`) causes no slip (RTL of 1e56709) | at most 29,088 UI of slipped data and 479,232 UI to relock (`doc/interface.rst`, Operating conditions) |
 | Wrap of the PI code through 127 to 0 and back under a ramp of 12 ppm/us between +100 and -100 ppm | `make pi_wrap_ramp BUILD_SIZE=full` and `BUILD_SIZE=reduced` | both ways at both sizes (44 forward and 47 back at 144 symbols, 138 each at 16), no slip, no bit error, `pcs_valid` high throughout, peak phase error 0.061 UI at 144 and 0.059 UI at 16 (RTL of 1e56709) | no symbol lost or repeated, `pcs_valid` high (`doc/interface.rst`, Operating conditions) |
 | Switch from pam4_53g to nrz_26g under traffic, 16 symbols | `make test TEST=mode_switch FROM=pam4_53g TO=nrz_26g BUILD_SIZE=reduced` | relock after 21,760 cycles, 20 checks pass | |
-| Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, mid channel, seeds 1 to 5, 144 symbols | `make tb-sj-seeds SEEDS=5 BUILD_SIZE=full` | 0.0512 to 0.0555 UI, worst 0.0555 UI in seed 2 (RTL of c53b4f4, `TB_OPT=-O1`) | 0.06 UI |
+| Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, mid channel, seeds 1 to 5, 144 symbols | `make tb-sj-seeds SEEDS=5 BUILD_SIZE=full TB_OPT=-O1` | 0.0524 to 0.0551 UI, worst 0.0551 UI in seed 2 (RTL of d661745), against 0.0512 to 0.0555 UI on c53b4f4 | 0.06 UI |
 | Same across the SNR range at the ADC, +200 and -200 ppm, seeds 1 to 3, 144 symbols: clean channel at 42.0 dB (no noise), 39.6 dB (0.25 LSB), 35.6 dB and 32.0 dB, mid channel at 29.5 dB with its taps file, and at 28.9 and 25.0 dB (1.50 LSB) with FFE_MAIN 193 at position 4 alone | `make tb-sj-range BUILD_SIZE=full TB_OPT=-O1 SEEDS=3 SJ_POINTS="clean:200:- clean:43.28:- clean:36.7:- clean:32.45:- mid:30:- mid:29.3:193 mid:25.16:193"`, one run with `make top_sj BUILD_SIZE=full TB_OPT=-O1 CHANNEL=<channel> SNR=<snr> PPM=<ppm> SEED=<seed>` (and `MAIN_TAP=193`) | 0.0476 to 0.0672 UI at 42.0 dB (seed 1 misses with 0.0621 and 0.0672 UI, and over seeds 1 to 10 with `SEEDS=10` 3 of 20 runs miss), 0.0481 to 0.0595 UI at 39.6 dB (2 of 20 miss over seeds 1 to 10, 0.0612 UI at worst), 0.0455 to 0.0563 UI at 35.6 dB, 0.0469 to 0.0545 UI at 32.0 dB, 0.0532 to 0.0555 UI at 29.5 dB, 0.0598 to 0.0678 UI at 28.9 dB (5 of 6 miss) and 0.0672 to 0.0738 UI at 25.0 dB (every run misses, two with 1 wrong bit) (RTL of c53b4f4, `TB_OPT=-O1`). On 296c243 seed 1 gave 0.0761 and 0.0816 UI at 42.0 dB and 0.0688 and 0.0731 UI at 25.0 dB (`doc/verification.rst`, Tracking across the SNR range) | 0.06 UI, missed at both ends |
 | Same, 16 symbols, seed 1: clean channel at 42.0 and 39.6 dB at +200 and -200 ppm, mid channel at 29.5 dB with its taps file at +200 ppm | `make top_sj BUILD_SIZE=reduced CHANNEL=<channel> SNR=<snr> PPM=<ppm>` (`SNR=200`, `43.28` and `30`) | 0.0388 to 0.0409 UI at 42.0 dB, 0.0361 and 0.0388 UI at 39.6 dB, 0.0341 UI at 29.5 dB (RTL of c53b4f4) | 0.06 UI |
 | Same, pam4_26g and nrz_26g, seed 1, in UI of the mode | `make top_sj MODE=<mode> BUILD_SIZE=full TB_OPT=-O1` | 0.1447 UI in pam4_26g, which locks on the first climb with 1 bit error in 172,800 (`sj-26g-climb-rules`). 0.1048 UI in nrz_26g, which locks on the first climb in 352,944 UI with no bit error (RTL of 9ef6005) | 0.06 UI, missed. NRZ lock within 481,968 UI at 144 symbols (`doc/units/cdr.rst`, NRZ acquisition bound), met |
