@@ -423,30 +423,28 @@ Test                What it checks
 We ran ``detect_ber`` with ``make tb-detect-ber SEED=<n>`` at both sizes
 for seeds 1 to 3, with the start-tap preset of ``doc/units/ffe.rst``, the
 full build compiled with ``TB_OPT=-O1``. Every run in the table is on the
-RTL of 2a9ee1e, after the 26.5625 GBd FREQ rules and the changes to sparse
-blocks and the timeout, and before the eye-scan settle gaps, the reload
-after a fall and the first-climb rules of ``hrx_lf``. At 144 symbols
-seeds 2 and 3 give the same figures as on the RTL before those changes, and
-at 16 symbols their gains are 0.01 and 0.03 dB lower. Only seed 1 reaches the
-target, by 0.01 and 0.02 dB, which is well inside the spread between seeds. The reference model predicts 0.95 dB
-(``doc/model.rst``).
+RTL of d661745. Only seed 1 at 16 symbols reaches the target, by 0.01 dB,
+which is well inside the spread between seeds. On the RTL of 2a9ee1e the
+gains were 1.01, 0.80 and 0.84 dB at 144 symbols and 1.02, 0.86 and 0.90 dB
+at 16, so seed 1 at 144 symbols has dropped below the target. The reference
+model predicts 0.95 dB (``doc/model.rst``).
 
 =====================================================  ====  ============  ============  =======
 Build                                                  Seed  mlse at 1e-4  dfe1 at 1e-4  Gain
 =====================================================  ====  ============  ============  =======
-``make tb-detect-ber BUILD_SIZE=full``                 1     18.89 dB      19.90 dB      1.01 dB
-``make tb-detect-ber BUILD_SIZE=full SEED=2``          2     19.02 dB      19.82 dB      0.80 dB
-``make tb-detect-ber BUILD_SIZE=full SEED=3``          3     18.95 dB      19.79 dB      0.84 dB
-``make tb-detect-ber BUILD_SIZE=reduced``              1     18.89 dB      19.91 dB      1.02 dB
-``make tb-detect-ber BUILD_SIZE=reduced SEED=2``       2     18.97 dB      19.82 dB      0.86 dB
-``make tb-detect-ber BUILD_SIZE=reduced SEED=3``       3     18.96 dB      19.86 dB      0.90 dB
+``make tb-detect-ber BUILD_SIZE=full``                 1     18.92 dB      19.85 dB      0.93 dB
+``make tb-detect-ber BUILD_SIZE=full SEED=2``          2     19.02 dB      19.80 dB      0.77 dB
+``make tb-detect-ber BUILD_SIZE=full SEED=3``          3     18.94 dB      19.81 dB      0.88 dB
+``make tb-detect-ber BUILD_SIZE=reduced``              1     18.83 dB      19.84 dB      1.01 dB
+``make tb-detect-ber BUILD_SIZE=reduced SEED=2``       2     18.94 dB      19.80 dB      0.86 dB
+``make tb-detect-ber BUILD_SIZE=reduced SEED=3``       3     18.94 dB      19.87 dB      0.93 dB
 =====================================================  ====  ============  ============  =======
 
-At 144 symbols in seed 1 the points were 2.27e-4 and 7.95e-5 for mlse at
-18.5 and 19.0 dB, and 1.80e-4 and 8.65e-5 for dfe1 at 19.5 and 20.0 dB, each
-over 4,000,032 bits with no drop of ``pcs_valid``. Before the preset the
-same runs gave 0.98 dB at 144 symbols (seed 1) and 0.84 to 0.99 dB at 16
-symbols (seeds 1 to 3). At 16 symbols ``detect_short`` passes
+At 144 symbols in seed 1 the points were 2.18e-4 and 8.65e-5 for mlse at
+18.5 and 19.0 dB, and 1.84e-4 and 7.72e-5 for dfe1 at 19.5 and 20.0 dB, each
+over 4,000,032 bits. No run dropped ``pcs_valid`` at any point. Before the
+preset the same runs gave 0.98 dB at 144 symbols (seed 1) and 0.84 to
+0.99 dB at 16 symbols (seeds 1 to 3). At 16 symbols ``detect_short`` passes
 with 80 dfe1 and 17 mlse bit errors in 200,000 bits each at 19.0 dB,
 ``mlse_fullscale`` passes with no bit error in 441,856 bits over 10,000
 blocks of held rails and alternating extremes, and ``detect_switch`` passes.
@@ -2864,8 +2862,10 @@ Results
 -------
 
 These runs used the RTL of 0ed125c, except the ``top_acquire`` row of
-pam4_26g on the short channel and both ``ts_relock`` rows, which used the
-later RTL of d1831f3 and 256124a (the two have the same RTL). Each run
+pam4_26g on the short channel and the 16-symbol ``ts_relock`` row, which
+used the later RTL of d1831f3 and 256124a (the two have the same RTL), and
+the rows of ``tb-acquire-seeds`` and the 144-symbol ``ts_relock``, which
+were run again on the RTL of d661745. Each run
 started from power-up with ``+verilator+rand+reset+2``, the full build
 compiled with ``TB_OPT=-O1`` and the reduced build as ``make tb-build``
 makes it. The detection and tracking figures are in their own sections
@@ -2876,7 +2876,7 @@ Run                                                                Result
 =================================================================  ===============================================
 ``make tb-acquire-seeds SEEDS=20 BUILD_SIZE=full`` (pam4_53g,      Lock 352,944 UI after signal detect in all 40
 mid, +200 and -200 ppm, seeds 1 to 20)                             runs (target 400,000), every run passing its
-                                                                   data checks (13 checks each)
+                                                                   data checks (14 checks each)
 ``make tb-nrz-acquire BUILD_SIZE=reduced`` (nrz_26g, short and     24 of 24 lock on the first climb, each at
 mid, +/-100 and +/-200 ppm, seeds 1 to 3)                          348,464 UI, against the bound of 463,152 UI
 ``make long_bringup BUILD_SIZE=reduced`` (long channel, the        Lock on the first climb at 348,464 UI, 7 checks
@@ -2885,7 +2885,7 @@ bring-up writes alone, +200 ppm, seed 1)                           pass
                                                                    positions 4 and 9, worst arrival error
                                                                    0.00 PI steps, LATENCY_UI constant, no bit
                                                                    error in 9,332,064 bits of 38,834 valid
-                                                                   blocks and no slip, 2,468 checks pass
+                                                                   blocks and no slip, 2,475 checks pass
 ``make ts_relock RELOCKS=50 BUILD_SIZE=reduced``                   306 captures, worst arrival error 0.00 PI
                                                                    steps, no bit error in 1,040,352 bits of
                                                                    38,954 valid blocks and no slip, 2,468

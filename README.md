@@ -260,9 +260,10 @@ and no bound for the third case.
 
 These known issues stand too (`dv/known_issues.txt`):
 
-* The detection target is missed. mlse needs 0.80 to 1.01 dB less SNR than
-  dfe1 at BER 1e-4 at 144 symbols and 0.86 to 1.02 dB at 16, against at
-  least 1.0 dB, and only seed 1 reaches it (`target:detection`).
+* The detection target is missed. mlse needs 0.77 to 0.93 dB less SNR than
+  dfe1 at BER 1e-4 at 144 symbols and 0.86 to 1.01 dB at 16, against at
+  least 1.0 dB, and only seed 1 at 16 symbols reaches it
+  (`target:detection`).
 * The tracking target is missed in pam4_53g at both ends of the lane's
   SNR range. With the tracking bound of `hrx_lf` the clean channel peaks
   at 0.0464 to 0.0672 UI at 42.0 dB over seeds 1 to 10 at both signs, with
@@ -280,10 +281,11 @@ These known issues stand too (`dv/known_issues.txt`):
 Each figure names the command that measured it. A figure marked
 "(RTL of <commit>)" was measured on the RTL of that commit, and every other
 figure without a mark was measured on the RTL of 06ed7e5 or f1c7fa7. The
-target measurements (acquisition over 20 seeds, tracking over 5 seeds and
-the reach matrix at both sizes) ran again on the RTL that ships (d661745),
-with the 144-symbol testbench built at `TB_OPT=-O1`, which simulates the
-same RTL faster than CI's `-O0` build. Where the last
+target measurements (acquisition over 20 seeds, tracking over 5 seeds, the
+reach matrix at both sizes, `ts_relock RELOCKS=50` and detection at both
+sizes) ran again on the RTL that ships (d661745), with the 144-symbol
+testbench built at `TB_OPT=-O1`, which simulates the same RTL faster than
+CI's `-O0` build. Where the last
 column gives a target, it is the specification's. Its other entries are
 limits of the interface specification or of a unit document, or a test's
 tolerance, and each names its source.
@@ -305,9 +307,9 @@ tolerance, and each names its source.
 | Same across the SNR range at the ADC, +200 and -200 ppm, seeds 1 to 3, 144 symbols: clean channel at 42.0 dB (no noise), 39.6 dB (0.25 LSB), 35.6 dB and 32.0 dB, mid channel at 29.5 dB with its taps file, and at 28.9 and 25.0 dB (1.50 LSB) with FFE_MAIN 193 at position 4 alone | `make tb-sj-range BUILD_SIZE=full TB_OPT=-O1 SEEDS=3 SJ_POINTS="clean:200:- clean:43.28:- clean:36.7:- clean:32.45:- mid:30:- mid:29.3:193 mid:25.16:193"`, one run with `make top_sj BUILD_SIZE=full TB_OPT=-O1 CHANNEL=<channel> SNR=<snr> PPM=<ppm> SEED=<seed>` (and `MAIN_TAP=193`) | 0.0476 to 0.0672 UI at 42.0 dB (seed 1 misses with 0.0621 and 0.0672 UI, and over seeds 1 to 10 with `SEEDS=10` 3 of 20 runs miss), 0.0481 to 0.0595 UI at 39.6 dB (2 of 20 miss over seeds 1 to 10, 0.0612 UI at worst), 0.0455 to 0.0563 UI at 35.6 dB, 0.0469 to 0.0545 UI at 32.0 dB, 0.0532 to 0.0555 UI at 29.5 dB, 0.0598 to 0.0678 UI at 28.9 dB (5 of 6 miss) and 0.0672 to 0.0738 UI at 25.0 dB (every run misses, two with 1 wrong bit) (RTL of c53b4f4, `TB_OPT=-O1`). On 296c243 seed 1 gave 0.0761 and 0.0816 UI at 42.0 dB and 0.0688 and 0.0731 UI at 25.0 dB (`doc/verification.rst`, Tracking across the SNR range) | 0.06 UI, missed at both ends |
 | Same, 16 symbols, seed 1: clean channel at 42.0 and 39.6 dB at +200 and -200 ppm, mid channel at 29.5 dB with its taps file at +200 ppm | `make top_sj BUILD_SIZE=reduced CHANNEL=<channel> SNR=<snr> PPM=<ppm>` (`SNR=200`, `43.28` and `30`) | 0.0388 to 0.0409 UI at 42.0 dB, 0.0361 and 0.0388 UI at 39.6 dB, 0.0341 UI at 29.5 dB (RTL of c53b4f4) | 0.06 UI |
 | Same, pam4_26g and nrz_26g, seed 1, in UI of the mode | `make top_sj MODE=<mode> BUILD_SIZE=full TB_OPT=-O1` | 0.1447 UI in pam4_26g, which locks on the first climb with 1 bit error in 172,800 (`sj-26g-climb-rules`). 0.1048 UI in nrz_26g, which locks on the first climb in 352,944 UI with no bit error (RTL of 9ef6005) | 0.06 UI, missed. NRZ lock within 481,968 UI at 144 symbols (`doc/units/cdr.rst`, NRZ acquisition bound), met |
-| Timestamp error over 50 relocks in each mode, main positions 4 and 9, 144 symbols | `make ts_relock RELOCKS=50 BUILD_SIZE=full` | 306 captures, worst 0.00 PI steps, LATENCY_UI constant, 2,475 checks passed (RTL of 6d6636a, `TB_OPT=-O1`) | 2 PI steps |
-| SNR at BER 1e-4, long channel, closed loop, 2,000,000 symbols per point, 144 symbols, seeds 1 to 3 | `make tb-detect-ber BUILD_SIZE=full SEED=<n>` | gain of mlse over dfe1 1.01, 0.80 and 0.84 dB (seed 1 mlse 18.89 dB and dfe1 19.90 dB, RTL of 6d6636a, `TB_OPT=-O1`) | at least 1.0 dB, missed |
-| Same, 16 symbols | `make tb-detect-ber BUILD_SIZE=reduced SEED=<n>` | 1.02, 0.86 and 0.90 dB (RTL of 2c87fff) | at least 1.0 dB, missed |
+| Timestamp error over 50 relocks in each mode, main positions 4 and 9, 144 symbols | `make ts_relock RELOCKS=50 BUILD_SIZE=full TB_OPT=-O1` | 306 captures, worst 0.00 PI steps, LATENCY_UI constant, no bit error in 9,332,064 bits, 2,475 checks passed (RTL of d661745) | 2 PI steps |
+| SNR at BER 1e-4, long channel, closed loop, 2,000,000 symbols per point, 144 symbols, seeds 1 to 3 | `make tb-detect-ber BUILD_SIZE=full TB_OPT=-O1 SEED=<n>` | gain of mlse over dfe1 0.93, 0.77 and 0.88 dB (seed 1 mlse 18.92 dB and dfe1 19.85 dB, RTL of d661745). Seeds 1 and 2 are worse than the 1.01 and 0.80 dB of 6d6636a and seed 3 better than its 0.84 dB, and seed 1 no longer reaches the target | at least 1.0 dB, missed |
+| Same, 16 symbols | `make tb-detect-ber BUILD_SIZE=reduced SEED=<n>` | 1.01, 0.86 and 0.93 dB (RTL of d661745), against 1.02, 0.86 and 0.90 dB on 2c87fff | at least 1.0 dB, missed |
 | CDR_PPM against the transmitter's offset, every mode at -200, -100, -20, -5, 0, +5, +20, +100 and +200 ppm and with 0.2 UIpp at 2 MHz at -200, 0 and +200 ppm, 8 seeds each, 16 symbols | `make tb-ppm-sweep BUILD_SIZE=reduced PPM_SEEDS=8 PPM_SEED=200300` | 288 runs, worst error 0.375 ppm static and 0.4375 ppm with the jitter (RTL of 28c9105) | 1 ppm static, 3 ppm with the jitter (`doc/interface.rst`, CDR_PPM) |
 | Windowed fixed-point MLSE against a full-length float Viterbi, long channel, 18.81 dB | `make model` | 3 of 1,000,080 symbols differ | at most 1e-5 |
 | FFE against its float twin on the same taps | `make model` | within 0.500 LSB | 1 LSB |
