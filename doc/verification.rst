@@ -423,30 +423,28 @@ Test                What it checks
 We ran ``detect_ber`` with ``make tb-detect-ber SEED=<n>`` at both sizes
 for seeds 1 to 3, with the start-tap preset of ``doc/units/ffe.rst``, the
 full build compiled with ``TB_OPT=-O1``. Every run in the table is on the
-RTL of 2a9ee1e, after the 26.5625 GBd FREQ rules and the changes to sparse
-blocks and the timeout, and before the eye-scan settle gaps, the reload
-after a fall and the first-climb rules of ``hrx_lf``. At 144 symbols
-seeds 2 and 3 give the same figures as on the RTL before those changes, and
-at 16 symbols their gains are 0.01 and 0.03 dB lower. Only seed 1 reaches the
-target, by 0.01 and 0.02 dB, which is well inside the spread between seeds. The reference model predicts 0.95 dB
-(``doc/model.rst``).
+RTL of d661745. Only seed 1 at 16 symbols reaches the target, by 0.01 dB,
+which is well inside the spread between seeds. On the RTL of 2a9ee1e the
+gains were 1.01, 0.80 and 0.84 dB at 144 symbols and 1.02, 0.86 and 0.90 dB
+at 16, so seed 1 at 144 symbols has dropped below the target. The reference
+model predicts 0.95 dB (``doc/model.rst``).
 
 =====================================================  ====  ============  ============  =======
 Build                                                  Seed  mlse at 1e-4  dfe1 at 1e-4  Gain
 =====================================================  ====  ============  ============  =======
-``make tb-detect-ber BUILD_SIZE=full``                 1     18.89 dB      19.90 dB      1.01 dB
-``make tb-detect-ber BUILD_SIZE=full SEED=2``          2     19.02 dB      19.82 dB      0.80 dB
-``make tb-detect-ber BUILD_SIZE=full SEED=3``          3     18.95 dB      19.79 dB      0.84 dB
-``make tb-detect-ber BUILD_SIZE=reduced``              1     18.89 dB      19.91 dB      1.02 dB
-``make tb-detect-ber BUILD_SIZE=reduced SEED=2``       2     18.97 dB      19.82 dB      0.86 dB
-``make tb-detect-ber BUILD_SIZE=reduced SEED=3``       3     18.96 dB      19.86 dB      0.90 dB
+``make tb-detect-ber BUILD_SIZE=full``                 1     18.92 dB      19.85 dB      0.93 dB
+``make tb-detect-ber BUILD_SIZE=full SEED=2``          2     19.02 dB      19.80 dB      0.77 dB
+``make tb-detect-ber BUILD_SIZE=full SEED=3``          3     18.94 dB      19.81 dB      0.88 dB
+``make tb-detect-ber BUILD_SIZE=reduced``              1     18.83 dB      19.84 dB      1.01 dB
+``make tb-detect-ber BUILD_SIZE=reduced SEED=2``       2     18.94 dB      19.80 dB      0.86 dB
+``make tb-detect-ber BUILD_SIZE=reduced SEED=3``       3     18.94 dB      19.87 dB      0.93 dB
 =====================================================  ====  ============  ============  =======
 
-At 144 symbols in seed 1 the points were 2.27e-4 and 7.95e-5 for mlse at
-18.5 and 19.0 dB, and 1.80e-4 and 8.65e-5 for dfe1 at 19.5 and 20.0 dB, each
-over 4,000,032 bits with no drop of ``pcs_valid``. Before the preset the
-same runs gave 0.98 dB at 144 symbols (seed 1) and 0.84 to 0.99 dB at 16
-symbols (seeds 1 to 3). At 16 symbols ``detect_short`` passes
+At 144 symbols in seed 1 the points were 2.18e-4 and 8.65e-5 for mlse at
+18.5 and 19.0 dB, and 1.84e-4 and 7.72e-5 for dfe1 at 19.5 and 20.0 dB, each
+over 4,000,032 bits. No run dropped ``pcs_valid`` at any point. Before the
+preset the same runs gave 0.98 dB at 144 symbols (seed 1) and 0.84 to
+0.99 dB at 16 symbols (seeds 1 to 3). At 16 symbols ``detect_short`` passes
 with 80 dfe1 and 17 mlse bit errors in 200,000 bits each at 19.0 dB,
 ``mlse_fullscale`` passes with no bit error in 441,856 bits over 10,000
 blocks of held rails and alternating extremes, and ``detect_switch`` passes.
@@ -714,12 +712,15 @@ Less the data runs, the watchdog leaves a little under 56,800 cycles to lock
 in, room for three climbs that the acquisition watchdog ends and a clean fourth.
 Nothing else in the target or the test depends on the size. Its logs go to
 ``tb_full/logs`` without the seed in their names, so a run with another
-``REACH_SEED`` overwrites them. ``make tb-reach-matrix BUILD_SIZE=full
-TB_OPT=-O1`` (seed 1) locks all 18 runs on the first climb in 352,944 UI
-with no bit error, each within 0.014 UI of ``phi_A`` (pam4_53g mid the
-furthest, at -0.013 UI), and the NRZ runs well inside their bound of
-481,968 UI. With the taps files written, ``make top_acquire BUILD_SIZE=full
-TB_OPT=-O1 MODE=pam4_26g`` (seed 1) locks on the first climb in 352,944 UI
+``REACH_SEED`` overwrites them. On the RTL of d661745 ``make
+tb-reach-matrix BUILD_SIZE=full TB_OPT=-O1`` (seed 1) locks all 18 runs on
+the first climb in 352,944 UI with no bit error, and the NRZ runs well
+inside their bound of 481,968 UI. Every run settles within 0.036 UI of
+``phi_A``. pam4_53g settles early of it by 0.036 and 0.026 UI on the mid
+channel at +200 and -200 ppm and by 0.025 UI on the long channel at
+-200 ppm, where on the RTL of 6d6636a no run lay further than 0.014 UI.
+With the taps files written, ``make top_acquire BUILD_SIZE=full TB_OPT=-O1
+MODE=pam4_26g`` (seed 1) locks on the first climb in 352,944 UI
 on the short, mid and long channels at +200 and -200 ppm, within 0.019 UI
 of the cursor. The short channel at -200 ppm is the case of the gap test of
 the lobe-order rule (``doc/units/cdr.rst``, Frequency detector). Without it
@@ -732,38 +733,38 @@ channel 6 of 18, and 21 of 54 with ``freq`` starting at minus the offset,
 against 54 and 51 with it.
 
 ``make tb-reach-matrix BUILD_SIZE=reduced`` gave the table below, on the
-RTL of f09be69, which has the first-climb rules but not the reload after a
-fall. Lock times are in UI of the mode, and 348,464 UI (21,779 cycles) is the clean
-climb. Phases are in UI of the mode, positive late. Mean is the checked mean
+RTL of d661745. Lock times are in UI of the mode, and 348,464 UI (21,779
+cycles) is the clean climb. Phases are in UI of the mode, positive late. Mean is the checked mean
 sampling phase from lock and Late the mean over the second data run.
 
 =========  =======  =====  =========  ======  ========  =======  =======  ========  =======  =======
 Mode       Channel  ppm    Lock UI    Climbs  Bound UI  Mean     phi_A    Distance  Late     phi_L
 =========  =======  =====  =========  ======  ========  =======  =======  ========  =======  =======
-pam4_53g   short    +200   348,464    1       348,464   +0.026   +0.030   -0.004    +0.026   +0.010
-pam4_53g   short    -200   348,464    1       348,464   +0.026   +0.030   -0.003    +0.027   +0.010
-pam4_53g   mid      +200   348,464    1       348,464   +0.076   +0.091   -0.015    +0.079   -0.056
-pam4_53g   mid      -200   348,464    1       348,464   +0.075   +0.091   -0.016    +0.080   -0.056
-pam4_53g   long     +200   348,464    1       348,464   -0.009   -0.009   +0.001    -0.009   -0.002
-pam4_53g   long     -200   348,464    1       348,464   -0.015   -0.009   -0.005    -0.017   -0.002
+pam4_53g   short    +200   348,464    1       348,464   +0.024   +0.030   -0.006    +0.024   +0.010
+pam4_53g   short    -200   348,464    1       348,464   +0.029   +0.030   -0.001    +0.029   +0.010
+pam4_53g   mid      +200   348,464    1       348,464   +0.057   +0.091   -0.034    +0.057   -0.056
+pam4_53g   mid      -200   348,464    1       348,464   +0.056   +0.091   -0.034    +0.057   -0.056
+pam4_53g   long     +200   348,464    1       348,464   -0.016   -0.009   -0.006    -0.016   -0.002
+pam4_53g   long     -200   348,464    1       348,464   -0.009   -0.009   +0.001    -0.009   -0.002
 pam4_26g   short    +200   348,464    1       348,464   +0.104   +0.104   -0.001    +0.104   +0.086
-pam4_26g   short    -200   348,464    1       348,464   +0.104   +0.104   +0.000    +0.104   +0.086
+pam4_26g   short    -200   348,464    1       348,464   +0.103   +0.104   -0.001    +0.103   +0.086
 pam4_26g   mid      +200   348,464    1       348,464   +0.283   +0.283   +0.000    +0.283   +0.149
-pam4_26g   mid      -200   348,464    1       348,464   +0.283   +0.283   +0.000    +0.283   +0.149
-pam4_26g   long     +200   348,464    1       348,464   +0.383   +0.385   -0.002    +0.383   +0.268
-pam4_26g   long     -200   348,464    1       348,464   +0.384   +0.385   -0.001    +0.384   +0.268
-nrz_26g    short    +200   348,464    1       463,152   +0.104   +0.104   +0.001    +0.104   +0.086
+pam4_26g   mid      -200   348,464    1       348,464   +0.283   +0.283   -0.001    +0.282   +0.149
+pam4_26g   long     +200   348,464    1       348,464   +0.384   +0.385   -0.001    +0.384   +0.268
+pam4_26g   long     -200   348,464    1       348,464   +0.383   +0.385   -0.001    +0.383   +0.268
+nrz_26g    short    +200   348,464    1       463,152   +0.103   +0.104   +0.000    +0.103   +0.086
 nrz_26g    short    -200   348,464    1       463,152   +0.104   +0.104   +0.000    +0.104   +0.086
-nrz_26g    mid      +200   348,464    1       463,152   +0.283   +0.283   +0.000    +0.283   +0.149
-nrz_26g    mid      -200   348,464    1       463,152   +0.283   +0.283   +0.000    +0.283   +0.149
-nrz_26g    long     +200   348,464    1       463,152   +0.384   +0.384   +0.000    +0.384   +0.268
-nrz_26g    long     -200   348,464    1       463,152   +0.384   +0.384   +0.001    +0.384   +0.268
+nrz_26g    mid      +200   348,464    1       463,152   +0.284   +0.283   +0.000    +0.284   +0.149
+nrz_26g    mid      -200   348,464    1       463,152   +0.284   +0.283   +0.001    +0.284   +0.149
+nrz_26g    long     +200   348,464    1       463,152   +0.383   +0.384   +0.000    +0.385   +0.268
+nrz_26g    long     -200   348,464    1       463,152   +0.385   +0.384   +0.001    +0.385   +0.268
 =========  =======  =====  =========  ======  ========  =======  =======  ========  =======  =======
 
-All 18 runs pass. Every run settles within 0.016 UI of ``phi_A``
-(pam4_53g mid, the largest), and its mean from lock differs from the second
-run's by 0.005 UI at most, so the lane is already at ``phi_A`` when it locks.
-On the mid reach and at 26.5625 GBd on the long reach, ``phi_L`` lies 0.115
+All 18 runs pass. Every run settles within 0.034 UI of ``phi_A``
+(pam4_53g mid, the largest, against 0.016 UI on the RTL of f09be69), and its
+mean from lock differs from the second run's by 0.002 UI at most, so the lane
+is already where it settles when it locks.
+On the mid reach and at 26.5625 GBd on the long reach, ``phi_L`` lies 0.112
 to 0.135 UI from where the lane settles (``doc/model.rst``, Lock point on
 each reach). Before the lobe hold of NRZ phase acquisition, nrz_26g short
 at +200 ppm failed ``reach_first_climb`` and ``reach_bound``. Its first climb
@@ -2883,8 +2884,10 @@ Results
 -------
 
 These runs used the RTL of 0ed125c, except the ``top_acquire`` row of
-pam4_26g on the short channel and both ``ts_relock`` rows, which used the
-later RTL of d1831f3 and 256124a (the two have the same RTL). Each run
+pam4_26g on the short channel and the 16-symbol ``ts_relock`` row, which
+used the later RTL of d1831f3 and 256124a (the two have the same RTL), and
+the rows of ``tb-acquire-seeds`` and the 144-symbol ``ts_relock``, which
+were run again on the RTL of d661745. Each run
 started from power-up with ``+verilator+rand+reset+2``, the full build
 compiled with ``TB_OPT=-O1`` and the reduced build as ``make tb-build``
 makes it. The detection and tracking figures are in their own sections
@@ -2895,7 +2898,7 @@ Run                                                                Result
 =================================================================  ===============================================
 ``make tb-acquire-seeds SEEDS=20 BUILD_SIZE=full`` (pam4_53g,      Lock 352,944 UI after signal detect in all 40
 mid, +200 and -200 ppm, seeds 1 to 20)                             runs (target 400,000), every run passing its
-                                                                   data checks (13 checks each)
+                                                                   data checks (14 checks each)
 ``make tb-nrz-acquire BUILD_SIZE=reduced`` (nrz_26g, short and     24 of 24 lock on the first climb, each at
 mid, +/-100 and +/-200 ppm, seeds 1 to 3)                          348,464 UI, against the bound of 463,152 UI
 ``make long_bringup BUILD_SIZE=reduced`` (long channel, the        Lock on the first climb at 348,464 UI, 7 checks
@@ -2904,7 +2907,7 @@ bring-up writes alone, +200 ppm, seed 1)                           pass
                                                                    positions 4 and 9, worst arrival error
                                                                    0.00 PI steps, LATENCY_UI constant, no bit
                                                                    error in 9,332,064 bits of 38,834 valid
-                                                                   blocks and no slip, 2,468 checks pass
+                                                                   blocks and no slip, 2,475 checks pass
 ``make ts_relock RELOCKS=50 BUILD_SIZE=reduced``                   306 captures, worst arrival error 0.00 PI
                                                                    steps, no bit error in 1,040,352 bits of
                                                                    38,954 valid blocks and no slip, 2,468
@@ -3117,7 +3120,8 @@ Run, before the preset                          Seed    Peak error     RMS error
 
 Every pam4_53g run meets the specification's 0.06 UI. With the preset the
 worst is seed 2 at 0.0589 UI, 0.001 UI inside the target, so the margin is
-thin. The RMS figures are
+thin. On the RTL of d661745 the same five seeds peak at 0.0524 to 0.0551 UI
+(0.0221 to 0.0241 UI RMS), with seed 2 again the worst. The RMS figures are
 from the logs the target writes (``tb_full/logs/sj_<seed>.log``). The 26.5625 GBd modes miss the target and are listed (``target:tracking``).
 
 The phase check below was made on the RTL before the preset. We checked that the sampling phase does not move while the taps adapt. A
