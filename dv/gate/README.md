@@ -153,10 +153,37 @@ run.
 
 ## Results
 
-### The reduced netlist of the shipping RTL
+### The reduced netlist of d661745
 
-The latest netlist is that of the reduced build (16 symbols) from the RTL
-that ships (commit 06ed7e5). It was made and checked with
+The newest netlist is that of the reduced build (16 symbols) from the RTL
+of d661745, with the margin check of the lock monitor, the tracking bound
+and the detector rules of this release. It was made and checked with
+`make gate GATE_SIZE=reduced GATE_TESTS=top_acquire` beside a seed sweep of
+seven testbench runs at a time, so the wall times are only a guide (1 h
+41 min in all, peak 12.2 GB).
+
+| Step | Result |
+| --- | --- |
+| Netlist | 720,414 cells (42,435 flops, 1 latch), 93,842.3 um2 |
+| Icarus compile (`iverilog`) | 188 s, 8.6 GB |
+| Icarus run, 400 cycles (`vvp`) | 407 s, 3.6 GB |
+| Short names (Yosys) | 229 s, 9.6 GB |
+| Verilator | 1,178 s, 12.2 GB |
+| C++ build (`make -j 2`) | 1,123 s, 1.5 GB |
+| `top_acquire` | 13 passed, 0 failed, lock at 348,464 UI, 0 errors in 25,568 bits, 123 s |
+
+The reset check passes (`RESULT xcheck cycles=400 checked_from=1
+checked=400 x_samples=0 first_x=-1 data_faults=0 apb_errors=0`). The 14
+PASS and RESULT lines of `top_acquire` and its count line are equal to
+those of `make top_acquire BUILD_SIZE=reduced` on the RTL binary of the
+same commit.
+
+GATE_MORE_TESTS
+
+### The reduced netlist of 06ed7e5
+
+This netlist is that of the reduced build (16 symbols) from the RTL of
+06ed7e5. It was made and checked with
 `make gate GATE_SIZE=reduced GATE_TESTS=top_acquire` alone on the build
 machine (8 cores, 24 GB), in 54 minutes of wall time.
 
