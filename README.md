@@ -181,11 +181,13 @@ limits of the tests, models and tools, the lock point of the 26.5625 GBd
 modes with the bring-up writes alone (`reach`), and runs not yet made or
 examined.
 
-The gate-level check last passed on the reduced netlist of d193eac, where
-the reset from X passed and `top_acquire` gave the RTL's result lines. On
-the netlist of 06ed7e5 the 16-symbol CI list of the time passed too, except
-two seed runs, which were not run on it (`gate-tests`). The check has not yet
-run on this RTL, and the 144-symbol build has no netlist (`gate-full`).
+The reduced netlist of d661745 (720,414 cells) leaves reset from X with
+every control output known over 400 edges, and `top_acquire` on it gives
+the RTL's result lines, lock at 348,464 UI with no bit error (`make gate
+GATE_SIZE=reduced GATE_TESTS=top_acquire`, 1 h 41 min beside a seed sweep,
+peak 12.2 GB). The other runs on that netlist are listed in
+`dv/gate/README.md` (`gate-tests`). The 144-symbol build has no netlist
+(`gate-full`).
 
 `make pnr UNIT=<unit>` lays out the units of the 16-symbol lane alone, and
 the FFE and the detector at full width unit by unit with repeated
