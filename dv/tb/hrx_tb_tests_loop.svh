@@ -76,10 +76,51 @@ function automatic bit loop_first_climb_bound_applies();
       ppm <= 200.0 && ppm >= -200.0;
 endfunction
 
+// Start values that the climb after a timeout must reload: the registers as
+// the bring-up left them, so the preset when no free FFE_TAP was written
+task automatic loop_reload_expect(input bit free_taps_written);
+  reload_mismatches = 0;
+  for (int j = 0; j < 24; j++) begin
+    reload_tap_regs[j] = free_taps_written ? int'($signed(9'(programmed_taps[j]))) : 0;
+  end
+  reload_main_value = int'($signed(9'(programmed_taps[rx_main])));
+  reload_pre1_value = $test$plusargs("PRE1=") && rx_main > 0 ?
+      int'($signed(9'(programmed_taps[rx_main-1]))) : 0;
+  for (int i = 0; i < 16; i++) reload_target_regs[i] = ReloadTargetReset[i/4];
+  reload_target_source = "the reset values of LVL_TARGET";
+  reload_expect();
+endtask
+
+// Waits for the target step of the climb that the short watchdog ends and
+// checks that its taps and targets have left their start values, so that the
+// reload after the timeout has something to undo. DETECT is too short for
+// the 40 reads at 144 symbols.
+task automatic loop_check_forced_climb(input longint limit);
+  logic [31:0] value;
+  longint begin_cycle;
+  begin_cycle = cycle;
+  value = '0;
+  while (cycle - begin_cycle < limit) begin
+    apb_read(AddrStatus, value);
+    if (value[11:8] == 4'(HRX_SEQ_ADAPT_TGT) || value[11:8] == 4'(HRX_SEQ_DETECT) ||
+        value[ReloadStatusTimeout] || value[0]) break;
+    wait_cycles(ReloadPollCycles);
+  end
+  check(value[11:8] == 4'(HRX_SEQ_ADAPT_TGT) || value[11:8] == 4'(HRX_SEQ_DETECT),
+        "timeout_climb_forced_state", $sformatf(
+        "STATUS 0x%08h (%s) %0d cycles into the climb that must time out", value,
+        reload_state_name(value[11:8]), cycle - begin_cycle));
+  reload_check_adapted("timeout_climb_forced", "in the target step of the climb that must time out",
+                       1);
+endtask
+
 // Every climb from signal detect ends in lock or a timeout, and the climb
 // after a timeout locks with pcs_valid back within the relock bound counted
 // from the cycle IRQ_STATUS.timeout sets. In nrz_26g on the short and mid
-// reaches the first climb must lock within its own bound.
+// reaches the first climb must lock within its own bound. FORCE_TIMEOUT=1
+// ends the first climb with a short SEQ_WATCHDOG in DETECT, half a window
+// before it could lock, restores the reset watchdog once the timeout shows,
+// and checks that the next climb starts from the registers.
 task automatic test_timeout_climb();
   bit free_taps_written;
   bit locked;
@@ -96,6 +137,11 @@ task automatic test_timeout_climb();
   longint first_bound;
   longint climb_watchdog;
   logic [31:0] events;
+  int force_timeout;
+  int keep_watchdog;
+  longint short_watchdog;
+  real errors_before;
+  real bits_before;
   string relock_text;
   // A choice between two string literals comes out padded to the longer one
   string preset_word = "preset";
@@ -104,12 +150,22 @@ task automatic test_timeout_climb();
   if (!$value$plusargs("CLIMBS=%d", climb_limit)) climb_limit = LoopClimbLimit;
   first_bound = LoopSignalDetectBlocks + 3 + relock_bound();
   climb_watchdog = 16384 * BlockScale;
+  if (!$value$plusargs("FORCE_TIMEOUT=%d", force_timeout)) force_timeout = 0;
+  // Leaves the short watchdog in place, so that every climb times out. Only
+  // to show that the relock check fails, never in a test list.
+  if (!$value$plusargs("KEEP_WATCHDOG=%d", keep_watchdog)) keep_watchdog = 0;
+  short_watchdog = climb_blocks() + 3 * (longint'(1) << lock_window_default()) / 2;
 
   // Lane reset with the configuration written, then release with the
   // signal present
   rst_n = 1'b0;
   wait_cycles(4);
   loop_bring_up_in_reset(free_taps_written);
+  if (force_timeout != 0) begin
+    apb_write(AddrSeqWatchdog, 32'(short_watchdog));
+    note($sformatf("SEQ_WATCHDOG %0d blocks for the first climb", short_watchdog));
+  end
+  loop_reload_expect(free_taps_written);
   hrx_tb_set("signal", 1.0);
   sigdet_async = 1'b1;
   adc_valid = 1'b1;
@@ -127,12 +183,18 @@ task automatic test_timeout_climb();
   lock_cycle = -1;
   climb_start = start;
   relock_text = "";
+  errors_before = 0.0;
+  bits_before = 0.0;
   while (climbs <= climb_limit) begin
     event_cycle = -1;
+    if (climbs == 1 && force_timeout != 0) loop_check_forced_climb(short_watchdog);
     while (cycle - climb_start < climb_watchdog + LoopEventMargin) begin
       @(negedge clk);
       if (irq === 1'b1) begin
-        event_cycle = cycle;
+        // The reads above may have run past the event, whose cycle the edge
+        // monitor holds once it has run at this edge
+        #1;
+        event_cycle = irq_rise_cycle > climb_start ? irq_rise_cycle : cycle;
         break;
       end
     end
@@ -143,6 +205,20 @@ task automatic test_timeout_climb();
     if (event_cycle < 0) break;
     apb_read(AddrIrqStatus, events);
     apb_write(AddrIrqStatus, 32'h7F);
+
+    if (climbs == 1 && force_timeout != 0) begin
+      check(events[IrqTimeout] && !events[IrqLock] &&
+            event_cycle - start <= LoopSignalDetectBlocks + 3 + short_watchdog,
+            "timeout_climb_forced", $sformatf(
+            "IRQ_STATUS 0x%02h %0d cycles after release, SEQ_WATCHDOG %0d blocks", events[6:0],
+            event_cycle - start, short_watchdog));
+      if (keep_watchdog == 0) begin
+        apb_write(AddrSeqWatchdog, 32'(16384 * BlockScale));
+        apb_write(AddrCommit, 32'h1);
+      end
+      errors_before = hrx_sb_stat("errors");
+      bits_before = hrx_sb_stat("bits");
+    end
 
     if (events[IrqLock]) begin
       locked = 1'b1;
@@ -179,16 +255,26 @@ task automatic test_timeout_climb();
     timeout_cycle = event_cycle;
     climb_start = event_cycle;
     climbs++;
+
+    // The climb after the forced timeout drops what the first one adapted
+    if (climbs == 2 && force_timeout != 0) begin
+      reload_check_climb("timeout_climb_reload", "the timeout", relock_bound());
+    end
   end
 
   $display(
-      "RESULT timeout_climb climbs=%0d timeouts=%0d lock_blocks=%0d relock_blocks=%s bound_blocks=%0d first_bound_blocks=%0d mode=%s channel=%s ppm=%0.1f taps=%s",
+      "RESULT timeout_climb climbs=%0d timeouts=%0d lock_blocks=%0d relock_blocks=%s bound_blocks=%0d first_bound_blocks=%0d mode=%s channel=%s ppm=%0.1f taps=%s first_watchdog=%0d reload_mismatches=%0d",
       climbs > climb_limit ? climb_limit : climbs, timeouts, locked ? lock_cycle - start : -1,
       relock_text == "" ? "-" : relock_text, relock_bound(), first_bound, mode_name(tx_mode),
-      channel_name, ppm, free_taps_written ? written_word : preset_word);
+      channel_name, ppm, free_taps_written ? written_word : preset_word,
+      force_timeout != 0 ? short_watchdog : climb_watchdog, reload_mismatches);
   if (timeouts == 0 && locked) note("the first climb locked, so no climb after a timeout ran");
   if (!locked) return;
-  run_data(data_cycles, "timeout_climb");
+
+  // Bits from the forced timeout on, so none between the relock and the
+  // data run escapes
+  if (force_timeout != 0) reload_check_data("timeout_climb", errors_before, bits_before);
+  else run_data(data_cycles, "timeout_climb");
 endtask
 
 // Lock at the offset of PPM, then a triangle between +RAMP_PPM and -RAMP_PPM
