@@ -240,6 +240,10 @@ Knob               Meaning
                    ``timeout_climb`` writes FFE_TAP only with it and FFE_PRE1 only with
                    ``PRE1``, so without them the free taps start from the preset
 ``CLIMBS``         climbs that ``timeout_climb`` watches for a lock (4 by default)
+``FORCE_TIMEOUT``  1 makes ``timeout_climb`` end its first climb with a short
+                   SEQ_WATCHDOG and commit the reset watchdog once the timeout shows
+``KEEP_WATCHDOG``  1 skips that restore, so every climb times out and the relock
+                   check must fail. Tests never use it
 ``RAMP_PPM``       peak of the ``ramp_hold`` triangle (100 by default)
 ``ADC_SNR``        SNR at the ADC in dB, quantization included, in place of ``SNR``
 ``NOISE_SNR``      raised noise of ``lock_margin_noise``, as ``SNR`` (see Lock-margin tests)
@@ -338,7 +342,8 @@ Test                     What it checks
                          short and mid reaches within 200 ppm the first climb must also lock
                          within the NRZ acquisition bound, counted from the cycle the lane
                          leaves reset. Then error-free data without a slip. Only a variant
-                         runs it (``TB_TESTS_LOOP``).
+                         runs it (``TB_TESTS_LOOP``). With ``FORCE_TIMEOUT`` see Forced
+                         timeout from the preset.
 ``ramp_hold``            After lock at ``PPM`` the transmitter follows a triangle between
                          ``+RAMP_PPM`` and ``-RAMP_PPM`` at 12 ppm/us for ``DATA_CYCLES``,
                          joined on its rising leg at the locked offset. No slip, no bit
@@ -2193,8 +2198,8 @@ signal detect already high. A run that fails today is listed in
 ===========================  ===============================================  ==============================  =====================
 Run (``_full``)              Rule                                             Knobs                           Today (seed)
 ===========================  ===============================================  ==============================  =====================
-``timeout_climb_preset``     climb after a timeout locks, ``pcs_valid``       pam4_53g, short, preset from    3 climbs time out
-                             within the relock bound of the timeout           ``MAIN_TAP=150``, +200 ppm      after a timeout (2)
+``timeout_climb_preset``     climb after a timeout locks, ``pcs_valid``       pam4_53g, short, preset from    locks on the first
+                             within the relock bound of the timeout           ``MAIN_TAP=150``, +200 ppm      climb (2)
 ``timeout_climb_nrz``        first climb within the NRZ acquisition bound,    nrz_26g, short, every tap,      locks on the first
                              and the timeout rule above                       -200 ppm                        climb (1)
 ``ramp_hold_pam4_26g``       no slip, no bit error, ``pcs_valid`` high        pam4_26g, short, every tap,     passes, CDR_PPM 19.38
@@ -2221,6 +2226,42 @@ seeds 1 and 9 of 10 timed out on the first climb and locked on the next
 within the relock bound, so ``timeout_climb_preset_minus`` runs seed 1 at
 16 symbols, where it passes and checks a climb after a timeout. The walk
 has a run at 16 symbols already (``walk_26g_prbs7``).
+
+Forced timeout from the preset
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+At 144 symbols the preset climbs now lock first time, so ``timeout_climb_preset``
+no longer reaches a climb after a timeout. With ``FORCE_TIMEOUT=1`` the
+bring-up also writes SEQ_WATCHDOG in reset to the climb's timers plus one and
+a half lock windows (2,400 blocks at 144 symbols, 21,504 at 16), so the first
+climb times out in ``DETECT`` before its second good window. Once ``irq``
+shows the timeout the test commits the reset watchdog, which lands in
+``FREQ`` of the next climb. The relock still counts from the timeout.
+
+The first climb must reach ``ADAPT_TGT`` with at least one live tap and one
+live target away from the start values (``timeout_climb_forced_adapted``) and
+end in IRQ_STATUS.timeout (``timeout_climb_forced``). In ``PHASE`` of the next
+climb every FFE_TAP_LIVE must read the preset of FFE_MAIN and every
+LVL_TARGET_LIVE its reset value (``timeout_climb_reload_taps``,
+``_targets``). ``pcs_valid`` must then be back within the relock bound, and
+no valid block may carry a bit error from the timeout on.
+
+=====================================  ============  =========================  ===========
+Run                                    Offset        Relock after the timeout   Wall time
+=====================================  ============  =========================  ===========
+``preset_timeout_plus123_full``        +123 ppm      2,434 of 3,328 blocks      108 s
+``preset_timeout_minus200_full``       -200 ppm      2,434 of 3,328 blocks      57 s
+``preset_timeout_minus123_reduced``    -123 ppm      21,762 of 28,928 blocks    84 s
+=====================================  ============  =========================  ===========
+
+Every run uses pam4_53g on the short channel, ``MAIN_TAP=150``, 31 dB and seed
+1, and passes all 14 checks with no bit error after the relock. The wall
+times come from builds whose objects were compiled mostly at ``-O0`` (the
+144-symbol one partly at ``-O1``) on the loaded machine, so they only bound
+the CI figures roughly. With ``KEEP_WATCHDOG=1`` the -123 ppm run at 16
+symbols fails ``timeout_climb_relock`` on each of climbs 2 to 4, and with
+``ADAPT_CTRL=302B``, which makes the test expect FFE_TAP as written,
+``timeout_climb_reload_taps`` fails on taps 5 to 7.
 
 Seed sweep
 ----------

@@ -57,6 +57,9 @@ timeout_climb_preset=timeout_climb:+SEED=2:+MODE=pam4_53g:+CHANNEL=short:+PPM=20
 ramp_hold_pam4_26g=ramp_hold:+SEED=1:+MODE=pam4_26g:+CHANNEL=short:+PPM=0:+SNR=31:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+DATA_CYCLES=12000:+verilator+seed+1
 ramp_hold_nrz_26g=ramp_hold:+SEED=1:+MODE=nrz_26g:+CHANNEL=short:+PPM=0:+SNR=31:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+DATA_CYCLES=6000:+verilator+seed+1
 timeout_climb_preset_minus=timeout_climb:+SEED=1:+MODE=pam4_53g:+CHANNEL=short:+PPM=-123:+SNR=31:+MAIN_TAP=150:+verilator+seed+1
+preset_timeout_plus123=timeout_climb:+SEED=1:+MODE=pam4_53g:+CHANNEL=short:+PPM=123:+SNR=31:+MAIN_TAP=150:+FORCE_TIMEOUT=1:+verilator+seed+1
+preset_timeout_minus200=timeout_climb:+SEED=1:+MODE=pam4_53g:+CHANNEL=short:+PPM=-200:+SNR=31:+MAIN_TAP=150:+FORCE_TIMEOUT=1:+verilator+seed+1
+preset_timeout_minus123=timeout_climb:+SEED=1:+MODE=pam4_53g:+CHANNEL=short:+PPM=-123:+SNR=31:+MAIN_TAP=150:+FORCE_TIMEOUT=1:+verilator+seed+1
 timeout_climb_nrz=timeout_climb:+SEED=1:+MODE=nrz_26g:+CHANNEL=short:+PPM=-200:+SNR=31:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+verilator+seed+1
 walk_26g_prbs7_taps=top_acquire:+SEED=11:+MODE=pam4_26g:+CHANNEL=short:+PPM=0:+SNR=31:+DETECT=dfe1:+PRECODE=1:+GRAY=1:+PRBS=1:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+DATA_CYCLES=20000:+verilator+seed+11
 sj_clean_42db=top_sj:+CHANNEL=clean:+SNR=200:+PPM=200
@@ -79,7 +82,9 @@ top_full="$top_full long_26g_climb_plus long_26g_climb_minus"
 # and the PRBS7 walk
 top_full="$top_full timeout_climb_preset timeout_climb_nrz ramp_hold_pam4_26g ramp_hold_nrz_26g"
 top_full="$top_full walk_26g_prbs7_taps"
-top_reduced="$top_reduced timeout_climb_preset_minus"
+# The first climb from the preset made to time out by a short SEQ_WATCHDOG
+top_full="$top_full preset_timeout_plus123 preset_timeout_minus200"
+top_reduced="$top_reduced timeout_climb_preset_minus preset_timeout_minus123"
 top_reduced="$top_reduced commit_tables_pam4_26g reach_pam4_26g_short freq_step_down"
 top_reduced="$top_reduced false_zone_pam4_26g false_zone_nrz_26g wrong_lock_pam4_26g wrong_lock_nrz_26g"
 top_reduced="$top_reduced commit_detect_all_pam4_26g commit_detect_all_nrz_26g acquire_minus_200ppm"
