@@ -1330,10 +1330,15 @@ tracking step ``t`` of ``ceil(f)`` codes and at least 1. A tracking step in
 the cycle of a one-code offset step can hide it or fake one, so every run is
 widened by one cycle at each end (``SoakRunSlack``). A scan ended early
 stops in the load cycle of the aborting COMMIT, no earlier than the cycle
-after its write and the end of the flight of the scan's own COMMIT. A burst
-that may have been cut there ends where its opening steps and the steps
-back from the offset they reached match ``pi_code`` best, and counts only
-when that match is at least half of a perfect one. The low cycles of
+after its write and the end of the flight of the scan's own COMMIT. Every
+burst that may have started by 8 cycles after that load is kept, and it
+ends at its scheduled end or 8 cycles after the load, whichever comes first.
+We do not look for the cut on ``pi_code``, because the step back of an
+offset of a code or two is no larger than a tracking step, and a larger
+tracking step inside the burst would place the end too early. For ``eye_schedule``
+a burst near the abort counts only when its opening steps and the steps
+back from the offset they reached match ``pi_code`` at some end to at least
+half of a perfect match. The low cycles of
 ``pcs_valid`` during a scan are judged once its runs are placed. For example, a scan at EYE_PI_OFFSET -2 with ``B`` 15 and ``D`` 312
 at 16 symbols has 21 bursts that start 30 cycles apart, 15 blocks each but
 the last of 12. A run of 15 cycles is placed as 17, so it may hold back 21

@@ -826,8 +826,7 @@ endfunction
 
 // Places every burst from a first burst start and returns how well the
 // offset steps match pi_code. A burst whose gap the schedule does not fix
-// is placed by its opening steps, and a burst that an abort may have cut
-// ends where pi_code steps back. With keep set the runs are added to the
+// is placed by its opening steps. With keep set the runs are added to the
 // held runs, each widened by SoakRunSlack.
 function automatic int soak_place_bursts(input longint first, input bit keep);
   int score;
@@ -841,6 +840,7 @@ function automatic int soak_place_bursts(input longint first, input bit keep);
     int cut_score;
     int cut_ideal;
     bit cut;
+    bit matched;
     longint burst_start;
     longint burst_end;
     length = k < soak_fit_bursts - 1 ? soak_fit_burst : soak_fit_dwell - k * soak_fit_burst;
@@ -854,12 +854,15 @@ function automatic int soak_place_bursts(input longint first, input bit keep);
     end
     burst_end = burst_start + length - 1;
 
-    // A burst the abort may have cut ends where its opening steps and the
-    // steps back from the offset they reached match best, the later one of
-    // equals, and is there only when that match is at least half of what it
-    // would be
+    // Near an abort we keep every burst that may have started and let its run
+    // last to the latest end the abort allows. pi_code cannot place the end
+    // when the offset is no larger than the tracking steps, and a larger
+    // tracking step elsewhere in the burst would otherwise win the match and
+    // cut the run short. The match still counts towards eye_schedule when it
+    // is at least half of a perfect one.
     cut = soak_fit_abort_load >= 0 &&
         burst_end + soak_fit_ramp_max >= soak_fit_limit - CommitFlightCycles;
+    matched = 1'b1;
     if (cut) begin
       longint latest;
       int best;
@@ -875,12 +878,12 @@ function automatic int soak_place_bursts(input longint first, input bit keep);
         if (match >= best) begin
           best = match;
           best_ideal = ideal;
-          burst_end = c;
         end
       end
-      if (best <= 0 || 2 * best < best_ideal) break;
+      matched = best > 0 && 2 * best >= best_ideal;
       cut_score = best;
       cut_ideal = best_ideal;
+      burst_end = latest;
     end else if (burst_end + soak_fit_ramp_max > soak_fit_limit) begin
       break;
     end
@@ -889,11 +892,12 @@ function automatic int soak_place_bursts(input longint first, input bit keep);
       soak_run_first.push_back(burst_start - SoakRunSlack);
       soak_run_last.push_back(burst_end + soak_fit_ramp_max - 1 + SoakRunSlack);
     end
-    soak_fit_found++;
-    if (cut) begin
+    if (cut && matched) begin
+      soak_fit_found++;
       score += cut_score;
       soak_fit_ideal_total += cut_ideal;
-    end else begin
+    end else if (!cut) begin
+      soak_fit_found++;
       score += soak_ramp_score(burst_start, soak_fit_sign, soak_fit_steps) +
           soak_ramp_score(burst_end + 1, -soak_fit_sign, soak_fit_steps);
       soak_fit_ideal_total += 2 * soak_fit_ideal;
