@@ -595,9 +595,12 @@ on. The trellis step's row is its layout with the chain pins of Engine
 placement below, run on 3 cores beside other layouts. Run on 06ed7e5, the
 flow's synthesis step alone gave the same netlist for ``tiadc``, ``lvl``
 and ``mon`` as on their older RTL, except one input bit of
-``seq_lane_ctrl`` that they do not read (``cdr_freq_clear``). The RTL of
-``tiadc``, ``lvl``, ``lf`` and ``csr`` has changed since their last runs,
-and they have not yet been laid out on this RTL. The monitor's row includes
+``seq_lane_ctrl`` that they do not read (``cdr_freq_clear``). The ``lf``
+row ran on d7c684b, whose loop filter differs from d661745 only by a wire
+that names the same compare, on 2 cores beside a seed sweep. The RTL of
+``tiadc`` and ``csr`` has changed since their rows. ``tiadc`` on its RTL
+failed global routing twice (see the table of unfinished layouts), and
+``csr`` has not run again. The monitor's row includes
 its four RAM macros, which are not counted among its cells.
 
 =================  ============  ======  ==========  ========  =======  ========  =======  ===  =======  ==========  =========  ======
@@ -606,7 +609,7 @@ Unit               Size          Cells   Area (um2)  WC setup  WC hold  BC setup
 ``tiadc``          16 symbols    54,808  6,665.9     +527.3    +72.2    +1,421.1  +32.7    0    d70af70  481.5       116 min    14.8 GB
 ``lvl``            16 symbols    32,244  3,619.2     +185.9    +60.6    +1,211.2  +24.2    0    e48141b  413.6       35 min     8.6 GB
 ``pd``             16 symbols    1,549   170.4       +1,004.2  +17.2    +1,580.4  +2.8     0    06ed7e5  625.1       7 min      1.9 GB
-``lf``             16 symbols    5,478   637.9       +307.1    +30.0    +1,279.2  +5.7     0    06ed7e5  435.4       10 min     2.8 GB
+``lf``             16 symbols    7,727   907.3       +183.9    +33.7    +1,219.3  +8.3     0    d7c684b  413.2       24 min     2.5 GB
 ``seq``            no parameter  3,828   424.9       +994.4    +28.0    +1,597.6  +4.1     0    06ed7e5  621.3       7 min      2.2 GB
 ``csr``            16 symbols    14,262  1,621.2     +856.8    +74.6    +1,240.0  +25.5    0    06ed7e5  572.4       16 min     5.4 GB
 ``out``            16 symbols    3,650   467.8       +1,316.1  +10.6    +1,450.9  +3.3     0    f4c11cb  776.5       34 min     1.7 GB
@@ -658,7 +661,14 @@ The other units have no finished layout with this configuration:
 =================  ==========  ==================================================
 Unit               Size        State
 =================  ==========  ==================================================
-``mlse_window``    full        two attempts, both failed. The first stopped
+``tiadc``          16 symbols    two attempts on the RTL that takes its
+                               offsets against the decisions, both failed
+                               in global routing with congestion: 1,593
+                               overflows on M2 to M7 at 50 % utilization
+                               (0911789) and 197 at 40 % (17cb330, 21 min
+                               of global routing, peak 1.4 GB). That is its
+                               best figure
+``mlse_window``    full        three attempts, all failed. The first stopped
                                in synthesis after 9 s at the flow's memory
                                check: Yosys collects the control delay line
                                (``window_ctrl``, 64 by 171 bits) into one
@@ -670,8 +680,11 @@ Unit               Size        State
                                after detailed placement it had no setup
                                violation, and after hold repair detailed
                                placement could not legalize 14,587 instances
-                               (see Window hold below). That is its best
-                               figure
+                               (see Window hold below). The third, with the
+                               port budgets, passed global routing without
+                               overflow (+1,096.3 ps of WC setup slack) and
+                               was killed for memory at 23.8 GB at the start
+                               of detailed routing. That is its best figure
 ``mlse_engine``    full        two attempts, both failed. The first failed
                                detailed placement with the 2 um halo. The
                                second (RTL of 06ed7e5, with the placement of
@@ -765,9 +778,10 @@ result with ``NUM_CORES=5``. Its own pin access took another 1 h 47 min, and
 at the start of its first iteration the kernel killed it for memory at
 23.8 GB, beside a layout of ``tiadc`` that used about 1.3 GB. So the
 window's detailed router needs more memory than the machine has at five
-threads. Its memory grows with the number of threads, so the next attempt
-resumes from the global route with two, on a machine with nothing else
-large running.
+threads. This is the third failed attempt, so the window is listed as a
+miss with its best figure (``pnr-partial``). A run resumed from the global
+route with two threads, on a machine with nothing else large running, may
+fit, and has not been made.
 
 Engine placement
 ~~~~~~~~~~~~~~~~

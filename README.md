@@ -195,15 +195,17 @@ sub-units as macros, all from `syn/pnr/config.mk` and one SDC (Synthesis
 and timing, Layout). The table gives ASAP7 at 2,604 ps, with slack in ps
 after detailed routing at the slow (WC) and fast (BC) corners. Every routed
 unit has no DRC violation and no unrouted net. The RTL column names the
-commit each run was made on. The RTL of `tiadc`, `lvl`, `lf` and `csr` has
-changed since their runs, and they have not yet been laid out on this RTL.
+commit each run was made on. The RTL of `lf` at d7c684b differs from
+d661745 only by a wire that names the same compare. The `tiadc` and `csr`
+rows predate their RTL, and `tiadc` failed global routing on its RTL in
+both attempts (`pnr-partial`).
 
 | Unit | Size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | RTL | Command |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tiadc` | 16 symbols | 54,808 | 6,665.9 | +527.3 | +72.2 | +1,421.1 | +32.7 | 0 | d70af70, before the offsets were taken against the decisions. On 0911789 at 50 % utilization global routing ended with 1,593 overflows (attempt 1), and a run at 40 % is attempt 2 | `make pnr UNIT=tiadc` |
+| `tiadc` | 16 symbols | 54,808 | 6,665.9 | +527.3 | +72.2 | +1,421.1 | +32.7 | 0 | d70af70, before the offsets were taken against the decisions. On that RTL global routing failed in 2 of 2 attempts, with 1,593 overflows at 50 % utilization (0911789) and 197 at 40 % (17cb330, the best figure) | `make pnr UNIT=tiadc` |
 | `lvl` | 16 symbols | 32,244 | 3,619.2 | +185.9 | +60.6 | +1,211.2 | +24.2 | 0 | e48141b | `make pnr UNIT=lvl` |
 | `pd` | 16 symbols | 1,549 | 170.4 | +1,004.2 | +17.2 | +1,580.4 | +2.8 | 0 | 06ed7e5 | `make pnr UNIT=pd` |
-| `lf` | 16 symbols | 5,478 | 637.9 | +307.1 | +30.0 | +1,279.2 | +5.7 | 0 | 06ed7e5 | `make pnr UNIT=lf` |
+| `lf` | 16 symbols | 7,727 | 907.3 | +183.9 | +33.7 | +1,219.3 | +8.3 | 0 | d7c684b | `make pnr UNIT=lf` |
 | `seq` | no parameter | 7,231 | 804.0 | +241.4 | +26.4 | +1,238.3 | +10.8 | 0 | d7c684b | `make pnr UNIT=seq` |
 | `csr` | 16 symbols | 14,682 | 1,625.7 | +804.8 | +71.9 | +1,326.8 | +20.4 | 0 | f4c11cb, before LOCK_CTRL.margin | `make pnr UNIT=csr` |
 | `out` | 16 symbols | 3,650 | 467.8 | +1,316.1 | +10.6 | +1,450.9 | +3.3 | 0 | f4c11cb | `make pnr UNIT=out` |
