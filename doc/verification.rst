@@ -2444,6 +2444,66 @@ No run crashed, and none of the listed faults at 0 ppm or in nrz_26g
 Release range
 ~~~~~~~~~~~~~
 
+The newest ranges ran on the RTL of d661745, with seeds that no fix or test
+had used: ``make tb-sweep BUILD_SIZE=reduced SWEEP_FIRST=7000000
+SWEEP_RUNS=8000 SWEEP_JOBS=5`` and ``make tb-sweep BUILD_SIZE=full
+BUILD=build_full TB_OPT=-O1 SWEEP_FIRST=8000000 SWEEP_RUNS=567
+SWEEP_JOBS=2``, side by side with other work. The 144-symbol range ran in
+full, every test once in each of the 27 cells of mode, reach and offset, in
+11,228 s of run time. The 16-symbol range was stopped to free the machine
+after 7,111 of its 8,000 runs (seeds 7,000,000 to 7,007,112, 47,259 s of run
+time), and the runs then in flight have no result, so it falls short of the
+8,000 runs a release sweep needs. No run crashed, and none of the 2,064
+nrz_26g runs had wrong data.
+
+=======  =====  =====  ====  ====  ====  =====  =====
+Size     Runs   Pass   Data  Hang  Late  Other  Crash
+=======  =====  =====  ====  ====  ====  =====  =====
+16       7,111  6,918  14    4     9     166    0
+144      567    521    0     3     1     42     0
+=======  =====  =====  ====  ====  ====  =====  =====
+
+==============================================  ====  =====  ===================================================
+Failure on d661745                              Runs  Class  Example and cause
+==============================================  ====  =====  ===================================================
+``relock_reload_timeout_after_data``, 16        13    data   pam4_53g, short, slicer: 1 to 4 wrong bits after
+                                                             the relock that follows the forced timeout from
+                                                             the preset, seed 7000747 (``preset-short-kicks``)
+``detect_switch_1_dfe1``, 16                    1     data   seed 7003577, pam4_26g, long: 1 wrong bit across
+                                                             the epoch edge (``detect-switch-26g``)
+``relock_reload_timeout_relock_bound``, 16      9     late   4 in pam4_53g on the short channel
+                                                             (``preset-short-kicks``, seed 7000663) and 5 in
+                                                             pam4_26g on every reach (seed 7002784, 2,547,904
+                                                             UI against 925,696), not traced
+``relock_reload_timeout_relock_bound``, 144     1     late   seed 8000410, pam4_26g, short, -200 ppm, not
+                                                             traced
+``relock_reload`` watchdog, 16                  1     hang   seed 7004800, pam4_53g, short, -165 ppm, after the
+                                                             forced timeout (``preset-short-kicks``)
+``flap_late_signal``, 16                        2     hang   seeds 7001362 and 7005079, pam4_26g, long, -200
+                                                             ppm (``sweep-26g-flap-false-zero``)
+``long_bringup_lock``, 16                       1     hang   seed 7006037, pam4_26g, +200 ppm: the first climb
+                                                             misses (``sweep-long-53g-climb``)
+``detect_switch`` watchdog, 144                 3     hang   pam4_26g with the 53.125 GBd trellis taps
+                                                             (``detect-switch-26g``)
+``relock_reload_lol_fall``                      121   other  ``relock-reload-stimulus``
+``relock_reload_timeout_adapted``, 144          17    other  the test's reads outlast DETECT
+                                                             (``relock-reload-timeout-reads``)
+``relock_reload_los_adapted``, 16               1     other  seed 7006123, pam4_26g, mid, not traced
+``soak_valid``, ``soak_eye_schedule``           69    other  the test's placement of eye-scan bursts: aborted
+                                                             scans at one or two codes at 16 symbols
+                                                             (``soak-eye-abort``), short dwells at large offsets
+                                                             and every 144-symbol failure at +/-200 ppm, not
+                                                             traced
+==============================================  ====  =====  ===================================================
+
+The per-run results of both ranges (``results.tsv`` of the 144-symbol range
+and the ``.result`` files of the 16-symbol range) stay in the sweep's build
+folder outside the repository. So d661745 still has wrong data and hangs
+inside the operating conditions, and this is not a release tally.
+
+The earlier ranges follow.
+
+
 The release range ran in full on the RTL of b7e9fa8. The loop filter, the
 level unit, the sequencer, the TI-ADC correction, the output and the
 register file have changed since, among them the fixes of the faults that

@@ -147,10 +147,11 @@ before placement, the thinnest being the level unit at +43 ps. Some rows,
 among them `lf`, `seq` and `csr`, predate the last changes of their RTL
 (Synthesis and timing, Results).
 
-The release sweep ran in full on b7e9fa8 and found wrong data and hangs
-inside the operating conditions (`tb-sweep`, Top-level verification,
-Release range). It has not yet run on this RTL. The faults fixed since
-then are listed, each with the CI run that checks it, in Top-level
+On d661745 the seed sweep ran in full at 144 symbols (567 runs, no wrong
+data, 3 hangs) and for 7,111 of its 8,000 runs at 16 symbols (14 runs with
+wrong data, 4 hangs), so it still finds faults inside the operating
+conditions (`tb-sweep`, Top-level verification, Release range). The faults
+fixed before it are listed, each with the CI run that checks it, in Top-level
 verification (Faults inside the operating conditions). These are still open
 inside the conditions:
 
