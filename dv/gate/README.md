@@ -178,7 +178,19 @@ PASS and RESULT lines of `top_acquire` and its count line are equal to
 those of `make top_acquire BUILD_SIZE=reduced` on the RTL binary of the
 same commit.
 
-GATE_MORE_TESTS
+Three tests of the checks added since then ran on the same netlist binary
+with `dv/gate/compare.sh` (seed 1, one run at a time beside the sweep), and
+the same plusargs ran on the RTL binary of `make tb-build
+BUILD_SIZE=reduced` of d661745. Each log is equal to the RTL's in its PASS,
+FAIL and RESULT lines.
+
+| Test on the netlist | Result | Run time |
+| --- | --- | --- |
+| `wrong_lock` (pam4_53g) | 17 passed, 0 failed | 877 s |
+| `lock_margin_noise` (pam4_53g) | 19 passed, 0 failed | 1,141 s |
+| `eye_pcs` | 40 passed, 0 failed | 946 s |
+
+The rest of the CI list has not run on this netlist.
 
 ### The reduced netlist of 06ed7e5
 
