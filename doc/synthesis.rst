@@ -600,7 +600,10 @@ row ran on d7c684b, whose loop filter differs from d661745 only by a wire
 that names the same compare, on 2 cores beside a seed sweep. The RTL of
 ``tiadc`` and ``csr`` has changed since their rows. ``tiadc`` on its RTL
 failed global routing twice (see the table of unfinished layouts), and
-``csr`` has not run again. The monitor's row includes
+``csr`` has not run again. ``lvl`` on d7c684b routed with -1.2 ps of WC
+setup slack on its near-count path (45,073 cells, fmax 383.8 MHz, no DRC
+violation), so the configuration now over-repairs its setup by 30 ps, and
+that run had not ended at the end of the session. The monitor's row includes
 its four RAM macros, which are not counted among its cells.
 
 =================  ============  ======  ==========  ========  =======  ========  =======  ===  =======  ==========  =========  ======

@@ -197,8 +197,8 @@ and timing, Layout). The table gives ASAP7 at 2,604 ps, with slack in ps
 after detailed routing at the slow (WC) and fast (BC) corners. Every routed
 unit has no DRC violation and no unrouted net. The RTL column names the
 commit each run was made on. The RTL of `lf` at d7c684b differs from
-d661745 only by a wire that names the same compare. The `tiadc` and `csr`
-rows predate their RTL, and `tiadc` failed global routing on its RTL in
+d661745 only by a wire that names the same compare. The `tiadc`, `lvl` and
+`csr` rows predate their RTL, and `tiadc` failed global routing on its RTL in
 both attempts (`pnr-partial`).
 
 | Unit | Size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | RTL | Command |
