@@ -76,21 +76,6 @@ function automatic bit loop_first_climb_bound_applies();
       ppm <= 200.0 && ppm >= -200.0;
 endfunction
 
-// Start values that the climb after a timeout must reload: the registers as
-// the bring-up left them, so the preset when no free FFE_TAP was written
-task automatic loop_reload_expect(input bit free_taps_written);
-  reload_mismatches = 0;
-  for (int j = 0; j < 24; j++) begin
-    reload_tap_regs[j] = free_taps_written ? int'($signed(9'(programmed_taps[j]))) : 0;
-  end
-  reload_main_value = int'($signed(9'(programmed_taps[rx_main])));
-  reload_pre1_value = $test$plusargs("PRE1=") && rx_main > 0 ?
-      int'($signed(9'(programmed_taps[rx_main-1]))) : 0;
-  for (int i = 0; i < 16; i++) reload_target_regs[i] = ReloadTargetReset[i/4];
-  reload_target_source = "the reset values of LVL_TARGET";
-  reload_expect();
-endtask
-
 // Waits for the target step of the climb that the short watchdog ends and
 // checks that its taps and targets have left their start values, so that the
 // reload after the timeout has something to undo. DETECT is too short for
@@ -165,7 +150,8 @@ task automatic test_timeout_climb();
     apb_write(AddrSeqWatchdog, 32'(short_watchdog));
     note($sformatf("SEQ_WATCHDOG %0d blocks for the first climb", short_watchdog));
   end
-  loop_reload_expect(free_taps_written);
+  reload_mismatches = 0;
+  reload_expect_bring_up(free_taps_written, $test$plusargs("PRE1="));
   hrx_tb_set("signal", 1.0);
   sigdet_async = 1'b1;
   adc_valid = 1'b1;

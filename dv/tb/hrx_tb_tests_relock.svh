@@ -70,6 +70,21 @@ task automatic reload_expect();
   for (int i = 0; i < 16; i++) reload_targets[i] = reload_target_regs[i];
 endtask
 
+// Start values of the registers as the bring-up left them. Free taps that
+// were not written read 0, which selects the preset, and FFE_PRE1 keeps its
+// reset value of 0 unless it was written.
+task automatic reload_expect_bring_up(input bit free_taps_written, input bit pre1_written);
+  for (int j = 0; j < 24; j++) begin
+    reload_tap_regs[j] = free_taps_written ? int'($signed(9'(programmed_taps[j]))) : 0;
+  end
+  reload_main_value = int'($signed(9'(programmed_taps[rx_main])));
+  reload_pre1_value = pre1_written && rx_main > 0 ?
+      int'($signed(9'(programmed_taps[rx_main-1]))) : 0;
+  for (int i = 0; i < 16; i++) reload_target_regs[i] = ReloadTargetReset[i/4];
+  reload_target_source = "the reset values of LVL_TARGET";
+  reload_expect();
+endtask
+
 task automatic reload_read_live();
   logic [31:0] value;
   for (int j = 0; j < 24; j++) begin
@@ -269,12 +284,7 @@ task automatic test_relock_reload();
   reload_mismatches = 0;
   acquire(tx_mode, main_position, "relock_reload", locked, lock_symbols);
   if (!locked) return;
-  for (int j = 0; j < 24; j++) reload_tap_regs[j] = int'($signed(9'(programmed_taps[j])));
-  reload_main_value = int'($signed(9'(programmed_taps[rx_main])));
-  reload_pre1_value = rx_main > 0 ? int'($signed(9'(programmed_taps[rx_main-1]))) : 0;
-  for (int i = 0; i < 16; i++) reload_target_regs[i] = ReloadTargetReset[i/4];
-  reload_target_source = "the reset values of LVL_TARGET";
-  reload_expect();
+  reload_expect_bring_up(1'b1, 1'b1);
   run_data(data_cycles, "relock_reload_first");
 
   // Loss of lock after a transmitter phase step that the loop does not pull in
