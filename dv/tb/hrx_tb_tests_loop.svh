@@ -139,7 +139,7 @@ task automatic test_timeout_climb();
   // Leaves the short watchdog in place, so that every climb times out. Only
   // to show that the relock check fails, never in a test list.
   if (!$value$plusargs("KEEP_WATCHDOG=%d", keep_watchdog)) keep_watchdog = 0;
-  short_watchdog = climb_blocks() + 3 * (longint'(1) << lock_window_default()) / 2;
+  short_watchdog = reload_short_watchdog();
 
   // Lane reset with the configuration written, then release with the
   // signal present

@@ -30,6 +30,11 @@ function automatic int reload_floor_div(input int value, input int divisor);
   return value >= 0 ? value / divisor : -((divisor - 1 - value) / divisor);
 endfunction
 
+// SEQ_WATCHDOG that ends a climb in DETECT half a window before it could lock
+function automatic longint reload_short_watchdog();
+  return climb_blocks() + 3 * (longint'(1) << lock_window_default()) / 2;
+endfunction
+
 function automatic string reload_state_name(input logic [3:0] code);
   hrx_seq_state_e state;
   string name;
@@ -362,7 +367,7 @@ task automatic test_relock_reload();
   falls_before = pcs_falls;
   signal_off();
   wait_cycles(ReloadSignalGap);
-  short_watchdog = climb_blocks() + 3 * (longint'(1) << lock_window_default()) / 2;
+  short_watchdog = reload_short_watchdog();
   for (int j = 0; j < 24; j++) begin
     if (j != rx_main && j != rx_main - 1) begin
       apb_write(AddrFfeTap + 12'(4 * j), 32'h0);
