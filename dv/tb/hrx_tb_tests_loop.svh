@@ -199,7 +199,7 @@ task automatic test_timeout_climb();
             "IRQ_STATUS 0x%02h %0d cycles after release, SEQ_WATCHDOG %0d blocks", events[6:0],
             event_cycle - start, short_watchdog));
       if (keep_watchdog == 0) begin
-        apb_write(AddrSeqWatchdog, 32'(16384 * BlockScale));
+        apb_write(AddrSeqWatchdog, 32'(climb_watchdog));
         apb_write(AddrCommit, 32'h1);
       end
       errors_before = hrx_sb_stat("errors");
