@@ -869,12 +869,15 @@ function automatic int soak_place_bursts(input longint first, input bit keep);
       int best_ideal;
       if (burst_start > soak_fit_abort_load + 8) break;
       latest = burst_end < soak_fit_abort_load + 8 ? burst_end : soak_fit_abort_load + 8;
+      burst_end = latest;
+
+      // Scores only, end not placed
       best = -1;
       best_ideal = 0;
-      for (longint c = burst_start; c <= latest; c++) begin
+      for (longint trial_end = burst_start; trial_end <= latest; trial_end++) begin
         int ideal;
         int match;
-        match = soak_cut_score(burst_start, c, ideal);
+        match = soak_cut_score(burst_start, trial_end, ideal);
         if (match >= best) begin
           best = match;
           best_ideal = ideal;
@@ -883,7 +886,6 @@ function automatic int soak_place_bursts(input longint first, input bit keep);
       matched = best > 0 && 2 * best >= best_ideal;
       cut_score = best;
       cut_ideal = best_ideal;
-      burst_end = latest;
     end else if (burst_end + soak_fit_ramp_max > soak_fit_limit) begin
       break;
     end
