@@ -1678,10 +1678,16 @@ Timeout            Without signal, every free FFE_TAP entry is written to zero
 =================  ===============================================================
 
 Before each fall the test checks that at least one live tap and one live
-target differ from the start values, read in lock or, for the timeout, in
-``DETECT`` of the climb that times out, so that a climb that kept the
-adapted state after any of the three would fail. After each relock, ``DATA_CYCLES`` of checked
-data and every valid block since the fall must have no bit error.
+target differ from the start values, so that a climb that kept the adapted
+state after any of the three would fail. Before the loss of lock and the
+loss of signal they are read in lock. In the climb that times out the taps
+are read from ``ADAPT_TGT`` on and the targets in ``DETECT``, because at 144
+symbols ``DETECT`` lasts only 96 cycles before the shortened watchdog, which
+holds the 16 target reads but not all 40. STATUS is then read again until
+the timeout flag shows or the watchdog and 64 more cycles have passed since
+the signal returned, and the last read must show the flag without lock.
+After each relock, ``DATA_CYCLES`` of checked data and every valid block
+since the fall must have no bit error.
 
 With ``make relock_reload BUILD_SIZE=reduced`` (seed 1) all 43 checks
 pass. The lane relocks 348,160 UI after the fall that the phase step causes
@@ -2486,8 +2492,8 @@ Failure on d661745                              Runs  Class  Example and cause
 ``detect_switch`` watchdog, 144                 3     hang   pam4_26g with the 53.125 GBd trellis taps
                                                              (``detect-switch-26g``)
 ``relock_reload_lol_fall``                      121   other  ``relock-reload-stimulus``
-``relock_reload_timeout_adapted``, 144          17    other  the test's reads outlast DETECT
-                                                             (``relock-reload-timeout-reads``)
+``relock_reload_timeout_adapted``, 144          17    other  the test read the targets after the timeout
+                                                             (mended in the test, see Relock reload test)
 ``relock_reload_los_adapted``, 16               1     other  seed 7006123, pam4_26g, mid, not traced
 ``soak_valid``, ``soak_eye_schedule``           69    other  the test's placement of eye-scan bursts: aborted
                                                              scans at one or two codes at 16 symbols

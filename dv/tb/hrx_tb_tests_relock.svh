@@ -90,16 +90,25 @@ task automatic reload_expect_bring_up(input bit free_taps_written, input bit pre
   reload_expect();
 endtask
 
-task automatic reload_read_live();
+task automatic reload_read_live_taps();
   logic [31:0] value;
   for (int j = 0; j < 24; j++) begin
     apb_read(AddrFfeTapLive + 12'(4 * j), value);
     reload_live_taps[j] = $signed(value);
   end
+endtask
+
+task automatic reload_read_live_targets();
+  logic [31:0] value;
   for (int i = 0; i < 16; i++) begin
     apb_read(ReloadAddrTargetLive + 12'(4 * i), value);
     reload_live_targets[i] = $signed(value);
   end
+endtask
+
+task automatic reload_read_live();
+  reload_read_live_taps();
+  reload_read_live_targets();
 endtask
 
 typedef enum int {
@@ -125,51 +134,73 @@ function automatic string reload_list(input reload_list_e which);
   return text;
 endfunction
 
+// Live entries that differ from the start values, and the largest difference
+int reload_tap_diffs;
+int reload_target_diffs;
+int reload_tap_worst;
+int reload_target_worst;
+int reload_tap_at;
+int reload_target_at;
+
+function automatic void reload_count_adapted();
+  int difference;
+  reload_tap_diffs = 0;
+  reload_target_diffs = 0;
+  reload_tap_worst = 0;
+  reload_target_worst = 0;
+  reload_tap_at = -1;
+  reload_target_at = -1;
+  for (int j = 0; j < 24; j++) begin
+    difference = reload_live_taps[j] - reload_taps[j];
+    if (difference < 0) difference = -difference;
+    if (difference != 0) reload_tap_diffs++;
+    if (difference > reload_tap_worst) begin
+      reload_tap_worst = difference;
+      reload_tap_at = j;
+    end
+  end
+  for (int i = 0; i < 16; i++) begin
+    difference = reload_live_targets[i] - reload_targets[i];
+    if (difference < 0) difference = -difference;
+    if (difference != 0) reload_target_diffs++;
+    if (difference > reload_target_worst) begin
+      reload_target_worst = difference;
+      reload_target_at = i;
+    end
+  end
+endfunction
+
 // The lane has adapted away from the start values, so a climb that keeps
 // the adapted state fails the comparison after the fall
+function automatic void reload_judge_adapted(input string name, input string when);
+  check(reload_tap_diffs > 0 && reload_target_diffs > 0, {name, "_adapted"}, $sformatf(
+        "%s, %0d of 24 live taps differ from the start taps of %s (largest %0d at tap %0d) and %0d of 16 live targets from those of %s (largest %0d at target %0d)",
+        when, reload_tap_diffs, reload_tap_source, reload_tap_worst, reload_tap_at,
+        reload_target_diffs, reload_target_source, reload_target_worst, reload_target_at));
+  note($sformatf("%s: FFE_TAP_LIVE%s, LVL_TARGET_LIVE%s", when,
+                 reload_list(RELOAD_LIVE_TAPS), reload_list(RELOAD_LIVE_TARGETS)));
+endfunction
+
 task automatic reload_check_adapted(input string name, input string when, input int rounds);
-  int tap_diffs;
-  int target_diffs;
-  int tap_worst;
-  int target_worst;
-  int tap_at;
-  int target_at;
-  int difference;
   for (int round = 0; round < rounds; round++) begin
     if (round > 0) wait_cycles(ReloadAdaptWait);
     reload_read_live();
-    tap_diffs = 0;
-    target_diffs = 0;
-    tap_worst = 0;
-    target_worst = 0;
-    tap_at = -1;
-    target_at = -1;
-    for (int j = 0; j < 24; j++) begin
-      difference = reload_live_taps[j] - reload_taps[j];
-      if (difference < 0) difference = -difference;
-      if (difference != 0) tap_diffs++;
-      if (difference > tap_worst) begin
-        tap_worst = difference;
-        tap_at = j;
-      end
-    end
-    for (int i = 0; i < 16; i++) begin
-      difference = reload_live_targets[i] - reload_targets[i];
-      if (difference < 0) difference = -difference;
-      if (difference != 0) target_diffs++;
-      if (difference > target_worst) begin
-        target_worst = difference;
-        target_at = i;
-      end
-    end
-    if (tap_diffs > 0 && target_diffs > 0) break;
+    reload_count_adapted();
+    if (reload_tap_diffs > 0 && reload_target_diffs > 0) break;
   end
-  check(tap_diffs > 0 && target_diffs > 0, {name, "_adapted"}, $sformatf(
-        "%s, %0d of 24 live taps differ from the start taps of %s (largest %0d at tap %0d) and %0d of 16 live targets from those of %s (largest %0d at target %0d)",
-        when, tap_diffs, reload_tap_source, tap_worst, tap_at, target_diffs, reload_target_source,
-        target_worst, target_at));
-  note($sformatf("%s: FFE_TAP_LIVE%s, LVL_TARGET_LIVE%s", when,
-                 reload_list(RELOAD_LIVE_TAPS), reload_list(RELOAD_LIVE_TARGETS)));
+  reload_judge_adapted(name, when);
+endtask
+
+// Reads STATUS until seq_state is one of states, the timeout flag shows or
+// limit cycles from start have passed, and returns the last read
+task automatic reload_poll_status(input bit [15:0] states, input longint start,
+                                  input longint limit, input int gap,
+                                  output logic [31:0] value);
+  forever begin
+    apb_read(AddrStatus, value);
+    if (states[value[11:8]] || value[ReloadStatusTimeout] || cycle - start >= limit) return;
+    wait_cycles(gap);
+  end
 endtask
 
 // Polls STATUS until the climb is in PHASE and returns the states seen on the
@@ -272,6 +303,10 @@ task automatic test_relock_reload();
   longint relock;
   longint start;
   longint short_watchdog;
+  longint status_limit;
+  longint tap_cycle;
+  longint target_cycle;
+  logic [3:0] tap_state;
   longint timeout_cycle;
   longint timeout_relock;
   logic [31:0] value;
@@ -383,19 +418,30 @@ task automatic test_relock_reload();
   irq_rise_cycle = -1;
   signal_on();
   start = cycle;
-  while (cycle - start < short_watchdog + 64) begin
-    apb_read(AddrStatus, value);
-    if (value[11:8] == 4'(HRX_SEQ_DETECT) || value[ReloadStatusTimeout]) break;
-    wait_cycles(ReloadPollCycles);
-  end
+  status_limit = short_watchdog + 64;
+
+  // Taps in the target step, targets in DETECT. At 144 symbols DETECT
+  // lasts only 96 cycles before this watchdog, enough for the 16 target
+  // reads but not for all 40, so we read the taps first and poll for DETECT
+  // back to back.
+  reload_poll_status(16'(1) << HRX_SEQ_ADAPT_TGT | 16'(1) << HRX_SEQ_DETECT, start, status_limit,
+                     ReloadPollCycles, value);
+  tap_state = value[11:8];
+  tap_cycle = cycle - start;
+  reload_read_live_taps();
+  reload_poll_status(16'(1) << HRX_SEQ_DETECT, start, status_limit, 0, value);
   check(value[11:8] == 4'(HRX_SEQ_DETECT), "relock_reload_timeout_detect", $sformatf(
         "STATUS 0x%08h (%s) %0d cycles after signal detect returned, SEQ_WATCHDOG %0d blocks",
         value, reload_state_name(value[11:8]), cycle - start, short_watchdog));
-  reload_check_adapted("relock_reload_timeout", "in DETECT of the climb that times out", 1);
-  while (!value[ReloadStatusTimeout] && cycle - start < short_watchdog + 64) begin
-    apb_read(AddrStatus, value);
-    if (!value[ReloadStatusTimeout]) wait_cycles(ReloadPollCycles);
-  end
+  target_cycle = cycle - start;
+  reload_read_live_targets();
+  reload_count_adapted();
+  reload_judge_adapted("relock_reload_timeout", $sformatf(
+                       "taps read in %s from cycle %0d and targets in DETECT from cycle %0d after signal detect returned, in the climb that times out",
+                       reload_state_name(tap_state), tap_cycle, target_cycle));
+
+  // Timeout flag, read afresh
+  reload_poll_status(16'h0, start, status_limit, ReloadPollCycles, value);
   check(value[ReloadStatusTimeout] && !value[0], "relock_reload_timeout_status", $sformatf(
         "STATUS 0x%08h %0d cycles after signal detect returned, watchdog %0d blocks", value,
         cycle - start, short_watchdog));
