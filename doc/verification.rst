@@ -202,6 +202,8 @@ Knob               Meaning
 ``CHANNEL``        short, mid, long or clean, from ``dv/tests/cases/channel``
 ``SNR``            signal-to-noise ratio in dB at the ADC input
 ``SJ_UIPP``        sinusoidal jitter, UI peak to peak, at ``SJ_MHZ``
+``SJ_BOUND``       bound in UI that ``top_sj`` also holds its peak to (``sj_peak_bound``)
+``SJ_ERRORS``      wrong bits that ``top_sj`` allows under the jitter (``sj_error_bound``)
 ``RJ_UI``          random jitter, UI rms
 ``MISMATCH``       scale of the slice offset and gain errors (1 by default)
 ``SKEW_UI``        largest slice skew error in UI (0 by default)
@@ -258,7 +260,8 @@ Test                     What it checks
                          (checked at every lock of every test, see CDR_PPM readout check),
                          LATENCY_UI and one timestamp.
 ``top_sj``               Peak sampling-phase error after lock under ``SJ_UIPP`` at ``SJ_MHZ``,
-                         against 0.06 UI in pam4_53g and reported in the 26.5625 GBd modes.
+                         against 0.06 UI in every mode, and against ``SJ_BOUND`` and
+                         ``SJ_ERRORS`` where they are given.
 ``pi_wrap``              Error-free data without a slip while ``pi_code`` wraps through 127
                          to 0 at ``+PPM``. The transmitter then steps to ``-PPM`` in traffic,
                          a step outside the operating conditions. Where the lane slips, the

@@ -158,6 +158,12 @@ task automatic test_top_sj();
   int period_cycles;
   int measure_cycles;
   real peak;
+  real bound;
+  int allowed_errors;
+  real errors_before;
+  real bits_before;
+  real errors;
+  real bits;
   acquire(tx_mode, main_position, "sj", locked, lock_symbols);
   if (!locked) return;
   period_cycles  = int'(53.125e9 / (sj_mhz * 1e6) / (SYMBOLS * ui_per_symbol(tx_mode)));
@@ -165,18 +171,29 @@ task automatic test_top_sj();
   wait_cycles(200);
   hrx_ph_clear();
   phase_on = 1'b1;
+  errors_before = hrx_sb_stat("errors");
+  bits_before = hrx_sb_stat("bits");
   run_data(measure_cycles, "sj");
   phase_on = 1'b0;
   peak = hrx_ph_result("peak");
   $display(
       "RESULT phase_peak_ui=%0.4f rms=%0.4f samples=%0.0f mode=%s sj=%0.3fUIpp@%0.2fMHz ppm=%0.1f",
       peak, hrx_ph_result("rms"), hrx_ph_result("count"), mode_name(tx_mode), sj_uipp, sj_mhz, ppm);
-  if (tx_mode == int'(HRX_MODE_PAM4_53G)) begin
-    check(peak <= 0.06, "sj_phase_error", $sformatf(
-          "peak sampling-phase error %0.4f UI, limit 0.06", peak));
-  end else begin
-    note($sformatf(
-         "peak sampling-phase error %0.4f UI in %s, reported only", peak, mode_name(tx_mode)));
+  check(peak <= 0.06, "sj_phase_error", $sformatf(
+        "peak sampling-phase error %0.4f UI in %s, limit 0.06", peak, mode_name(tx_mode)));
+
+  // Figures a run must not fall behind, where the target is a listed miss
+  if ($value$plusargs("SJ_BOUND=%f", bound)) begin
+    check(peak <= bound, "sj_peak_bound", $sformatf(
+          "peak sampling-phase error %0.4f UI in %s, bound %0.4f UI", peak, mode_name(tx_mode),
+          bound));
+  end
+  if ($value$plusargs("SJ_ERRORS=%d", allowed_errors)) begin
+    errors = hrx_sb_stat("errors") - errors_before;
+    bits = hrx_sb_stat("bits") - bits_before;
+    check(errors <= real'(allowed_errors) && bits > 0.0, "sj_error_bound", $sformatf(
+          "%0.0f bit errors in %0.0f bits under the jitter, at most %0d allowed", errors, bits,
+          allowed_errors));
   end
 endtask
 
