@@ -1900,7 +1900,7 @@ bit errors after the watch or relock.
 40, -40, 50, 60, 100 and 200 ppm by default) at the build's size, two runs at
 a time (``TB_JOBS``), and prints one line per step. CI runs ``freq_step`` at
 its default of +40 ppm and ``freq_step_down`` (``STEP_PPM=-40``) at 16
-symbols.
+symbols, and the four steps on the clean channel below at 144.
 
 These runs used the testbench as ``make tb-build`` makes it at 16 symbols,
 pam4_53g on the mid channel at 30 dB with seed 1 unless a seed is given.
@@ -1957,8 +1957,28 @@ Step       Outcome         Figures
                            error after it
 =========  ==============  ============================================================
 
-``freq_step`` is not in the 144-symbol CI list, because its run time in the
-CI's ``-O0`` build has not been measured.
+The clean channel at 25.6 dB at the ADC (1.9 LSB of noise, ``ADC_SNR=25.57``)
+with FFE_TAP[5..7] written as -26, 5 and -1 is harder. CI runs four steps of
+40 ppm there at 144 symbols, as variants of ``freq_step`` with seed 1, and
+each must pass every check of a step within the conditions. One run is
+``make freq_step BUILD_SIZE=full CHANNEL=clean FFE_TAPS=-26,5,-1
+ADC_SNR=25.57 PPM=26 STEP_PPM=-40``. On the RTL of 097f4df all four fail
+``freq_step_data``, ``freq_step_valid`` and ``freq_step_settle`` and are
+listed in ``dv/known_issues.txt``. None of them slips a symbol, but wrong
+bits reach the PCS with ``pcs_valid`` high until the lock monitor drops it
+230 blocks after the step, and the lane relocks after 350,208 UI with
+clean data after it. The same four steps on the 16-symbol testbench are
+clean, with a largest phase error of 0.029 to 0.033 UI.
+
+===========================  ==================  ===========  ===============
+CI run                       Offsets             Wrong bits   Largest phase
+                                                 (of 66,240)  error
+===========================  ==================  ===========  ===============
+``freq_step_clean_26_down``  +26 to -14 ppm      133          0.188 UI
+``freq_step_clean_22_up``    +22 to +62 ppm      242          0.190 UI
+``freq_step_clean_m20_up``   -20 to +20 ppm      292          0.196 UI
+``freq_step_clean_23_down``  +23 to -17 ppm      164          0.185 UI
+===========================  ==================  ===========  ===============
 
 False-zone and DETECT-commit tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2691,6 +2711,8 @@ Test                      144     16       Reason
 ``relock_reload``                 yes      start values of the climbs after a fall, counted in blocks
 ``freq_step``                     yes      steps of +40 and -40 ppm (``freq_step_down``) within the
                                            operating conditions
+``freq_step_clean_*``     yes              four steps of 40 ppm on the clean channel at 25.6 dB at
+                                           the ADC, see Frequency-step test
 ``reach_pam4_26g_short``          yes      ``reach`` in pam4_26g on the short reach at +200 ppm
 ``false_zone``                    yes      climbs from the false zone and half a UI, in each mode
                                            (``false_zone_pam4_26g``, ``false_zone_nrz_26g``)

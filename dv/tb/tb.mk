@@ -41,8 +41,8 @@ TB_TESTS_LOOP := timeout_climb ramp_hold
 # the frequency step of pi_wrap slips there (its known failure) and the wrap
 # under the fastest ramp of the operating conditions is checked there too.
 # long_bringup runs at both, because the climb must lock at either size.
-# freq_step runs at 16 symbols only in CI, because its run time in the -O0
-# build at 144 has not been measured, although its step is hardest there.
+# freq_step runs at 16 symbols at its defaults, and at 144, where its step
+# is hardest, on the clean channel as variants of dv/run_tests.sh.
 TB_TESTS_FULL := top_acquire top_sj ts_relock pi_wrap pi_wrap_ramp \
 	$(filter detect_short detect_ber,$(TB_TESTS_MLSE)) $(TB_TESTS_LONG) eye_pcs
 TB_TESTS_REDUCED := top_acquire ts_relock pi_wrap pi_wrap_ramp $(TB_TESTS_LONG) eye_pcs \
