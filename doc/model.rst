@@ -85,8 +85,12 @@ phase peaks at 57.6 LSB, inside the ADC's range of -64 to 63. The signal power a
      - -3, -1, +1, +3 at 16 LSB each
      - 16 LSB, 3.2 LSB
 
-The channel is written at 53.125 GBd only. The testbench derives its
-26.5625 GBd pulse as it does for any channel without a ``_26g`` file.
+The channel is written at both rates with the same pulse in the UI of each
+(``clean.txt`` and ``clean_26g.txt``), so the levels, the post-cursor of 0.2
+and the signal power are the same in every mode. The pulse that the
+testbench would derive from the 53.125 GBd file, as it does for a channel
+without a ``_26g`` file, has a cursor of 20.3 LSB and almost no
+post-cursor, and the outer levels come near the ADC's rails.
 
 Pulse file format
 ~~~~~~~~~~~~~~~~~

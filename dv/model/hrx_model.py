@@ -39,10 +39,12 @@ def write_channels(out):
             ch = channel.get(name, baud)
             channels[name + suffix] = ch
             write_channel(out, name + suffix, ch)
-    # The clean channel is defined at 53.125 GBd only, and the testbench
-    # derives its 26.5625 GBd pulse
-    channels["clean"] = channel.get("clean")
-    write_channel(out, "clean", channels["clean"])
+    # The clean channel keeps its pulse in UI at either rate. The pulse the
+    # testbench derives from the fast one has a cursor of 20.3 LSB, outer
+    # levels near the ADC's rails and a first post-cursor of 0.14 LSB.
+    for suffix, baud in (("", channel.BAUD), ("_26g", channel.BAUD / 2)):
+        channels["clean" + suffix] = channel.get("clean", baud)
+        write_channel(out, "clean" + suffix, channels["clean" + suffix])
     return channels
 
 
