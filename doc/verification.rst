@@ -2713,6 +2713,8 @@ Test                      144     16       Reason
                                            operating conditions
 ``freq_step_clean_*``     yes              four steps of 40 ppm on the clean channel at 25.6 dB at
                                            the ADC, see Frequency-step test
+``sj_pam4_26g``,          yes              ``top_sj`` at 26.5625 GBd held to the listed figures of
+``sj_nrz_26g``                             its miss, see Tracking at 144 symbols
 ``reach_pam4_26g_short``          yes      ``reach`` in pam4_26g on the short reach at +200 ppm
 ``false_zone``                    yes      climbs from the false zone and half a UI, in each mode
                                            (``false_zone_pam4_26g``, ``false_zone_nrz_26g``)
@@ -2742,7 +2744,10 @@ to about 16,500 cycles to a run. Since then ``eye_pcs`` was added at both sizes,
 wall time at 16 symbols and 55 to 158 s (39 to 46 s of CPU) at 144, and
 the six tracking runs at 144 symbols, which took 35 to 86 s each (20 to
 28 s of CPU), all at ``-O0`` on the shared machine. Together they add about
-180 s of CPU, or under two minutes on the 2 cores CI aims at.
+180 s of CPU, or under two minutes on the 2 cores CI aims at. In the same
+build on the RTL of 097f4df the four ``freq_step_clean`` runs took 27 to
+28 s of CPU each (55 to 57 s of wall time, two at a time), and
+``sj_pam4_26g`` and ``sj_nrz_26g`` 25 and 16 s, about 150 s of CPU together.
 
 The 16-symbol list now holds 70 runs. The ten lock-margin runs at 16 symbols, run two
 at a time on the shared machine, took 3.0 to 3.6 s of wall time each for
@@ -3254,6 +3259,41 @@ worst is seed 2 at 0.0589 UI, 0.001 UI inside the target, so the margin is
 thin. On the RTL of d661745 the same five seeds peak at 0.0524 to 0.0551 UI
 (0.0221 to 0.0241 UI RMS), with seed 2 again the worst. The RMS figures are
 from the logs the target writes (``tb_full/logs/sj_<seed>.log``). The 26.5625 GBd modes miss the target and are listed (``target:tracking``).
+
+CI holds the two 26.5625 GBd runs of the first table to the figures listed
+for them before the branch targets adapted at a lower rate in lock, so that
+a change cannot make them worse. ``sj_pam4_26g`` runs ``top_sj MODE=pam4_26g
+SJ_BOUND=0.1447 SJ_ERRORS=1`` and ``sj_nrz_26g`` runs ``top_sj
+MODE=nrz_26g SJ_BOUND=0.1048 SJ_ERRORS=0``, both on the mid channel at
+30 dB, +200 ppm and seed 1. These bounds are the listed misses and not the
+tracking target. Both runs still check 0.06 UI (``sj_phase_error``), and
+their entries in ``dv/known_issues.txt`` excuse that check, and in pam4_26g
+also ``sj_data``, which allows no wrong bit, so ``sj_peak_bound`` and
+``sj_error_bound`` decide their CI status.
+
+===============  ==========  =========  =================================================
+Run, 097f4df     Peak        RMS        Data
+===============  ==========  =========  =================================================
+``sj_pam4_26g``  0.1864 UI   0.0998 UI  15 wrong bits in 124,416, ``pcs_valid`` falls once
+``sj_nrz_26g``   0.1517 UI   0.0889 UI  no wrong bit in 86,400
+===============  ==========  =========  =================================================
+
+Both fail their bounds on the RTL of 097f4df (``sj-26g-branch-rate``).
+
+The clean channel at 2.0 LSB of noise (25.1 dB at the ADC) with FFE_TAP[5]
+at -26 and FFE_TAP[7] at -1 is a second case at 26.5625 GBd. It is not in
+CI. One run is ``make top_sj BUILD_SIZE=full MODE=<mode> CHANNEL=clean
+ADC_SNR=25.13 FFE_TAPS=-26,0,-1 PPM=<ppm> SEED=<seed>``, and on the RTL of
+097f4df the runs at +200 and -200 ppm with seeds 1 and 2 gave the figures
+below.
+
+==========  =====================  =====================================
+Mode        Peak                   Wrong bits
+==========  =====================  =====================================
+pam4_26g    0.1219 to 0.1264 UI    1 and 2 in 172,800 in seed 1 at -200
+                                   and +200 ppm, none in seed 2
+nrz_26g     0.1330 to 0.1422 UI    none
+==========  =====================  =====================================
 
 The phase check below was made on the RTL before the preset. We checked that the sampling phase does not move while the taps adapt. A
 copy of ``hrx_ph_block`` that prints the mean data-relative phase of every

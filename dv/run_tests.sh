@@ -24,9 +24,9 @@ top_reduced=$(make -s tb-tests-reduced)
 # points that no default run reaches, for the downward frequency step, for
 # the other modes of the false-zone, wrong-lock and DETECT-commit tests, for
 # the readout at -200 ppm, for the tracking target across the SNR range,
-# for seeds that fail inside the operating conditions and for frequency
-# steps on the clean channel. A seed run gives the Verilator seed that make
-# gives it, which is the seed.
+# for seeds that fail inside the operating conditions, for frequency steps
+# on the clean channel and for the 26.5625 GBd tracking runs. A seed run
+# gives the Verilator seed that make gives it, which is the seed.
 variants="commit_tables_pam4_26g=commit_tables:+MODE=pam4_26g
 reach_pam4_26g_short=reach:+MODE=pam4_26g:+CHANNEL=short:+PPM=200
 freq_step_down=freq_step:+STEP_PPM=-40
@@ -80,7 +80,9 @@ lock_margin_low_snr_nrz_26g_long=lock_margin_low_snr:+MODE=nrz_26g:+CHANNEL=long
 freq_step_clean_26_down=freq_step:+CHANNEL=clean:+FFE_TAPS=-26,5,-1:+ADC_SNR=25.57:+PPM=26:+STEP_PPM=-40
 freq_step_clean_22_up=freq_step:+CHANNEL=clean:+FFE_TAPS=-26,5,-1:+ADC_SNR=25.57:+PPM=22:+STEP_PPM=40
 freq_step_clean_m20_up=freq_step:+CHANNEL=clean:+FFE_TAPS=-26,5,-1:+ADC_SNR=25.57:+PPM=-20:+STEP_PPM=40
-freq_step_clean_23_down=freq_step:+CHANNEL=clean:+FFE_TAPS=-26,5,-1:+ADC_SNR=25.57:+PPM=23:+STEP_PPM=-40"
+freq_step_clean_23_down=freq_step:+CHANNEL=clean:+FFE_TAPS=-26,5,-1:+ADC_SNR=25.57:+PPM=23:+STEP_PPM=-40
+sj_pam4_26g=top_sj:+MODE=pam4_26g:+SJ_BOUND=0.1447:+SJ_ERRORS=1
+sj_nrz_26g=top_sj:+MODE=nrz_26g:+SJ_BOUND=0.1048:+SJ_ERRORS=0"
 top_full="$top_full long_26g_climb_plus long_26g_climb_minus"
 # Loop faults at 144 symbols: the climb after a timeout from the tap preset,
 # the NRZ first climb, the ramp of the operating conditions at 26.5625 GBd
@@ -101,9 +103,10 @@ top_full="$top_full ppm_readout_settle_nrz"
 top_full="$top_full sj_clean_42db sj_clean_40db sj_clean_40db_minus sj_clean_32db sj_mid_25db"
 top_full="$top_full sj_mid_25db_minus"
 top_reduced="$top_reduced nrz_relock_lobe_hold"
-# Steps of 40 ppm on the clean channel at 25.6 dB at the ADC
+# Steps of 40 ppm on the clean channel at 25.6 dB at the ADC, and the
+# 26.5625 GBd tracking runs held to their listed figures
 top_full="$top_full freq_step_clean_26_down freq_step_clean_22_up freq_step_clean_m20_up"
-top_full="$top_full freq_step_clean_23_down"
+top_full="$top_full freq_step_clean_23_down sj_pam4_26g sj_nrz_26g"
 # The margin check of the lock monitor: noise raised on a locked lane in the
 # other modes, and good locks at 25 dB at the ADC on the mid and long reaches
 top_reduced="$top_reduced lock_margin_noise_pam4_26g lock_margin_noise_nrz_26g"
