@@ -202,6 +202,8 @@ Knob               Meaning
 ``CHANNEL``        short, mid, long or clean, from ``dv/tests/cases/channel``
 ``SNR``            signal-to-noise ratio in dB at the ADC input
 ``SJ_UIPP``        sinusoidal jitter, UI peak to peak, at ``SJ_MHZ``
+``SJ_BOUND``       bound in UI that ``top_sj`` also holds its peak to (``sj_peak_bound``)
+``SJ_ERRORS``      wrong bits that ``top_sj`` allows under the jitter (``sj_error_bound``)
 ``RJ_UI``          random jitter, UI rms
 ``MISMATCH``       scale of the slice offset and gain errors (1 by default)
 ``SKEW_UI``        largest slice skew error in UI (0 by default)
@@ -258,7 +260,8 @@ Test                     What it checks
                          (checked at every lock of every test, see CDR_PPM readout check),
                          LATENCY_UI and one timestamp.
 ``top_sj``               Peak sampling-phase error after lock under ``SJ_UIPP`` at ``SJ_MHZ``,
-                         against 0.06 UI in pam4_53g and reported in the 26.5625 GBd modes.
+                         against 0.06 UI in every mode, and against ``SJ_BOUND`` and
+                         ``SJ_ERRORS`` where they are given.
 ``pi_wrap``              Error-free data without a slip while ``pi_code`` wraps through 127
                          to 0 at ``+PPM``. The transmitter then steps to ``-PPM`` in traffic,
                          a step outside the operating conditions. Where the lane slips, the
@@ -1903,7 +1906,7 @@ bit errors after the watch or relock.
 40, -40, 50, 60, 100 and 200 ppm by default) at the build's size, two runs at
 a time (``TB_JOBS``), and prints one line per step. CI runs ``freq_step`` at
 its default of +40 ppm and ``freq_step_down`` (``STEP_PPM=-40``) at 16
-symbols.
+symbols, and the four steps on the clean channel below at 144.
 
 These runs used the testbench as ``make tb-build`` makes it at 16 symbols,
 pam4_53g on the mid channel at 30 dB with seed 1 unless a seed is given.
@@ -1960,8 +1963,28 @@ Step       Outcome         Figures
                            error after it
 =========  ==============  ============================================================
 
-``freq_step`` is not in the 144-symbol CI list, because its run time in the
-CI's ``-O0`` build has not been measured.
+The clean channel at 25.6 dB at the ADC (1.9 LSB of noise, ``ADC_SNR=25.57``)
+with FFE_TAP[5..7] written as -26, 5 and -1 is harder. CI runs four steps of
+40 ppm there at 144 symbols, as variants of ``freq_step`` with seed 1, and
+each must pass every check of a step within the conditions. One run is
+``make freq_step BUILD_SIZE=full CHANNEL=clean FFE_TAPS=-26,5,-1
+ADC_SNR=25.57 PPM=26 STEP_PPM=-40``. On the RTL of 097f4df all four fail
+``freq_step_data``, ``freq_step_valid`` and ``freq_step_settle`` and are
+listed in ``dv/known_issues.txt``. None of them slips a symbol, but wrong
+bits reach the PCS with ``pcs_valid`` high until the lock monitor drops it
+230 blocks after the step, and the lane relocks after 350,208 UI with
+clean data after it. The same four steps on the 16-symbol testbench are
+clean, with a largest phase error of 0.029 to 0.033 UI.
+
+===========================  ==================  ===========  ===============
+CI run                       Offsets             Wrong bits   Largest phase
+                                                 (of 66,240)  error
+===========================  ==================  ===========  ===============
+``freq_step_clean_26_down``  +26 to -14 ppm      133          0.188 UI
+``freq_step_clean_22_up``    +22 to +62 ppm      242          0.190 UI
+``freq_step_clean_m20_up``   -20 to +20 ppm      292          0.196 UI
+``freq_step_clean_23_down``  +23 to -17 ppm      164          0.185 UI
+===========================  ==================  ===========  ===============
 
 False-zone and DETECT-commit tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2694,6 +2717,10 @@ Test                      144     16       Reason
 ``relock_reload``                 yes      start values of the climbs after a fall, counted in blocks
 ``freq_step``                     yes      steps of +40 and -40 ppm (``freq_step_down``) within the
                                            operating conditions
+``freq_step_clean_*``     yes              four steps of 40 ppm on the clean channel at 25.6 dB at
+                                           the ADC, see Frequency-step test
+``sj_pam4_26g``,          yes              ``top_sj`` at 26.5625 GBd held to the listed figures of
+``sj_nrz_26g``                             its miss, see Tracking at 144 symbols
 ``reach_pam4_26g_short``          yes      ``reach`` in pam4_26g on the short reach at +200 ppm
 ``false_zone``                    yes      climbs from the false zone and half a UI, in each mode
                                            (``false_zone_pam4_26g``, ``false_zone_nrz_26g``)
@@ -2723,7 +2750,10 @@ to about 16,500 cycles to a run. Since then ``eye_pcs`` was added at both sizes,
 wall time at 16 symbols and 55 to 158 s (39 to 46 s of CPU) at 144, and
 the six tracking runs at 144 symbols, which took 35 to 86 s each (20 to
 28 s of CPU), all at ``-O0`` on the shared machine. Together they add about
-180 s of CPU, or under two minutes on the 2 cores CI aims at.
+180 s of CPU, or under two minutes on the 2 cores CI aims at. In the same
+build on the RTL of 097f4df the four ``freq_step_clean`` runs took 27 to
+28 s of CPU each (55 to 57 s of wall time, two at a time), and
+``sj_pam4_26g`` and ``sj_nrz_26g`` 25 and 16 s, about 150 s of CPU together.
 
 The 16-symbol list now holds 70 runs. The ten lock-margin runs at 16 symbols, run two
 at a time on the shared machine, took 3.0 to 3.6 s of wall time each for
@@ -3235,6 +3265,41 @@ worst is seed 2 at 0.0589 UI, 0.001 UI inside the target, so the margin is
 thin. On the RTL of d661745 the same five seeds peak at 0.0524 to 0.0551 UI
 (0.0221 to 0.0241 UI RMS), with seed 2 again the worst. The RMS figures are
 from the logs the target writes (``tb_full/logs/sj_<seed>.log``). The 26.5625 GBd modes miss the target and are listed (``target:tracking``).
+
+CI holds the two 26.5625 GBd runs of the first table to the figures listed
+for them before the branch targets adapted at a lower rate in lock, so that
+a change cannot make them worse. ``sj_pam4_26g`` runs ``top_sj MODE=pam4_26g
+SJ_BOUND=0.1447 SJ_ERRORS=1`` and ``sj_nrz_26g`` runs ``top_sj
+MODE=nrz_26g SJ_BOUND=0.1048 SJ_ERRORS=0``, both on the mid channel at
+30 dB, +200 ppm and seed 1. These bounds are the listed misses and not the
+tracking target. Both runs still check 0.06 UI (``sj_phase_error``), and
+their entries in ``dv/known_issues.txt`` excuse that check, and in pam4_26g
+also ``sj_data``, which allows no wrong bit, so ``sj_peak_bound`` and
+``sj_error_bound`` decide their CI status.
+
+===============  ==========  =========  =================================================
+Run, 097f4df     Peak        RMS        Data
+===============  ==========  =========  =================================================
+``sj_pam4_26g``  0.1864 UI   0.0998 UI  15 wrong bits in 124,416, ``pcs_valid`` falls once
+``sj_nrz_26g``   0.1517 UI   0.0889 UI  no wrong bit in 86,400
+===============  ==========  =========  =================================================
+
+Both fail their bounds on the RTL of 097f4df (``sj-26g-branch-rate``).
+
+The clean channel at 2.0 LSB of noise (25.1 dB at the ADC) with FFE_TAP[5]
+at -26 and FFE_TAP[7] at -1 is a second case at 26.5625 GBd. It is not in
+CI. One run is ``make top_sj BUILD_SIZE=full MODE=<mode> CHANNEL=clean
+ADC_SNR=25.13 FFE_TAPS=-26,0,-1 PPM=<ppm> SEED=<seed>``, and on the RTL of
+097f4df the runs at +200 and -200 ppm with seeds 1 and 2 gave the figures
+below.
+
+==========  =====================  =====================================
+Mode        Peak                   Wrong bits
+==========  =====================  =====================================
+pam4_26g    0.1219 to 0.1264 UI    1 and 2 in 172,800 in seed 1 at -200
+                                   and +200 ppm, none in seed 2
+nrz_26g     0.1330 to 0.1422 UI    none
+==========  =====================  =====================================
 
 The phase check below was made on the RTL before the preset. We checked that the sampling phase does not move while the taps adapt. A
 copy of ``hrx_ph_block`` that prints the mean data-relative phase of every

@@ -41,8 +41,8 @@ TB_TESTS_LOOP := timeout_climb ramp_hold
 # the frequency step of pi_wrap slips there (its known failure) and the wrap
 # under the fastest ramp of the operating conditions is checked there too.
 # long_bringup runs at both, because the climb must lock at either size.
-# freq_step runs at 16 symbols only in CI, because its run time in the -O0
-# build at 144 has not been measured, although its step is hardest there.
+# freq_step runs at 16 symbols at its defaults, and at 144, where its step
+# is hardest, on the clean channel as variants of dv/run_tests.sh.
 TB_TESTS_FULL := top_acquire top_sj ts_relock pi_wrap pi_wrap_ramp \
 	$(filter detect_short detect_ber,$(TB_TESTS_MLSE)) $(TB_TESTS_LONG) eye_pcs
 TB_TESTS_REDUCED := top_acquire ts_relock pi_wrap pi_wrap_ramp $(TB_TESTS_LONG) eye_pcs \
@@ -53,7 +53,7 @@ TB_KNOBS := MODE PPM SEED SJ_UIPP SJ_MHZ RJ_UI SNR FROM TO RELOCKS CHANNEL DETEC
 	MAIN MAIN2 PRECODE GRAY PRBS DATA_CYCLES WATCHDOG CDR_KP CDR_KI FAST_TIMERS \
 	TS_MODES SEQ_WATCHDOG PI_SIGN VERBOSE ADAPT_CTRL MISMATCH SKEW_UI RAMP_US SOAK_OPS STEP_UI \
 	STEP_PPM START_UI MAIN_TAP PRE1 FFE_TAPS CLIMBS RAMP_PPM ADC_SNR NOISE_SNR SOAK_DROP SOAK_TRACE \
-	FORCE_TIMEOUT KEEP_WATCHDOG
+	FORCE_TIMEOUT KEEP_WATCHDOG SJ_BOUND SJ_ERRORS
 TB_PLUSARGS := $(foreach knob,$(TB_KNOBS),$(if $($(knob)),+$(knob)=$($(knob))))
 TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 
