@@ -58,6 +58,11 @@ module hrx_lf
   localparam int BLOCK_SHIFT = $clog2(144 / SYMBOLS + 1) - 1;
   localparam logic signed [HRX_PD_W-1:0] TRACK_BOUND = HRX_PD_W'(128 >> BLOCK_SHIFT);
 
+  // The bang-bang limit cycle against the 9-cycle delay keeps one sign for
+  // about 18 blocks, so a longer run beyond the bound is a frequency error
+  localparam int LIFT_RUN_W = 5;
+  localparam logic [LIFT_RUN_W-1:0] LIFT_RUN = LIFT_RUN_W'(24);
+
   typedef struct packed {
     hrx_mode_e mode;
     hrx_cfg_cdr_t cdr;
@@ -194,14 +199,49 @@ module hrx_lf
   // the limit cycle. The 26.5625 GBd modes need the full step for the jitter.
   logic gear_track_s5;
   logic track_bound_s5;
+  logic total_high_s5;
+  logic total_low_s5;
   logic signed [HRX_PD_W-1:0] track_error_s5;
   logic signed [HRX_PD_W-1:0] filter_error_s5;
 
   assign gear_track_s5 = !gear_freq_s5 && !gear_phase_s5;
   assign track_bound_s5 = gear_track_s5 && !slow_mode_s5;
-  assign track_error_s5 = (pd_total_s5 > TRACK_BOUND) ? TRACK_BOUND :
-      (pd_total_s5 < -TRACK_BOUND) ? -TRACK_BOUND : pd_total_s5;
-  assign filter_error_s5 = track_bound_s5 ? track_error_s5 : pd_total_s5;
+  assign total_high_s5 = pd_total_s5 > TRACK_BOUND;
+  assign total_low_s5 = pd_total_s5 < -TRACK_BOUND;
+  assign track_error_s5 = total_high_s5 ? TRACK_BOUND : total_low_s5 ? -TRACK_BOUND : pd_total_s5;
+
+  // Bound lift on a long one-signed run. The bounded paths hold only about
+  // 27 ppm and follow 0.1 ppm per block at 144 symbols, so a frequency step
+  // takes the plain error while every block stays beyond the bound in the
+  // run's sign. Sparse blocks leave the run as it is.
+  logic [LIFT_RUN_W-1:0] lift_run_s6;
+  logic [LIFT_RUN_W-1:0] lift_run_next_s5;
+  logic lift_sign_s6;
+  logic lift_clear_s5;
+  logic lift_enable_s5;
+  logic lift_extend_s5;
+  logic track_lift_s5;
+
+  assign lift_clear_s5 = !track_bound_s5 || loop_hold_s5;
+  assign lift_enable_s5 = lift_clear_s5 || !block_sparse_s5;
+  assign lift_extend_s5 = lift_run_s6 != '0 && (lift_sign_s6 ? total_low_s5 : total_high_s5);
+  assign track_lift_s5 = track_bound_s5 && lift_run_s6 == LIFT_RUN && lift_extend_s5;
+
+  assign lift_run_next_s5 = lift_clear_s5 ? '0 :
+      lift_extend_s5 ? ((lift_run_s6 == LIFT_RUN) ? LIFT_RUN : lift_run_s6 + 1'b1) :
+      (total_high_s5 || total_low_s5) ? LIFT_RUN_W'(1) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lift_run_s6  <= '0;
+      lift_sign_s6 <= 1'b0;
+    end else if (lift_enable_s5) begin
+      lift_run_s6  <= lift_run_next_s5;
+      lift_sign_s6 <= total_low_s5;
+    end
+  end
+
+  assign filter_error_s5 = (track_bound_s5 && !track_lift_s5) ? track_error_s5 : pd_total_s5;
 
   // Only the bits the phase keeps modulo 2^27 are formed
   assign p_shifted_s5 = PHASE_W'(STEP_W'(filter_error_s5) <<< kp_left_s5);

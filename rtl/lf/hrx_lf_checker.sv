@@ -38,6 +38,7 @@ module hrx_lf_checker
     input logic lobe_seen,
     input logic integral_lobe_hold,
     input logic track_bound,
+    input logic track_lift,
     input logic signed [HRX_PD_W-1:0] pd_total,
     input logic signed [HRX_PD_W-1:0] filter_error
 );
@@ -287,14 +288,51 @@ module hrx_lf_checker
   localparam int BLOCK_SHIFT = $clog2(144 / SYMBOLS + 1) - 1;
   localparam int BOUND = 128 >> BLOCK_SHIFT;
 
+  localparam int LIFT_RUN = 24;
+
+  // Blocks in a row beyond the bound in one sign, sparse blocks skipped
+  int beyond_run;
+  logic beyond_negative;
+  logic beyond_high;
+  logic beyond_low;
+  logic lift_expected;
+
+  assign beyond_high = int'(pd_total) > BOUND;
+  assign beyond_low = int'(pd_total) < -BOUND;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beyond_run <= 0;
+      beyond_negative <= 1'b0;
+    end else if (!track_bound || loop_hold) begin
+      beyond_run <= 0;
+    end else if (!block_sparse_s5) begin
+      if (beyond_high || beyond_low) begin
+        beyond_run <= (beyond_run > 0 && beyond_negative == beyond_low) ? beyond_run + 1 : 1;
+        beyond_negative <= beyond_low;
+      end else begin
+        beyond_run <= 0;
+      end
+    end
+  end
+
+  assign lift_expected = track_bound && beyond_run >= LIFT_RUN &&
+      (beyond_negative ? beyond_low : beyond_high);
+
+  a_track_lift :
+  assert property (@(posedge clk) disable iff (!rst_n) track_lift == lift_expected)
+  else $error("lf: bound lift %0b after %0d blocks beyond the bound, total %0d", track_lift,
+               beyond_run, pd_total);
+
   a_track_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      track_bound |-> filter_error == ((int'(pd_total) > BOUND) ? HRX_PD_W'(BOUND) :
+      track_bound && !track_lift |-> filter_error == ((int'(pd_total) > BOUND) ? HRX_PD_W'(BOUND) :
           (int'(pd_total) < -BOUND) ? -HRX_PD_W'(BOUND) : pd_total))
   else $error("lf: tracking error %0d from a total of %0d", filter_error, pd_total);
 
   a_plain_error :
-  assert property (@(posedge clk) disable iff (!rst_n) !track_bound |-> filter_error == pd_total)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !track_bound || track_lift |-> filter_error == pd_total)
   else $error("lf: error %0d outside the tracking bound's scope, total %0d", filter_error,
                pd_total);
 
@@ -351,6 +389,7 @@ bind hrx_lf hrx_lf_checker #(
     .lobe_seen(fd_lf_lobe_s5),
     .integral_lobe_hold(integral_lobe_hold_s5),
     .track_bound(track_bound_s5),
+    .track_lift(track_lift_s5),
     .pd_total(pd_total_s5),
     .filter_error(filter_error_s5)
 );
