@@ -98,6 +98,24 @@ def lf_cases(symbols):
         lambda t, rng: int(rng.integers(0, symbols)) if t % 17 == 3 else symbols // 2,
         invalid=[(30, 33)])
 
+    # Runs beyond the tracking bound. Runs as long as the limit cycle's keep
+    # the bound, a longer one lifts it, and a block inside the bound, a hold,
+    # the PHASE gear or pam4_26g ends it, while a sparse block does not.
+    bound = 128 >> ((144 // symbols).bit_length() - 1)
+    signs = [1] * 20 + [-1] * 18 + [1] * 40 + [0] + [-1] * 30 + [1] * 32 + [-1] * 35 + [1] * 40
+
+    def run_ctrl(t):
+        return pkg.seq_ctrl(cdr_gear=pkg.GEAR_PHASE if 150 <= t < 153 else pkg.GEAR_TRACK,
+                            cdr_hold=int(t == 120))
+
+    def run_total(t, rng):
+        size = int(rng.integers(bound // 2 + 1, 3 * bound // 2))
+        return 2 * signs[t] * size if signs[t] else 2 * int(rng.integers(-bound // 2, bound // 2))
+
+    result["track_lift"] = lf_build(
+        symbols, len(signs), 59, {190: dict(lane=dict(mode=pkg.MODE_PAM4_26G))},
+        run_ctrl, run_total, lambda t, rng: 0 if 90 <= t < 93 else symbols // 2)
+
     # Acquisition gears, holds and fast gains drive the code round the wrap
     def gears(t):
         if t < 40:

@@ -5,6 +5,8 @@ import pkg
 PHASE_W = 27
 FRAC_W = 20
 EYE_SETTLE = 9
+# Blocks beyond the tracking bound in one sign before TRACK takes the plain error
+LIFT_RUN = 24
 LOBE_NONE, LOBE_EARLY, LOBE_LATE = 0, 1, 2
 
 
@@ -152,6 +154,8 @@ class Lf:
         self.mean = 0
         self.averaged = 0
         self.settled = 0
+        self.lift_run = 0
+        self.lift_sign = 0
         self.fd = dict(error=0, count=0, lobe=LOBE_NONE, span=0, gap=self.run_max, quiet=0, step=0,
                        kick=0, period=0, last_period=0, down=0, active=0, armed=0,
                        vote=0, side=LOBE_NONE, done=0, last_gap=0, zone_error=0,
@@ -207,7 +211,18 @@ class Lf:
         # 144 symbols
         bounded = gear not in (pkg.GEAR_FREQ, pkg.GEAR_PHASE) and not slow
         bound = self.track_bound
-        filter_error = max(-bound, min(bound, error)) if bounded else error
+        high, low = total > bound, total < -bound
+        extend = self.lift_run != 0 and (low if self.lift_sign else high)
+        lift = self.lift_run == LIFT_RUN and extend
+        filter_error = max(-bound, min(bound, error)) if bounded and not lift else error
+        if not bounded or hold:
+            next_lift = (0, self.lift_sign)
+        elif sparse:
+            next_lift = (self.lift_run, self.lift_sign)
+        elif extend:
+            next_lift = (min(self.lift_run + 1, LIFT_RUN), int(low))
+        else:
+            next_lift = (int(high or low), int(low))
         p_step = 0 if freq_gear and nrz else filter_error * (1 << (FRAC_W - kp_eff))
         freq_open = freq_gear and (slow or self.symbols < 144)
         i_step = 0 if freq_open else filter_error * (1 << (FRAC_W - ki_eff))
@@ -258,6 +273,7 @@ class Lf:
         self.phase = next_phase
         self.freq = next_freq
         self.pi_code = next_code
+        self.lift_run, self.lift_sign = next_lift
         self.track = next_track
         self.applied = next_applied
         self.settle = next_settle

@@ -96,6 +96,30 @@ def bounded(error, bound):
     return error if bound is None else max(-bound, min(bound, error))
 
 
+class TrackError:
+    """Filter error of TRACK as hrx_lf forms it, one block per call.
+
+    The error is bounded unless the blocks before it have stayed beyond the
+    bound in its sign for cdr.LIFT_RUN blocks, as a frequency error keeps
+    them. A bound of None takes the plain error.
+    """
+
+    def __init__(self, bound):
+        self.bound = bound
+        self.run = 0
+        self.negative = False
+
+    def __call__(self, error):
+        if self.bound is None:
+            return error
+        high, low = error > self.bound, error < -self.bound
+        extend = self.run != 0 and (low if self.negative else high)
+        lift = self.run == cdr.LIFT_RUN and extend
+        self.run = min(self.run + 1, cdr.LIFT_RUN) if extend else int(high or low)
+        self.negative = low
+        return error if lift else bounded(error, self.bound)
+
+
 def simulate(curve, kp, ki, slew=8, ppm=200.0, sj_uipp=0.2, sj_hz=2e6, baud=channel.BAUD,
              symbols=144, settle=6000, blocks=20000, seed=7, bound="rtl"):
     """Time-domain loop with the fixed-point filter, slew limit and 9-cycle delay.
@@ -129,6 +153,7 @@ def simulate(curve, kp, ki, slew=8, ppm=200.0, sj_uipp=0.2, sj_hz=2e6, baud=chan
     codes = np.zeros(total_blocks + 1, dtype=np.int64)
     pending = [0] * 5
     limit = 6 * symbols
+    track_error = TrackError(bound)
     for c in range(total_blocks):
         effective = codes[c - 2] if c >= 2 else 0
         position = (effective / 128.0 - theta_mean[c] - first) / step_ui
@@ -138,7 +163,7 @@ def simulate(curve, kp, ki, slew=8, ppm=200.0, sj_uipp=0.2, sj_hz=2e6, baud=chan
 
         # The block at s0 in cycle c is filtered in cycle c + 5
         pending.append(total)
-        e = bounded(pending.pop(0), bound)
+        e = track_error(pending.pop(0))
         code, move = code_step(phase, code, slew)
         unwrapped += move
         phase = (phase + freq + e * (1 << (FRAC_W - kp_eff))) % (1 << PHASE_W)
@@ -273,6 +298,7 @@ def track_peak(curve, kp=8, ki=16, bound="rtl", slew=8, ppm=200.0, sj_uipp=0.2, 
     codes = np.zeros(total_blocks + 1, dtype=np.int64)
     pending = [0] * 5
     limit = 6 * symbols
+    track_error = TrackError(bound)
     for c in range(total_blocks):
         effective = codes[c - 2] if c >= 2 else 0
         error = effective / 128.0 - theta[c, picks] + curve["lock"]
@@ -280,7 +306,7 @@ def track_peak(curve, kp=8, ki=16, bound="rtl", slew=8, ppm=200.0, sj_uipp=0.2, 
         spread = np.interp(error, curve["phases"], curve["stds"]).mean()
         total = int(round(mean + rng.normal(0, spread)))
         pending.append(max(-limit, min(limit, total)) & ~1)
-        e = bounded(pending.pop(0), bound)
+        e = track_error(pending.pop(0))
         code, move = code_step(phase, code, slew)
         unwrapped += move
         phase = (phase + freq + e * (1 << (FRAC_W - kp))) % (1 << PHASE_W)
@@ -434,6 +460,7 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
     codes = [0, 0, 0]
     pending = [(0, 0)] * 5
     fd = FreqDetector(nrz, symbols)
+    track_error = TrackError(track_bound(symbols, slow or nrz))
     blocks = t_freq + t_phase + t_track
     errors = np.zeros(blocks)
     freqs = np.zeros(blocks, dtype=np.int64)
@@ -473,8 +500,7 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
                 and fd.lf.lobe_class(e, n, nrz) != cdr.LOBE_NONE):
             i_e = 0
         if gear == GEAR_TRACK:
-            bound = track_bound(symbols, slow or nrz)
-            p_e, i_e = bounded(p_e, bound), bounded(i_e, bound)
+            p_e = i_e = track_error(e)
         phase = (phase + freq + p_e * (1 << (FRAC_W - kp_eff)) + k_step) % (1 << PHASE_W)
         freq = max(-(1 << 23), min((1 << 23) - 1,
                                    freq + i_e * (1 << (FRAC_W - ki_eff)) + f_step))
