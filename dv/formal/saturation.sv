@@ -138,6 +138,41 @@ module saturation_lf
     end
   end
 
+  // Run beyond the tracking bound, as hrx_lf counts it. The ports do not show
+  // the post-burst hold, so only cdr_hold clears the run here.
+  localparam int LIFT_RUN = 24;
+
+  logic track_scope;
+  logic beyond_high;
+  logic beyond_low;
+  logic track_lift;
+  logic [4:0] lift_run_q;
+  logic lift_negative_q;
+
+  assign track_scope = seq_lane_ctrl.cdr_gear != HRX_GEAR_FREQ &&
+      seq_lane_ctrl.cdr_gear != HRX_GEAR_PHASE && !bank_slow;
+  assign beyond_high = int'(total) > TRACK_BOUND;
+  assign beyond_low = int'(total) < -TRACK_BOUND;
+  assign track_lift = track_scope && int'(lift_run_q) == LIFT_RUN &&
+      (lift_negative_q ? beyond_low : beyond_high);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lift_run_q <= '0;
+      lift_negative_q <= 1'b0;
+    end else if (!track_scope || seq_lane_ctrl.cdr_hold) begin
+      lift_run_q <= '0;
+    end else if (!sparse) begin
+      if (beyond_high || beyond_low) begin
+        lift_run_q <= (lift_run_q != '0 && lift_negative_q == beyond_low) ?
+            ((int'(lift_run_q) == LIFT_RUN) ? lift_run_q : lift_run_q + 1'b1) : 5'd1;
+        lift_negative_q <= beyond_low;
+      end else begin
+        lift_run_q <= '0;
+      end
+    end
+  end
+
   always_comb begin
     case (seq_lane_ctrl.cdr_gear)
       HRX_GEAR_FREQ: ki_raised = int'(bank_cdr.ki) - int'(bank_cdr.acq_gear);
@@ -145,9 +180,9 @@ module saturation_lf
       default: ki_raised = int'(bank_cdr.ki);
     endcase
     ki_eff = (ki_raised < 0) ? 0 : (ki_raised > 20) ? 20 : ki_raised;
-    // TRACK in pam4_53g bounds the error of the integral path
-    if (seq_lane_ctrl.cdr_gear != HRX_GEAR_FREQ && seq_lane_ctrl.cdr_gear != HRX_GEAR_PHASE &&
-        !bank_slow)
+    // TRACK in pam4_53g bounds the error of the integral path until a long
+    // run beyond the bound lifts it
+    if (track_scope && !track_lift)
       error_track = (int'(error) > TRACK_BOUND) ? HRX_PD_W'(TRACK_BOUND) :
           (int'(error) < -TRACK_BOUND) ? -HRX_PD_W'(TRACK_BOUND) : error;
     else error_track = error;
