@@ -135,13 +135,15 @@ mid channel of the testbench and 42 dB on a channel with levels at +/-16 and
 quantizer only, so its 25 dB is 24.9 dB at the ADC on the mid channel.
 
 A larger frequency step is outside these conditions. In the tracking gear
-the proportional path holds about 54 ppm at 144 symbols, and the integral
-path follows only a gradual change, so the 40 ppm of the conditions leave a
-margin. A larger step can move the sampling phase through
-half a UI before the loop answers, because a step of 200 ppm moves it by a
-quarter UI within the nine cycles of the loop alone, and the lane slips a
-symbol. It then keeps slipping until the lock monitor declares loss of lock
-(Start-up sequencer, Lock monitor).
+at 144 symbols the proportional path holds about 27 ppm while the tracking
+bound acts, and about 54 ppm once 24 blocks in a row beyond the bound have
+lifted it (Clock recovery, Tracking bound). The integral path follows only a
+gradual change, so a step of 40 ppm takes the phase up to about 0.13 UI from
+the lock point before the lifted bound brings it back. A larger step can
+move the sampling phase through half a UI before the loop answers, because a
+step of 200 ppm moves it by a quarter UI within the nine cycles of the loop
+alone, and the lane slips a symbol. It then keeps slipping until the lock
+monitor declares loss of lock (Start-up sequencer, Lock monitor).
 
 We bound what the PCS receives in that case. The lock monitor does not see a
 slip as such, only the large errors around it, so the bound holds when every

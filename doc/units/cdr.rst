@@ -314,7 +314,9 @@ hold picks between ``freq + f_step`` and the full sum last, beside the sparse
 test, so the class compare runs beside the shift and the add.
 
 The tracking bound adds two compares of ``total`` against the constant
-``b`` and a select in front of the shifter.
+``b`` and a select in front of the shifter. Its lift adds a 5-bit run count
+beside the shifter, and the select then also waits for the compare of the
+block's sign with the run's.
 
 Tracking bound
 ~~~~~~~~~~~~~~
@@ -339,9 +341,78 @@ halves the limit cycle. At 16 symbols ``kp`` is 3 lower and a block holds
 about a ninth of the terms, so ``b`` shrinks by ``B`` and the step stays
 half a code per block.
 
+The bound cannot tell the limit cycle from a frequency error, because near
+the quantization alone the detector gives the same +/-260 for both. While
+it acts, the proportional path holds only half a code per block (27 ppm at
+144 symbols) and the integral path follows at most ``b * 2^(20 - ki)`` LSBs
+per block (0.1 ppm). A step of 40 ppm, which the operating conditions allow,
+then needs about 380 blocks while the phase runs off, and with both paths
+bounded the lane lost lock after such a step on the clean channel at 25.6
+dB.
+
+We tell the two apart by how long the total keeps one sign. Against the
+9-cycle delay the limit cycle turns about every 18 blocks, while a frequency
+error keeps the total beyond the bound until the integral path has caught
+up. The filter therefore counts the blocks in a row whose ``total`` lies
+beyond ``+/-b`` in one sign (``lift_run``, saturating at 24). A block that
+continues a run of 24 lifts the bound, so both paths take the plain
+``total`` and the proportional path holds about 54 ppm. A block within the
+bound or of the other sign ends the run. A hold, another gear or a
+26.5625 GBd mode clears it, and a sparse block leaves it as it is. We ran the
+loop model with runs of 16, 20, 24, 32 and 48 blocks. The peak after a
+40 ppm step on the clean channel at 25.6 dB grew from 0.107 to 0.146 UI
+with the run, against 0.185 UI without the lift and 0.078 UI without the
+bound, and runs under 24 raised the SJ peak at 39.6 dB from 0.075 to about
+0.083 UI. Bounding the proportional path alone left 0.138 UI after the step,
+and feeding the clipped part of the error to the integral path with a
+larger gain raised the SJ peak at the top of the range beyond 0.08 UI.
+
+In the closed loop at 144 symbols we ran ``freq_step`` in ``pam4_53g``
+with seed 1 on the clean channel with ``FFE_TAPS=-26,5,-1`` (``make
+freq_step BUILD_SIZE=full TB_OPT=-O1 CHANNEL=clean ADC_SNR=25.6
+FFE_TAPS=-26,5,-1 PPM=<from> STEP_PPM=<step>``, or ``SNR=<snr>`` in place
+of ``ADC_SNR``) and on the mid channel. The SNR is given at the ADC. A run
+is clean when no symbol slips,
+no bit is wrong and ``pcs_valid`` stays high.
+
+==========================================  ==================  ==================
+Channel, offsets                            Bound alone         With the lift
+==========================================  ==================  ==================
+clean 25.6 dB, +26 to -14 ppm               0.177 UI, 71 bits   0.116 UI, clean
+clean 25.6 dB, +22 to +62 ppm               0.197 UI, 295 bits  0.119 UI, clean
+clean 25.6 dB, -20 to +20 ppm               0.193 UI, 212 bits  0.117 UI, clean
+clean 25.6 dB, +23 to -17 ppm               0.188 UI, 177 bits  0.112 UI, clean
+clean 42.0 dB, +26 to -14 ppm               0.203 UI, 72 bits   0.083 UI, clean
+clean 42.0 dB, +22 to +62 ppm               0.165 UI, 1 bit     0.126 UI, clean
+clean 39.6 dB, -20 to +20 ppm               0.203 UI, 77 bits   0.131 UI, clean
+clean 32.0 dB, +23 to -17 ppm               0.208 UI, 260 bits  0.118 UI, clean
+mid 29.5 dB, taps file, +160 to +200 ppm      0.200 UI, 40 bits   0.133 UI, clean
+mid 29.5 dB, taps file, -160 to -200 ppm      0.191 UI, 277 bits  0.128 UI, clean
+mid 25.0 dB, 193 alone, +26 to -14 ppm      0.187 UI, 360 bits  0.119 UI, 2 bits
+mid 25.0 dB, 193 alone, -20 to +20 ppm      0.197 UI, 126 bits  0.140 UI, 10 bits
+==========================================  ==================  ==================
+
+Every run with the bound alone lost lock and relocked. With the lift the
+mid channel at 25.0 dB with ``FFE_MAIN`` 193 alone still passes wrong bits,
+and the second run loses lock (``freq-step-mid-25db`` in
+``dv/known_issues.txt``). Without any bound the same two runs peak at 0.081
+and 0.097 UI and still pass 1 and 2 wrong bits. A run of 32 blocks took every peak up by about
+0.01 UI and gave a wrong bit on the clean channel at 25.6 dB. The tracking
+runs of ``dv/run_tests.sh`` at 144 symbols over seeds 1 to 3 at +200 and
+-200 ppm peaked at 0.0479 to 0.0554 UI at 42.0 dB (0.0446 to 0.0584 UI with
+the bound alone), 0.0485 to 0.0560 UI at 39.6 dB (0.0473 to 0.0561 UI),
+0.0480 to 0.0518 UI at 35.6 dB (0.0468 to 0.0618 UI), 0.0480 to 0.0539 UI
+at 32.0 dB (0.0512 to 0.0552 UI) and 0.0524 to 0.0568 UI on the mid channel
+at 29.5 dB with its taps file (0.0524 to 0.0560 UI). On the mid channel at 25.0 dB with
+``FFE_MAIN`` 193 alone no run reaches the lift, and the figures stay at
+0.0683 to 0.0727 UI. At 16 symbols the bounded proportional path already
+holds about 240 ppm, and ``top_sj`` (0.0341 UI) and the step from +26 to
+-14 ppm at 25.6 dB (0.031 UI, clean) gave the same figures with and without
+the lift.
+
 ``make model-track`` runs the locked loop of the loop model in ``TRACK``
 with 200 ppm and 0.2 UIpp at 2 MHz across the lane's SNR range, with the
-plain and the bounded error. It takes the detector's mean and spread in
+plain error and with the bound and its lift. It takes the detector's mean and spread in
 steps of 1/512 UI and averages each block over the phases of its own
 samples, because at 200 ppm a block of 144 symbols spans 0.029 UI. The
 table gives the worst peak over seeds 3 to 5 at +200 and -200 ppm at 144
@@ -352,14 +423,14 @@ it (``SNR``), so 200 dB is the quantization alone (42.0 dB at the ADC) and
 =========  ========  ============  ===========  ===========
 Channel    SNR       ``Kd``/UI     Plain        Bounded
 =========  ========  ============  ===========  ===========
-clean      200 dB    31,500        0.109 UI     0.075 UI
-clean      43.28 dB  21,257        0.110 UI     0.077 UI
-clean      36 dB     12,734        0.101 UI     0.071 UI
-clean      32.45 dB  9,519         0.092 UI     0.064 UI
-mid        45 dB     13,295        0.093 UI     0.068 UI
-mid        35 dB     10,106        0.081 UI     0.062 UI
-mid        30 dB     6,586         0.058 UI     0.059 UI
-clean      25.16 dB  4,499         0.062 UI     0.060 UI
+clean      200 dB    31,500        0.109 UI     0.079 UI
+clean      43.28 dB  21,257        0.110 UI     0.074 UI
+clean      36 dB     12,734        0.101 UI     0.073 UI
+clean      32.45 dB  9,519         0.092 UI     0.066 UI
+mid        45 dB     13,295        0.093 UI     0.073 UI
+mid        35 dB     10,106        0.081 UI     0.064 UI
+mid        30 dB     6,586         0.058 UI     0.060 UI
+clean      25.16 dB  4,499         0.062 UI     0.059 UI
 mid        25.16 dB  4,120         0.063 UI     0.064 UI
 short      25 dB     2,900         0.072 UI     0.072 UI
 long       25 dB     4,159         0.064 UI     0.066 UI
@@ -1436,9 +1507,10 @@ The operating conditions hold the far-end frequency within +/-200 ppm and
 let it ramp by at most 12 ppm/us, which the loop follows at either block
 size (``pi_wrap_ramp``). An instant step is outside them, and at 144
 symbols the loop cannot follow a large one. In ``TRACK`` the proportional
-path holds at most about one code per block (54 ppm) at the peak of the
-S-curve, and the integral path needs several hundred blocks to gather the
-rest. A larger step therefore runs the phase through the lobe. In the loop
+path holds half a code per block (27 ppm) while the tracking bound acts, and
+at most about one code per block (54 ppm) at the peak of the S-curve once a
+run of 24 blocks has lifted the bound. The integral path needs several
+hundred blocks to gather the rest. A larger step therefore runs the phase through the lobe. In the loop
 model a 200 ppm step on the mid channel takes the phase past half a UI
 about 20 blocks later, and the lane then keeps slipping, about one UI in 35
 blocks, until the lock monitor drops it. ``dv/known_issues.txt`` gives the
@@ -1596,8 +1668,11 @@ Assertion                Rule
                          the loop is held without ``cdr_hold``
 ``a_eye_hold_release``   with ``eye_active`` low, a low ``lf_seq_eye_hold_s7`` stays low
 ``a_track_bound``        in ``TRACK`` in ``pam4_53g`` the filter error is ``total`` limited to
-                         ``-b`` and ``+b``
-``a_plain_error``        outside ``TRACK`` in ``pam4_53g`` the filter error is ``total``
+                         ``-b`` and ``+b`` unless the bound is lifted
+``a_track_lift``         the bound is lifted exactly on a block beyond ``+/-b`` that continues
+                         24 such blocks of its sign, counted by the checker itself
+``a_plain_error``        outside ``TRACK`` in ``pam4_53g`` or under the lift the filter error is
+                         ``total``
 ``a_bound_scope``        the bound acts only in ``TRACK`` (gear value 3 too) in ``pam4_53g``
 ``a_sparse_zero``        a sparse block adds no proportional step
 ``a_sparse_flag``        a sparse block raises ``lf_lvl_sparse`` in the next cycle

@@ -256,6 +256,7 @@ tolerance, and each names its source.
 | Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, mid channel, seeds 1 to 5, 144 symbols | `make tb-sj-seeds SEEDS=5 BUILD_SIZE=full TB_OPT=-O1` | 0.0524 to 0.0551 UI, worst 0.0551 UI in seed 2 (RTL of d661745), against 0.0512 to 0.0555 UI on c53b4f4 | 0.06 UI |
 | Same across the SNR range at the ADC, +200 and -200 ppm, seeds 1 to 3, 144 symbols: clean channel at 42.0 dB (no noise), 39.6 dB (0.25 LSB), 35.6 dB and 32.0 dB, mid channel at 29.5 dB with its taps file, and at 28.9 and 25.0 dB (1.50 LSB) with FFE_MAIN 193 at position 4 alone | `make tb-sj-range BUILD_SIZE=full TB_OPT=-O1 SEEDS=3 SJ_POINTS="clean:200:- clean:43.28:- clean:36.7:- clean:32.45:- mid:30:- mid:29.3:193 mid:25.16:193"`, one run with `make top_sj BUILD_SIZE=full TB_OPT=-O1 CHANNEL=<channel> SNR=<snr> PPM=<ppm> SEED=<seed>` (and `MAIN_TAP=193`) | 0.0476 to 0.0672 UI at 42.0 dB (seed 1 misses with 0.0621 and 0.0672 UI, and over seeds 1 to 10 with `SEEDS=10` 3 of 20 runs miss), 0.0481 to 0.0595 UI at 39.6 dB (2 of 20 miss over seeds 1 to 10, 0.0612 UI at worst), 0.0455 to 0.0563 UI at 35.6 dB, 0.0469 to 0.0545 UI at 32.0 dB, 0.0532 to 0.0555 UI at 29.5 dB, 0.0598 to 0.0678 UI at 28.9 dB (5 of 6 miss) and 0.0672 to 0.0738 UI at 25.0 dB (every run misses, two with 1 wrong bit) (RTL of c53b4f4, `TB_OPT=-O1`). On 296c243 seed 1 gave 0.0761 and 0.0816 UI at 42.0 dB and 0.0688 and 0.0731 UI at 25.0 dB (`doc/verification.rst`, Tracking across the SNR range) | 0.06 UI, missed at both ends |
 | Same, 16 symbols, seed 1: clean channel at 42.0 and 39.6 dB at +200 and -200 ppm, mid channel at 29.5 dB with its taps file at +200 ppm | `make top_sj BUILD_SIZE=reduced CHANNEL=<channel> SNR=<snr> PPM=<ppm>` (`SNR=200`, `43.28` and `30`) | 0.0388 to 0.0409 UI at 42.0 dB, 0.0361 and 0.0388 UI at 39.6 dB, 0.0341 UI at 29.5 dB (RTL of c53b4f4) | 0.06 UI |
+| Frequency step of 40 ppm in lock, pam4_53g, seed 1, 144 symbols: clean channel with FFE_TAP[5..7] -26, 5, -1 at 25.6 dB at the ADC from +26, +22, -20 and +23 ppm, and at 32.0, 39.6 and 42.0 dB; mid channel at 29.5 dB with its taps file from +/-160 ppm | `make freq_step BUILD_SIZE=full TB_OPT=-O1 CHANNEL=clean ADC_SNR=25.6 FFE_TAPS=-26,5,-1 PPM=<from> STEP_PPM=<step>` (`SNR=<snr>` for the other points, `CHANNEL=mid SNR=30`) | no slip, no bit error and pcs_valid high in all 10 runs, peak 0.083 to 0.133 UI (RTL of 875b1d6), against 0.165 to 0.208 UI, wrong bits and a loss of lock in every run with the bound alone. The mid channel at 25.0 dB with FFE_MAIN 193 alone still passes 2 and 10 wrong bits (`freq-step-mid-25db`) | no slip, no error, pcs_valid high (`doc/interface.rst`, Operating conditions), met on the clean channel, missed on the mid channel at 25.0 dB |
 | Same, pam4_26g and nrz_26g, seed 1, in UI of the mode | `make top_sj MODE=<mode> BUILD_SIZE=full TB_OPT=-O1` | 0.1447 UI in pam4_26g, which locks on the first climb with 1 bit error in 172,800 (`sj-26g-climb-rules`). 0.1048 UI in nrz_26g, which locks on the first climb in 352,944 UI with no bit error (RTL of 9ef6005) | 0.06 UI, missed. NRZ lock within 481,968 UI at 144 symbols (`doc/units/cdr.rst`, NRZ acquisition bound), met |
 | Timestamp error over 50 relocks in each mode, main positions 4 and 9, 144 symbols | `make ts_relock RELOCKS=50 BUILD_SIZE=full TB_OPT=-O1` | 306 captures, worst 0.00 PI steps, LATENCY_UI constant, no bit error in 9,332,064 bits, 2,475 checks passed (RTL of d661745) | 2 PI steps |
 | SNR at BER 1e-4, long channel, closed loop, 2,000,000 symbols per point, 144 symbols, seeds 1 to 3 | `make tb-detect-ber BUILD_SIZE=full TB_OPT=-O1 SEED=<n>` | gain of mlse over dfe1 0.93, 0.77 and 0.88 dB (seed 1 mlse 18.92 dB and dfe1 19.85 dB, RTL of d661745). Seeds 1 and 2 are worse than the 1.01 and 0.80 dB of 6d6636a and seed 3 better than its 0.84 dB, and seed 1 no longer reaches the target | at least 1.0 dB, missed |
@@ -264,7 +265,7 @@ tolerance, and each names its source.
 | Windowed fixed-point MLSE against a full-length float Viterbi, long channel, 18.81 dB | `make model` | 3 of 1,000,080 symbols differ | at most 1e-5 |
 | FFE against its float twin on the same taps | `make model` | within 0.500 LSB | 1 LSB |
 | Tracking error predicted by the loop model, pam4_53g, mid channel | `make model` | 0.064 UI at 25 dB, 0.084 UI at 21 dB, 0.057 UI at 30 dB | 0.06 UI |
-| Same across the SNR range, clean, short, mid and long channels, worst of seeds 3 to 5 at +/-200 ppm, 144 symbols | `make model-track` | with the tracking bound 0.075 and 0.077 UI on the clean channel at 42.0 and 39.6 dB (0.109 and 0.110 UI without it), 0.059 UI on the mid channel at 30 dB, 0.064 to 0.072 UI at 25 dB on the mid, long and short channels. At 16 symbols 0.041 to 0.047 UI | 0.06 UI |
+| Same across the SNR range, clean, short, mid and long channels, worst of seeds 3 to 5 at +/-200 ppm, 144 symbols | `make model-track` | with the tracking bound and its lift 0.079 and 0.074 UI on the clean channel at 42.0 and 39.6 dB (0.109 and 0.110 UI without the bound), 0.060 UI on the mid channel at 30 dB, 0.064 to 0.072 UI at 25 dB on the mid, long and short channels. At 16 symbols 0.041 to 0.047 UI | 0.06 UI |
 | Monitor SNR against the model's SNR over the sampled phases, mid channel, 16 symbols | `make mon_hist_snr BUILD_SIZE=reduced SEED=<n>` | 19.62 dB against 19.67 dB at 30 dB and 16.43 dB against 16.43 dB at 25 dB in seed 1, and within 0.23 dB over seeds 1 to 7 (RTL of 296c243) | 0.5 dB, the test's tolerance (`doc/verification.rst`) |
 | Eye scan at PI offset 0, level offsets 0, 8, 20, 26, 30 LSB, 16 symbols | `make test TEST=mon_bringup BUILD_SIZE=reduced` | error fractions 0, 0, 0.00128, 0.0767, 0.297 (model 0, 0, 0.00185, 0.0774, 0.307), no symbol lost or gained (RTL of b194f8c) | |
 | Eye scan at level offset 24 LSB, PI offsets -20, 0, +20 codes | same | error fractions 0.313, 0.023, 0.209 (model 0.310, 0.027, 0.218, RTL of b194f8c) | every block decided near a non-zero applied PI offset reaches the PCS with `pcs_valid` low, and every other locked block with `pcs_valid` high and no bit error (`doc/interface.rst`, Register map, Lane side) |
