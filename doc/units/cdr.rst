@@ -524,9 +524,8 @@ symbols two votes turn the side, and the flicker can end ``FREQ``
 further from the offset than the weak early lobe of the short channel's
 taps holds, so the threshold stays at a quarter.
 
-Every UI the phase slips brings exactly one turn of the lobe from LATE to
-EARLY, whichever way it slips. NRZ takes the lobe from votes rather than from
-the class itself. ``fd_vote`` counts EARLY blocks up and LATE blocks down and
+Every UI the phase slips passes each lobe once, whichever way it slips. NRZ
+takes the lobe from votes rather than from the class itself. ``fd_vote`` counts EARLY blocks up and LATE blocks down and
 saturates at ``+/-2^B``, and the side ``fd_side`` turns to EARLY when the
 count reaches ``+2^B`` and to LATE when it reaches ``-2^B``. Near a crossing,
 where the phase lingers once the error is small, the class flickers between
@@ -534,28 +533,58 @@ EARLY, NONE and LATE at 16 symbols, and each flicker would otherwise count as
 a slipped UI. Eight blocks at 16 symbols hold as many terms as one block at
 144, so the side takes about the same time in UI to turn at either size.
 
-At each turn into EARLY (a rise) the detector steps ``freq`` in its current
-direction, and it reverses the direction first when the UI just slipped took
-fewer blocks than the one before, because the last step then made the error
-larger. A UI slipped in ``P`` blocks means an error of ``2^27 / P`` LSBs, so
+The detector times the UI between two entries into one lobe, the timed lobe.
+An entry is a turn of the side into the lobe, or the lobe coming back while
+the side stays, which is a class equal to ``fd_side`` after the side's lobe
+was away (``fd_away``) for at least a quarter of ``fd_period``. A UI slipped
+without the other lobe gives such a return, while a lobe that flickers at
+its edge does not. Before the first rise of an acquisition ``fd_period``
+counts from its start, so the return is measured against ``fd_side_run``
+instead. Both lobes normally clear the NRZ threshold, and the timed
+lobe is EARLY, so each turn from LATE to EARLY is an entry. With ideal ADC
+slices and no noise, however, the short channel with every tap written
+(FFE_PRE1 6) leaves the early side at only +0.01 to +0.08 per kept term
+against the reset targets, because nearly every sample then lies inside the
+outer target and the terms cancel. The late lobe reaches about -1.8 (the
+loop model at 80 dB). The side then never turns EARLY, and at 0.8 LSB of
+noise (33.8 dB) the early side classes in some UIs only, so a rise timed on
+EARLY would measure one UI as two or as a fraction of one. The LATE lobe
+therefore becomes the timed lobe when a whole UI between two entries into
+LATE (``fd_late_seen``) passes without an EARLY pair above the full
+threshold, ``pair > pair_n`` (``fd_strong_early``). On the mid and long
+channels and with the bring-up writes the early lobe clears the full
+threshold in every UI, so EARLY stays timed there. For the LATE side before
+it is timed, the return is always measured against ``fd_side_run``. The
+entry that changes the timed lobe (``fd_timed_late``)
+only restarts the period count and clears ``fd_done``, so the next entry
+measures a whole UI. In the loop model with every tap written on the short
+channel (``acquire`` at -200, -100, +100 and +200 ppm, seeds 1 to 4, 144
+symbols) ``FREQ`` ends within 40 ppm of the offset in 16 of 16 runs at
+each of 31, 33.8, 40 and 80 dB, against 16, 14, 0 and 0 with a rise timed
+on EARLY alone.
+
+At each entry into the timed lobe (a rise) the detector steps ``freq`` in
+its current direction, and it reverses the direction first when the UI just
+slipped took fewer blocks than the one before, because the last step then
+made the error larger. A UI slipped in ``P`` blocks means an error of ``2^27 / P`` LSBs, so
 the step is ``2^(26 - floor(log2 P))``, between half the error and all of
 it. A step in the right direction therefore at least halves the error and at
 least doubles the next UI, and one in the wrong direction multiplies the error
 by 1.5 to 2 and shortens the next UI to at most two thirds. ``floor(log2 P)``
 is taken as at least 4, which caps a step at 4 codes per block.
 
-Three kinds of turn are not counted as rises. A UI of fewer than ``8 * 2^B``
+Three kinds of entry are not counted as rises. A UI of fewer than ``8 * 2^B``
 blocks would be a frequency error of ``2^(24 - B)`` LSBs or more, which is
 twice the range of ``freq`` at 144 symbols and about 980 ppm at 16. A UI of
 less than a quarter of the last counted one cannot follow from any step. Both
-come from noise at a crossing. The third is a turn whose LATE side lasted
-fewer than an eighth of the period counted so far (``fd_late_run``). A
+come from noise at a crossing. The third is a turn whose earlier side lasted
+fewer than an eighth of the period counted so far (``fd_side_run``). A
 slipped UI spends about a third of its length in the late lobe on the
 short channel (the model's S-curve against the reset targets), but with
 two votes to a turn at 144 symbols a short run of LATE classes inside the
 weak early lobe can turn the side and back within a few blocks. Counted as
 a rise, such a turn ends the period early, and the rule can reverse and take
-a step up to four times too large. A turn that is not
+a step up to four times too large. An entry that is not
 counted leaves ``fd_period`` running, so the next rise measures the whole
 UI. When the period count saturates at
 ``2^(8 + B) - 1`` blocks without a rise, the error is below ``2^27 / (2^(8 + B)
@@ -676,7 +705,11 @@ Register              Width                   Reset  Content
 ``fd_vote``           ``B + 2`` bits, signed  0      NRZ lobe votes, -2^B to 2^B
 ``fd_side``           2 bits                  NONE   NRZ lobe side (NONE 0, EARLY 1, LATE 2)
 ``fd_done``           1 bit                   0      NRZ steps ended in this acquisition
-``fd_late_run``       ``8 + B`` bits          0      blocks since ``fd_side`` last turned LATE
+``fd_side_run``       ``8 + B`` bits          0      blocks since ``fd_side`` last changed
+``fd_away``           ``8 + B`` bits          0      blocks since the last class equal to ``fd_side``
+``fd_strong_early``   1 bit                   0      EARLY pair above ``pair_n`` since the last entry into LATE
+``fd_late_seen``      1 bit                   0      an entry into LATE was seen since entering ``FREQ``
+``fd_timed_late``     1 bit                   0      LATE is the timed lobe
 ``fd_cut``            1 bit                   0      step cut at the bound, not yet measured
 ``fd_zone_error``     ``14+B`` bits, signed   0      sum of ``e`` in the present zone
 ``fd_zone_count``     ``10 + B`` bits         0      sum of ``n`` in the present zone
@@ -712,24 +745,41 @@ In every cycle, with ``e`` from the filter stage:
    ``max(fd_vote - 1, -2^B)`` for class LATE and keeps its value for NONE.
    ``fd_side`` becomes EARLY when the new ``fd_vote`` is ``2^B``, LATE when it
    is ``-2^B``, and keeps its value otherwise. A turn is a cycle in which
-   ``fd_side`` is LATE and becomes EARLY. A rise is a turn with
-   ``fd_period >= 8 * 2^B``, ``4 * fd_period >= fd_last_period`` and
-   ``8 * fd_late_run >= fd_period``. The cycle
+   ``fd_side`` is not NONE and takes another value. A return is a cycle in
+   which the new ``fd_side`` equals the old one, is not NONE and equals the
+   class, and ``fd_away`` is not 0. An entry into LATE is a cycle in which
+   ``fd_side`` becomes LATE from another value, or a return to LATE with
+   ``4 * fd_away >= fd_side_run``. A switch is an entry into LATE with
+   ``fd_timed_late`` 0, ``fd_late_seen`` 1 and ``fd_strong_early`` 0. The
+   timed lobe is LATE when ``fd_timed_late`` is 1 and EARLY otherwise. A
+   rise is a cycle in which the new ``fd_side`` is the timed lobe, with
+   either a return with ``4 * fd_away >= M`` or a turn with
+   ``8 * fd_side_run >= fd_period``, and with ``fd_period >= 8 * 2^B`` and
+   ``4 * fd_period >= fd_last_period``. ``M`` is ``fd_period`` when
+   ``fd_armed`` is 1 and ``fd_side_run`` otherwise. The cycle
    is active when the gear is ``FREQ`` and the loop is not held. It is an
-   entry when it is active and ``fd_active`` is 0, and a rise is measured
-   when ``fd_armed`` is 1 and the cycle is no entry. In an
+   entry cycle when it is active and ``fd_active`` is 0, and a rise is measured
+   when ``fd_armed`` is 1 and the cycle is no entry cycle. In an
    entry cycle ``fd_period``, ``fd_last_period`` and ``fd_down`` become 0.
    Otherwise, on a measured rise, ``fd_down`` is inverted if
    ``fd_period < fd_last_period`` and ``fd_cut`` is 0, and
    ``fd_last_period`` takes ``fd_period``. On any rise outside an entry cycle ``fd_period`` becomes 0,
    and without a rise it becomes ``min(fd_period + 1, 2^(8 + B) - 1)``.
    ``fd_down`` and ``fd_last_period`` keep their values unless set here.
-   ``fd_armed`` becomes 0 in an entry cycle and 1 after any other rise, and
-   ``fd_active`` takes whether the cycle is active. ``fd_done`` becomes 0 in
-   an entry cycle and otherwise 1 when ``fd_period`` is ``2^(8 + B) - 1``,
-   and keeps its value. ``fd_late_run`` becomes 0 in a cycle in which
-   ``fd_side`` is not LATE and becomes LATE, and otherwise
-   ``min(fd_late_run + 1, 2^(8 + B) - 1)``, entry cycles included.
+   On a switch outside an entry cycle ``fd_period`` becomes 0 as well.
+   ``fd_armed`` becomes 0 in an entry cycle and 1 after any other rise or
+   switch, and ``fd_active`` takes whether the cycle is active. ``fd_done``
+   becomes 0 in an entry cycle or on a switch, and otherwise 1 when
+   ``fd_period`` is ``2^(8 + B) - 1``, and keeps its value. ``fd_side_run``
+   becomes 0 in a cycle in which ``fd_side`` changes, and otherwise
+   ``min(fd_side_run + 1, 2^(8 + B) - 1)``, entry cycles included.
+   ``fd_away`` becomes 0 when the class is not NONE and equals the new
+   ``fd_side``, and otherwise ``min(fd_away + 1, 2^(8 + B) - 1)``. In an
+   entry cycle ``fd_strong_early``, ``fd_late_seen`` and ``fd_timed_late``
+   become 0. Otherwise ``fd_strong_early`` becomes 0 on an entry into LATE,
+   and else 1 when ``pair > pair_n``, ``fd_late_seen`` becomes 1 on an entry into
+   LATE and ``fd_timed_late`` becomes 1 on a switch, and each keeps its
+   value otherwise.
    ``fd_cut`` becomes 0 in an entry cycle and 1 in any other cycle in which
    step 7 cuts a step at the bound (under either rule). Otherwise it becomes
    0 on a measured rise and keeps its value.
@@ -1543,7 +1593,7 @@ Checks
 
 Bound checkers hold these assertions in simulation. ``hrx_pd_checker`` and
 ``hrx_lf_checker`` take the rules of their units, ``hrx_lf_fd_checker`` the
-slip rules (``a_fast_slip``, ``a_slow_slip``, ``a_nrz_late_run``) and
+slip rules (``a_fast_slip``, ``a_slow_slip``, ``a_nrz_entry``) and
 ``hrx_lf_ppm_checker`` those
 of the readout window.
 
@@ -1566,8 +1616,8 @@ Assertion                Rule
 ``a_fast_slip``          in ``pam4_53g`` a frequency step follows a change with ``fd_gap < fd_span``
 ``a_slow_slip``          in ``pam4_26g`` a frequency step follows a change with ``fd_gap < fd_span``
                          or ``fd_gap < fd_last_gap``
-``a_nrz_late_run``       in ``nrz_26g`` a frequency step follows a LATE side with
-                         ``8 * fd_late_run >= fd_period``
+``a_nrz_entry``          in ``nrz_26g`` a frequency step follows ``8 * fd_side_run >= fd_period``
+                         or ``4 * fd_away >= fd_period`` with ``fd_away`` above 0
 ``a_kick_gear``          ``k_step`` is zero outside ``FREQ`` and while the loop is held
 ``a_kick_size``          ``k_step`` is 0, or 2^25 in ``pam4_53g`` and 2^24 at 26.5625 GBd
 ``a_nrz_open_phase``     in ``FREQ`` in ``nrz_26g`` the phase advances by ``freq`` and the kick

@@ -155,7 +155,8 @@ class Lf:
         self.fd = dict(error=0, count=0, lobe=LOBE_NONE, span=0, gap=self.run_max, quiet=0, step=0,
                        kick=0, period=0, last_period=0, down=0, active=0, armed=0,
                        vote=0, side=LOBE_NONE, done=0, last_gap=0, zone_error=0,
-                       zone_count=0, zone_index=0, kicks=0, late_run=0, cut=0)
+                       zone_count=0, zone_index=0, kicks=0, side_run=0, cut=0,
+                       away=0, strong_early=0, late_seen=0, timed_late=0)
 
     def step(self, inp):
         sparse_out = int(self.hang != 0)
@@ -297,12 +298,26 @@ class Lf:
         vote = max(-self.vote_max, min(self.vote_max, vote))
         side = (LOBE_EARLY if vote == self.vote_max else
                 LOBE_LATE if vote == -self.vote_max else fd["side"])
-        turn = fd["side"] == LOBE_LATE and side == LOBE_EARLY
-        # A LATE side shorter than an eighth of the period so far is noise
-        # inside the early lobe, not the late lobe of a slipped UI
-        rise = (turn and fd["period"] >= self.period_min
-                and 4 * fd["period"] >= fd["last_period"]
-                and 8 * fd["late_run"] >= fd["period"])
+        # A lobe is entered by a turn of the side into it, or by coming back
+        # while the side stays after a quarter of the time being measured
+        # away. Before the first rise the period counts from the start of FREQ,
+        # so the time since the side turned is measured instead.
+        back = side != LOBE_NONE and side == fd["side"] and lobe == side and fd["away"] > 0
+        turn = fd["side"] != LOBE_NONE and side != fd["side"]
+        into_late = side == LOBE_LATE and (side != fd["side"]
+                                           or (back and 4 * fd["away"] >= fd["side_run"]))
+        measure = fd["period"] if fd["armed"] else fd["side_run"]
+        reentry = back and 4 * fd["away"] >= measure
+
+        # The rise is an entry into the timed lobe. LATE is timed once a whole
+        # UI between two entries into LATE passes without a strong EARLY pair.
+        switch = into_late and not fd["timed_late"] and fd["late_seen"] and not fd["strong_early"]
+        timed = LOBE_LATE if fd["timed_late"] else LOBE_EARLY
+
+        # A turn after a side shorter than an eighth of the period is noise
+        rise = (side == timed and (reentry or (turn and 8 * fd["side_run"] >= fd["period"]))
+                and fd["period"] >= self.period_min
+                and 4 * fd["period"] >= fd["last_period"])
         active = freq_gear and not hold
         entry = active and not fd["active"]
         measured = rise and fd["armed"] and not entry
@@ -330,6 +345,8 @@ class Lf:
             result["down"] = 0
             result["last_period"] = 0
             result["period"] = 0
+        elif switch:
+            result["period"] = 0
         elif rise:
             if measured:
                 # After a cut at the bound the period says nothing of the direction
@@ -339,15 +356,19 @@ class Lf:
             result["period"] = 0
         else:
             result["period"] = min(fd["period"] + 1, self.period_max)
-        result["armed"] = int(not entry and (fd["armed"] or rise))
+        result["armed"] = int(not entry and (fd["armed"] or rise or switch))
         result["active"] = int(active)
         result["vote"] = vote
         result["side"] = side
-        if fd["side"] != LOBE_LATE and side == LOBE_LATE:
-            result["late_run"] = 0
-        else:
-            result["late_run"] = min(fd["late_run"] + 1, self.period_max)
-        result["done"] = int(not entry and (fd["done"] or fd["period"] == self.period_max))
+        result["side_run"] = 0 if side != fd["side"] else min(fd["side_run"] + 1, self.period_max)
+        result["away"] = (0 if lobe != LOBE_NONE and lobe == side else
+                          min(fd["away"] + 1, self.period_max))
+        strong = error + fd["error"] > count + fd["count"]
+        result["strong_early"] = int(not entry and not into_late and (fd["strong_early"] or strong))
+        result["late_seen"] = int(not entry and (fd["late_seen"] or into_late))
+        result["timed_late"] = int(not entry and (fd["timed_late"] or switch))
+        result["done"] = int(not entry and not switch
+                             and (fd["done"] or fd["period"] == self.period_max))
         stepped = measured and not fd["done"] and fd["period"] != self.period_max
 
         # The NRZ step is 2^(26 - floor(log2 P)) for a UI slipped in P blocks,

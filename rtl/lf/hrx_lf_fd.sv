@@ -2,10 +2,10 @@
 // We class each pair of blocks as the early or late lobe of the detector's
 // S-curve and step freq on every slip, by the order of the lobes in PAM4 and
 // by the slip period in NRZ, where the step is sized from the length of the
-// slipped UI. Steps are cut at a bound beyond the offset range, and in PAM4 a
-// dead-zone test kicks the phase out of a false zero, at most four times an
-// acquisition below 144 symbols. Step and kick are registered, and the loop
-// applies them one cycle later.
+// UI slipped between two entries into one lobe. Steps are cut at a bound
+// beyond the offset range, and in PAM4 a dead-zone test kicks the phase out
+// of a false zero, at most four times an acquisition below 144 symbols.
+// Step and kick are registered, and the loop applies them one cycle later.
 module hrx_lf_fd
   import hrx_pkg::*;
 #(
@@ -243,23 +243,64 @@ module hrx_lf_fd
 
   assign fd_side_next_s5 = (fd_vote_next_s5 == FD_VOTE_MAX) ? FD_EARLY :
       (fd_vote_next_s5 == -FD_VOTE_MAX) ? FD_LATE : fd_side_s6;
-  assign fd_turn_s5 = fd_side_s6 == FD_LATE && fd_side_next_s5 == FD_EARLY;
+  assign fd_turn_s5 = fd_side_s6 != FD_NONE && fd_side_next_s5 != fd_side_s6;
 
-  // Blocks on the LATE side before this cycle
-  logic [FD_PERIOD_W-1:0] fd_late_run_s6;
-  logic [FD_PERIOD_W-1:0] fd_late_run_next_s5;
+  // Blocks since the side last turned, and since the last class of the side
+  logic [FD_PERIOD_W-1:0] fd_side_run_s6;
+  logic [FD_PERIOD_W-1:0] fd_side_run_next_s5;
+  logic [FD_PERIOD_W-1:0] fd_away_s6;
+  logic [FD_PERIOD_W-1:0] fd_away_next_s5;
 
-  assign fd_late_run_next_s5 = (fd_side_next_s5 == FD_LATE && fd_side_s6 != FD_LATE) ? '0 :
-      (fd_late_run_s6 == FD_PERIOD_MAX) ? fd_late_run_s6 : fd_late_run_s6 + 1'b1;
+  assign fd_side_run_next_s5 = (fd_side_next_s5 != fd_side_s6) ? '0 :
+      (fd_side_run_s6 == FD_PERIOD_MAX) ? fd_side_run_s6 : fd_side_run_s6 + 1'b1;
+  assign fd_away_next_s5 = (fd_lobe_seen_s5 && fd_class_s5 == fd_side_next_s5) ? '0 :
+      (fd_away_s6 == FD_PERIOD_MAX) ? fd_away_s6 : fd_away_s6 + 1'b1;
+
+  // Without noise the short channel's written taps leave an early side of
+  // well under a quarter per kept term against the reset targets, so the
+  // side never turns EARLY and only the late lobe marks the UI. An entry
+  // into a lobe is therefore a turn of the side into it, or the side's own
+  // lobe coming back after it was away for a quarter of the time being
+  // measured. Before the first rise fd_period counts from the start of FREQ,
+  // so the time since the side turned is measured instead.
+  logic fd_back_s5;
+  logic [FD_PERIOD_W-1:0] fd_measure_s5;
+  logic fd_reentry_s5;
+  logic fd_into_late_s5;
+  logic fd_turn_guard_s5;
+  logic fd_strong_s5;
+  logic fd_switch_s5;
+  fd_lobe_e fd_timed_s5;
+  logic fd_strong_early_s6;
+  logic fd_late_seen_s6;
+  logic fd_timed_late_s6;
+
+  assign fd_back_s5 = fd_side_next_s5 != FD_NONE && fd_side_next_s5 == fd_side_s6 &&
+      fd_class_s5 == fd_side_next_s5 && fd_away_s6 != '0;
+  assign fd_measure_s5 = fd_armed_s6 ? fd_period_s6 : fd_side_run_s6;
+  assign fd_reentry_s5 = fd_back_s5 && {fd_away_s6, 2'b00} >= (FD_PERIOD_W + 2)'(fd_measure_s5);
+  assign fd_into_late_s5 = fd_side_next_s5 == FD_LATE && (fd_side_s6 != FD_LATE ||
+      (fd_back_s5 && {fd_away_s6, 2'b00} >= (FD_PERIOD_W + 2)'(fd_side_run_s6)));
+
+  // The timed lobe is EARLY until a whole UI between two entries into LATE
+  // passes without an EARLY pair above the full threshold. The entry that
+  // finds this only restarts the count.
+  assign fd_strong_s5 = (PAIR_W + 1)'(fd_pair_s5) > $signed((PAIR_W + 1)'(fd_count_sum_s5));
+  assign fd_switch_s5 = fd_into_late_s5 && !fd_timed_late_s6 && fd_late_seen_s6 &&
+      !fd_strong_early_s6;
+  assign fd_timed_s5 = fd_timed_late_s6 ? FD_LATE : FD_EARLY;
 
   // No step can more than double the error, so a UI slipped in under a
   // quarter of the last one is noise and is not counted either. A slipped UI
   // also spends about a third of its length in the late lobe, while a burst
   // of LATE classes inside the early lobe turns the side for a few blocks
-  // only, so the LATE side must have lasted an eighth of the period.
-  assign fd_rise_s5 = fd_turn_s5 && fd_period_s6 >= FD_NRZ_PERIOD_MIN &&
-      {fd_period_s6, 2'b00} >= (FD_PERIOD_W + 2)'(fd_last_period_s6) &&
-      {fd_late_run_s6, 3'b000} >= (FD_PERIOD_W + 3)'(fd_period_s6);
+  // only, so a turn counts when the side before it lasted an eighth of the
+  // period.
+  assign fd_turn_guard_s5 = {fd_side_run_s6, 3'b000} >= (FD_PERIOD_W + 3)'(fd_period_s6);
+  assign fd_rise_s5 = fd_side_next_s5 == fd_timed_s5 &&
+      (fd_reentry_s5 || (fd_turn_s5 && fd_turn_guard_s5)) &&
+      fd_period_s6 >= FD_NRZ_PERIOD_MIN &&
+      {fd_period_s6, 2'b00} >= (FD_PERIOD_W + 2)'(fd_last_period_s6);
 
   // Starting an acquisition clears the period, its predecessor and the
   // direction. The sequencer's waiting states hold the loop in the FREQ gear,
@@ -268,12 +309,13 @@ module hrx_lf_fd
   assign fd_active_s5 = gear_freq_s5 && !loop_hold_s5;
   assign fd_entry_s5 = fd_active_s5 && !fd_active_s6;
   assign fd_measured_s5 = fd_rise_s5 && fd_armed_s6 && !fd_entry_s5;
-  assign fd_armed_next_s5 = !fd_entry_s5 && (fd_armed_s6 || fd_rise_s5);
+  assign fd_armed_next_s5 = !fd_entry_s5 && (fd_armed_s6 || fd_rise_s5 || fd_switch_s5);
   assign fd_last_gap_next_s5 = fd_entry_s5 ? '0 : fd_change_s5 ? fd_gap_s6 : fd_last_gap_s6;
 
   // A full period without a rise means the error is below the smallest step,
   // so the NRZ steps end for the rest of the acquisition
-  assign fd_done_next_s5 = !fd_entry_s5 && (fd_done_s6 || fd_period_s6 == FD_PERIOD_MAX);
+  assign fd_done_next_s5 = !fd_entry_s5 && !fd_switch_s5 &&
+      (fd_done_s6 || fd_period_s6 == FD_PERIOD_MAX);
   assign fd_nrz_stepped_s5 = fd_measured_s5 && !fd_done_s6 && fd_period_s6 != FD_PERIOD_MAX;
 
   always_comb begin
@@ -282,8 +324,8 @@ module hrx_lf_fd
       fd_last_period_next_s5 = '0;
       fd_down_rule_s5 = 1'b0;
     end else begin
-      fd_period_next_s5 = fd_rise_s5 ? '0 : (fd_period_s6 == FD_PERIOD_MAX) ? fd_period_s6 :
-          fd_period_s6 + 1'b1;
+      fd_period_next_s5 = (fd_rise_s5 || fd_switch_s5) ? '0 :
+          (fd_period_s6 == FD_PERIOD_MAX) ? fd_period_s6 : fd_period_s6 + 1'b1;
       fd_last_period_next_s5 = fd_measured_s5 ? fd_period_s6 : fd_last_period_s6;
       fd_down_rule_s5 = fd_down_s6 ^
           (fd_measured_s5 && !fd_cut_s6 && fd_period_s6 < fd_last_period_s6);
@@ -433,7 +475,11 @@ module hrx_lf_fd
       fd_vote_s6 <= '0;
       fd_side_s6 <= FD_NONE;
       fd_done_s6 <= 1'b0;
-      fd_late_run_s6 <= '0;
+      fd_side_run_s6 <= '0;
+      fd_away_s6 <= '0;
+      fd_strong_early_s6 <= 1'b0;
+      fd_late_seen_s6 <= 1'b0;
+      fd_timed_late_s6 <= 1'b0;
       fd_cut_s6 <= 1'b0;
     end else begin
       fd_error_s6 <= fd_error_s5;
@@ -455,7 +501,12 @@ module hrx_lf_fd
       fd_vote_s6 <= fd_vote_next_s5;
       fd_side_s6 <= fd_side_next_s5;
       fd_done_s6 <= fd_done_next_s5;
-      fd_late_run_s6 <= fd_late_run_next_s5;
+      fd_side_run_s6 <= fd_side_run_next_s5;
+      fd_away_s6 <= fd_away_next_s5;
+      fd_strong_early_s6 <= !fd_entry_s5 && !fd_into_late_s5 &&
+          (fd_strong_early_s6 || fd_strong_s5);
+      fd_late_seen_s6 <= !fd_entry_s5 && (fd_late_seen_s6 || fd_into_late_s5);
+      fd_timed_late_s6 <= !fd_entry_s5 && (fd_timed_late_s6 || fd_switch_s5);
       fd_cut_s6 <= fd_cut_next_s5;
     end
   end

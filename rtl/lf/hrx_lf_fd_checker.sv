@@ -20,7 +20,8 @@ module hrx_lf_fd_checker
     input logic [RUN_W-1:0] fd_span,
     input logic [RUN_W-1:0] fd_last_gap,
     input logic [PERIOD_W-1:0] fd_period,
-    input logic [PERIOD_W-1:0] fd_late_run
+    input logic [PERIOD_W-1:0] fd_side_run,
+    input logic [PERIOD_W-1:0] fd_away
 );
 
   localparam int WIDE_W = HRX_FREQ_W + 2;
@@ -50,12 +51,14 @@ module hrx_lf_fd_checker
       fd_change && (fd_gap < fd_span || fd_gap < fd_last_gap))
   else $error("lf: pam4_26g frequency step without a slip");
 
-  // An NRZ step follows a LATE side of at least an eighth of the period
-  a_nrz_late_run :
+  // An NRZ step follows a turn from a side of at least an eighth of the
+  // period, or a lobe back after a quarter of the period away
+  a_nrz_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
       gear_freq && nrz_mode && fd_step_next != '0 |->
-      {fd_late_run, 3'b000} >= (PERIOD_W + 3)'(fd_period))
-  else $error("lf: NRZ frequency step after a short LATE side");
+      {fd_side_run, 3'b000} >= (PERIOD_W + 3)'(fd_period) ||
+      (fd_away != '0 && {fd_away, 2'b00} >= (PERIOD_W + 2)'(fd_period)))
+  else $error("lf: NRZ frequency step without an entry into the timed lobe");
 
   // A detector step never carries freq outwards past the bound
   logic signed [WIDE_W-1:0] fd_step_target;
@@ -89,5 +92,6 @@ bind hrx_lf_fd hrx_lf_fd_checker #(
     .fd_span(fd_span_s6),
     .fd_last_gap(fd_last_gap_s6),
     .fd_period(fd_period_s6),
-    .fd_late_run(fd_late_run_s6)
+    .fd_side_run(fd_side_run_s6),
+    .fd_away(fd_away_s6)
 );
