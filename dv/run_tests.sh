@@ -61,6 +61,7 @@ preset_timeout_plus123=timeout_climb:+SEED=1:+MODE=pam4_53g:+CHANNEL=short:+PPM=
 preset_timeout_minus200=timeout_climb:+SEED=1:+MODE=pam4_53g:+CHANNEL=short:+PPM=-200:+SNR=31:+MAIN_TAP=150:+FORCE_TIMEOUT=1:+verilator+seed+1
 preset_timeout_minus123=timeout_climb:+SEED=1:+MODE=pam4_53g:+CHANNEL=short:+PPM=-123:+SNR=31:+MAIN_TAP=150:+FORCE_TIMEOUT=1:+verilator+seed+1
 timeout_climb_nrz=timeout_climb:+SEED=1:+MODE=nrz_26g:+CHANNEL=short:+PPM=-200:+SNR=31:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+verilator+seed+1
+nrz_climb_ideal_adc=nrz_acquire:+SEED=1:+MODE=nrz_26g:+CHANNEL=short:+PPM=-200:+SNR=200:+MISMATCH=0:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+verilator+seed+1
 walk_26g_prbs7_taps=top_acquire:+SEED=11:+MODE=pam4_26g:+CHANNEL=short:+PPM=0:+SNR=31:+DETECT=dfe1:+PRECODE=1:+GRAY=1:+PRBS=1:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+DATA_CYCLES=20000:+verilator+seed+11
 sj_clean_42db=top_sj:+CHANNEL=clean:+SNR=200:+PPM=200
 sj_clean_40db=top_sj:+CHANNEL=clean:+SNR=43.28:+PPM=200
@@ -82,6 +83,8 @@ top_full="$top_full long_26g_climb_plus long_26g_climb_minus"
 # and the PRBS7 walk
 top_full="$top_full timeout_climb_preset timeout_climb_nrz ramp_hold_pam4_26g ramp_hold_nrz_26g"
 top_full="$top_full walk_26g_prbs7_taps"
+# The NRZ first climb with ideal ADC slices and no noise
+top_full="$top_full nrz_climb_ideal_adc"
 # The first climb from the preset made to time out by a short SEQ_WATCHDOG
 top_full="$top_full preset_timeout_plus123 preset_timeout_minus200"
 top_reduced="$top_reduced timeout_climb_preset_minus preset_timeout_minus123"
