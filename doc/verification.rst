@@ -204,7 +204,8 @@ Knob               Meaning
 ``SJ_UIPP``        sinusoidal jitter, UI peak to peak, at ``SJ_MHZ``
 ``RJ_UI``          random jitter, UI rms
 ``MISMATCH``       scale of the slice offset and gain errors (1 by default)
-``ADC_OFFSET``     offset in LSB added to every slice's own offset (0 by default)
+``ADC_OFFSET``     offset in LSB added to every slice's own offset (0 by default, -2.0 for
+                   ``tiadc_offset``)
 ``SKEW_UI``        largest slice skew error in UI (0 by default)
 ``DETECT``         slicer, dfe1 or mlse
 ``MAIN``           FFE main position (``MAIN2`` is the second one of ``ts_relock``)
@@ -2270,6 +2271,52 @@ symbols fails ``timeout_climb_relock`` on each of climbs 2 to 4, and with
 ``ADAPT_CTRL=302B``, which makes the test expect FFE_TAP as written,
 ``timeout_climb_reload_taps`` fails on taps 5 to 7.
 
+TI-ADC offset trims
+^^^^^^^^^^^^^^^^^^^
+
+``tiadc_offset`` (``TB_TESTS_TIADC``) checks that every slice's offset trim
+cancels that slice's offset, the part common to all slices included. It
+runs pam4_53g on the clean channel with its taps file (FFE_TAP[5..7] of
+-26, 5 and -1) at 0.25 LSB of noise, and by default adds ``ADC_OFFSET=-2.0``
+LSB to every slice's own offset. After lock it checks 12,000 blocks of data
+at 144 symbols and 40,000 at 16, then reads every TRIM_LIVE. The trim that
+cancels an offset of ``o`` LSB is ``4 o`` (``doc/interface.rst``, Analog
+timing contract), and a trim may leave at most half of that plus 1.5 codes
+(``tiadc_offset_trims``).
+
+That limit is the precision the trims reach on the differences between the
+slices on the RTL of 097f4df, which loses only the common part. With
+``MISMATCH=2`` (random offsets of up to 3 LSB) the trims left at most 0.49 of
+each slice's difference from the mean plus one code, in seed 1 at 144
+symbols and seeds 1 and 2 at 16. At ``mu_tiadc`` 10 the loop's time
+constant, from the gains of ``doc/units/tiadc.rst``, is about 65,536 / (N F)
+blocks with ``N`` samples of a slice per block, so an offset is only about
+half taken within the test's run. Note that by this estimate the filed
+expectation of about -8 at -2.0 LSB is more than these gains can reach in
+12,000 blocks.
+
+On the RTL of 097f4df every run below fails ``tiadc_offset_trims`` and
+passes every other check, with no bit error. ``tiadc_offset_mismatch`` is
+the CI variant of the random case.
+
+==================================  =======  ==================================  =========
+Knobs                               Symbols  Trims                               CPU
+==================================  =======  ==================================  =========
+``ADC_OFFSET=-2.0 MISMATCH=0``      144      every trim -1, cancelling trim -8   6.1 s
+``ADC_OFFSET=-2.0 MISMATCH=0``      16       every trim -1                       2.6 s
+``ADC_OFFSET`` of -1.5, +1.5        16       every trim -1, -1 and 0             not timed
+and +2.0, ``MISMATCH=0``
+``ADC_OFFSET=0 MISMATCH=2``         144      mean error -3.22 codes, worst       6.4 s
+                                             8.88 codes
+``ADC_OFFSET=0 MISMATCH=2``         16       mean error -4.44 codes, 9 of 16     2.9 s
+                                             over the limit
+==================================  =======  ==================================  =========
+
+The default run of the CI list (-2.0 LSB on top of the default mismatch of
+up to 1.5 LSB) has 9 of 16 trims over the limit at 16 symbols, with a mean
+error of +4.87 codes, in 1.8 s of CPU. Seed 2 of the random case at 16
+symbols, whose common part is only -0.40 LSB, passes.
+
 Seed sweep
 ----------
 
@@ -2703,6 +2750,8 @@ seed runs                         yes      the listed seeds of Faults inside the
                                            conditions, each its own variant
 loop faults               yes              ``timeout_climb`` and ``ramp_hold`` runs and the PRBS7
                                            walk with every tap, see Loop faults at 144 symbols
+``tiadc_offset``                  yes      offset trims with a common offset of -2.0 LSB, and with random
+                                           slice offsets (``tiadc_offset_mismatch``)
 ``soak``                          yes      register and data behaviour under firmware activity
 other tests                       yes      the rest of ``TB_TESTS_MLSE``, ``TB_TESTS_ADAPT``,
                                            ``TB_TESTS_MON`` and ``TB_TESTS_REVIEW``

@@ -61,6 +61,7 @@ preset_timeout_plus123=timeout_climb:+SEED=1:+MODE=pam4_53g:+CHANNEL=short:+PPM=
 preset_timeout_minus200=timeout_climb:+SEED=1:+MODE=pam4_53g:+CHANNEL=short:+PPM=-200:+SNR=31:+MAIN_TAP=150:+FORCE_TIMEOUT=1:+verilator+seed+1
 preset_timeout_minus123=timeout_climb:+SEED=1:+MODE=pam4_53g:+CHANNEL=short:+PPM=-123:+SNR=31:+MAIN_TAP=150:+FORCE_TIMEOUT=1:+verilator+seed+1
 timeout_climb_nrz=timeout_climb:+SEED=1:+MODE=nrz_26g:+CHANNEL=short:+PPM=-200:+SNR=31:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+verilator+seed+1
+tiadc_offset_mismatch=tiadc_offset:+ADC_OFFSET=0:+MISMATCH=2
 walk_26g_prbs7_taps=top_acquire:+SEED=11:+MODE=pam4_26g:+CHANNEL=short:+PPM=0:+SNR=31:+DETECT=dfe1:+PRECODE=1:+GRAY=1:+PRBS=1:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+DATA_CYCLES=20000:+verilator+seed+11
 sj_clean_42db=top_sj:+CHANNEL=clean:+SNR=200:+PPM=200
 sj_clean_40db=top_sj:+CHANNEL=clean:+SNR=43.28:+PPM=200
@@ -96,6 +97,9 @@ top_full="$top_full ppm_readout_settle_nrz"
 top_full="$top_full sj_clean_42db sj_clean_40db sj_clean_40db_minus sj_clean_32db sj_mid_25db"
 top_full="$top_full sj_mid_25db_minus"
 top_reduced="$top_reduced nrz_relock_lobe_hold"
+# Offset trims with random slice offsets, beside the common offset of the
+# default run
+top_reduced="$top_reduced tiadc_offset_mismatch"
 # The margin check of the lock monitor: noise raised on a locked lane in the
 # other modes, and good locks at 25 dB at the ADC on the mid and long reaches
 top_reduced="$top_reduced lock_margin_noise_pam4_26g lock_margin_noise_nrz_26g"

@@ -436,6 +436,7 @@ module hrx_tb
   `include "hrx_tb_tests_lock.svh"
   `include "hrx_tb_tests_margin.svh"
   `include "hrx_tb_tests_loop.svh"
+  `include "hrx_tb_tests_tiadc.svh"
 
   // Plusargs and test selection
   function automatic int mode_code(input string name);
@@ -481,9 +482,9 @@ module hrx_tb
     marker_cycle = -1;
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "top_acquire";
-    // eye_pcs runs on the clean channel at 0.25 LSB of noise and 0 ppm
+    // eye_pcs and tiadc_offset run on the clean channel at 0.25 LSB of noise
     if (!$value$plusargs("CHANNEL=%s", channel_name))
-      channel_name = test_name == "eye_pcs" ? "clean" : "mid";
+      channel_name = test_name == "eye_pcs" || test_name == "tiadc_offset" ? "clean" : "mid";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("MODE=%s", text)) text = "pam4_53g";
     tx_mode = mode_code(text);
@@ -513,7 +514,8 @@ module hrx_tb
       // The start phase of false_zone holds only without an offset to move it
       if (test_name == "false_zone" || test_name == "eye_pcs") ppm = 0.0;
     end
-    if (!$value$plusargs("SNR=%f", snr_db)) snr_db = test_name == "eye_pcs" ? CleanSnrDb : 30.0;
+    if (!$value$plusargs("SNR=%f", snr_db))
+      snr_db = test_name == "eye_pcs" || test_name == "tiadc_offset" ? CleanSnrDb : 30.0;
     if (!$value$plusargs("SJ_UIPP=%f", sj_uipp)) sj_uipp = test_name == "top_sj" ? 0.2 : 0.0;
     if (!$value$plusargs("SJ_MHZ=%f", sj_mhz)) sj_mhz = 2.0;
     if (!$value$plusargs("RJ_UI=%f", rj_ui)) rj_ui = 0.0;
@@ -548,7 +550,8 @@ module hrx_tb
     hrx_tb_set("rj_ui", rj_ui);
     if (!$value$plusargs("MISMATCH=%f", mismatch)) mismatch = 1.0;
     // ADC_OFFSET (LSB) is common to every slice, on top of its own offset
-    if (!$value$plusargs("ADC_OFFSET=%f", adc_offset)) adc_offset = 0.0;
+    if (!$value$plusargs("ADC_OFFSET=%f", adc_offset))
+      adc_offset = test_name == "tiadc_offset" ? -2.0 : 0.0;
     hrx_tb_set("offset_common", adc_offset);
     hrx_tb_set("offset_spread", 1.5 * mismatch);
     hrx_tb_set("gain_spread", 0.02 * mismatch);

@@ -30,6 +30,8 @@ TB_TESTS_ZONE := false_zone commit_detect_all
 TB_TESTS += $(TB_TESTS_ZONE)
 TB_TESTS_LOCK := wrong_lock lock_margin_noise lock_margin_low_snr
 TB_TESTS += $(TB_TESTS_LOCK)
+TB_TESTS_TIADC := tiadc_offset
+TB_TESTS += $(TB_TESTS_TIADC)
 # Climb bounds from lane release and the long ramp, run in CI only as
 # variants of dv/run_tests.sh with the knobs of their cases
 TB_TESTS_LOOP := timeout_climb ramp_hold
