@@ -2271,6 +2271,47 @@ symbols fails ``timeout_climb_relock`` on each of climbs 2 to 4, and with
 ``ADAPT_CTRL=302B``, which makes the test expect FFE_TAP as written,
 ``timeout_climb_reload_taps`` fails on taps 5 to 7.
 
+NRZ first climb across the SNR range
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The NRZ first climb on the short channel with every tap written as filed
+misses at the low-noise end of the SNR range. It shows only with an ADC
+without slice mismatch (``MISMATCH=0``), as the filed case had. With the
+default mismatch of the testbench all 96 runs of seeds 1 to 12 at -200,
+-100, +100 and +200 ppm, with no noise and at 0.8 LSB, lock on the first
+climb. ``timeout_climb`` checks the first climb against the NRZ acquisition
+bound (``timeout_climb_first``, 3,347 blocks from signal detect at 144
+symbols) and every climb after a timeout against the relock bound
+(``timeout_climb_relock``, 3,328 blocks). With ``FORCE_TIMEOUT=1`` the
+first climb is ended by the short watchdog, so only the relock is judged.
+``make tb-nrz-climb-range BUILD_SIZE=full`` runs the case at the four
+offsets, on seeds 1 and 2, at each SNR plusarg of ``NRZ_CLIMB_SNRS``.
+
+On the RTL of 097f4df, at 144 symbols and ``TB_OPT=-O1``, seeds 1 and 2 gave
+the misses below. Every run at -100 ppm locked first time, and so did every
+run at 1.1, 0.95, 0.8 and 0.6 LSB (SNR 31.04, 32.31, 33.8 and 36.3),
+although the filed case saw 4 of 8 miss at 0.8 LSB. Seeds 1 to 6 with no noise
+missed every run at -200, +100 and +200 ppm.
+
+=========  =========  ==================================  ===================================
+SNR        Noise      First climbs missed (of 8)          Runs in CI (``_full``)
+=========  =========  ==================================  ===================================
+39.82      0.4 LSB    5 (-200 and +200 ppm, +100 seed 2)  ``nrz_climb_04lsb_minus200``,
+                                                          ``nrz_climb_04lsb_plus200``
+45         0.22 LSB   6 (every run at -200, +100, +200)   ``nrz_climb_022lsb_minus200``,
+                                                          ``nrz_climb_022lsb_plus200``
+50         0.12 LSB   6 (every run at -200, +100, +200)   ``nrz_climb_012lsb_plus100``
+200        none       6 (every run at -200, +100, +200)   ``nrz_climb_noiseless_minus200``,
+                                                          ``_plus100``, ``_plus200``
+=========  =========  ==================================  ===================================
+
+A missed climb times out, and the climbs after it either lock within the
+relock bound or time out again, up to four climbs. From the preset
+(``MAIN_TAP=114`` alone) at +148 ppm and 0.8 LSB, the climb after a forced
+timeout timed out again in seeds 1 and 2 (``nrz_preset_timeout_plus148``).
+These runs took 0.8 to 4.7 s of CPU each at ``-O1``, and the CI build's
+``-O0`` times have not been measured.
+
 TI-ADC offset trims
 ^^^^^^^^^^^^^^^^^^^
 
@@ -2750,6 +2791,9 @@ seed runs                         yes      the listed seeds of Faults inside the
                                            conditions, each its own variant
 loop faults               yes              ``timeout_climb`` and ``ramp_hold`` runs and the PRBS7
                                            walk with every tap, see Loop faults at 144 symbols
+``nrz_climb_*``           yes              NRZ first climb at the low-noise end of the SNR range and the
+                                           climb after a forced timeout from the preset, see NRZ first
+                                           climb across the SNR range
 ``tiadc_offset``                  yes      offset trims with a common offset of -2.0 LSB, and with random
                                            slice offsets (``tiadc_offset_mismatch``)
 ``soak``                          yes      register and data behaviour under firmware activity

@@ -61,6 +61,15 @@ preset_timeout_plus123=timeout_climb:+SEED=1:+MODE=pam4_53g:+CHANNEL=short:+PPM=
 preset_timeout_minus200=timeout_climb:+SEED=1:+MODE=pam4_53g:+CHANNEL=short:+PPM=-200:+SNR=31:+MAIN_TAP=150:+FORCE_TIMEOUT=1:+verilator+seed+1
 preset_timeout_minus123=timeout_climb:+SEED=1:+MODE=pam4_53g:+CHANNEL=short:+PPM=-123:+SNR=31:+MAIN_TAP=150:+FORCE_TIMEOUT=1:+verilator+seed+1
 timeout_climb_nrz=timeout_climb:+SEED=1:+MODE=nrz_26g:+CHANNEL=short:+PPM=-200:+SNR=31:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+verilator+seed+1
+nrz_climb_noiseless_minus200=timeout_climb:+SEED=1:+MODE=nrz_26g:+CHANNEL=short:+MISMATCH=0:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+PPM=-200:+SNR=200:+verilator+seed+1
+nrz_climb_noiseless_plus100=timeout_climb:+SEED=1:+MODE=nrz_26g:+CHANNEL=short:+MISMATCH=0:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+PPM=100:+SNR=200:+verilator+seed+1
+nrz_climb_noiseless_plus200=timeout_climb:+SEED=1:+MODE=nrz_26g:+CHANNEL=short:+MISMATCH=0:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+PPM=200:+SNR=200:+verilator+seed+1
+nrz_climb_012lsb_plus100=timeout_climb:+SEED=1:+MODE=nrz_26g:+CHANNEL=short:+MISMATCH=0:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+PPM=100:+SNR=50:+verilator+seed+1
+nrz_climb_022lsb_minus200=timeout_climb:+SEED=1:+MODE=nrz_26g:+CHANNEL=short:+MISMATCH=0:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+PPM=-200:+SNR=45:+verilator+seed+1
+nrz_climb_022lsb_plus200=timeout_climb:+SEED=1:+MODE=nrz_26g:+CHANNEL=short:+MISMATCH=0:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+PPM=200:+SNR=45:+verilator+seed+1
+nrz_climb_04lsb_minus200=timeout_climb:+SEED=1:+MODE=nrz_26g:+CHANNEL=short:+MISMATCH=0:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+PPM=-200:+SNR=39.82:+verilator+seed+1
+nrz_climb_04lsb_plus200=timeout_climb:+SEED=1:+MODE=nrz_26g:+CHANNEL=short:+MISMATCH=0:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+PPM=200:+SNR=39.82:+verilator+seed+1
+nrz_preset_timeout_plus148=timeout_climb:+SEED=1:+MODE=nrz_26g:+CHANNEL=short:+MISMATCH=0:+MAIN_TAP=114:+PPM=148:+SNR=33.8:+FORCE_TIMEOUT=1:+verilator+seed+1
 tiadc_offset_mismatch=tiadc_offset:+ADC_OFFSET=0:+MISMATCH=2
 walk_26g_prbs7_taps=top_acquire:+SEED=11:+MODE=pam4_26g:+CHANNEL=short:+PPM=0:+SNR=31:+DETECT=dfe1:+PRECODE=1:+GRAY=1:+PRBS=1:+MAIN_TAP=113:+PRE1=6:+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1:+DATA_CYCLES=20000:+verilator+seed+11
 sj_clean_42db=top_sj:+CHANNEL=clean:+SNR=200:+PPM=200
@@ -85,6 +94,12 @@ top_full="$top_full timeout_climb_preset timeout_climb_nrz ramp_hold_pam4_26g ra
 top_full="$top_full walk_26g_prbs7_taps"
 # The first climb from the preset made to time out by a short SEQ_WATCHDOG
 top_full="$top_full preset_timeout_plus123 preset_timeout_minus200"
+# The NRZ first climb of the short channel from its programmed taps at the
+# low noise end of the SNR range, and the climb after a forced timeout from
+# the preset, both with an ADC without slice mismatch
+top_full="$top_full nrz_climb_noiseless_minus200 nrz_climb_noiseless_plus100 nrz_climb_noiseless_plus200"
+top_full="$top_full nrz_climb_012lsb_plus100 nrz_climb_022lsb_minus200 nrz_climb_022lsb_plus200"
+top_full="$top_full nrz_climb_04lsb_minus200 nrz_climb_04lsb_plus200 nrz_preset_timeout_plus148"
 top_reduced="$top_reduced timeout_climb_preset_minus preset_timeout_minus123"
 top_reduced="$top_reduced commit_tables_pam4_26g reach_pam4_26g_short freq_step_down"
 top_reduced="$top_reduced false_zone_pam4_26g false_zone_nrz_26g wrong_lock_pam4_26g wrong_lock_nrz_26g"

@@ -228,7 +228,11 @@ task automatic test_timeout_climb();
       #1;
     end
 
-    if (climbs == 1 && loop_first_climb_bound_applies()) begin
+    // The short watchdog of FORCE_TIMEOUT ends the first climb before its
+    // bound, so only the climbs after it are judged
+    if (climbs == 1 && loop_first_climb_bound_applies() && force_timeout != 0) begin
+      note("first climb ended by the short watchdog, its NRZ bound does not apply");
+    end else if (climbs == 1 && loop_first_climb_bound_applies()) begin
       check(locked && lock_cycle - start <= first_bound, "timeout_climb_first", $sformatf(
             "first climb %s, bound %0d blocks from signal detect (%0d UI)",
             locked ? $sformatf("locked after %0d blocks", lock_cycle - start) : "timed out",

@@ -59,7 +59,7 @@ TB_KNOBS := MODE PPM SEED SJ_UIPP SJ_MHZ RJ_UI SNR FROM TO RELOCKS CHANNEL DETEC
 TB_PLUSARGS := $(foreach knob,$(TB_KNOBS),$(if $($(knob)),+$(knob)=$($(knob))))
 TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 
-.PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds tb-sj-seeds tb-sj-range tb-nrz-acquire tb-nrz-filed \
+.PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds tb-sj-seeds tb-sj-range tb-nrz-acquire tb-nrz-filed tb-nrz-climb-range \
 	tb-long-seeds tb-reach-matrix reach tb-freq-step tb-ppm-sweep tb-sweep tb-sweep-list $(TB_TESTS) \
 	$(TB_TESTS_LOOP)
 
@@ -199,6 +199,35 @@ NRZ_FILED_KNOBS := +SNR=31 +MAIN_TAP=113 +PRE1=6 +FFE_TAPS=-2,-4,-2,-1,-1,-1,-1
 tb-nrz-filed: $(TB_BIN)
 	@$(MAKE) --no-print-directory tb-nrz-acquire NRZ_CHANNELS=short NRZ_SEEDS="$(NRZ_FILED_SEEDS)" \
 		NRZ_KNOBS="$(NRZ_FILED_KNOBS)" NRZ_TAG=nrz_filed
+# First NRZ climb of the filed case across the SNR range: timeout_climb in
+# nrz_26g on the short channel with every tap written as filed and an ADC
+# without slice mismatch, at each SNR plusarg of NRZ_CLIMB_SNRS (noise of
+# 1.1, 0.95, 0.8, 0.6, 0.4, 0.22 and 0.12 LSB rms against the pulse file's
+# 1,535.2 LSB^2, then none), the four offsets and seeds NRZ_CLIMB_SEEDS. A
+# run fails when any check of timeout_climb fails, and the misses of the
+# first climb are counted. Runs go TB_JOBS at a time.
+NRZ_CLIMB_SNRS ?= 31.04 32.31 33.8 36.3 39.82 45 50 200
+NRZ_CLIMB_PPMS ?= -200 -100 100 200
+NRZ_CLIMB_SEEDS ?= 1 2
+NRZ_CLIMB_KNOBS := +MODE=nrz_26g +CHANNEL=short +MISMATCH=0 +MAIN_TAP=113 +PRE1=6 \
+	+FFE_TAPS=-2,-4,-2,-1,-1,-1,-1
+tb-nrz-climb-range: $(TB_BIN)
+	@mkdir -p $(TB_DIR)/logs
+	@for snr in $(NRZ_CLIMB_SNRS); do for ppm in $(NRZ_CLIMB_PPMS); do for seed in $(NRZ_CLIMB_SEEDS); do \
+		echo "$$snr $$ppm $$seed"; done; done; done | \
+	xargs -P $(TB_JOBS) -L 1 sh -c '$(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$$2 \
+		+TEST=timeout_climb $(NRZ_CLIMB_KNOBS) +SNR=$$0 +PPM=$$1 +SEED=$$2 \
+		> $(TB_DIR)/logs/nrz_climb_$$0_$$1_$$2.log 2>&1; true'
+	@status=0; misses=0; runs=0; \
+	for snr in $(NRZ_CLIMB_SNRS); do for ppm in $(NRZ_CLIMB_PPMS); do for seed in $(NRZ_CLIMB_SEEDS); do \
+		log=$(TB_DIR)/logs/nrz_climb_$${snr}_$${ppm}_$${seed}.log; \
+		result=`sed -n 's/^RESULT timeout_climb climbs=\([0-9]*\) timeouts=\([0-9]*\) lock_blocks=\(-*[0-9]*\) .* first_bound_blocks=\([0-9]*\) .*/\1 \2 \3 \4/p' $$log`; \
+		set -- $$result; last=`tail -1 $$log`; runs=$$((runs + 1)); \
+		case "$$last" in *" passed, 0 failed") ;; *) status=1 ;; esac; \
+		if grep -q '^FAIL timeout_climb_first' $$log || [ -z "$$result" ]; then misses=$$((misses + 1)); fi; \
+		echo "SNR $$snr ppm $$ppm seed $$seed: $${1:-no} climbs, $${2:--} timeouts, lock $${3:-none} blocks, first bound $${4:--} blocks, $$last"; \
+	done; done; done; \
+	echo "$$misses of $$runs first climbs missed"; exit $$status
 # Long channel from the bring-up writes alone, seeds 1 to LONG_SEEDS at the
 # build's size: every seed must lock on its first climb with clean data
 LONG_SEEDS ?= 3
