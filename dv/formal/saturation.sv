@@ -421,10 +421,44 @@ module saturation_tiadc
   // and up read zero, so c(0) is zero and c(1) carries the sign of y0 * y1.
   // Then eg(0) follows |y0| against |y1|, ek(0) = c(1) and ek(1) = -c(1).
   // The main position is kept at a multiple of the slice count, so error k
-  // is charged to slice k, and eo(0) follows the sign of error 0. Samples and
-  // errors take only the rails and the values next to zero, because the
-  // solver stalls on the sign of free products. One window at step shift 0
-  // still carries every integrator to its rail.
+  // is charged to slice k. Only slice 0 has errors, and they are no larger
+  // than eight times the sample total of their block, which has the sign of
+  // offset_up. Then eo of every slice has that sign too. Samples and errors
+  // take only the rails and the values next to zero, because the solver
+  // stalls on the sign of free products. One window at step shift 0 still
+  // carries every integrator to its rail.
+  localparam int ErrLag = 4;
+
+  int block_total;
+  int total_lag[1:ErrLag];
+  logic [ErrLag:1] valid_lag;
+
+  always_comb begin
+    block_total = 0;
+    for (int i = 0; i < SYMBOLS; i++) block_total += int'(tiadc_ffe_sample_s1[i]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_lag <= '0;
+      for (int l = 1; l <= ErrLag; l++) total_lag[l] <= 0;
+    end else begin
+      valid_lag <= {valid_lag[ErrLag-1:1], tiadc_ffe_side_s1.valid};
+      total_lag[1] <= block_total;
+      for (int l = 2; l <= ErrLag; l++) total_lag[l] <= total_lag[l-1];
+    end
+  end
+
+  always_comb begin
+    if (rst_n && tiadc_ffe_side_s1.valid) begin
+      if (offset_up) begin
+        assume (block_total >= 1);
+      end else begin
+        assume (block_total <= -1);
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       for (int i = 0; i < SYMBOLS; i++) begin
@@ -457,14 +491,14 @@ module saturation_tiadc
     assume (int'(csr_lane_cfg.ffe.main_pos) % ADC_SLICES == 0);
     for (int k = 0; k < SYMBOLS; k++) begin
       assume (signed'(lvl_tiadc_err_s5[k]) inside {-11'sd1024, -11'sd1, 11'sd0, 11'sd1, 11'sd1023});
-      if (k % ADC_SLICES >= 2) begin
+      if (k % ADC_SLICES >= 1 || !valid_lag[ErrLag]) begin
         assume (lvl_tiadc_err_s5[k] == '0);
-      end else if (k % ADC_SLICES == 0) begin
-        if (offset_up) begin
-          assume (signed'(lvl_tiadc_err_s5[k]) >= 0);
-        end else begin
-          assume (signed'(lvl_tiadc_err_s5[k]) <= 0);
-        end
+      end else if (offset_up) begin
+        assume (signed'(lvl_tiadc_err_s5[k]) >= 0);
+        assume (int'(signed'(lvl_tiadc_err_s5[k])) <= 8 * total_lag[ErrLag]);
+      end else begin
+        assume (signed'(lvl_tiadc_err_s5[k]) <= 0);
+        assume (int'(signed'(lvl_tiadc_err_s5[k])) >= 8 * total_lag[ErrLag]);
       end
     end
   end
@@ -494,13 +528,15 @@ module saturation_tiadc
   end
 
   // Trims never move against their errors, so they stop at a rail. Slices 2
-  // and up have zero offset error and a gain error of at most zero.
+  // and up have a gain error of at most zero.
   always_comb begin
     if (rst_n && trims_real_q) begin
-      if (offset_up) begin
-        assert (trim_offset[0] >= offset_q[0]);
-      end else begin
-        assert (trim_offset[0] <= offset_q[0]);
+      for (int s = 0; s < ADC_SLICES; s++) begin
+        if (offset_up) begin
+          assert (trim_offset[s] >= offset_q[s]);
+        end else begin
+          assert (trim_offset[s] <= offset_q[s]);
+        end
       end
       if (gain_up) begin
         assert (trim_gain[0] >= gain_q[0]);
@@ -513,7 +549,6 @@ module saturation_tiadc
         assert (trim_skew[0] <= skew_q[0] && trim_skew[1] >= skew_q[1]);
       end
       for (int s = 2; s < ADC_SLICES; s++) begin
-        assert (trim_offset[s] == offset_q[s]);
         assert (trim_gain[s] <= gain_q[s]);
       end
     end

@@ -4,7 +4,9 @@
 // the s1 magnitudes and neighbour products drive the gain and skew
 // integrators, and the decision errors of the same blocks, back from s5 and
 // charged to the slice of their main-tap sample, drive the offset
-// integrators. The integer parts of the integrators are the analog trims.
+// integrators, apart from their mean over the slices. The common offset comes
+// from the mean of all s1 samples instead, which the branch targets cannot
+// absorb. The integer parts of the integrators are the analog trims.
 module hrx_tiadc
   import hrx_pkg::*;
 #(
@@ -52,15 +54,31 @@ module hrx_tiadc
   localparam int OffsetErrW = ErrSumW;
   localparam int GainErrW = MagTotalW + 1;
   localparam int SkewErrW = CorrSumW + 1;
+  localparam int BlockTotalW = HRX_ADC_W + $clog2(SYMBOLS);
+  localparam int TotalW = BlockTotalW + WindowW;
+  localparam int ErrTotalW = ErrSumW + SliceW;
 
   // Fixed step scaling ahead of the mu shift. A slice offset of one LSB
   // moves the decision error by eight quarter LSBs through a bare main tap.
   localparam int OffsetLift = IntegFrac - 7;
+  localparam int MeanLift = IntegFrac - 4;
   localparam int GainLift = IntegFrac - 2 - SliceW;
   localparam int SkewLift = IntegFrac - 8;
-  localparam int OffsetStepW = OffsetErrW + OffsetLift;
   localparam int GainStepW = GainErrW + GainLift;
   localparam int SkewStepW = SkewErrW + SkewLift;
+
+  // The mean over the slices is a multiply by round(2**16 / ADC_SLICES),
+  // exact for a power of two. At 48 slices it is 0.02 % short, which leaves
+  // a negligible part of the common error in the trims.
+  localparam int MeanShift = 16;
+  localparam int MeanFrac = 4;
+  localparam int MeanScale = (2 ** MeanShift + ADC_SLICES / 2) / ADC_SLICES;
+  localparam int MeanInW = (TotalW + MeanLift > ErrTotalW + OffsetLift ?
+      TotalW + MeanLift : ErrTotalW + OffsetLift) + 1;
+  localparam int MeanProductW = MeanInW + MeanShift + 2;
+  localparam int CommonW = MeanInW + MeanFrac;
+  localparam int OffsetFullW = (OffsetErrW + OffsetLift + MeanFrac > CommonW ?
+      OffsetErrW + OffsetLift + MeanFrac : CommonW) + 1;
 
   localparam logic signed [IntegW-1:0] IntegMax = {1'b0, {(IntegW - 1) {1'b1}}};
   localparam logic signed [IntegW-1:0] IntegMin = {1'b1, {(IntegW - 1) {1'b0}}};
@@ -74,6 +92,7 @@ module hrx_tiadc
   typedef logic signed [OffsetErrW-1:0] offset_err_t;
   typedef logic signed [GainErrW-1:0] gain_err_t;
   typedef logic signed [SkewErrW-1:0] skew_err_t;
+  typedef logic signed [CommonW-1:0] common_t;
 
   typedef struct packed {
     logic offset_en;
@@ -200,6 +219,14 @@ module hrx_tiadc
   hrx_sample_t sample_last_s1;
   logic [BlockMagW-1:0] block_mag_s1[ADC_SLICES];
   logic signed [BlockCorrW-1:0] block_corr_s1[ADC_SLICES];
+  logic signed [BlockTotalW-1:0] block_total_s1;
+
+  always_comb begin
+    block_total_s1 = '0;
+    for (int i = 0; i < SYMBOLS; i++) begin
+      block_total_s1 += BlockTotalW'(signed'(tiadc_ffe_sample_s1[i]));
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < ADC_SLICES; s++) begin
@@ -222,6 +249,7 @@ module hrx_tiadc
   // s2: block sums and the controls that go with them
   logic [BlockMagW-1:0] block_mag_s2[ADC_SLICES];
   logic signed [BlockCorrW-1:0] block_corr_s2[ADC_SLICES];
+  logic signed [BlockTotalW-1:0] block_total_s2;
   logic block_valid_s2;
   logic [2:0] block_enable_s2;
   logic [3:0] block_mu_s2;
@@ -236,6 +264,7 @@ module hrx_tiadc
       block_mu_s2 <= '0;
       block_mu_skew_s2 <= '0;
       block_main_slice_s2 <= '0;
+      block_total_s2 <= '0;
       for (int s = 0; s < ADC_SLICES; s++) begin
         block_mag_s2[s]  <= '0;
         block_corr_s2[s] <= '0;
@@ -248,6 +277,7 @@ module hrx_tiadc
       block_mu_s2 <= cfg_s1.mu_tiadc;
       block_mu_skew_s2 <= cfg_s1.mu_skew;
       block_main_slice_s2 <= SliceIndexW'(int'(cfg_s1.main_pos) % ADC_SLICES);
+      block_total_s2 <= block_total_s1;
       for (int s = 0; s < ADC_SLICES; s++) begin
         block_mag_s2[s]  <= block_mag_s1[s];
         block_corr_s2[s] <= block_corr_s1[s];
@@ -263,6 +293,8 @@ module hrx_tiadc
   logic signed [CorrSumW-1:0] acc_corr_s3[ADC_SLICES];
   logic [MagW-1:0] window_mag_s3[ADC_SLICES];
   logic signed [CorrSumW-1:0] window_corr_s3[ADC_SLICES];
+  logic signed [TotalW-1:0] acc_total_s3;
+  logic signed [TotalW-1:0] window_total_s3;
   logic window_close_s3;
   logic [2:0] window_enable_s3;
   logic [3:0] window_mu_s3;
@@ -274,12 +306,14 @@ module hrx_tiadc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_count_s3 <= '0;
+      acc_total_s3 <= '0;
       for (int s = 0; s < ADC_SLICES; s++) begin
         acc_mag_s3[s]  <= '0;
         acc_corr_s3[s] <= '0;
       end
     end else if (window_step_s2) begin
       window_count_s3 <= window_count_s3 + 1'b1;
+      acc_total_s3 <= window_close_s2 ? '0 : acc_total_s3 + TotalW'(block_total_s2);
       for (int s = 0; s < ADC_SLICES; s++) begin
         if (window_close_s2) begin
           acc_mag_s3[s]  <= '0;
@@ -305,6 +339,7 @@ module hrx_tiadc
       window_enable_s3 <= '0;
       window_mu_s3 <= '0;
       window_mu_skew_s3 <= '0;
+      window_total_s3 <= '0;
       for (int s = 0; s < ADC_SLICES; s++) begin
         window_mag_s3[s]  <= '0;
         window_corr_s3[s] <= '0;
@@ -313,6 +348,7 @@ module hrx_tiadc
       window_enable_s3 <= block_enable_s2;
       window_mu_s3 <= block_mu_s2;
       window_mu_skew_s3 <= block_mu_skew_s2;
+      window_total_s3 <= acc_total_s3 + TotalW'(block_total_s2);
       for (int s = 0; s < ADC_SLICES; s++) begin
         window_mag_s3[s]  <= acc_mag_s3[s] + MagW'(block_mag_s2[s]);
         window_corr_s3[s] <= acc_corr_s3[s] + CorrSumW'(block_corr_s2[s]);
@@ -327,6 +363,7 @@ module hrx_tiadc
   logic [2:0] update_enable_s4;
   logic [3:0] update_mu_s4;
   logic [3:0] update_mu_skew_s4;
+  logic signed [TotalW-1:0] update_total_s4;
 
   always_comb begin
     mag_total_s3 = '0;
@@ -342,10 +379,12 @@ module hrx_tiadc
       update_mu_skew_s4 <= '0;
       gain_err_s4 <= '0;
       skew_err_s4 <= '0;
+      update_total_s4 <= '0;
     end else if (window_close_s3) begin
       update_enable_s4 <= window_enable_s3;
       update_mu_s4 <= window_mu_s3;
       update_mu_skew_s4 <= window_mu_skew_s3;
+      update_total_s4 <= window_total_s3;
       for (int s = 0; s < ADC_SLICES; s++) begin
         gain_err_s4[s] <= GainErrW'(ADC_SLICES) * GainErrW'(window_mag_s3[s])
             - GainErrW'(mag_total_s3);
@@ -425,14 +464,26 @@ module hrx_tiadc
   // s7: error window over the blocks of the s3 window
   logic signed [ErrSumW-1:0] acc_err_s7[ADC_SLICES];
   logic signed [ErrSumW-1:0] window_err_s7[ADC_SLICES];
+  logic signed [ErrTotalW-1:0] block_err_total_s6;
+  logic signed [ErrTotalW-1:0] acc_err_total_s7;
+  logic signed [ErrTotalW-1:0] window_err_total_s7;
   logic err_close_s7;
+
+  always_comb begin
+    block_err_total_s6 = '0;
+    for (int s = 0; s < ADC_SLICES; s++) begin
+      block_err_total_s6 += ErrTotalW'(block_err_s6[s]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      acc_err_total_s7 <= '0;
       for (int s = 0; s < ADC_SLICES; s++) begin
         acc_err_s7[s] <= '0;
       end
     end else if (err_valid_s6) begin
+      acc_err_total_s7 <= err_close_s6 ? '0 : acc_err_total_s7 + block_err_total_s6;
       for (int s = 0; s < ADC_SLICES; s++) begin
         if (err_close_s6) begin
           acc_err_s7[s] <= '0;
@@ -445,10 +496,12 @@ module hrx_tiadc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      window_err_total_s7 <= '0;
       for (int s = 0; s < ADC_SLICES; s++) begin
         window_err_s7[s] <= '0;
       end
     end else if (err_close_s6) begin
+      window_err_total_s7 <= acc_err_total_s7 + block_err_total_s6;
       for (int s = 0; s < ADC_SLICES; s++) begin
         window_err_s7[s] <= acc_err_s7[s] + ErrSumW'(block_err_s6[s]);
       end
@@ -463,9 +516,23 @@ module hrx_tiadc
     end
   end
 
-  // s8: offset errors and the update strobe
+  // s8: offset errors, their common part and the update strobe
   offset_err_t [ADC_SLICES-1:0] offset_err_s8;
+  common_t offset_common_s8;
   logic update_s8;
+  common_t offset_common_s7;
+
+  // The common part swaps the mean decision error for the mean sample, each
+  // in its own step scaling. The branch targets absorb a common shift of the
+  // decisions, so only the samples can pull a common ADC offset into the trims.
+  always_comb begin
+    logic signed [MeanInW-1:0] common_in;
+    logic signed [MeanProductW-1:0] product;
+    common_in = (MeanInW'(update_total_s4) <<< MeanLift)
+        - (MeanInW'(window_err_total_s7) <<< OffsetLift);
+    product = MeanProductW'(common_in) * MeanProductW'(MeanScale);
+    offset_common_s7 = common_t'(product >>> (MeanShift - MeanFrac));
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -478,7 +545,9 @@ module hrx_tiadc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offset_err_s8 <= '0;
+      offset_common_s8 <= '0;
     end else if (err_close_s7) begin
+      offset_common_s8 <= offset_common_s7;
       for (int s = 0; s < ADC_SLICES; s++) begin
         offset_err_s8[s] <= window_err_s7[s];
       end
@@ -495,10 +564,13 @@ module hrx_tiadc
 
   always_comb begin
     for (int s = 0; s < ADC_SLICES; s++) begin
-      logic signed [OffsetStepW-1:0] offset_step;
+      logic signed [OffsetFullW-1:0] offset_full;
+      logic signed [OffsetFullW-MeanFrac-1:0] offset_step;
       logic signed [  GainStepW-1:0] gain_step;
       logic signed [  SkewStepW-1:0] skew_step;
-      offset_step = (OffsetStepW'(signed'(offset_err_s8[s])) <<< OffsetLift) >>> update_mu_s4;
+      offset_full = (OffsetFullW'(signed'(offset_err_s8[s])) <<< (OffsetLift + MeanFrac))
+          + OffsetFullW'(offset_common_s8);
+      offset_step = (OffsetFullW-MeanFrac)'(offset_full >>> (MeanFrac + int'(update_mu_s4)));
       gain_step = (GainStepW'(signed'(gain_err_s4[s])) <<< GainLift) >>> update_mu_s4;
       skew_step = (SkewStepW'(signed'(skew_err_s4[s])) <<< SkewLift) >>> update_mu_skew_s4;
       offset_integ_next[s] = update_enable_s4[0] ? integrate(offset_integ[s], 32'(offset_step)) :

@@ -9,7 +9,8 @@ module hrx_tiadc_checker
     parameter int ResW = 11,
     parameter int OffsetErrW = 17,
     parameter int GainErrW = 20,
-    parameter int SkewErrW = 21
+    parameter int SkewErrW = 21,
+    parameter int CommonW = 33
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,6 +30,7 @@ module hrx_tiadc_checker
     input logic [ADC_SLICES-1:0][ResW-1:0] offset_res,
     input logic [ADC_SLICES-1:0][ResW-1:0] gain_res,
     input logic [ADC_SLICES-1:0][OffsetErrW-1:0] offset_err_s8,
+    input logic [CommonW-1:0] offset_common_s8,
     input logic [ADC_SLICES-1:0][GainErrW-1:0] gain_err_s4,
     input logic [ADC_SLICES-1:0][SkewErrW-1:0] skew_err_s4,
     input logic update_s8,
@@ -163,7 +165,8 @@ module hrx_tiadc_checker
       gain_before   <= gain_integ;
       skew_before   <= skew_integ;
       for (int s = 0; s < ADC_SLICES; s++) begin
-        offset_rising[s] <= !offset_err_s8[s][OffsetErrW-1];
+        offset_rising[s] <= longint'(signed'(offset_err_s8[s])) * 512
+            + longint'(signed'(offset_common_s8)) >= 0;
         gain_rising[s]   <= !gain_err_s4[s][GainErrW-1];
         skew_rising[s]   <= !skew_err_s4[s][SkewErrW-1];
       end
@@ -198,8 +201,10 @@ module hrx_tiadc_checker
       offset_integ == offset_before && gain_integ == gain_before && skew_integ == skew_before);
 
   // Offset error rebuilt from the errors of the same valid blocks, each
-  // charged to the slice of its main-tap sample by a plain modulo
+  // charged to the slice of its main-tap sample by a plain modulo, and the
+  // common part from the sample total of those blocks
   localparam int ErrLag = 4;
+  localparam longint MeanScale = (65536 + ADC_SLICES / 2) / ADC_SLICES;
 
   logic [ErrLag:1] valid_lag;
   logic [ErrLag:1][HRX_FFE_POS_W-1:0] main_lag;
@@ -208,6 +213,16 @@ module hrx_tiadc_checker
   int ref_window[ADC_SLICES];
   int ref_block[ADC_SLICES];
   logic [ADC_SLICES-1:0] offset_err_matches;
+  longint block_total;
+  longint total_lag[1:ErrLag];
+  longint ref_total_acc;
+  longint ref_total_window;
+  longint ref_common;
+
+  always_comb begin
+    block_total = 0;
+    for (int i = 0; i < SYMBOLS; i++) block_total += longint'(signed'(tiadc_ffe_sample_s1[i]));
+  end
 
   always_comb begin
     for (int s = 0; s < ADC_SLICES; s++) ref_block[s] = 0;
@@ -223,6 +238,9 @@ module hrx_tiadc_checker
       valid_lag <= '0;
       main_lag <= '0;
       ref_count <= '0;
+      ref_total_acc <= 0;
+      ref_total_window <= 0;
+      for (int l = 1; l <= ErrLag; l++) total_lag[l] <= 0;
       for (int s = 0; s < ADC_SLICES; s++) begin
         ref_acc[s] <= 0;
         ref_window[s] <= 0;
@@ -230,8 +248,16 @@ module hrx_tiadc_checker
     end else begin
       valid_lag <= {valid_lag[ErrLag-1:1], tiadc_ffe_side_s1.valid};
       main_lag <= {main_lag[ErrLag-1:1], main_pos_s1};
+      total_lag[1] <= block_total;
+      for (int l = 2; l <= ErrLag; l++) total_lag[l] <= total_lag[l-1];
       if (valid_lag[ErrLag]) begin
         ref_count <= ref_count + 1'b1;
+        if (&ref_count) begin
+          ref_total_acc <= 0;
+          ref_total_window <= ref_total_acc + total_lag[ErrLag];
+        end else begin
+          ref_total_acc <= ref_total_acc + total_lag[ErrLag];
+        end
         for (int s = 0; s < ADC_SLICES; s++) begin
           if (&ref_count) begin
             ref_acc[s] <= 0;
@@ -245,13 +271,21 @@ module hrx_tiadc_checker
   end
 
   always_comb begin
+    longint error_total;
+    error_total = 0;
     for (int s = 0; s < ADC_SLICES; s++) begin
       offset_err_matches[s] = int'(signed'(offset_err_s8[s])) == ref_window[s];
+      error_total += longint'(ref_window[s]);
     end
+    ref_common = ((ref_total_window * 256 - error_total * 32) * MeanScale) >>> 12;
   end
 
   offset_error_from_decisions :
   assert property (@(posedge clk) disable iff (!rst_n) update_s8 |-> &offset_err_matches);
+
+  offset_common_from_samples :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_s8 |-> longint'(signed'(offset_common_s8)) == ref_common);
 
   outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -268,7 +302,8 @@ bind hrx_tiadc hrx_tiadc_checker #(
     .ResW(ResW),
     .OffsetErrW(OffsetErrW),
     .GainErrW(GainErrW),
-    .SkewErrW(SkewErrW)
+    .SkewErrW(SkewErrW),
+    .CommonW(CommonW)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -288,6 +323,7 @@ bind hrx_tiadc hrx_tiadc_checker #(
     .offset_res(offset_res),
     .gain_res(gain_res),
     .offset_err_s8(offset_err_s8),
+    .offset_common_s8(offset_common_s8),
     .gain_err_s4(gain_err_s4),
     .skew_err_s4(skew_err_s4),
     .update_s8(update_s8),
