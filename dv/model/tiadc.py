@@ -2,7 +2,8 @@
 
 Gain and skew follow the corrected samples at s1. The offset follows the
 errors of the early decisions that hrx_lvl returns four cycles later, each
-charged to the slice of the sample it was equalized from."""
+charged to the slice of the sample it was equalized from, apart from their
+mean over the slices, which is replaced by the mean of the s1 samples."""
 
 import numpy as np
 
@@ -14,6 +15,8 @@ WINDOW = 16
 ERR_DELAY = 4
 UPDATE_DELAY = 7
 LOW, HIGH = -(1 << (INT_W - 1)), (1 << (INT_W - 1)) - 1
+MEAN_SHIFT = 16
+MEAN_FRAC = 4
 
 
 def trim_of(value):
@@ -49,6 +52,7 @@ class Tiadc:
         self.sum_e = [0] * n
         self.sum_m = [0] * n
         self.sum_c = [0] * n
+        self.sum_y = 0
         self.errors_due = []
         self.pending = []
         self.prev_last = 0
@@ -85,15 +89,18 @@ class Tiadc:
             self.sum_m = [a + int(v) for a, v in zip(self.sum_m, np.abs(per_slice).sum(axis=0))]
             corr = (prev * y).reshape(-1, self.slices).sum(axis=0)
             self.sum_c = [a + int(v) for a, v in zip(self.sum_c, corr)]
+            self.sum_y += int(y.sum())
             self.window_count += 1
             if self.window_count == WINDOW:
                 self.pending.append(dict(
                     land=self.cycle + UPDATE_DELAY, e=self.sum_e, m=self.sum_m, c=self.sum_c,
+                    y=self.sum_y,
                     adapt=inp["seq_lane_ctrl"]["tiadc_adapt"], cfg=dict(block_cfg)))
                 self.window_count = 0
                 self.sum_e = [0] * self.slices
                 self.sum_m = [0] * self.slices
                 self.sum_c = [0] * self.slices
+                self.sum_y = 0
         self.prev_last = self.s1[-1]
 
         # Errors of the blocks that were at s1 four cycles ago. The window
@@ -129,12 +136,16 @@ class Tiadc:
         mu = cfg["mu_tiadc"]
         mus = cfg["mu_skew"]
         total_m = sum(update["m"])
+        # Common part in sixteenths of an integrator step, before mu
+        scale = ((1 << MEAN_SHIFT) + n // 2) // n
+        common = ((update["y"] << (12 - 4)) - (sum(update["e"]) << (12 - 7))) * scale \
+            >> (MEAN_SHIFT - MEAN_FRAC)
         for s in range(n):
-            eo = update["e"][s]
+            eo = (update["e"][s] << (12 - 7 + MEAN_FRAC)) + common
             eg = n * update["m"][s] - total_m
             ek = update["c"][(s + 1) % n] - update["c"][s]
             if update["adapt"] and cfg["tiadc_offset_en"]:
-                self.offset[s] = max(LOW, min(HIGH, self.offset[s] + shift(eo, 12 - 7 - mu)))
+                self.offset[s] = max(LOW, min(HIGH, self.offset[s] + (eo >> (MEAN_FRAC + mu))))
             if update["adapt"] and cfg["tiadc_gain_en"]:
                 self.gain[s] = max(LOW, min(HIGH, self.gain[s] + shift(eg, 12 - 2 - self.log_slices - mu)))
             if update["adapt"] and cfg["tiadc_skew_en"]:
