@@ -5,9 +5,12 @@ hrx_tiadc: TI-ADC correction
 corrects every sample for the offset and gain of its slice and registers the
 result at s1. Beside the data path we gather per-slice statistics over
 windows of blocks and run three slow integrators per slice (offset, gain and
-skew). Gain and skew come from the s1 samples. The offset comes from the
-errors of the early decisions against their targets, which ``hrx_lvl`` hands
-back four cycles later, so the data pattern cannot bias it. The integer part
+skew). Gain and skew come from the s1 samples. The offset of each slice
+against the others comes from the errors of the early decisions against
+their targets, which ``hrx_lvl`` hands back four cycles later, so the data
+pattern cannot bias it. The offset common to all slices comes from the mean
+of all s1 samples, because the branch targets absorb a common shift of the
+decisions and would leave it out of the errors. The integer part
 of each integrator drives the slice's analog trim, and what the trim cannot
 carry is applied digitally by the correction.
 
@@ -119,6 +122,7 @@ Sum           Definition
 ============  ==============================================================
 ``m[s]``      sum of ``abs(y[i])``
 ``c[s]``      sum of ``y[i-1] * y[i]``
+``y``         sum of all ``SYMBOLS`` samples of the block, every slice
 ============  ==============================================================
 
 For ``i = 0`` the neighbour ``y[-1]`` is sample ``SYMBOLS - 1`` of the block
@@ -142,8 +146,8 @@ symbol ``k`` of the FFE is the equalized value of sample ``k - m``, where
 
 A window is 16 blocks that are valid at s1. Blocks with ``valid`` low are
 skipped, neither summed nor counted, and their errors are skipped with them.
-The window sums are ``M[s]``, ``C[s]`` and ``E[s]`` (the sum of ``b[s]``),
-all over the same 16 blocks. The window counter and the sums restart at 0
+The window sums are ``M[s]``, ``C[s]``, ``Y`` and ``E[s]`` (the sum of
+``b[s]``), all over the same 16 blocks. The window counter and the sums restart at 0
 after every window and after reset.
 
 Updates
@@ -151,9 +155,16 @@ Updates
 
 When a window closes, the errors are::
 
-    eo[s] = E[s]
+    eo[s] = E[s] * 2**9 + floor((Y * 2**8 - (E[0] + ... + E[ADC_SLICES-1]) * 2**5) * R / 2**12)
     eg[s] = ADC_SLICES * M[s] - (M[0] + ... + M[ADC_SLICES-1])
     ek[s] = C[(s + 1) mod ADC_SLICES] - C[s]
+
+with ``R = round(2**16 / ADC_SLICES)``, which is 4096 at 16 slices and 1365
+at 48. The second term of ``eo`` is the same for every slice. It takes out
+the mean of the slices' error terms and puts in the mean sample, both in
+sixteenths of an integrator step before the step-size shift. At 48 slices
+``R`` is 0.02 % short of ``2**16 / 48``, so that part of the common error
+stays in the trims, which is negligible.
 
 A positive ``eo`` means the slice reads high. A positive ``eg`` means its
 magnitude is above the average of all slices. A positive ``ek`` means the
@@ -167,7 +178,7 @@ The increments, with ``mu = ADAPT_MU.mu_tiadc`` and ``mus = ADAPT_MU.mu_skew``
 and ``L = ceil(log2(ADC_SLICES))`` (6 in the full build, 4 in the reduced
 one), are::
 
-    dO[s] = floor(eo[s] * 2**(12 - 7 - mu))
+    dO[s] = floor(eo[s] * 2**(-4 - mu))
     dG[s] = floor(eg[s] * 2**(12 - 2 - L - mu))
     dK[s] = floor(ek[s] * 2**(12 - 8 - mus))
 
@@ -177,9 +188,12 @@ right shift otherwise). Each integrator then takes
 the gain per sample is the same in both builds, and the full build converges
 in a third of the blocks. A slice offset of 1 LSB moves the FFE output by
 ``2 * F`` LSB, where ``F`` is the FFE gain seen by that offset (1 for a bare
-main tap of 128), so ``e`` moves by ``8 * F`` quarter LSBs. The extra shift
-of 3 in ``dO`` keeps the offset loop at the gain per sample of a sample mean
-for a bare main tap.
+main tap of 128), so ``e`` moves by ``8 * F`` quarter LSBs. The error term is therefore
+scaled by 2**5 and the sample term by 2**8, which gives the differential
+offsets (for a bare main tap) and the common offset the same gain per
+sample, that of a sample mean. At the default ``mu_tiadc`` of 10 an offset
+therefore decays by ``1/e`` in ``4096 / N`` windows, which is 65,536 blocks
+at 16 symbols and 21,845 at 144.
 
 Why the offset error is unbiased
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -207,7 +221,9 @@ part of ``F(n)`` stays positive at every ``n``, which holds wherever the
 main tap dominates the equalizer. The table gives the smallest real part over all
 ``n`` and the largest phase of ``F`` for the model's taps of each reach, over
 every main position, at 16 and at 48 slices alike. The smallest real part
-falls at ``n = 0``, the DC gain of the FFE.
+falls at ``n = 0``, the DC gain of the FFE. Note that the integrators only
+see ``F(n)`` at ``n`` other than 0, because the common pattern is taken from
+the samples (below) with a gain of exactly 1, so the table is a lower bound.
 
 =============================  ===============  =============
 Taps                           Smallest Re F    Largest phase
@@ -221,11 +237,17 @@ long, 26.5625 GBd              0.73             24 degrees
 pam4_53g preset, FFE_MAIN 128  0.50             27 degrees
 =============================  ===============  =============
 
-The common offset of all slices is shared with the branch targets, which
-absorb a common shift of the FFE output. Both are driven by the same
-errors, so they settle on a fixed split and do not drift against each
-other. The offset integrators run from PHASE on and the targets only from
-ADAPT_LVL on, so the trims take most of a common ADC offset.
+The common offset of all slices cannot be taken from the errors, because
+the branch targets absorb a common shift of the FFE output and step far
+faster than the trims. We subtract the mean error over the slices and take
+the common part from the mean sample ``Y`` instead, which the targets
+cannot touch. ``Y`` is zero for data that is balanced over the block, so
+each slice's trim cancels that slice's own offset, common part included,
+and the targets then settle on the true levels. The pattern can only bias
+``Y`` through its mean over all slices. For precoded, Gray-coded PRBS7
+that mean is -0.008 on the same scale, against +0.23 and -0.24 for the
+two parities, so a sample-mean loop per slice would see 30
+times the bias.
 
 Before the targets fit, in PHASE, any mismatch between the reset targets
 and the real levels still lets the pattern into ``E[s]``. That bias lasts
@@ -261,7 +283,9 @@ Inside, the statistics run in two pipelines beside the data path. The s1
 one forms block sums (s2), window sums (s3) and the gain and skew errors
 (s4), which then wait for the offset. The error one follows the same blocks
 four cycles later with block sums at s6, window sums at s7 and the offset
-errors at s8, and the integrators update from s8. Only the correction
+errors at s8, and the integrators update from s8. The error total over the
+slices is summed per block at s6 and windowed at s7, and the common term
+is formed from it and ``Y`` in the cycle before s8. Only the correction
 itself sits between the port and s1.
 
 =============  ===========  ==========================================
