@@ -204,6 +204,7 @@ Knob               Meaning
 ``SJ_UIPP``        sinusoidal jitter, UI peak to peak, at ``SJ_MHZ``
 ``RJ_UI``          random jitter, UI rms
 ``MISMATCH``       scale of the slice offset and gain errors (1 by default)
+``ADC_OFFSET``     offset in LSB added to every slice's own offset (0 by default)
 ``SKEW_UI``        largest slice skew error in UI (0 by default)
 ``DETECT``         slicer, dfe1 or mlse
 ``MAIN``           FFE main position (``MAIN2`` is the second one of ``ts_relock``)

@@ -75,6 +75,7 @@ module hrx_tb
   );
   import "DPI-C" function real hrx_tb_ppm();
   import "DPI-C" function real hrx_tb_snr_db();
+  import "DPI-C" function real hrx_tb_slice_offset(int slice);
   import "DPI-C" function string hrx_tb_channel_name();
   import "DPI-C" function int hrx_tb_prepare_taps(
     string path,
@@ -255,6 +256,7 @@ module hrx_tb
   int detect;
   int main_position;
   int main_tap_alone;
+  real adc_offset;
   int precode;
   int gray;
   int prbs;
@@ -545,6 +547,9 @@ module hrx_tb
     hrx_tb_set("sj_mhz", sj_mhz);
     hrx_tb_set("rj_ui", rj_ui);
     if (!$value$plusargs("MISMATCH=%f", mismatch)) mismatch = 1.0;
+    // ADC_OFFSET (LSB) is common to every slice, on top of its own offset
+    if (!$value$plusargs("ADC_OFFSET=%f", adc_offset)) adc_offset = 0.0;
+    hrx_tb_set("offset_common", adc_offset);
     hrx_tb_set("offset_spread", 1.5 * mismatch);
     hrx_tb_set("gain_spread", 0.02 * mismatch);
     hrx_tb_set("skew_spread", skew_ui);

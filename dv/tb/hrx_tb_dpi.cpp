@@ -324,6 +324,8 @@ double hrx_tb_ppm() { return lane().ppm; }
 
 double hrx_tb_snr_db() { return lane().snr_db; }
 
+double hrx_tb_slice_offset(int slice) { return lane().slice_offset(slice); }
+
 const char *hrx_tb_channel_name() { return lane().channel_name.c_str(); }
 
 // Taps from the model's file where it has them, else from our own solver

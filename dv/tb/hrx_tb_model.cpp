@@ -274,6 +274,7 @@ void Lane::set_real(const std::string &name, double value) {
   else if (name == "signal") signal_on = value != 0.0;
   else if (name == "pi_delay") pi_delay = int(value);
   else if (name == "pi_sign") pi_sign = value < 0.0 ? -1 : 1;
+  else if (name == "offset_common") offset_common = value;
   else if (name == "offset_spread") offset_spread = value;
   else if (name == "gain_spread") gain_spread = value;
   else if (name == "skew_spread") skew_spread = value;
@@ -305,7 +306,7 @@ void Lane::set_real(const std::string &name, double value) {
   else if (name == "mismatch") {
     std::uniform_real_distribution<double> uniform(-1.0, 1.0);
     for (int s = 0; s < kMaxSlices; s++) {
-      slice_offset_[s] = offset_spread * uniform(rng_);
+      slice_offset_[s] = offset_common + offset_spread * uniform(rng_);
       slice_gain_[s] = gain_spread * uniform(rng_);
       slice_skew_[s] = skew_spread * uniform(rng_);
     }

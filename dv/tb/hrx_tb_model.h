@@ -96,6 +96,7 @@ class Lane {
   int segment_count() const { return int(segments_.size()); }
   const Pulse &pulse_for(int mode) const;
   double instant(int64_t cycle, int position) const;
+  double slice_offset(int slice) const { return slice_offset_[slice]; }
 
   void set_ffe_tap(int index, int value);
   const FfeRun &ffe_run(double phase);
@@ -124,6 +125,7 @@ class Lane {
   double compression = 0.0;
   double levels[4] = {-3.0, -1.0, 1.0, 3.0};
   bool file_levels = false;
+  double offset_common = 0.0;
   double offset_spread = 0.0;
   double gain_spread = 0.0;
   double skew_spread = 0.0;
