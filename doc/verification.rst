@@ -350,6 +350,10 @@ Test                     What it checks
                          joined on its rising leg at the locked offset. No slip, no bit
                          error, no fall of ``pcs_valid``, and both ends of the triangle
                          reached. Only a variant runs it (``TB_TESTS_LOOP``).
+``tiadc_trims``          After lock and ``DATA_CYCLES`` blocks of error-free data, every
+                         offset trim must lie within 1.5 codes of four times its slice's
+                         offset in the ADC model, ``ADC_OFFSET`` included. Only variants
+                         run it (``TB_TESTS_TRIM``).
 ``wrong_lock``           A lock on wrong decisions made by register writes
                          (``dv/tb/hrx_tb_tests_lock.svh``, ``TB_TESTS_LOCK``), in each mode
                          (``wrong_lock_pam4_26g``, ``wrong_lock_nrz_26g``). With LOCK_LIMIT
@@ -2699,6 +2703,10 @@ Test                      144     16       Reason
                                            each mode (``lock_margin_noise_pam4_26g``, ``_nrz_26g``)
 ``lock_margin_low_snr``           yes      good locks at 25 dB at the ADC on the mid and long reaches,
                                            in each mode, see Lock-margin tests
+``tiadc_trims``                   yes      offset trims with -2 LSB on every slice
+                                           (``tiadc_trims_common``), +2.5 LSB on the default spread
+                                           (``tiadc_trims_plus``) and a 3 LSB spread
+                                           (``tiadc_trims_spread``), at 16 symbols
 seed runs                         yes      the listed seeds of Faults inside the operating
                                            conditions, each its own variant
 loop faults               yes              ``timeout_climb`` and ``ramp_hold`` runs and the PRBS7

@@ -75,7 +75,10 @@ lock_margin_low_snr_long=lock_margin_low_snr:+CHANNEL=long
 lock_margin_low_snr_pam4_26g=lock_margin_low_snr:+MODE=pam4_26g:+CHANNEL=mid
 lock_margin_low_snr_pam4_26g_long=lock_margin_low_snr:+MODE=pam4_26g:+CHANNEL=long
 lock_margin_low_snr_nrz_26g=lock_margin_low_snr:+MODE=nrz_26g:+CHANNEL=mid
-lock_margin_low_snr_nrz_26g_long=lock_margin_low_snr:+MODE=nrz_26g:+CHANNEL=long"
+lock_margin_low_snr_nrz_26g_long=lock_margin_low_snr:+MODE=nrz_26g:+CHANNEL=long
+tiadc_trims_common=tiadc_trims:+CHANNEL=clean:+SNR=43.28:+FFE_TAPS=-26,5,-1:+ADC_OFFSET=-2:+MISMATCH=0:+DATA_CYCLES=200000
+tiadc_trims_plus=tiadc_trims:+CHANNEL=clean:+SNR=43.28:+FFE_TAPS=-26,5,-1:+ADC_OFFSET=2.5:+DATA_CYCLES=300000
+tiadc_trims_spread=tiadc_trims:+CHANNEL=clean:+SNR=43.28:+FFE_TAPS=-26,5,-1:+MISMATCH=2:+DATA_CYCLES=300000"
 top_full="$top_full long_26g_climb_plus long_26g_climb_minus"
 # Loop faults at 144 symbols: the climb after a timeout from the tap preset,
 # the NRZ first climb, the ramp of the operating conditions at 26.5625 GBd
@@ -102,6 +105,9 @@ top_reduced="$top_reduced lock_margin_noise_pam4_26g lock_margin_noise_nrz_26g"
 top_reduced="$top_reduced lock_margin_low_snr_preset lock_margin_low_snr_long"
 top_reduced="$top_reduced lock_margin_low_snr_pam4_26g lock_margin_low_snr_pam4_26g_long"
 top_reduced="$top_reduced lock_margin_low_snr_nrz_26g lock_margin_low_snr_nrz_26g_long"
+# Offset trims with a common ADC offset, alone, on top of the default
+# spread, and with a spread of 3 LSB
+top_reduced="$top_reduced tiadc_trims_common tiadc_trims_plus tiadc_trims_spread"
 
 # The checks that a run's entry in dv/known_issues.txt excuses, one a line:
 # the names after checks= on the line that starts with the run's name

@@ -853,6 +853,52 @@ task automatic test_ui_pause();
   run_data(200, "ui_pause_after");
 endtask
 
+// Offset trims against the ADC model's slice offsets once the loop has
+// settled. A trim is the integer part of its integrator, so it rests up to
+// one code below four times its slice's offset in LSB, and we allow half a
+// code more for noise and what is left of the settling.
+localparam real TrimOffsetLimit = 1.5;
+
+task automatic test_tiadc_trims();
+  bit locked;
+  longint lock_symbols;
+  logic [31:0] value;
+  int misses;
+  real worst;
+  real trim_sum;
+  real want_sum;
+  acquire(tx_mode, main_position, "trims", locked, lock_symbols);
+  if (!locked) return;
+  run_data(data_cycles, "trims");
+
+  misses = 0;
+  worst = 0.0;
+  trim_sum = 0.0;
+  want_sum = 0.0;
+  for (int s = 0; s < ADC_SLICES; s++) begin
+    int trim;
+    real want;
+    real miss;
+    apb_read(EyeAddrTrimLive + 12'(4 * s), value);
+    trim = int'($signed(value[5:0]));
+    want = 4.0 * hrx_tb_slice_offset(s);
+    miss = real'(trim) - want;
+    trim_sum += real'(trim);
+    want_sum += want;
+    if (miss < 0.0) miss = -miss;
+    if (miss > worst) worst = miss;
+    if (miss > TrimOffsetLimit) begin
+      misses++;
+      note($sformatf("slice %0d offset trim %0d, four times its offset %0.2f", s, trim, want));
+    end
+  end
+  check(misses == 0, "trims_offset", $sformatf(
+        "%0d of %0d offset trims more than %0.1f codes from four times their slice's offset, worst %0.2f",
+        misses, ADC_SLICES, TrimOffsetLimit, worst));
+  $display("RESULT tiadc_trims mean_trim=%0.2f mean_want=%0.2f worst=%0.2f misses=%0d blocks=%0d",
+           trim_sum / ADC_SLICES, want_sum / ADC_SLICES, worst, misses, data_cycles);
+endtask
+
 // Reset window of the lock monitor: 2^6 blocks at 144 symbols, and in a
 // smaller build the largest window that holds no more symbols than that
 function automatic logic [3:0] lock_window_default();
@@ -883,6 +929,7 @@ endfunction
 `HRX_TB_TEST(mode_switch)
 `HRX_TB_TEST(ts_relock)
 `HRX_TB_TEST(ui_pause)
+`HRX_TB_TEST(tiadc_trims)
 `HRX_TB_GROUP(mlse)
 `HRX_TB_GROUP(adapt)
 `HRX_TB_GROUP(mon)
