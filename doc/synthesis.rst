@@ -133,7 +133,8 @@ slices, and the slice row came out as before. The ``tiadc``, ``out``,
 lvl_sign_sum lvl"``, after the offsets were taken against the decisions,
 the eye mark was carried to the output, the NRZ rise guards were added and
 the branch rate in lock was lowered. The error slice and sign tree rows came
-out as before. The ``lf`` row was measured once more, with ``make synth
+out as before. The ``tiadc`` row was measured once more, with ``make synth
+UNIT=tiadc``, after the common offset was taken from the mean sample. The ``lf`` row was measured once more, with ``make synth
 UNIT=lf``, after the tracking bound was added. The ``lvl_near``, ``lvl`` and
 ``seq`` rows were measured again after the margin check of the lock monitor
 was added, with ``make synth UNIT="lvl_error lvl_sign_sum lvl_near lvl seq"``,
@@ -150,7 +151,7 @@ Unit           Cells    Macros  Area (um2)  Worst slack  Worst path (start, end)
 =============  =======  ======  ==========  ===========  ===================================================================================
 ffe_slice      9,011    0       1,066.9     +952 ps      ``ffe_slice_tap_s1`` input, ``sum_s2``
 ffe            12,921   0       2,140.3     +732 ps      ``history``, slice sample input ``ffe_slice_window_s1``
-tiadc          222,661  0       28,826.9    +482 ps      ``update_mu_s4``, ``gain_res``
+tiadc          239,139  0       30,920.8    +439 ps      ``update_mu_s4``, ``offset_res``
 pd             8,986    0       1,076.1     +814 ps      ``u_cfg_copy.cfg_epoch``, ``pd_lf_cs_s5``
 lvl_error      361      0       35.6        +1,863 ps    ``sym``, ``exceeds`` (target select, error, compare)
 lvl_sign_sum   1,635    0       215.6       +1,175 ps    ``term``, ``sum`` (adder tree)
