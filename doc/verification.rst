@@ -202,6 +202,7 @@ Knob               Meaning
 ``CHANNEL``        short, mid, long or clean, from ``dv/tests/cases/channel``
 ``SNR``            signal-to-noise ratio in dB at the ADC input
 ``SJ_UIPP``        sinusoidal jitter, UI peak to peak, at ``SJ_MHZ``
+``SJ_PEAK_UI``     listed peak of ``top_sj`` in a 26.5625 GBd mode, checked when given
 ``RJ_UI``          random jitter, UI rms
 ``MISMATCH``       scale of the slice offset and gain errors (1 by default)
 ``SKEW_UI``        largest slice skew error in UI (0 by default)
@@ -258,7 +259,8 @@ Test                     What it checks
                          (checked at every lock of every test, see CDR_PPM readout check),
                          LATENCY_UI and one timestamp.
 ``top_sj``               Peak sampling-phase error after lock under ``SJ_UIPP`` at ``SJ_MHZ``,
-                         against 0.06 UI in pam4_53g and reported in the 26.5625 GBd modes.
+                         against 0.06 UI in pam4_53g. In the 26.5625 GBd modes it is checked
+                         against ``SJ_PEAK_UI`` when that is given, and reported otherwise.
 ``pi_wrap``              Error-free data without a slip while ``pi_code`` wraps through 127
                          to 0 at ``+PPM``. The transmitter then steps to ``-PPM`` in traffic,
                          a step outside the operating conditions. Where the lane slips, the
@@ -2670,7 +2672,8 @@ Test                      144     16       Reason
                                            39.6 dB at +200 and -200 ppm (``sj_clean_40db_minus``) and at
                                            32.0 dB (``sj_clean_32db``), the mid channel at 25.0 dB with
                                            FFE_MAIN 193 alone at both offsets (``sj_mid_25db``,
-                                           ``sj_mid_25db_minus``)
+                                           ``sj_mid_25db_minus``), and nrz_26g on the mid channel
+                                           against its listed peak of 0.1048 UI (``sj_mid_nrz_26g``)
 ``eye_pcs``               yes     yes      PCS data under eye scans, at the size of the target and at 16
 ``ts_relock``             yes     yes      timestamp target at 144, exact formula at both sizes
 ``pi_wrap``               yes     yes      passes at 16, its known failure (``pi_wrap_full``) is at 144

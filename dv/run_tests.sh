@@ -68,6 +68,7 @@ sj_clean_40db_minus=top_sj:+CHANNEL=clean:+SNR=43.28:+PPM=-200
 sj_clean_32db=top_sj:+CHANNEL=clean:+SNR=32.45:+PPM=200
 sj_mid_25db=top_sj:+CHANNEL=mid:+SNR=25.16:+MAIN_TAP=193:+PPM=200
 sj_mid_25db_minus=top_sj:+CHANNEL=mid:+SNR=25.16:+MAIN_TAP=193:+PPM=-200
+sj_mid_nrz_26g=top_sj:+MODE=nrz_26g:+SJ_PEAK_UI=0.1048
 lock_margin_noise_pam4_26g=lock_margin_noise:+MODE=pam4_26g
 lock_margin_noise_nrz_26g=lock_margin_noise:+MODE=nrz_26g
 lock_margin_low_snr_preset=lock_margin_low_snr:+CHANNEL=mid:+MAIN_TAP=193
@@ -94,7 +95,7 @@ top_reduced="$top_reduced lock_bit_acquire lock_bit_relock_short lock_bit_relock
 top_reduced="$top_reduced ppm_readout_walk_26g walk_26g_prbs7"
 top_full="$top_full ppm_readout_settle_nrz"
 top_full="$top_full sj_clean_42db sj_clean_40db sj_clean_40db_minus sj_clean_32db sj_mid_25db"
-top_full="$top_full sj_mid_25db_minus"
+top_full="$top_full sj_mid_25db_minus sj_mid_nrz_26g"
 top_reduced="$top_reduced nrz_relock_lobe_hold"
 # The margin check of the lock monitor: noise raised on a locked lane in the
 # other modes, and good locks at 25 dB at the ADC on the mid and long reaches

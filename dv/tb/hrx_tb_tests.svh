@@ -158,6 +158,7 @@ task automatic test_top_sj();
   int period_cycles;
   int measure_cycles;
   real peak;
+  real listed;
   acquire(tx_mode, main_position, "sj", locked, lock_symbols);
   if (!locked) return;
   period_cycles  = int'(53.125e9 / (sj_mhz * 1e6) / (SYMBOLS * ui_per_symbol(tx_mode)));
@@ -174,6 +175,9 @@ task automatic test_top_sj();
   if (tx_mode == int'(HRX_MODE_PAM4_53G)) begin
     check(peak <= 0.06, "sj_phase_error", $sformatf(
           "peak sampling-phase error %0.4f UI, limit 0.06", peak));
+  end else if ($value$plusargs("SJ_PEAK_UI=%f", listed)) begin
+    check(peak <= listed, "sj_phase_listed", $sformatf(
+          "peak sampling-phase error %0.4f UI in %s, listed %0.4f", peak, mode_name(tx_mode), listed));
   end else begin
     note($sformatf(
          "peak sampling-phase error %0.4f UI in %s, reported only", peak, mode_name(tx_mode)));
