@@ -134,17 +134,16 @@ trims and residuals updated                      7 (on the closing edge)
 first block corrected with the new residuals     8
 ===============================================  ==========================
 =======
-The branch targets may take part in tracking only a little. Their
-post-cursor term settles within tens of blocks at the climb's rate, and in
-lock free targets would follow any steady phase lag of the loop and cancel
-the half of the detector that looks at the post-cursor. That leaves too
-little of the detector to follow the fastest ramp of the operating
-conditions at 26.5625 GBd and 144 symbols. Yet at 26.5625 GBd the loop's
-crossover lies near 2 MHz, and targets that follow part of the jitter give
-the detector the phase lead it needs there. Once the lane is locked each
-target therefore adapts on every block but stays within 4 LSBs of an anchor
-that adapts on one block in 256, while the levels keep their rate (hrx_lvl:
-levels and branch targets, Branch span in lock).
+The branch targets must not take part in tracking. Their post-cursor term
+settles within tens of blocks at the climb's rate, and in lock it would
+follow any phase lag the loop holds and cancel the half of the detector that
+looks at the post-cursor. That left too little of the detector to follow
+the fastest ramp of the operating conditions at 26.5625 GBd and 144 symbols.
+Once the lane is locked we therefore adapt the branches on one block in 256,
+while the levels keep their rate (hrx_lvl: levels and branch targets, Branch
+rate in lock). This costs jitter tracking at 26.5625 GBd, where the loop's
+crossover lies near 2 MHz and the fast targets had given the detector some
+phase lead there.
 
 TI-ADC offset loop
 ------------------

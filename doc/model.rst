@@ -251,9 +251,7 @@ model of each size gives ``lf_seq_eye_hold_s7``.
        while they hold, in the cycles where a commit of new LVL_TARGET values
        is at s4 and at s5), ``lock_rate`` (lock high over more than two counts
        of 256 ready blocks, low and high again, with invalid and sparse blocks
-       and an eye burst while locked), ``lock_span`` (a post-cursor that grows
-       while locked, so the branches run into their span, a fall and rise of
-       lock around invalid blocks and a reload in lock), ``margin_check`` (samples spread over
+       and an eye burst while locked), ``margin_check`` (samples spread over
        the thresholds and their margins with the targets frozen at the reset
        table, at targets whose gaps differ by branch, and in nrz_26g at those
        targets and with the outer targets crossed, where no sample is near). The

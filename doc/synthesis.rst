@@ -138,12 +138,7 @@ UNIT=tiadc``, after the common offset was taken from the mean sample. The ``lf``
 UNIT=lf``, after the tracking bound was added. The ``lvl_near``, ``lvl`` and
 ``seq`` rows were measured again after the margin check of the lock monitor
 was added, with ``make synth UNIT="lvl_error lvl_sign_sum lvl_near lvl seq"``,
-and the error slice and sign tree rows came out as before. The ``lvl`` row
-was measured once more, with ``make synth UNIT="lvl_error lvl_sign_sum
-lvl_near lvl"``, after the branch targets got their anchors in lock. The
-anchors and their span clamp add about 9,450 cells, the worst path is
-unchanged, and the slice, margin slice and sign tree rows came out as
-before. The ``lf`` row
+and the error slice and sign tree rows came out as before. The ``lf`` row
 predates the frequency detector rules of 144 symbols and d661745, the
 ``seq`` row predates LOCK_CTRL.margin, and the ``csr`` row predates both
 LOCK_CTRL.margin and the move of the shadow bank into ``hrx_csr_shadow``.
@@ -161,7 +156,7 @@ pd             8,986    0       1,076.1     +814 ps      ``u_cfg_copy.cfg_epoch`
 lvl_error      361      0       35.6        +1,863 ps    ``sym``, ``exceeds`` (target select, error, compare)
 lvl_sign_sum   1,635    0       215.6       +1,175 ps    ``term``, ``sum`` (adder tree)
 lvl_near       567      0       62.2        +1,876 ps    ``prev``, ``is_near`` (threshold select, distance compares)
-lvl            33,673   0       4,563.8     +43 ps       configuration epoch, ``lvl_seq_near_s5`` (mode select, margin slice, tree)
+lvl            24,220   0       3,415.9     +43 ps       configuration epoch, ``lvl_seq_near_s5`` (mode select, margin slice, tree)
 lf             3,649    0       479.5       +452 ps      ``pd_lf_cs_s5``, ``u_fd.fd_step_s6``
 seq            3,212    0       451.2       +503 ps      ``level_sum_q``, ``watchdog_count_q`` (window rules, lock test)
 csr            8,894    0       1,259.1     +1,776 ps    ``paddr`` input, ``prdata``

@@ -185,49 +185,32 @@ that cycle we form its sums and enables:
   ``seq_lane_ctrl.eye_active`` is,
 * the block is ready for branch adaptation under the same conditions with
   ``tgt_adapt`` and ``adapt.tgt_en`` in place of the level enables,
-* branch adaptation is on for every ready block,
-* the anchors take the branch steps of a ready block when
-  ``seq_lane_ctrl.lock`` is low, or when it is high and the lock count ``C``
-  is 0.
+* branch adaptation is on for a ready block when ``seq_lane_ctrl.lock`` is
+  low, or when it is high and the lock count ``C`` is 0.
 
-None of these depends on the detect setting, because the early decisions do not.
+Neither depends on the detect setting, because the early decisions do not.
 
 ``C`` is an 8-bit register that resets to 0. At the end of cycle ``t + 1``
 it becomes 0 when ``seq_lane_ctrl.lock`` is low, ``(C + 1) mod 256`` when
 lock is high and the block is ready, and keeps its value otherwise. So once
-the lane is locked the first ready block moves the anchors by its branch
-steps, the next 255 ready blocks do not, and so on. For example, with every
-block ready from the first locked cycle ``u`` on, the blocks at s5 in cycles
-``u``, ``u + 256``, ``u + 512`` and so on move the anchors.
+the lane is locked the first ready block adapts the branches, the next 255
+ready blocks do not, and so on. For example, with every block ready from the
+first locked cycle ``u`` on, the blocks at s5 in cycles ``u``, ``u + 256``,
+``u + 512`` and so on adapt the branches.
 
 ``seq_lane_ctrl`` and ``lf_lvl_sparse`` are taken in cycle ``t + 1`` and the
 configuration (enables, ``mu_lvl``, ``mu_tgt``) is that of the block at s5.
 The two steps of every target (the terms of the sum below) are registered at
-the end of cycle ``t + 1``, together with the anchor enable and
-``seq_lane_ctrl.lock`` of that cycle, so the block is at s6 in cycle
-``t + 2``. Each target has an anchor ``A(a, p)`` of the integrator's width
-beside it. When the block at s6 has level or branch adaptation on, on the
-edge at the end of cycle ``t + 2`` we form
+the end of cycle ``t + 1``, so the block is at s6 in cycle ``t + 2``. On the
+edge at the end of cycle ``t + 2`` every integrator takes
 
 .. code-block:: text
 
-   S(a, p)  = I(a, p) + [level on]  * R(a)    * 2^(16 - mu_lvl)
-                      + [branch on] * N(a, p) * 2^(16 - mu_tgt)
-   A'(a, p) = sat( A(a, p) + [level on]  * R(a)    * 2^(16 - mu_lvl)
-                           + [anchor on] * N(a, p) * 2^(16 - mu_tgt) )
+   I(a, p) = sat( I(a, p) + [level on]  * R(a)    * 2^(16 - mu_lvl)
+                          + [branch on] * N(a, p) * 2^(16 - mu_tgt) )
 
-and, with the lock of the block at s6 low, every integrator takes
-``sat(S(a, p))`` and every anchor the same value. With that lock high, the
-anchor takes ``A'(a, p)`` and the integrator takes
-
-.. code-block:: text
-
-   I(a, p) = sat( min(A'(a, p) + 2^16, max(A'(a, p) - 2^16, S(a, p))) )
-
-so a target stays within 16 quarter LSBs of its anchor. The sums are exact
-and ``sat`` clamps them to -2^21 .. 2^21 - 1, so the targets stop at -512
-and 511 and never wrap. Without level or branch adaptation both registers
-hold. One symbol moves its branch by
+where the sum is exact and ``sat`` clamps it to -2^21 .. 2^21 - 1, so the
+targets stop at -512 and 511 and never wrap. One symbol moves its branch by
 ``2^(4 - mu)`` quarter LSBs. At the reset values (``mu_lvl = 8``,
 ``mu_tgt = 9``) that is 1/16 and 1/32 of a quarter LSB.
 
@@ -241,53 +224,35 @@ The sequencer's adaptation order (levels first, then FFE taps, then branch
 targets) comes through ``lvl_adapt`` and ``tgt_adapt``. It keeps both low in
 its eye-scan state. ``eye_active`` is a second freeze for the bursts.
 
-Branch span in lock
+Branch rate in lock
 ~~~~~~~~~~~~~~~~~~~
 
-Once the lane is locked, a branch target may follow the phase error only
-within its span. At 144 symbols each branch sees about nine symbols a block,
-so a free target settles in a few tens of blocks, far faster than the
-integral path of ``TRACK``. A free target would follow every phase error
-that the loop holds for long, and in following it cancel the post-cursor
-term ``s_k * L_{k-1}`` of the timing detector (Clock recovery, Lock point).
-Only the precursor term would then pull the phase back. Under a frequency
-ramp the integral path needs a steady detector output of about 79 per block
-at the reset ``ki`` (12 ppm/us at 26.5625 GBd, 144 symbols). On the short
-channel at 26.5625 GBd, with every tap written, the precursor term alone
-gives at most about +35 per block on the early side (reference model at
-31 dB), so with free targets the phase slides until a symbol slips.
-
-Jitter needs the opposite. The 26.5625 GBd loop updates at half the rate
-against the same 2 MHz jitter, so its crossover lies near 2 MHz. Targets
-that follow part of the jitter give the post-cursor term a phase lead there,
-and the loop relies on it. With the targets held to the anchors alone,
-``top_sj`` on the mid channel (seed 1) peaks at 0.186 UI in pam4_26g and
-0.152 UI in nrz_26g, against 0.142 and 0.101 UI with free targets.
-
-The anchor serves the ramp and the span serves the jitter. The anchor takes
-the level steps of every block but the branch steps of only one ready block
-in 256, so over one leg of the fastest ramp it moves by a few quarter LSBs.
-The target takes every branch step and stays within 16 quarter LSBs (4 LSBs)
-of its anchor. The jitter moves a target by less than that, so the jitter
-runs track as they do with free targets. A ramp's steady lag pushes the
-targets against the span within tens of blocks, and the rest of the lag
-reaches the post-cursor term. The price is a larger phase error under the
-ramp, about 0.17 UI at the peak of ``ramp_hold`` against 0.09 UI with the
-anchors alone, still without a slip. A span of 8 quarter LSBs leaves
-nrz_26g at 0.117 UI. The lock point does not move, because the targets were
+We slow the branch adaptation by 256 once the lane is locked, because at the
+climb's rate the targets would take part in the clock recovery. At 144
+symbols each branch sees about nine symbols a block, so a target settles in
+a few tens of blocks, far faster than the integral path of ``TRACK``. The
+targets then follow every phase error that the loop holds for long, and in
+following it they cancel the post-cursor term ``s_k * L_{k-1}`` of the timing
+detector (Clock recovery, Lock point). Only the precursor term is left
+to pull the phase back. Under a frequency ramp the integral path needs a
+steady detector output of about 79 per block at the reset ``ki`` (12 ppm/us
+at 26.5625 GBd, 144 symbols). On the short channel at 26.5625 GBd, with every
+tap written, the precursor term alone gives at most about +35 per block on
+the early side (reference model at 31 dB), so the phase slid until a symbol
+slipped. At the slow rate a target moves by only a few quarter LSBs over
+one leg of the fastest ramp of the operating conditions, and the detector
+keeps both terms. The lock point does not move, because the targets were
 adapted at that phase before lock.
 
 The level steps keep their rate in lock. They move the four targets of a
-level and their anchors together, which leaves the timing terms alone, and
-they follow gain changes of the channel and the TI-ADC at once. Out of lock
-each anchor equals its target, so every climb adapts the branches freely.
+level together, which leaves the timing terms alone, and they follow gain
+changes of the channel and the TI-ADC at once. Every climb adapts the
+branches at the full rate.
 
 Reset and reload
 ~~~~~~~~~~~~~~~~
 
-At reset ``I(a, p) = A(a, p) = target[4a + p] * 2^12`` of
-``HRX_CFG_DEFAULT.adapt``. Every reload below sets the anchors to the same
-value as the integrators.
+At reset ``I(a, p) = target[4a + p] * 2^12`` of ``HRX_CFG_DEFAULT.adapt``.
 
 A commit can mark the first block of its epoch for a reload. In the cycle
 ``t`` in which that block is at s4 (its epoch differs from the copy's), the

@@ -162,18 +162,6 @@ def cases(symbols):
                                eye_active=int(500 <= t < 510)),
         lambda t: int(t in (300, 301, 302) or t == 760), invalid=[(200, 205), (720, 722)])
 
-    # Span in lock: the post-cursor grows while locked, so the branches run
-    # into their span and the anchors creep after them. Lock falls and rises
-    # around a stretch of invalid blocks, and a reload in lock puts both back.
-    rng = np.random.default_rng(69)
-    y = np.concatenate([cases_mlse.synthetic_y(rng, 150, symbols, main=30, post=3, noise=2.0),
-                        cases_mlse.synthetic_y(rng, 450, symbols, main=30, post=15, noise=2.0)])
-    result["lock_span"] = build(
-        symbols, 600, 69, y, {2: dict(adapt=dict(mu_lvl=6, mu_tgt=4))},
-        lambda t: pkg.seq_ctrl(lvl_adapt=1, tgt_adapt=1,
-                               lock=int(100 <= t < 400 or 404 <= t)),
-        lambda t: 0, invalid=[(398, 408)], reload=lambda t: int(t == 520))
-
     # Samples spread over the thresholds and their margins with the targets
     # frozen: the reset table, targets whose gaps differ by branch, then NRZ
     # with those targets and with the outer targets crossed, whose negative

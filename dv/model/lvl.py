@@ -16,9 +16,6 @@ SPACING_SHIFT = 3
 # Margin check: each threshold's margin is a quarter of the gap it splits
 MARGIN_SHIFT = 2
 
-# In lock a target stays within this many quarter LSBs of its anchor
-LOCK_SPAN = 16
-
 
 def form_of(detect, mode):
     return 2 * int(detect == pkg.DETECT_SLICER) + int(mode == pkg.MODE_NRZ_26G)
@@ -85,7 +82,6 @@ class Lvl:
         self.cfg = pkg.cfg_default()
         self.cfg_epoch = 0
         self.integ = [pkg.signed(v, pkg.TGT_W) << INT_FRAC for v in self.cfg["adapt"]["target"]]
-        self.anchor = list(self.integ)
         self.table = make_table(self.integ)
         self.view_form = form_of(pkg.DETECT_DFE1, self.cfg["lane"]["mode"])
         self.prev = 0
@@ -123,12 +119,10 @@ class Lvl:
         if (self.s5 is not None and self.s5["reload"]) or inp.get("seq_lane_reload", 0):
             next_integ = [pkg.signed(v, pkg.TGT_W) << INT_FRAC
                           for v in copy_cfg["adapt"]["target"]]
-            next_anchor = list(next_integ)
-        elif self.s6 is not None and (self.s6["level_on"] or self.s6["branch_on"]):
-            next_integ, next_anchor = self.update(self.s6)
+        elif self.s6 is not None:
+            next_integ = self.update(self.s6)
         else:
             next_integ = list(self.integ)
-            next_anchor = list(self.anchor)
 
         # Sums and enables of the s5 block, registered into s6
         next_s6 = None
@@ -136,10 +130,9 @@ class Lvl:
         if self.s5 is not None:
             next_s6 = self.sums(self.s5, copy_cfg, ctrl, inp["lf_lvl_sparse"])
             ready = next_s6["branch_on"]
-            next_s6["anchor_on"] = ready and (not ctrl["lock"] or self.lock_count == 0)
-            next_s6["lock"] = bool(ctrl["lock"])
+            next_s6["branch_on"] = ready and (not ctrl["lock"] or self.lock_count == 0)
 
-        # In lock only every 256th ready block moves the anchors by its branch steps
+        # In lock only every 256th ready block adapts the branches
         if not ctrl["lock"]:
             self.lock_count = 0
         elif ready:
@@ -188,7 +181,6 @@ class Lvl:
         self.s6 = next_s6
         self.s5 = dict(valid=side["valid"], errors=errors, decided=decided, reload=reload)
         self.integ = next_integ
-        self.anchor = next_anchor
         self.table = next_table
         self.spacing = next_spacing
         self.view_form = next_view
@@ -207,27 +199,18 @@ class Lvl:
             mu_lvl=adapt["mu_lvl"], mu_tgt=adapt["mu_tgt"])
 
     def update(self, s6):
-        """Integrators and anchors after the update of the s6 block."""
         counts = s6["counts"]
         rows = [sum(counts[4 * a:4 * a + 4]) for a in range(4)]
         low, high = -(1 << (INT_W - 1)), (1 << (INT_W - 1)) - 1
-        span = LOCK_SPAN << INT_FRAC
-        integ = []
-        anchor = []
+        result = []
         for i in range(16):
-            level = shift(rows[i // 4], 16 - s6["mu_lvl"]) if s6["level_on"] else 0
-            branch = shift(counts[i], 16 - s6["mu_tgt"]) if s6["branch_on"] else 0
-            total = self.integ[i] + level + branch
-            if s6["lock"]:
-                moved = max(low, min(high, self.anchor[i] + level +
-                                     (branch if s6["anchor_on"] else 0)))
-                total = max(moved - span, min(moved + span, total))
-                integ.append(max(low, min(high, total)))
-                anchor.append(moved)
-            else:
-                integ.append(max(low, min(high, total)))
-                anchor.append(integ[-1])
-        return integ, anchor
+            delta = 0
+            if s6["level_on"]:
+                delta += shift(rows[i // 4], 16 - s6["mu_lvl"])
+            if s6["branch_on"]:
+                delta += shift(counts[i], 16 - s6["mu_tgt"])
+            result.append(max(low, min(high, self.integ[i] + delta)))
+        return result
 
 
 def shift(value, exponent):

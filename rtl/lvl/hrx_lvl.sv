@@ -8,10 +8,8 @@
 // levels or at the outer midpoint), so every block at s3 picks its own form.
 // The error of one symbol and the sign sum of one branch are modules of their
 // own, so synthesis maps each once and links the slices and the 17 trees as
-// blocks. Once locked, the branches still adapt on every block but stay
-// within a small span of an anchor that adapts on one block in 256. A commit
-// that asks for it and the sequencer's reload put the integrators and the
-// anchors back on the targets of the registers. For the lock monitor's
+// blocks. A commit that asks for it and the sequencer's reload put the
+// integrators back on the targets of the registers. For the lock monitor's
 // level check we also count the decisions of each level at s5 and flag level
 // means whose spacing no working lock would give, and for its margin check we
 // count the decisions that lie close to a threshold of their branch.
@@ -49,7 +47,6 @@ module hrx_lvl
   localparam int STEP_W = ROW_W + MU_BASE;
   localparam int SUM_W = ((STEP_W > INT_W) ? STEP_W : INT_W) + 2;
   localparam int LOCK_COUNT_W = 8;
-  localparam int LOCK_SPAN = 16;
 
   if (SYMBOLS > 255) begin : g_count_check
     $error("the large-error count of a block must fit in 8 bits");
@@ -64,16 +61,6 @@ module hrx_lvl
 
   localparam lvl_int_t INT_MAX = {1'b0, {(INT_W - 1) {1'b1}}};
   localparam lvl_int_t INT_MIN = {1'b1, {(INT_W - 1) {1'b0}}};
-  localparam lvl_sum_t SPAN = SUM_W'(LOCK_SPAN) <<< INT_FRAC;
-
-  function automatic lvl_int_t lvl_saturate(input lvl_sum_t total);
-    if (total > SUM_W'(INT_MAX)) begin
-      return INT_MAX;
-    end else if (total < SUM_W'(INT_MIN)) begin
-      return INT_MIN;
-    end
-    return INT_W'(total);
-  endfunction
 
   function automatic lvl_int_array_t lvl_int_from_targets(input hrx_tgt_t [HRX_TARGETS-1:0] target);
     lvl_int_array_t integrator;
@@ -261,7 +248,6 @@ module hrx_lvl
   logic lvl_level_on_s5;
   logic lvl_branch_ready_s5;
   logic lvl_branch_on_s5;
-  logic lvl_anchor_on_s5;
   logic lvl_reload_s5;
   logic [LOCK_COUNT_W-1:0] lvl_lock_count;
 
@@ -269,14 +255,10 @@ module hrx_lvl
   lvl_sum_t [HYPOTHESES-1:0] lvl_row_step_s6;
   lvl_sum_t [HRX_TARGETS-1:0] lvl_branch_step_s6;
   logic lvl_update_s6;
-  logic lvl_anchor_on_s6;
-  logic lvl_lock_s6;
 
-  // Integrators and their anchors
+  // Integrators
   lvl_int_array_t lvl_integrator;
   lvl_int_array_t lvl_integrator_next;
-  lvl_int_array_t lvl_anchor;
-  lvl_int_array_t lvl_anchor_next;
   logic lvl_update;
   logic lvl_reload;
 
@@ -445,15 +427,12 @@ module hrx_lvl
       lvl_cfg_copy.adapt.lvl_en && !lf_lvl_sparse && !seq_lane_ctrl.eye_active;
   assign lvl_branch_ready_s5 = lvl_seq_valid_s5 && seq_lane_ctrl.tgt_adapt &&
       lvl_cfg_copy.adapt.tgt_en && !lf_lvl_sparse && !seq_lane_ctrl.eye_active;
-  assign lvl_branch_on_s5 = lvl_branch_ready_s5;
-  assign lvl_anchor_on_s5 = lvl_branch_ready_s5 && (!seq_lane_ctrl.lock || lvl_lock_count == '0);
+  assign lvl_branch_on_s5 = lvl_branch_ready_s5 && (!seq_lane_ctrl.lock || lvl_lock_count == '0);
 
-  // Branch anchors in lock
-  // Once locked, the anchors take the branch steps of one ready block in 256
-  // and the targets may stray from them by LOCK_SPAN quarter LSBs. Free
-  // targets would follow the steady lag of a frequency ramp within tens of
-  // blocks and cancel the post-cursor term of the timing detector, while the
-  // 26.5625 GBd loop needs them to follow the jitter within that span.
+  // Branch rate in lock
+  // Once locked, only one ready block in 256 moves the branches. At the
+  // climb's rate the targets follow the phase lag of a frequency ramp within
+  // tens of blocks and cancel the post-cursor term of the timing detector.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lvl_lock_count <= '0;
@@ -502,36 +481,25 @@ module hrx_lvl
       lvl_row_step_s6 <= '0;
       lvl_branch_step_s6 <= '0;
       lvl_update_s6 <= 1'b0;
-      lvl_anchor_on_s6 <= 1'b0;
-      lvl_lock_s6 <= 1'b0;
     end else begin
       lvl_row_step_s6 <= lvl_row_step_s5;
       lvl_branch_step_s6 <= lvl_branch_step_s5;
       lvl_update_s6 <= lvl_level_on_s5 || lvl_branch_on_s5;
-      lvl_anchor_on_s6 <= lvl_anchor_on_s5;
-      lvl_lock_s6 <= seq_lane_ctrl.lock;
     end
   end
 
   // Sign-error LMS update with saturation, one three-input add per target
   always_comb begin
     lvl_sum_t total;
-    lvl_sum_t anchor_total;
-    lvl_sum_t anchor_sum;
     for (int b = 0; b < HRX_TARGETS; b++) begin
       total = SUM_W'(lvl_integrator[b]) + lvl_row_step_s6[b/HYPOTHESES] + lvl_branch_step_s6[b];
-      anchor_total = SUM_W'(lvl_anchor[b]) + lvl_row_step_s6[b/HYPOTHESES] +
-          (lvl_anchor_on_s6 ? lvl_branch_step_s6[b] : '0);
-      lvl_anchor_next[b] = lvl_saturate(anchor_total);
-
-      // Span around the anchor in lock
-      anchor_sum = SUM_W'(lvl_anchor_next[b]);
-      if (lvl_lock_s6 && total > anchor_sum + SPAN) begin
-        total = anchor_sum + SPAN;
-      end else if (lvl_lock_s6 && total < anchor_sum - SPAN) begin
-        total = anchor_sum - SPAN;
+      if (total > SUM_W'(INT_MAX)) begin
+        lvl_integrator_next[b] = INT_MAX;
+      end else if (total < SUM_W'(INT_MIN)) begin
+        lvl_integrator_next[b] = INT_MIN;
+      end else begin
+        lvl_integrator_next[b] = INT_W'(total);
       end
-      lvl_integrator_next[b] = lvl_saturate(total);
     end
   end
 
@@ -548,17 +516,6 @@ module hrx_lvl
       lvl_integrator <= lvl_int_from_targets(lvl_cfg_copy.adapt.target);
     end else if (lvl_update) begin
       lvl_integrator <= lvl_integrator_next;
-    end
-  end
-
-  // Out of lock the anchors follow the integrators
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lvl_anchor <= INT_RESET;
-    end else if (lvl_reload) begin
-      lvl_anchor <= lvl_int_from_targets(lvl_cfg_copy.adapt.target);
-    end else if (lvl_update) begin
-      lvl_anchor <= lvl_lock_s6 ? lvl_anchor_next : lvl_integrator_next;
     end
   end
 

@@ -6,8 +6,7 @@ module hrx_lvl_checker
     parameter int INT_W = 22,
     parameter int INT_FRAC = 12,
     parameter int SUM_W = 29,
-    parameter int HYPOTHESES = 4,
-    parameter int LOCK_SPAN = 16
+    parameter int HYPOTHESES = 4
 ) (
     input logic                                              clk,
     input logic                                              rst_n,
@@ -22,7 +21,6 @@ module hrx_lvl_checker
     input logic             [    SYMBOLS-1:0][HRX_ERR_W-1:0] lvl_adapt_err_s5,
     input hrx_mode_e                                         lvl_copy_mode,
     input logic             [HRX_TARGETS-1:0][    INT_W-1:0] lvl_integrator,
-    input logic             [HRX_TARGETS-1:0][    INT_W-1:0] lvl_anchor,
     input logic             [ HYPOTHESES-1:0][    SUM_W-1:0] lvl_row_step_s6,
     input logic             [HRX_TARGETS-1:0][    SUM_W-1:0] lvl_branch_step_s6,
     input logic                                              lvl_update,
@@ -31,7 +29,6 @@ module hrx_lvl_checker
     input logic                                              seq_lane_lock,
     input logic                                              lvl_branch_ready_s5,
     input logic                                              lvl_branch_on_s5,
-    input logic                                              lvl_anchor_on_s5,
     input hrx_y_t           [    SYMBOLS-1:0]                mlse_lvl_y_s4,
     input logic             [    SYMBOLS-1:0][HRX_SYM_W-1:0] lvl_prev_s4,
     input logic                                              lvl_nrz_s4,
@@ -224,92 +221,42 @@ module hrx_lvl_checker
   lvl_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !lvl_update && !lvl_reload |=> $stable(
       lvl_integrator
-  ) && $stable(
-      lvl_anchor
   ));
 
-  // Lock state and anchor step of the block at s6, from our own count
-  logic lock_s6;
-  logic anchor_on_s6;
-  int unsigned locked_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      locked_ready <= 0;
-      lock_s6 <= 1'b0;
-      anchor_on_s6 <= 1'b0;
-    end else begin
-      if (!seq_lane_lock) begin
-        locked_ready <= 0;
-      end else if (lvl_branch_ready_s5) begin
-        locked_ready <= locked_ready + 1;
-      end
-      lock_s6 <= seq_lane_lock;
-      anchor_on_s6 <= lvl_branch_ready_s5 && (!seq_lane_lock || locked_ready % 256 == 0);
-    end
-  end
-
   // Saturated sums computed from scratch, without the unit's clamp, and
-  // registered for comparison with the integrators after the edge. In lock
-  // the integrator is first held within the span of its new anchor.
+  // registered for comparison with the integrators after the edge
   logic [HRX_TARGETS-1:0][INT_W-1:0] clamped;
   logic [HRX_TARGETS-1:0][INT_W-1:0] clamped_q;
-  logic [HRX_TARGETS-1:0][INT_W-1:0] anchor_clamped;
-  logic [HRX_TARGETS-1:0][INT_W-1:0] anchor_q;
   logic [HRX_TARGETS-1:0][INT_W-1:0] reload_q;
   logic [HRX_TARGETS-1:0][INT_W-1:0] integrator_q;
   logic [HRX_TARGETS-1:0] rising;
   logic [HRX_TARGETS-1:0] rising_q;
   logic [HRX_TARGETS-1:0] not_below;
-  logic anchor_near;
-  logic anchor_edge;
-  logic lock_q;
-  logic [HRX_TARGETS-1:0] span_top;
-
-  function automatic logic [INT_W-1:0] rail(input logic signed [WIDE_W-1:0] value);
-    if (value > WIDE_W'((1 <<< (INT_W - 1)) - 1)) begin
-      return {1'b0, {(INT_W - 1) {1'b1}}};
-    end else if (value < -WIDE_W'(1 <<< (INT_W - 1))) begin
-      return {1'b1, {(INT_W - 1) {1'b0}}};
-    end
-    return INT_W'(value);
-  endfunction
 
   always_comb begin
     logic signed [WIDE_W-1:0] wide_sum;
     logic signed [WIDE_W-1:0] increment;
-    logic signed [WIDE_W-1:0] anchor_sum;
-    logic signed [WIDE_W-1:0] span;
-    span = WIDE_W'(LOCK_SPAN) * WIDE_W'(1 <<< INT_FRAC);
     for (int b = 0; b < HRX_TARGETS; b++) begin
       increment = WIDE_W'($signed(lvl_row_step_s6[b/HYPOTHESES])) +
           WIDE_W'($signed(lvl_branch_step_s6[b]));
       wide_sum = WIDE_W'($signed(lvl_integrator[b])) + increment;
-      anchor_sum = WIDE_W'($signed(lvl_anchor[b])) +
-          WIDE_W'($signed(lvl_row_step_s6[b/HYPOTHESES])) +
-          (anchor_on_s6 ? WIDE_W'($signed(lvl_branch_step_s6[b])) : '0);
-      anchor_clamped[b] = rail(anchor_sum);
-      if (lock_s6) begin
-        anchor_sum = WIDE_W'($signed(anchor_clamped[b]));
-        if (wide_sum > anchor_sum + span) wide_sum = anchor_sum + span;
-        if (wide_sum < anchor_sum - span) wide_sum = anchor_sum - span;
+      if (wide_sum > WIDE_W'((1 <<< (INT_W - 1)) - 1)) begin
+        clamped[b] = {1'b0, {(INT_W - 1) {1'b1}}};
+      end else if (wide_sum < -WIDE_W'(1 <<< (INT_W - 1))) begin
+        clamped[b] = {1'b1, {(INT_W - 1) {1'b0}}};
       end else begin
-        anchor_clamped[b] = rail(wide_sum);
+        clamped[b] = INT_W'(wide_sum);
       end
-      clamped[b] = rail(wide_sum);
       rising[b] = increment >= 0;
-      not_below[b] = $signed(lvl_integrator[b]) >= $signed(integrator_q[b]) || !rising_q[b] ||
-          (lock_q && span_top[b]);
+      not_below[b] = $signed(lvl_integrator[b]) >= $signed(integrator_q[b]) || !rising_q[b];
     end
   end
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < HRX_TARGETS; b++) begin
       clamped_q[b] <= clamped[b];
-      anchor_q[b] <= anchor_clamped[b];
       reload_q[b] <= {lvl_copy_target[b], {INT_FRAC{1'b0}}};
       rising_q[b] <= rising[b];
-      lock_q <= lock_s6;
       integrator_q[b] <= lvl_integrator[b];
     end
   end
@@ -318,37 +265,11 @@ module hrx_lvl_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       lvl_update && !lvl_reload |=> lvl_integrator == clamped_q);
 
-  // A target never moves against its step, unless a level step of the
-  // opposite sign carries its anchor and the span's top edge down with it
   lvl_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n) lvl_update && !lvl_reload |=> &not_below);
 
-  // Out of lock the anchor takes the integrator's value
-  lvl_anchor_update :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lvl_update && !lvl_reload |=> lvl_anchor == anchor_q);
-
-  // The integrators never stray from their anchors by more than the span
-  always_comb begin
-    logic signed [WIDE_W-1:0] distance;
-    logic signed [WIDE_W-1:0] span;
-    span = WIDE_W'(LOCK_SPAN) * WIDE_W'(1 <<< INT_FRAC);
-    anchor_near = 1'b1;
-    anchor_edge = 1'b0;
-    for (int b = 0; b < HRX_TARGETS; b++) begin
-      distance = WIDE_W'($signed(lvl_integrator[b])) - WIDE_W'($signed(lvl_anchor[b]));
-      if (distance > span || distance < -span) anchor_near = 1'b0;
-      span_top[b] = distance == span;
-      if (span_top[b]) anchor_edge = 1'b1;
-    end
-  end
-
-  lvl_anchor_span :
-  assert property (@(posedge clk) disable iff (!rst_n) anchor_near);
-
   lvl_reload_value :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lvl_reload |=> lvl_integrator == reload_q && lvl_anchor == reload_q);
+  assert property (@(posedge clk) disable iff (!rst_n) lvl_reload |=> lvl_integrator == reload_q);
 
   // The sequencer's reload puts every target back on the registers of the
   // block at s5, whatever update was due on the same edge
@@ -356,12 +277,23 @@ module hrx_lvl_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_lane_reload |=> lvl_integrator == reload_q);
 
-  // Every ready block adapts the branches. In lock the anchors take the
-  // first ready block and every 256th ready block after it.
+  // In lock the branches adapt on the first ready block and on every 256th
+  // ready block after it
+  int unsigned locked_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_ready <= 0;
+    end else if (!seq_lane_lock) begin
+      locked_ready <= 0;
+    end else if (lvl_branch_ready_s5) begin
+      locked_ready <= locked_ready + 1;
+    end
+  end
+
   lvl_lock_rate :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lvl_branch_on_s5 == lvl_branch_ready_s5 &&
-      lvl_anchor_on_s5 == (lvl_branch_ready_s5 && (!seq_lane_lock || locked_ready % 256 == 0)));
+      lvl_branch_on_s5 == (lvl_branch_ready_s5 && (!seq_lane_lock || locked_ready % 256 == 0)));
 
   // A block that does not adapt the branches leaves no branch step in s6
   lvl_lock_hold :
@@ -369,14 +301,11 @@ module hrx_lvl_checker
       started && !lvl_branch_on_s5 |=> lvl_branch_step_s6 == '0);
 
   lvl_lock_step :
-  cover property (@(posedge clk) disable iff (!rst_n) seq_lane_lock && lvl_anchor_on_s5);
+  cover property (@(posedge clk) disable iff (!rst_n) seq_lane_lock && lvl_branch_on_s5);
 
   lvl_lock_skip :
   cover property (@(posedge clk) disable iff (!rst_n)
-      seq_lane_lock && lvl_branch_ready_s5 && !lvl_anchor_on_s5);
-
-  lvl_lock_span_reached :
-  cover property (@(posedge clk) disable iff (!rst_n) anchor_edge);
+      seq_lane_lock && lvl_branch_ready_s5 && !lvl_branch_on_s5);
 
   lvl_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -400,8 +329,7 @@ bind hrx_lvl hrx_lvl_checker #(
     .INT_W(INT_W),
     .INT_FRAC(INT_FRAC),
     .SUM_W(SUM_W),
-    .HYPOTHESES(HYPOTHESES),
-    .LOCK_SPAN(LOCK_SPAN)
+    .HYPOTHESES(HYPOTHESES)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -416,7 +344,6 @@ bind hrx_lvl hrx_lvl_checker #(
     .lvl_adapt_err_s5(lvl_adapt_err_s5),
     .lvl_copy_mode(lvl_cfg_copy.lane.mode),
     .lvl_integrator(lvl_integrator),
-    .lvl_anchor(lvl_anchor),
     .lvl_row_step_s6(lvl_row_step_s6),
     .lvl_branch_step_s6(lvl_branch_step_s6),
     .lvl_update(lvl_update),
@@ -425,7 +352,6 @@ bind hrx_lvl hrx_lvl_checker #(
     .seq_lane_lock(seq_lane_ctrl.lock),
     .lvl_branch_ready_s5(lvl_branch_ready_s5),
     .lvl_branch_on_s5(lvl_branch_on_s5),
-    .lvl_anchor_on_s5(lvl_anchor_on_s5),
     .mlse_lvl_y_s4(mlse_lvl_y_s4),
     .lvl_prev_s4(lvl_prev_s4),
     .lvl_nrz_s4(lvl_nrz_s4),

@@ -104,8 +104,7 @@ module hrx_lvl_miter
   end
 
   // Every register but the update flag is the same in both copies, and
-  // where the flags differ the steps beside them are zero and the anchors
-  // sit on the integrators
+  // where the flags differ the steps beside them are zero
   logic shared_equal;
   logic steps_zero;
 
@@ -120,14 +119,10 @@ module hrx_lvl_miter
       u_original.lvl_row_step_s6 == u_mutant.lvl_row_step_s6 &&
       u_original.lvl_branch_step_s6 == u_mutant.lvl_branch_step_s6 &&
       u_original.lvl_integrator == u_mutant.lvl_integrator &&
-      u_original.lvl_anchor == u_mutant.lvl_anchor &&
-      u_original.lvl_anchor_on_s6 == u_mutant.lvl_anchor_on_s6 &&
-      u_original.lvl_lock_s6 == u_mutant.lvl_lock_s6 &&
       u_original.lvl_margin == u_mutant.lvl_margin &&
       u_original.lvl_seq_near_s5 == u_mutant.lvl_seq_near_s5;
 
-  assign steps_zero = u_original.lvl_row_step_s6 == '0 && u_original.lvl_branch_step_s6 == '0 &&
-      u_original.lvl_anchor == u_original.lvl_integrator;
+  assign steps_zero = u_original.lvl_row_step_s6 == '0 && u_original.lvl_branch_step_s6 == '0;
 
   always_comb begin
     if (!first_cycle) begin

@@ -141,9 +141,9 @@ Each figure of Measured results names the RTL it was measured on. The
 acquisition and timestamp targets were met on 6d6636a. Detection is missed
 (`target:detection`, `detect_ber`), and so is tracking in pam4_53g at the
 bottom of the SNR range and in some seeds at its top, and in the
-26.5625 GBd modes (`target:tracking`, `sj-26g-climb-rules`). In the
-synthesis figures every unit meets 2,604 ps before placement, the thinnest
-being the level unit at +43 ps. Some rows,
+26.5625 GBd modes (`target:tracking`, `sj-26g-branch-rate`,
+`sj-26g-climb-rules`). In the synthesis figures every unit meets 2,604 ps
+before placement, the thinnest being the level unit at +43 ps. Some rows,
 among them `lf`, `seq` and `csr`, predate the last changes of their RTL
 (Synthesis and timing, Results).
 
