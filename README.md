@@ -127,15 +127,20 @@ must be on the path.
 This is not release 1.0. Faults inside the operating conditions are still
 open, the detection and tracking targets are missed, and the detector's
 window, engine and early DFE, the FFE and the detector's level have no routed
-layout. Every feature above is in the RTL, which last changed in d661745.
+layout. Every feature above is in the RTL. Its last changes lift the loop
+filter's tracking bound on a long one-signed run of the detector, so that a
+40 ppm step holds lock, time the NRZ slip period between entries into one
+lobe, so that the NRZ first climb also locks with ideal ADC slices and no
+noise, and take the common TI-ADC offset from the mean sample.
 
-The last CI run that the known issues cite (`bash .ci/run`) was made on
-d7c684b. `dv/known_issues.txt` excuses named checks of three CI runs:
-`pi_wrap_full`, a frequency step outside the operating conditions, and
-`sj_mid_25db_full` and `sj_mid_25db_minus_full`, the tracking target at
-25 dB. Measured results gives the step times and totals of the last CI run
-recorded whole, on e01c81b. d661745 came after both runs and changes only
-how the loop filter finds its tracking gear.
+`dv/known_issues.txt` excuses named checks of seven CI runs: `pi_wrap_full`,
+a frequency step outside the operating conditions, `sj_mid_25db_full` and
+`sj_mid_25db_minus_full`, the tracking target at 25 dB, `sj_pam4_26g_full`
+and `sj_nrz_26g_full`, which hold the 26.5625 GBd jitter runs to the figures
+listed before the branch rate in lock and miss them (`sj-26g-branch-rate`),
+and `eye_pcs_full`, where one or two blocks more than the rule are held back
+at +/-40 codes (not traced). Measured results gives the step times and
+totals of the last CI run recorded whole, on e01c81b.
 
 Each figure of Measured results names the RTL it was measured on. The
 acquisition and timestamp targets were met on 6d6636a. Detection is missed
@@ -170,6 +175,8 @@ inside the conditions:
   and the weakness of the dead-zone kick rule (`sweep-long-53g-climb`).
 * A lock whose decisions are wrong only now and then can pass the lock
   monitor (`wrong-data-lock-check`).
+* A 40 ppm step on the mid channel at 25.0 dB with FFE_MAIN 193 alone still
+  passes wrong bits (`freq-step-mid-25db`).
 
 Outside the conditions, a frequency step of 56 ppm or more at 144 symbols,
 a phase step that the loop does not pull in and a lone slip reach the PCS
@@ -196,10 +203,9 @@ sub-units as macros, all from `syn/pnr/config.mk` and one SDC (Synthesis
 and timing, Layout). The table gives ASAP7 at 2,604 ps, with slack in ps
 after detailed routing at the slow (WC) and fast (BC) corners. Every routed
 unit has no DRC violation and no unrouted net. The RTL column names the
-commit each run was made on. The RTL of `lf` at d7c684b differs from
-d661745 only by a wire that names the same compare. The `tiadc`, `lvl` and
-`csr` rows predate their RTL, and `tiadc` failed global routing on its RTL in
-both attempts (`pnr-partial`).
+commit each run was made on. The `tiadc`, `lvl` and
+`lf` rows predate their RTL, and `tiadc` failed global routing on the RTL
+before its common offset in both attempts (`pnr-partial`).
 
 | Unit | Size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | RTL | Command |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -208,7 +214,7 @@ both attempts (`pnr-partial`).
 | `pd` | 16 symbols | 1,549 | 170.4 | +1,004.2 | +17.2 | +1,580.4 | +2.8 | 0 | 06ed7e5 | `make pnr UNIT=pd` |
 | `lf` | 16 symbols | 7,727 | 907.3 | +183.9 | +33.7 | +1,219.3 | +8.3 | 0 | d7c684b | `make pnr UNIT=lf` |
 | `seq` | no parameter | 7,231 | 804.0 | +241.4 | +26.4 | +1,238.3 | +10.8 | 0 | d7c684b | `make pnr UNIT=seq` |
-| `csr` | 16 symbols | 14,682 | 1,625.7 | +804.8 | +71.9 | +1,326.8 | +20.4 | 0 | f4c11cb, before LOCK_CTRL.margin | `make pnr UNIT=csr` |
+| `csr` | 16 symbols | 14,851 | 1,644.3 | +583.0 | +80.5 | +1,356.4 | +23.8 | 0 | 097f4df | `make pnr UNIT=csr` |
 | `out` | 16 symbols | 3,650 | 467.8 | +1,316.1 | +10.6 | +1,450.9 | +3.3 | 0 | f4c11cb | `make pnr UNIT=out` |
 | `adapt` | 16 symbols | 16,087 | 1,840.2 | +304.1 | +64.4 | +1,267.4 | +16.1 | 0 | 06ed7e5 | `make pnr UNIT=adapt` |
 | `mon` (4 RAM macros) | 16 symbols | 38,052 | 5,683.4 | +248.0 | +53.7 | +1,284.6 | +21.5 | 0 | 0ccb859 | `make pnr UNIT=mon` |
@@ -217,7 +223,7 @@ both attempts (`pnr-partial`).
 | `mlse_slicer` | no parameter | 1,759 | 175.5 | +548.0 | +77.8 | +1,100.0 | +38.0 | 0 | 06ed7e5 | `make pnr UNIT=mlse_slicer` |
 | `mlse_dfe_cell` | no parameter | 32 | 4.4 | +1,479.0 | +26.2 | +1,523.7 | +12.6 | 0 | 06ed7e5 | `make pnr UNIT=mlse_dfe_cell` |
 | `mlse_window` | full | failed in 3 of 3 attempts: twice in clock tree synthesis (hold repair left 14,587 cells unplaced), then with the port budgets killed for memory (23.8 GB) at the start of detailed routing | | +1,096.3 after global routing, no overflow | | | | | 296c243, window RTL unchanged since 06ed7e5 | `make pnr UNIT=mlse_window` |
-| `mlse_engine` | full | failed in clock tree synthesis, 2 of 2 attempts | | +446.6 after placement | -346.1 at the resizer's buffer limit | | | | 06ed7e5 | `make pnr UNIT=mlse_engine` |
+| `mlse_engine` | full | failed in clock tree synthesis, 2 of 2 attempts on 06ed7e5. On 097f4df with the port budgets it passed hold repair and global routing with no overflow (13,018 cells), and its detailed routing had not ended at the end of the session, so it is not an attempt (`pnr-macro-flow`) | | +446.6 after placement on 06ed7e5, +341.2 after global routing on 097f4df | -346.1 at the resizer's buffer limit on 06ed7e5 | | | | 06ed7e5, 097f4df | `make pnr UNIT=mlse_engine` |
 | `ffe` | full | no attempt ended, stopped in clock tree synthesis | | -1,097.5 after placement, -307.7 after the tree | -1,104 when stopped | | | | 06ed7e5 | `make pnr UNIT=ffe` |
 | `mlse_dfe` | full | failed at global routing (pin access), 2 of 2 attempts | | -4,099 after clock tree synthesis | -1,319 | -2,832 | -1,008 | | 06ed7e5 | `make pnr UNIT=mlse_dfe` |
 | `mlse` | full | not run, no abstract of its engine, window or early DFE | | | | | | | | `make pnr UNIT=mlse` |
@@ -242,7 +248,7 @@ tolerance, and each names its source.
 
 | Measurement | Command | Result | Target or limit |
 | --- | --- | --- | --- |
-| Signal detect to lock, pam4_53g, mid channel, +/-200 ppm, seeds 1 to 20, 144 symbols | `make tb-acquire-seeds SEEDS=20 BUILD_SIZE=full TB_OPT=-O1` | 352,944 UI in all 40 runs, each passing its 14 checks with no bit error (RTL of d661745) | 400,000 UI |
+| Signal detect to lock, pam4_53g, mid channel, +/-200 ppm, seeds 1 to 20, 144 symbols | `make tb-acquire-seeds SEEDS=20 BUILD_SIZE=full TB_OPT=-O1` | 352,944 UI in all 40 runs, each passing its 14 checks with no bit error (RTL of 9d583e3, run with the same commands on its testbench) | 400,000 UI |
 | Lock on the long channel from the bring-up writes alone, +/-200 ppm, seeds 1 to 3 | `make tb-long-seeds` at both sizes, and with `PPM=-200` | first climb in all 12 runs, 352,944 UI at 144 symbols and 348,464 UI at 16, no bit error (RTL of d1831f3) | first climb (`long_bringup`, `doc/verification.rst`) |
 | Reach matrix: pam4_53g, pam4_26g and nrz_26g on the short, mid and long channels, +/-200 ppm, bring-up writes alone (FFE_TAP too on the short channel), seed 1, 144 symbols | `make tb-reach-matrix BUILD_SIZE=full TB_OPT=-O1` | 18 of 18 lock on the first climb in 352,944 UI with no bit error and settle within 0.036 UI of the lock point (RTL of d661745). This is worse than the 0.014 UI of 6d6636a. pam4_53g now settles 0.036 and 0.026 UI early of `phi_A` on the mid channel at +200 and -200 ppm and 0.025 UI early on the long channel at -200 ppm | first climb within the mode's bound, mean phase within 0.05 UI of the lock point `phi_A` (`doc/units/cdr.rst`, Lock point) |
 | Same, 16 symbols | `make tb-reach-matrix BUILD_SIZE=reduced` | 18 of 18 lock on the first climb in 348,464 UI with no bit error and settle within 0.034 UI of `phi_A` (RTL of d661745), worse than the 0.018 UI of 6d6636a, with pam4_53g 0.034 UI early on the mid channel at both signs | same |
@@ -253,7 +259,7 @@ tolerance, and each names its source.
 | Frequency step from +100 to -100 ppm while locked, outside the operating conditions, 144 symbols | `make pi_wrap BUILD_SIZE=full` | 3 symbols slip and 3,484 of 46,080 bits are wrong until `pcs_valid` falls, 11,952 UI after the first slipped block reaches the port, and the lane relocks on its first climb 350,208 UI later (`pi_wrap_full`). The same step at 16 symbols (`BUILD_SIZE=reduced`) causes no slip (RTL of 1e56709) | at most 29,088 UI of slipped data and 479,232 UI to relock (`doc/interface.rst`, Operating conditions) |
 | Wrap of the PI code through 127 to 0 and back under a ramp of 12 ppm/us between +100 and -100 ppm | `make pi_wrap_ramp BUILD_SIZE=full` and `BUILD_SIZE=reduced` | both ways at both sizes (44 forward and 47 back at 144 symbols, 138 each at 16), no slip, no bit error, `pcs_valid` high throughout, peak phase error 0.061 UI at 144 and 0.059 UI at 16 (RTL of 1e56709) | no symbol lost or repeated, `pcs_valid` high (`doc/interface.rst`, Operating conditions) |
 | Switch from pam4_53g to nrz_26g under traffic, 16 symbols | `make test TEST=mode_switch FROM=pam4_53g TO=nrz_26g BUILD_SIZE=reduced` | relock after 21,760 cycles, 20 checks pass | |
-| Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, mid channel, seeds 1 to 5, 144 symbols | `make tb-sj-seeds SEEDS=5 BUILD_SIZE=full TB_OPT=-O1` | 0.0524 to 0.0551 UI, worst 0.0551 UI in seed 2 (RTL of d661745), against 0.0512 to 0.0555 UI on c53b4f4 | 0.06 UI |
+| Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, mid channel, seeds 1 to 5, 144 symbols | `make tb-sj-seeds SEEDS=5 BUILD_SIZE=full TB_OPT=-O1` | 0.0502 to 0.0562 UI, worst 0.0562 UI in seed 5 (RTL of 9d583e3), which is worse than the 0.0524 to 0.0551 UI of d661745 | 0.06 UI |
 | Same across the SNR range at the ADC, +200 and -200 ppm, seeds 1 to 3, 144 symbols: clean channel at 42.0 dB (no noise), 39.6 dB (0.25 LSB), 35.6 dB and 32.0 dB, mid channel at 29.5 dB with its taps file, and at 28.9 and 25.0 dB (1.50 LSB) with FFE_MAIN 193 at position 4 alone | `make tb-sj-range BUILD_SIZE=full TB_OPT=-O1 SEEDS=3 SJ_POINTS="clean:200:- clean:43.28:- clean:36.7:- clean:32.45:- mid:30:- mid:29.3:193 mid:25.16:193"`, one run with `make top_sj BUILD_SIZE=full TB_OPT=-O1 CHANNEL=<channel> SNR=<snr> PPM=<ppm> SEED=<seed>` (and `MAIN_TAP=193`) | 0.0476 to 0.0672 UI at 42.0 dB (seed 1 misses with 0.0621 and 0.0672 UI, and over seeds 1 to 10 with `SEEDS=10` 3 of 20 runs miss), 0.0481 to 0.0595 UI at 39.6 dB (2 of 20 miss over seeds 1 to 10, 0.0612 UI at worst), 0.0455 to 0.0563 UI at 35.6 dB, 0.0469 to 0.0545 UI at 32.0 dB, 0.0532 to 0.0555 UI at 29.5 dB, 0.0598 to 0.0678 UI at 28.9 dB (5 of 6 miss) and 0.0672 to 0.0738 UI at 25.0 dB (every run misses, two with 1 wrong bit) (RTL of c53b4f4, `TB_OPT=-O1`). On 296c243 seed 1 gave 0.0761 and 0.0816 UI at 42.0 dB and 0.0688 and 0.0731 UI at 25.0 dB (`doc/verification.rst`, Tracking across the SNR range) | 0.06 UI, missed at both ends |
 | Same, 16 symbols, seed 1: clean channel at 42.0 and 39.6 dB at +200 and -200 ppm, mid channel at 29.5 dB with its taps file at +200 ppm | `make top_sj BUILD_SIZE=reduced CHANNEL=<channel> SNR=<snr> PPM=<ppm>` (`SNR=200`, `43.28` and `30`) | 0.0388 to 0.0409 UI at 42.0 dB, 0.0361 and 0.0388 UI at 39.6 dB, 0.0341 UI at 29.5 dB (RTL of c53b4f4) | 0.06 UI |
 | Frequency step of 40 ppm in lock, pam4_53g, seed 1, 144 symbols: clean channel with FFE_TAP[5..7] -26, 5, -1 at 25.6 dB at the ADC from +26, +22, -20 and +23 ppm, and at 32.0, 39.6 and 42.0 dB; mid channel at 29.5 dB with its taps file from +/-160 ppm | `make freq_step BUILD_SIZE=full TB_OPT=-O1 CHANNEL=clean ADC_SNR=25.6 FFE_TAPS=-26,5,-1 PPM=<from> STEP_PPM=<step>` (`SNR=<snr>` for the other points, `CHANNEL=mid SNR=30`) | no slip, no bit error and pcs_valid high in all 10 runs, peak 0.083 to 0.133 UI (RTL of 875b1d6), against 0.165 to 0.208 UI, wrong bits and a loss of lock in every run with the bound alone. The mid channel at 25.0 dB with FFE_MAIN 193 alone still passes 2 and 10 wrong bits (`freq-step-mid-25db`) | no slip, no error, pcs_valid high (`doc/interface.rst`, Operating conditions), met on the clean channel, missed on the mid channel at 25.0 dB |
