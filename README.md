@@ -223,7 +223,7 @@ before its common offset in both attempts (`pnr-partial`).
 | `mlse_slicer` | no parameter | 1,759 | 175.5 | +548.0 | +77.8 | +1,100.0 | +38.0 | 0 | 06ed7e5 | `make pnr UNIT=mlse_slicer` |
 | `mlse_dfe_cell` | no parameter | 32 | 4.4 | +1,479.0 | +26.2 | +1,523.7 | +12.6 | 0 | 06ed7e5 | `make pnr UNIT=mlse_dfe_cell` |
 | `mlse_window` | full | failed in 3 of 3 attempts: twice in clock tree synthesis (hold repair left 14,587 cells unplaced), then with the port budgets killed for memory (23.8 GB) at the start of detailed routing | | +1,096.3 after global routing, no overflow | | | | | 296c243, window RTL unchanged since 06ed7e5 | `make pnr UNIT=mlse_window` |
-| `mlse_engine` | full | failed in clock tree synthesis, 2 of 2 attempts on 06ed7e5. On 097f4df with the port budgets it passed hold repair and global routing with no overflow (13,018 cells), and its detailed routing had not ended at the end of the session, so it is not an attempt (`pnr-macro-flow`) | | +446.6 after placement on 06ed7e5, +341.2 after global routing on 097f4df | -346.1 at the resizer's buffer limit on 06ed7e5 | | | | 06ed7e5, 097f4df | `make pnr UNIT=mlse_engine` |
+| `mlse_engine` | full | failed in clock tree synthesis, 2 of 2 attempts on 06ed7e5. On 097f4df with the port budgets it passed hold repair and global routing with no overflow (13,018 cells), and its detailed routing was stopped unfinished to free the machine for the CI rehearsal, so it is not an attempt (`pnr-macro-flow`) | | +446.6 after placement on 06ed7e5, +341.2 after global routing on 097f4df | -346.1 at the resizer's buffer limit on 06ed7e5 | | | | 06ed7e5, 097f4df | `make pnr UNIT=mlse_engine` |
 | `ffe` | full | no attempt ended, stopped in clock tree synthesis | | -1,097.5 after placement, -307.7 after the tree | -1,104 when stopped | | | | 06ed7e5 | `make pnr UNIT=ffe` |
 | `mlse_dfe` | full | failed at global routing (pin access), 2 of 2 attempts | | -4,099 after clock tree synthesis | -1,319 | -2,832 | -1,008 | | 06ed7e5 | `make pnr UNIT=mlse_dfe` |
 | `mlse` | full | not run, no abstract of its engine, window or early DFE | | | | | | | | `make pnr UNIT=mlse` |
