@@ -627,8 +627,10 @@ channels and with the bring-up writes the early lobe clears the full
 threshold in every UI, so EARLY stays timed there. For the LATE side before
 it is timed, the return is always measured against ``fd_side_run``. The
 entry that changes the timed lobe (``fd_timed_late``)
-only restarts the period count and clears ``fd_done``, so the next entry
-measures a whole UI. In the loop model with every tap written on the short
+only restarts the period count, so the next entry measures a whole UI. It
+leaves ``fd_done`` as it is: once the steps have ended, the phase no longer
+slips and rests at the lock crossing, where the class flickers with noise,
+so a switch then comes from noise and no slipped UI follows it. In the loop model with every tap written on the short
 channel (``acquire`` at -200, -100, +100 and +200 ppm, seeds 1 to 4, 144
 symbols) ``FREQ`` ends within 40 ppm of the offset in 16 of 16 runs at
 each of 31, 33.8, 40 and 80 dB, against 16, 14, 0 and 0 with a rise timed
@@ -840,7 +842,7 @@ In every cycle, with ``e`` from the filter stage:
    On a switch outside an entry cycle ``fd_period`` becomes 0 as well.
    ``fd_armed`` becomes 0 in an entry cycle and 1 after any other rise or
    switch, and ``fd_active`` takes whether the cycle is active. ``fd_done``
-   becomes 0 in an entry cycle or on a switch, and otherwise 1 when
+   becomes 0 in an entry cycle, and otherwise 1 when
    ``fd_period`` is ``2^(8 + B) - 1``, and keeps its value. ``fd_side_run``
    becomes 0 in a cycle in which ``fd_side`` changes, and otherwise
    ``min(fd_side_run + 1, 2^(8 + B) - 1)``, entry cycles included.

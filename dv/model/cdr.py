@@ -383,8 +383,7 @@ class Lf:
         result["strong_early"] = int(not entry and not into_late and (fd["strong_early"] or strong))
         result["late_seen"] = int(not entry and (fd["late_seen"] or into_late))
         result["timed_late"] = int(not entry and (fd["timed_late"] or switch))
-        result["done"] = int(not entry and not switch
-                             and (fd["done"] or fd["period"] == self.period_max))
+        result["done"] = int(not entry and (fd["done"] or fd["period"] == self.period_max))
         stepped = measured and not fd["done"] and fd["period"] != self.period_max
 
         # The NRZ step is 2^(26 - floor(log2 P)) for a UI slipped in P blocks,

@@ -313,8 +313,10 @@ module hrx_lf_fd
   assign fd_last_gap_next_s5 = fd_entry_s5 ? '0 : fd_change_s5 ? fd_gap_s6 : fd_last_gap_s6;
 
   // A full period without a rise means the error is below the smallest step,
-  // so the NRZ steps end for the rest of the acquisition
-  assign fd_done_next_s5 = !fd_entry_s5 && !fd_switch_s5 &&
+  // so the NRZ steps end for the rest of the acquisition. A switch of the
+  // timed lobe does not start them again: with no slip the phase rests at the
+  // lock crossing, where the class flickers with noise.
+  assign fd_done_next_s5 = !fd_entry_s5 &&
       (fd_done_s6 || fd_period_s6 == FD_PERIOD_MAX);
   assign fd_nrz_stepped_s5 = fd_measured_s5 && !fd_done_s6 && fd_period_s6 != FD_PERIOD_MAX;
 
