@@ -193,12 +193,14 @@ the registered readout (``ppm_lf_readout_s8``).
 Filter stage (s5 to s6)
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The state is the phase accumulator ``phase`` (27 bits unsigned, reset 0) and
-the frequency integrator ``freq`` (24 bits signed, reset 0). The top 7 bits of
-``phase`` are whole PI codes and the 20 bits below them are fraction, so one
-LSB is 2^-20 code. ``freq`` is in the same LSBs per block. The frequency
-detector described next adds two registers of its own, ``fd_step`` and
-``fd_kick``, which act here.
+The state is the phase accumulator ``phase`` (27 bits unsigned, reset 0),
+the frequency integrator ``freq`` (24 bits signed, reset 0), and the
+tracking bound's run of blocks beyond ``+/-b`` and its sign, ``lift_run``
+(5 bits, reset 0) and ``lift_sign`` (1 bit, reset 0, 1 for a run below
+``-b``). The top 7 bits of ``phase`` are whole PI codes and the 20 bits
+below them are fraction, so one LSB is 2^-20 code. ``freq`` is in the same
+LSBs per block. The frequency detector described next adds two registers of
+its own, ``fd_step`` and ``fd_kick``, which act here.
 
 In every cycle, with the block at s5 and its bank ``cfg``:
 
@@ -209,11 +211,22 @@ In every cycle, with the block at s5 and its bank ``cfg``:
    generator) is not 0. The detector error ``e`` is ``total``, or 0 when the
    block is sparse or the loop is held.
 4. The filter error ``f`` is ``e`` limited to ``-b`` and ``+b`` in gear
-   ``TRACK`` (gear value 3 too) when ``cfg.mode`` is ``pam4_53g``, and ``e``
-   itself in every other gear and mode. The bound ``b`` is ``128 >> B``, 128 at
-   144 symbols and 16 at 16, with the block shift ``B`` of the frequency
-   detector (see Tracking bound). The frequency detector and the NRZ lobe
-   hold still take ``e``.
+   ``TRACK`` (gear value 3 too) when ``cfg.mode`` is ``pam4_53g``, unless the
+   block continues a run: ``lift_run`` is 24 and ``total`` lies above ``+b``
+   with ``lift_sign`` 0 or below ``-b`` with ``lift_sign`` 1. Then, and in
+   every other gear and mode, ``f`` is ``e`` itself. The bound ``b`` is
+   ``128 >> B``, 128 at 144 symbols and 16 at 16, with the block shift ``B``
+   of the frequency detector (see Tracking bound). The frequency detector and
+   the NRZ lobe hold still take ``e``.
+
+   ``lift_run`` becomes 0 when the loop is held, outside gear ``TRACK``
+   (gear value 3 too) and in the 26.5625 GBd modes. Otherwise it keeps its
+   value for a sparse block, and becomes ``min(lift_run + 1, 24)`` for a
+   ``total`` beyond ``+/-b`` in the sign of a run with ``lift_run`` above 0,
+   1 for any other ``total`` beyond ``+/-b``, and 0 for a ``total`` within
+   the bound. So a block beyond the bound in the other sign starts a new run
+   of 1. In every cycle in which ``lift_run`` does not keep its value for a
+   sparse block, ``lift_sign`` takes whether ``total < -b``.
 5. The shifts follow the gear (below). ``p_step = f * 2^(20 - kp_eff)`` and
    ``i_step = f * 2^(20 - ki_eff)``, exact integers. In gear ``FREQ``
    ``i_step`` is 0 when ``cfg.mode`` is ``pam4_26g`` or ``nrz_26g`` (the
@@ -357,7 +370,7 @@ up. The filter therefore counts the blocks in a row whose ``total`` lies
 beyond ``+/-b`` in one sign (``lift_run``, saturating at 24). A block that
 continues a run of 24 lifts the bound, so both paths take the plain
 ``total`` and the proportional path holds about 54 ppm. A block within the
-bound or of the other sign ends the run. A hold, another gear or a
+bound ends the run, and one beyond it in the other sign starts a new run. A hold, another gear or a
 26.5625 GBd mode clears it, and a sparse block leaves it as it is. We ran the
 loop model with runs of 16, 20, 24, 32 and 48 blocks. The peak after a
 40 ppm step on the clean channel at 25.6 dB grew from 0.107 to 0.146 UI
