@@ -437,6 +437,7 @@ module hrx_tb
   `include "hrx_tb_tests_margin.svh"
   `include "hrx_tb_tests_loop.svh"
   `include "hrx_tb_tests_tiadc.svh"
+  `include "hrx_tb_tests_lol.svh"
 
   // Plusargs and test selection
   function automatic int mode_code(input string name);

@@ -37,6 +37,9 @@ TB_TESTS += $(TB_TESTS_TIADC)
 TB_TESTS_LOOP := timeout_climb ramp_hold
 # Offset trims after a long run with ADC_OFFSET, run in CI only as variants
 TB_TESTS_TRIM := tiadc_trims
+# Relock after a loss of lock forced through the lock registers, run in CI
+# only as variants
+TB_TESTS_LOL := lol_relock
 
 # Sizes in CI. Tests that measure a target run at 144 symbols, where the
 # targets are defined. Every other test checks behaviour that does not depend
@@ -63,7 +66,7 @@ TB_RUN := $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
 
 .PHONY: tb-build tb-tests tb-tests-full tb-tests-reduced tb-acquire-seeds tb-sj-seeds tb-sj-range tb-nrz-acquire tb-nrz-filed tb-nrz-climb-range \
 	tb-long-seeds tb-reach-matrix reach tb-freq-step tb-ppm-sweep tb-sweep tb-sweep-list $(TB_TESTS) \
-	$(TB_TESTS_LOOP) $(TB_TESTS_TRIM)
+	$(TB_TESTS_LOOP) $(TB_TESTS_TRIM) $(TB_TESTS_LOL)
 
 tb-build: $(TB_BIN)
 
@@ -89,12 +92,12 @@ $(TB_BIN): $(TB_SOURCES) $(RTL_FILES) $(CHECKER_FILES) rtl/hrx_$(BUILD_SIZE).f
 		--eval "$(TB_MODEL_OBJECTS): private override OPT_FAST = -O1" \
 		default >> build.log 2>&1 || (tail -40 build.log; exit 1)
 
-$(TB_TESTS) $(TB_TESTS_LOOP) $(TB_TESTS_TRIM): $(TB_BIN)
+$(TB_TESTS) $(TB_TESTS_LOOP) $(TB_TESTS_TRIM) $(TB_TESTS_LOL): $(TB_BIN)
 	$(TB_RUN) +TEST=$@ $(TB_PLUSARGS)
 
 # The test names, and the CI lists of dv/run_tests.sh
 tb-tests:
-	@echo $(TB_TESTS) $(TB_TESTS_LOOP) $(TB_TESTS_TRIM)
+	@echo $(TB_TESTS) $(TB_TESTS_LOOP) $(TB_TESTS_TRIM) $(TB_TESTS_LOL)
 
 tb-tests-full:
 	@echo $(TB_TESTS_FULL)
