@@ -354,6 +354,12 @@ Test                     What it checks
                          joined on its rising leg at the locked offset. No slip, no bit
                          error, no fall of ``pcs_valid``, and both ends of the triangle
                          reached. Only a variant runs it (``TB_TESTS_LOOP``).
+``lol_relock``           A loss of lock forced through LOCK_LIMIT and LOCK_CTRL about 300
+                         blocks into a lock from the bring-up written in reset. The climb
+                         after it must lock with no timeout first, ``pcs_valid`` must be back
+                         within the relock bound of its fall, CDR_PPM must read the offset
+                         and no valid bit may be wrong. Only variants run it
+                         (``TB_TESTS_LOL``). See Forced loss-of-lock test.
 ``tiadc_trims``          After lock and ``DATA_CYCLES`` blocks of error-free data, every
                          offset trim must lie within 1.5 codes of four times its slice's
                          offset in the ADC model, ``ADC_OFFSET`` included. Only variants
@@ -1721,6 +1727,78 @@ in all, until the testbench gave up after 8,430,304 UI (``make reach
 BUILD_SIZE=reduced MODE=nrz_26g CHANNEL=short PPM=200``). That run has not
 been repeated with the half UI.
 
+Forced loss-of-lock test
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``lol_relock`` (``dv/tb/hrx_tb_tests_lol.svh``, named in ``TB_TESTS_LOL``)
+checks the climb that follows a loss of lock under a static offset. The
+interface specification (Operating conditions) asks that the lane lock on
+that climb, on every reach and whether the free taps start from their preset
+or from FFE_TAP, and that ``pcs_valid`` return within
+``TF + TP + 3 TA + 16 * 2^LW`` blocks of its fall. We force the loss with
+register writes alone, so the climb starts from a lane that was locked well.
+
+The bring-up registers are written while ``rst_n`` holds the lane in reset,
+as in ``timeout_climb``, and signal detect and ``adc_valid`` are high when it
+leaves reset. IRQ_ENABLE holds lock, lol and timeout. About 300 blocks after
+the lock (2,700 at 16 symbols) the test writes LOCK_LIMIT 0 and LOCK_CTRL
+with the window field alone, and commits. Every window is then bad and the
+fail count is 0, so the first window that ends under the new values ends the
+lock. Once ``pcs_valid`` has fallen both registers are written back to their
+reset values and committed, which loads in ``FREQ`` of the new climb.
+
+============================  ==================================================================
+Check                         Rule
+============================  ==================================================================
+``lol_relock_first_lock``     the lane locks from reset, within four climbs
+``lol_relock_locked_*``       no wrong bit, slip or fall of ``pcs_valid`` before the forced commit
+``lol_relock_fall``           ``pcs_valid`` falls within ``2 * 2^LW + 16`` blocks of the COMMIT
+                              write. The window in progress when the new values arrive may still
+                              end good, the next one cannot.
+``lol_relock_lol_event``      IRQ_STATUS after the fall shows lol, and no lock, los or timeout
+``lol_relock_one_climb``      the first interrupt after the fall is the lock, with no timeout or
+                              lol in IRQ_STATUS and STATUS.lock set
+``lol_relock_bound``          ``pcs_valid`` back within the relock bound of its fall (3,328
+                              blocks at 144 symbols, 28,928 at 16)
+``lol_relock_after_*``        ``DATA_CYCLES`` blocks of checked data with no wrong bit, slip or
+                              fall
+``lol_relock_ppm_readout``    CDR_PPM within 1 ppm of the offset, read once the lock is old
+                              enough for a covered read (interface specification, Register map,
+                              Lane side). A run that cannot make a covered read fails.
+``lol_relock_since_relock``   no wrong bit or slip in any valid block since the fall, and no fall
+                              of ``pcs_valid`` after the relock
+============================  ==================================================================
+
+The filed case is nrz_26g on the long channel with FFE_MAIN 139 at position
+4 written alone, so the free taps start from the preset, at +74 ppm with
+0.8 LSB rms of noise before the quantizer. The model's NRZ signal power on
+that channel is 1,489.8 LSB^2, so this is ``SNR=33.67``. CI runs it at both
+sizes (``lol_relock_nrz_long``). For the other reaches the taps file's main
+tap is written alone (132 on the mid channel, 112 on the short one) with
+0.8 LSB of noise (``SNR=34.85`` and ``SNR=36.32``), and the PAM4 runs use
+the taps file's main tap alone at the default 30 dB.
+
+Every run below locks on its first climb 2,451 blocks after the lane leaves
+reset, ``pcs_valid`` falls 9 blocks after the forced COMMIT, and the climb
+after the loss of lock is a clean climb of 2,432 blocks against the bound of
+3,328, with no wrong bit after it and CDR_PPM within 0.06 ppm of the offset.
+The test does not show the fault that the frequency detector's last change
+mends (``dv/known_issues.txt``, ``lol-relock-filed``).
+
+=====================================================================================  ===================================
+Run (144 symbols, ``BUILD=build_full TB_OPT=-O1``, seed 1 unless given)                Result
+=====================================================================================  ===================================
+``make lol_relock MODE=nrz_26g CHANNEL=long PPM=74 SNR=33.67 MAIN_TAP=139``            passes, CDR_PPM -74.00 ppm
+the same with ``SEED=2`` and ``SEED=3``                                                pass, -74.00 ppm
+the same with ``SNR=31.15`` (1.07 LSB)                                                 passes, -74.00 ppm
+the same with ``MAIN_TAP=147 PRE1=27`` and ``FFE_TAPS`` of the taps file               passes, -74.00 ppm
+``MODE=nrz_26g CHANNEL=long SNR=33.67 MAIN_TAP=139`` at ``PPM=-200``, ``0``, ``200``   pass, 200.06, 0.00 and -199.94 ppm
+``MODE=nrz_26g CHANNEL=mid SNR=34.85`` at ``PPM=-200``, ``0``, ``200``                 pass, 200.06, 0.00 and -199.94 ppm
+``MODE=nrz_26g CHANNEL=short SNR=36.32`` at ``PPM=-200``, ``0``, ``200``               pass, 200.06, 0.00 and -199.94 ppm
+``MODE=pam4_53g CHANNEL=mid PPM=200``                                                  passes, -199.94 ppm
+``MODE=pam4_26g CHANNEL=mid PPM=200``                                                  passes, -199.94 ppm
+=====================================================================================  ===================================
+
 Lock-margin tests
 ~~~~~~~~~~~~~~~~~
 
@@ -2835,6 +2913,9 @@ loop faults               yes              ``timeout_climb`` and ``ramp_hold`` r
 ``nrz_climb_*``           yes              NRZ first climb at the low-noise end of the SNR range and the
                                            climb after a forced timeout from the preset, see NRZ first
                                            climb across the SNR range
+``lol_relock_nrz_long``   yes     yes      the climb after a loss of lock forced through the lock
+                                           registers, nrz_26g on the long reach at +74 ppm, see
+                                           Forced loss-of-lock test
 ``tiadc_offset``                  yes      offset trims with a common offset of -2.0 LSB, and with random
                                            slice offsets (``tiadc_offset_mismatch``)
 ``soak``                          yes      register and data behaviour under firmware activity

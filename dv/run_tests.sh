@@ -25,7 +25,8 @@ top_reduced=$(make -s tb-tests-reduced)
 # the other modes of the false-zone, wrong-lock and DETECT-commit tests, for
 # the readout at -200 ppm, for the tracking target across the SNR range,
 # for seeds that fail inside the operating conditions, for frequency steps
-# on the clean channel and for the 26.5625 GBd tracking runs. A seed run
+# on the clean channel, for the 26.5625 GBd tracking runs and for the climb
+# after a forced loss of lock. A seed run
 # gives the Verilator seed that make gives it, which is the seed.
 variants="commit_tables_pam4_26g=commit_tables:+MODE=pam4_26g
 reach_pam4_26g_short=reach:+MODE=pam4_26g:+CHANNEL=short:+PPM=200
@@ -94,6 +95,7 @@ freq_step_clean_m20_up=freq_step:+CHANNEL=clean:+FFE_TAPS=-26,5,-1:+ADC_SNR=25.5
 freq_step_clean_23_down=freq_step:+CHANNEL=clean:+FFE_TAPS=-26,5,-1:+ADC_SNR=25.57:+PPM=23:+STEP_PPM=-40
 sj_pam4_26g=top_sj:+MODE=pam4_26g:+SJ_BOUND=0.1447:+SJ_ERRORS=1
 sj_nrz_26g=top_sj:+MODE=nrz_26g:+SJ_BOUND=0.1048:+SJ_ERRORS=0
+lol_relock_nrz_long=lol_relock:+SEED=1:+MODE=nrz_26g:+CHANNEL=long:+PPM=74:+SNR=33.67:+MAIN_TAP=139:+verilator+seed+1
 tiadc_trims_common=tiadc_trims:+CHANNEL=clean:+SNR=43.28:+FFE_TAPS=-26,5,-1:+ADC_OFFSET=-2:+MISMATCH=0:+DATA_CYCLES=200000
 tiadc_trims_plus=tiadc_trims:+CHANNEL=clean:+SNR=43.28:+FFE_TAPS=-26,5,-1:+ADC_OFFSET=2.5:+DATA_CYCLES=300000
 tiadc_trims_spread=tiadc_trims:+CHANNEL=clean:+SNR=43.28:+FFE_TAPS=-26,5,-1:+MISMATCH=2:+DATA_CYCLES=300000"
@@ -138,6 +140,10 @@ top_reduced="$top_reduced lock_margin_noise_pam4_26g lock_margin_noise_nrz_26g"
 top_reduced="$top_reduced lock_margin_low_snr_preset lock_margin_low_snr_long"
 top_reduced="$top_reduced lock_margin_low_snr_pam4_26g lock_margin_low_snr_pam4_26g_long"
 top_reduced="$top_reduced lock_margin_low_snr_nrz_26g lock_margin_low_snr_nrz_26g_long"
+# The climb after a loss of lock forced through the lock registers, nrz_26g
+# on the long reach
+top_full="$top_full lol_relock_nrz_long"
+top_reduced="$top_reduced lol_relock_nrz_long"
 # Offset trims with a common ADC offset, alone, on top of the default
 # spread, and with a spread of 3 LSB
 top_reduced="$top_reduced tiadc_trims_common tiadc_trims_plus tiadc_trims_spread"
