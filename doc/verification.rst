@@ -1782,8 +1782,13 @@ Every run below locks on its first climb 2,451 blocks after the lane leaves
 reset, ``pcs_valid`` falls 9 blocks after the forced COMMIT, and the climb
 after the loss of lock is a clean climb of 2,432 blocks against the bound of
 3,328, with no wrong bit after it and CDR_PPM within 0.06 ppm of the offset.
-The test does not show the fault that the frequency detector's last change
-mends (``dv/known_issues.txt``, ``lol-relock-filed``).
+At 16 symbols the filed case (``make lol_relock BUILD_SIZE=reduced MODE=nrz_26g
+CHANNEL=long PPM=74 SNR=33.67 MAIN_TAP=139``, ``TB_OPT=-O1``) locks after
+21,779 blocks, falls 361 blocks after the COMMIT and relocks 21,760 blocks
+after the fall against the bound of 28,928, with CDR_PPM at -74.00 ppm and
+no wrong bit. The test does not show the fault that the frequency
+detector's last change mends (``dv/known_issues.txt``,
+``lol-relock-filed``).
 
 =====================================================================================  ===================================
 Run (144 symbols, ``BUILD=build_full TB_OPT=-O1``, seed 1 unless given)                Result
