@@ -1788,7 +1788,11 @@ CHANNEL=long PPM=74 SNR=33.67 MAIN_TAP=139``, ``TB_OPT=-O1``) locks after
 after the fall against the bound of 28,928, with CDR_PPM at -74.00 ppm and
 no wrong bit. The test does not show the fault that the frequency
 detector's last change mends (``dv/known_issues.txt``,
-``lol-relock-filed``).
+``lol-relock-filed``). The loop filter's unit vectors do: the model's
+``acquire_nrz`` case at 144 symbols reaches a switch of the timed lobe after
+the NRZ steps have ended, and against ``acquire_nrz_s144.vec`` the RTL of
+64bef71, which cleared ``fd_done`` on that switch, fails 431 checks from
+``pi_code`` on, while main passes all 40,156 (``make unit_lf``).
 
 =====================================================================================  ===================================
 Run (144 symbols, ``BUILD=build_full TB_OPT=-O1``, seed 1 unless given)                Result
