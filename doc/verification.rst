@@ -902,8 +902,9 @@ Test               What it checks
                    and no lock, lol, los or timeout event. The model's phase must show as
                    many bursts as the schedule, every block of the first burst on the ramp
                    towards the scan's own offset, and the last counted block of every burst
-                   at the offset. ``pcs_valid`` must be low exactly on the blocks that the
-                   scan holds back (see ``eye_pcs``), no block with it high may carry a bit
+                   at the offset. ``pcs_valid`` must be low on the blocks that the scan holds
+                   back, found in ``pi_code`` with a block forgiven at either end of a run
+                   (see ``eye_pcs``), no block with it high may carry a bit
                    error, and the scoreboard must see no slip and one new alignment per gap,
                    always to the same offset. FFE_TAP_LIVE, LVL_TARGET_LIVE, LVL_THR_LIVE and TRIM_LIVE must read
                    the same from scan cycle 64 as in a second read that is timed to end 48
@@ -916,8 +917,9 @@ Test               What it checks
                    noise, checked at the PCS port. Four scans at EYE_PI_OFFSET +40, -40, +24
                    and -24 codes, each with EYE_LVL_OFFSET 0 and EYE_CTRL 0x0080_1001
                    (dwell 128, burst 16, enable) and a COMMIT. Every scan must raise
-                   eye_done, and ``pi_code`` must show one run near the offset per
-                   scheduled burst. No block with ``pcs_valid`` high may carry a bit error,
+                   eye_done, and the applied offset read in ``hrx_lf`` must follow the
+                   code generator and show one run that reaches the offset per scheduled
+                   burst. No block with ``pcs_valid`` high may carry a bit error,
                    ``pcs_valid`` must be low exactly on the blocks that the scan holds back,
                    and no symbol may be lost or repeated. The test prints the wrong symbols
                    that reached the port as valid and how many of them had ``pcs_lowconf``
@@ -1069,32 +1071,47 @@ and reached +48 only near its tenth block.
 The blocks a scan holds back follow the interface's rule. Output block
 ``b`` has ``pcs_valid`` low when ``pi_code`` carried a non-zero applied
 offset in any cycle from ``b - T - 2`` to ``b - 1``, with ``T`` 1 at 144
-symbols and 3 at 16. The ports do not show the applied offset, so the test
-finds it in ``pi_code``. Through a burst and the slew back the tracking code
-moves by the held frequency alone, ``f`` codes a block in the direction the
-code drifts over the whole recording. A run starts at the first code 4 codes
-or more (half the slew) towards the offset from the tracking code, carried
-forward by ``f`` from the cycle before, and lasts until the code is back
-within a code of the tracking code. When tracking takes part of the slew the
-last step back can be smaller than 4 codes, so the run does not end on the
-start threshold. A run counts when it comes within one slew of the offset. One that
-has not done so after ``ceil(|P| / slew) + 2`` cycles is taken as tracking.
-Every counted run's cycles carry an applied offset, and the number of runs
-must equal the scheduled bursts. The rule then gives the expected
-``pcs_valid`` of every output block whose cycles were all recorded, and it
-must match the port in every one. For example, a burst at +40 codes with
-slew 8 at 0 ppm shows codes 8, 16, 24, 32 and 40 above the tracking code,
-then 40 for the rest of the burst and 32, 24, 16 and 8 on the way back,
-which holds back 22 output blocks at 144 symbols.
+symbols and 3 at 16. The ports show only ``pi_code``, which is the tracking
+code plus the offset, and a tracking step in the same cycle as an offset step
+hides part of it. For example, when the tracking code steps by -1 as the
+offset steps back from 8, the offset can only fall to 1 (tracking is served
+first), and ``pi_code`` is then within a code of the tracking code one cycle
+before the offset is 0.
 
-This is exact at 0 ppm, where the offset moves in whole slews. At a
-frequency offset tracking takes part of the slew, and the last step back can
-be a code or two that the port cannot tell from tracking, so a run found in
-``pi_code`` may end a cycle early. That is the likely reason why, on the RTL
-of 9db23b6, which holds the blocks back, ``eye_pcs`` and ``mon_bringup``
-pass at 16 symbols while the ``_valid`` checks of ``eye_lock_mask``
-(100 ppm) differ from the port in 26 to 36 of about 2,350 held-back blocks
-per scan. A tolerance of one cycle at each end of a run has not been built.
+``eye_pcs`` therefore reads the tracking code, the applied offset and
+``eye_active`` inside ``hrx_lf`` in every cycle of a scan, and first checks
+them against the code generator of ``doc/units/cdr.rst``. ``pi_code`` must
+equal the tracking code plus the offset modulo 128, and from one cycle to the
+next the tracking step must stay within its limit while the offset takes
+exactly what is left of the slew towards its goal, which is EYE_PI_OFFSET
+after a cycle with ``eye_active`` high and 0 otherwise (``_offset_rule``).
+Every scan must show one run of non-zero offset per scheduled burst, and
+every run must reach EYE_PI_OFFSET (``_bursts``). The rule then gives the
+expected ``pcs_valid`` of every output block whose cycles were all recorded,
+and it must match the port in every one (``_valid``). A burst at +40 codes
+with slew 8 and no tracking step, for instance, has offsets 8, 16, 24, 32 and
+40, then 40 for the rest of the burst and 32, 24, 16 and 8 on the way back,
+and holds back 22 output blocks at 144 symbols. A burst whose offset returns
+through 8 and 1 holds back 23. A netlist keeps none of these registers, so
+the three checks fail in a gate-level build. With ``VERBOSE=1`` the test
+prints a line for every cycle near a run, with ``pi_code``, the tracking
+code, the offset and ``eye_active`` of that cycle beside ``pcs_valid`` and
+the rule of the block then on the port.
+
+``eye_lock_mask`` finds the runs in ``pi_code`` instead. Through a burst and
+the slew back the tracking code moves by the held frequency alone, ``f``
+codes a block in the direction the code drifts over the whole recording. A
+run starts at the first code 4 codes or more (half the slew) towards the
+offset from the tracking code, carried forward by ``f`` from the cycle
+before, and lasts until the code is back within a code of the tracking code.
+A run counts when it comes within one slew of the offset. One that has not
+done so after ``ceil(|P| / slew) + 2`` cycles is taken as tracking. Every
+counted run's cycles carry an applied offset, and the number of runs must
+equal the scheduled bursts. Because a run found this way can be a cycle off
+at either end, a block whose expected ``pcs_valid`` differs from the port is
+forgiven when the rule changes between it and a neighbour, and the test
+prints how many were forgiven. A lane that held back one block too many or
+too few at the end of a run would therefore pass ``eye_lock_mask``.
 
 The unit results on the working tree at the time of writing were:
 

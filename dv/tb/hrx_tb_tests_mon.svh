@@ -435,11 +435,17 @@ int eye_dwell;
 
 // Per-cycle record of a scan, index i is cycle eye_record_start + i: the
 // model's data phase of the block on adc_sample, and pcs_valid and the
-// scoreboard's bit errors of the block on the PCS port
+// scoreboard's bit errors of the block on the PCS port. The tracking code,
+// applied offset and eye_active of hrx_lf are read inside the RTL, because
+// the ports show only their sum on pi_code, so a netlist records none.
 real eye_record_phase[$];
 bit eye_record_valid[$];
 int eye_record_code[$];
 int eye_record_errors[$];
+int eye_record_track[$];
+int eye_record_offset[$];
+bit eye_record_active[$];
+bit eye_record_inside;
 longint eye_record_start;
 bit eye_recording;
 
@@ -450,6 +456,9 @@ task automatic eye_record();
   eye_record_valid.delete();
   eye_record_code.delete();
   eye_record_errors.delete();
+  eye_record_track.delete();
+  eye_record_offset.delete();
+  eye_record_active.delete();
   errors_last = hrx_sb_stat("errors");
   @(negedge clk);
   eye_record_start = cycle;
@@ -461,6 +470,14 @@ task automatic eye_record();
     eye_record_valid.push_back(pcs_valid);
     eye_record_code.push_back(int'(pi_code));
     eye_record_errors.push_back(int'(errors_now - errors_last));
+`ifdef HRX_GATE
+    eye_record_inside = 1'b0;
+`else
+    eye_record_inside = 1'b1;
+    eye_record_track.push_back(int'(u_dut.u_lf.pi_track_s7));
+    eye_record_offset.push_back(int'($signed(u_dut.u_lf.pi_applied_s7)));
+    eye_record_active.push_back(u_dut.u_lf.seq_lane_ctrl.eye_active);
+`endif
     errors_last = errors_now;
     @(negedge clk);
   end
@@ -565,6 +582,63 @@ function automatic int eye_mark_applied(input int pi_offset, input int slew, inp
     end
   end
   return runs;
+endfunction
+
+// Marks the recorded cycles whose pi_code carries a non-zero applied offset
+// and counts their runs, and how many of them reach the offset. Every cycle
+// must show pi_code as the tracking code plus the offset, and every step
+// must follow the code generator (doc/units/cdr.rst, Code generator) from
+// the recorded eye_active, with tracking served first and the offset taking
+// the rest of the slew. off_rule counts the cycles that break either.
+function automatic void eye_mark_recorded(input int pi_offset, input int slew, output int runs,
+                                          output int reached, output int off_rule,
+                                          output int first_off);
+  int peak;
+  runs = 0;
+  reached = 0;
+  off_rule = 0;
+  first_off = -1;
+  peak = 0;
+  eye_record_applied.delete();
+  for (int c = 0; c < eye_record_offset.size(); c++) begin
+    bit broken;
+    eye_record_applied.push_back(eye_record_offset[c] != 0);
+    broken = eye_record_code[c] != (eye_record_track[c] + eye_record_offset[c] + 128) % 128;
+
+    if (c > 0) begin
+      int goal;
+      int offset_diff;
+      int track_step;
+      int track_size;
+      int track_limit;
+      int offset_limit;
+      int offset_step;
+      goal = eye_record_active[c-1] ? pi_offset : 0;
+      offset_diff = goal - eye_record_offset[c-1];
+      track_step = (eye_record_track[c] - eye_record_track[c-1] + 192) % 128 - 64;
+      track_size = track_step < 0 ? -track_step : track_step;
+      track_limit = offset_diff != 0 && slew != 0 ? slew - 1 : slew;
+      offset_limit = slew - track_size;
+      offset_step = offset_diff > offset_limit ? offset_limit :
+          offset_diff < -offset_limit ? -offset_limit : offset_diff;
+      broken |= track_size > track_limit ||
+          eye_record_offset[c] != eye_record_offset[c-1] + offset_step;
+    end
+    if (broken) begin
+      off_rule++;
+      if (first_off < 0) first_off = c;
+    end
+
+    // Runs of a non-zero offset
+    if (eye_record_offset[c] != 0) begin
+      if (c == 0 || eye_record_offset[c-1] == 0) peak = 0;
+      if (eye_record_offset[c] == pi_offset) peak = 1;
+      if (c == eye_record_offset.size() - 1 || eye_record_offset[c+1] == 0) begin
+        runs++;
+        reached += peak;
+      end
+    end
+  end
 endfunction
 
 // Output block i of the recording is held back by the rule when pi_code
@@ -1172,6 +1246,23 @@ endtask
 localparam int EyePcsDwell = 128;
 localparam int EyePcsBurst = 16;
 
+// One line per recorded cycle near a scan's offset: pi_code and its parts,
+// eye_active, and pcs_valid and the rule of the block on the port
+task automatic eye_pcs_trace(input string name);
+  for (int i = 0; i < eye_record_offset.size(); i++) begin
+    bit near;
+    bit rule_low;
+    near = 1'b0;
+    for (int k = i - HRX_LANE_LAT - 4; k <= i + 4; k++)
+      if (k >= 0 && k < eye_record_offset.size()) near |= eye_record_offset[k] != 0;
+    if (!near) continue;
+    rule_low = i >= HRX_LANE_LAT + EyeHoldBlocks + 2 && eye_rule_low(i);
+    $display("EYE %s %0d cycle=%0d pi_code=%0d track=%0d offset=%0d active=%0d pcs_valid=%0d rule_low=%0d",
+             name, i, eye_record_start + i, eye_record_code[i], eye_record_track[i],
+             eye_record_offset[i], eye_record_active[i], eye_record_valid[i], rule_low);
+  end
+endtask
+
 task automatic eye_pcs_scan(input string name, input int pi_offset);
   logic [31:0] value;
   longint start;
@@ -1191,6 +1282,9 @@ task automatic eye_pcs_scan(input string name, input int pi_offset);
   int held_expected;
   int mismatches;
   int first_mismatch;
+  int reached;
+  int off_rule;
+  int first_off;
 
   magnitude = pi_offset < 0 ? -pi_offset : pi_offset;
   slew = int'(HRX_CFG_DEFAULT.cdr.slew);
@@ -1227,12 +1321,21 @@ task automatic eye_pcs_scan(input string name, input int pi_offset);
         "IRQ_STATUS 0x%08h %0d cycles after the commit", value, cycle - start));
   apb_write(AddrIrqStatus, 32'h1 << MonIrqEyeDone);
 
-  apb_read(AddrCdrPpm, value);
-  runs = eye_mark_applied(pi_offset, slew, eye_track_drift(-real'($signed(value)) / 16.0));
-  check(runs == bursts, {name, "_bursts"}, $sformatf(
-        "%0d runs of pi_code that reach within %0d codes of the offset %0d, %0d bursts scheduled",
-        runs, slew, pi_offset, bursts));
-  eye_valid_rule(held, held_expected, mismatches, first_mismatch);
+  if (eye_record_inside) begin
+    eye_mark_recorded(pi_offset, slew, runs, reached, off_rule, first_off);
+    check(runs == bursts && reached == bursts, {name, "_bursts"}, $sformatf(
+          "%0d runs of a non-zero applied offset, %0d of them reach %0d, %0d bursts scheduled",
+          runs, reached, pi_offset, bursts));
+    check(off_rule == 0, {name, "_offset_rule"}, $sformatf(
+          {"pi_code, tracking code and applied offset break the code generator's rule in %0d ",
+           "of %0d cycles, the first %0d cycles after the commit"}, off_rule,
+          eye_record_offset.size(), first_off < 0 ? -1 : eye_record_start + first_off - start));
+    eye_valid_rule(held, held_expected, mismatches, first_mismatch);
+    if (verbose > 0) eye_pcs_trace(name);
+  end else begin
+    check(1'b0, {name, "_bursts"}, "no applied offset to read in a netlist");
+    check(1'b0, {name, "_offset_rule"}, "no applied offset to read in a netlist");
+  end
   errors = 0;
   foreach (eye_record_errors[i]) errors += eye_record_errors[i];
   run_data(200, {name, "_after"});
@@ -1242,10 +1345,13 @@ task automatic eye_pcs_scan(input string name, input int pi_offset);
   check(hrx_sb_stat("errors") == errors_before, {name, "_data"}, $sformatf(
         "%0.0f bit errors on blocks with pcs_valid high, %0d of them while the scan was recorded",
         hrx_sb_stat("errors") - errors_before, errors));
-  check(runs > 0 && mismatches == 0, {name, "_valid"}, $sformatf(
-        {"pcs_valid low in %0d blocks, %0d held back by the rule, %0d blocks differ, the first ",
-         "%0d cycles after the commit"}, held, held_expected, mismatches,
-        first_mismatch < 0 ? -1 : eye_record_start + first_mismatch - start));
+  if (eye_record_inside)
+    check(runs > 0 && mismatches == 0, {name, "_valid"}, $sformatf(
+          {"pcs_valid low in %0d blocks, %0d held back by the rule, %0d blocks differ, the ",
+           "first %0d cycles after the commit"}, held, held_expected, mismatches,
+          first_mismatch < 0 ? -1 : eye_record_start + first_mismatch - start));
+  else
+    check(1'b0, {name, "_valid"}, "no applied offset to read in a netlist");
   check(hrx_sb_stat("slips") == slips_before && hrx_sb_stat("offset") == offset_before &&
         hrx_sb_stat("unaligned") == unaligned_before, {name, "_stream"}, $sformatf(
         "%0.0f symbols lost or repeated, alignment offset %0.0f to %0.0f, %0.0f unaligned blocks",

@@ -81,9 +81,11 @@ with exit code 0. The script runs every word and fails if any run fails, so
 a test with a known failure on a netlist (`nrz_acquire`, below) fails it too.
 `GATE_TEST`, the older one-name form, is read when `GATE_TESTS` is not set.
 
-The build defines `HRX_GATE`, which leaves out the one place where the
-testbench reads a signal inside the RTL, the climb count of `nrz_acquire`.
-That check then fails on a netlist. Run by hand on the small netlist's binary
+The build defines `HRX_GATE`, which leaves out the two places where the
+testbench reads signals inside the RTL, the climb count of `nrz_acquire` and
+the applied eye-scan offset of `eye_pcs`. Their checks then fail on a
+netlist, which for `eye_pcs` are the `_bursts`, `_offset_rule` and `_valid`
+checks of every scan. Run by hand on the small netlist's binary
 (`+TEST=nrz_acquire +MODE=nrz_26g`), the test locks and ends with 4 passed
 and 1 failed, the climb count.
 
@@ -190,7 +192,8 @@ FAIL and RESULT lines.
 | `lock_margin_noise` (pam4_53g) | 19 passed, 0 failed | 1,141 s |
 | `eye_pcs` | 40 passed, 0 failed | 946 s |
 
-The rest of the CI list has not run on this netlist.
+The `eye_pcs` run found the eye-scan offset in `pi_code`, as the test did
+then. The rest of the CI list has not run on this netlist.
 
 ### The reduced netlist of 06ed7e5
 
