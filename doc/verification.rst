@@ -2596,7 +2596,8 @@ Failure on d661745                              Runs  Class  Example and cause
 ``relock_reload_timeout_relock_bound``, 16      9     late   4 in pam4_53g on the short channel
                                                              (``preset-short-kicks``, seed 7000663) and 5 in
                                                              pam4_26g on every reach (seed 7002784, 2,547,904
-                                                             UI against 925,696), not traced
+                                                             UI against 925,696), where ``PHASE`` opened
+                                                             inside a slip (Clock recovery, Filter stage)
 ``relock_reload_timeout_relock_bound``, 144     1     late   seed 8000410, pam4_26g, short, -200 ppm, not
                                                              traced
 ``relock_reload`` watchdog, 16                  1     hang   seed 7004800, pam4_53g, short, -165 ppm, after the

@@ -186,7 +186,7 @@ The detector gets the block at s5 together with the loop's holds, gear and
 mode in one ``hrx_lf_fd_t`` (``lf_fd_block_s5``), and ``freq``
 (``lf_fd_freq_s6``). It returns the registered step and kick
 (``fd_lf_step_s6``, ``fd_lf_kick_s6``) and the lobe flag of the block pair
-(``fd_lf_lobe_s5``), which the NRZ lobe hold reads. The kick's size is set in
+(``fd_lf_lobe_s5``), which the lobe hold of ``PHASE`` reads. The kick's size is set in
 ``hrx_lf``. The readout gets ``seq_lane_ctrl.lock`` and ``freq`` and returns
 the registered readout (``ppm_lf_readout_s8``).
 
@@ -217,7 +217,7 @@ In every cycle, with the block at s5 and its bank ``cfg``:
    every other gear and mode, ``f`` is ``e`` itself. The bound ``b`` is
    ``128 >> B``, 128 at 144 symbols and 16 at 16, with the block shift ``B``
    of the frequency detector (see Tracking bound). The frequency detector and
-   the NRZ lobe hold still take ``e``.
+   the lobe hold still take ``e``.
 
    ``lift_run`` becomes 0 when the loop is held, outside gear ``TRACK``
    (gear value 3 too) and in the 26.5625 GBd modes. Otherwise it keeps its
@@ -247,8 +247,9 @@ In every cycle, with the block at s5 and its bank ``cfg``:
    remaining cycles it becomes ``freq + f_step`` for a sparse block and for a
    lobe hold, and ``freq + i_step + f_step`` for any other block, saturated
    to -2^23 and 2^23 - 1. A lobe hold is a cycle in gear ``PHASE`` with
-   ``cfg.mode`` at ``nrz_26g`` and ``lvl_adapt`` low whose class (step 3 of
-   the frequency detector) is EARLY or LATE.
+   ``lvl_adapt`` low, with ``cfg.mode`` at ``nrz_26g`` or in any mode below
+   144 symbols, whose class (step 3 of the frequency detector) is EARLY or
+   LATE.
 
 The clear in step 8 means that a climb after a timeout starts with ``freq``
 at 0, while a climb after loss of signal, loss of lock or a restart starts
@@ -287,6 +288,36 @@ Without the hold the phase then slips on, the integrator follows the mean
 of the unequal lobes and ``freq`` runs to its rail. The hold ends when
 ``ADAPT_LVL`` begins (``lvl_adapt`` high), because the levels then come from
 the data and the lobes are even, and ``TRACK`` keeps every block.
+
+Below 144 symbols the PAM4 modes hold the lobes in the same way, because
+``PHASE`` can open inside a slip. ``FREQ`` there leaves ``freq`` to the
+detector, and the proportional path alone holds the phase on a lobe against
+up to about 240 ppm. The tap preset of ``pam4_26g`` gives an early lobe of
+only about 1.15 per kept term on the mid channel (the loop model at 30 dB,
+16 symbols), against about 1.1 that 200 ppm needs at ``kp_eff`` 5, so with
+``freq`` near 0 at a negative offset the phase rests at the top of that lobe
+and slips a UI now and then. The detector cannot step ``freq`` in from those
+slips, because the preset's curve has a dip of about -0.5 per kept term near
+-0.31 UI and a bump of about +0.25 on either side of half a UI, and each
+slipped UI gives as many steps down at them as steps up at the lock
+crossing. If ``PHASE`` opens inside a slip, the closed integral path takes
+the late lobe of about -2.2 per kept term and ``freq`` goes the wrong way,
+the phase slips faster and ``freq`` runs to its rail. With the hold,
+``PHASE`` integrates only blocks that class as NONE. With the pair's noise
+of about 0.55 per kept term at 16 symbols, roughly 40 % of the blocks at the
+top of the early lobe still class as NONE, so the offset is pulled in, while
+a slip adds little. In the climbs after the forced timeout of
+``relock_reload`` seed 9000010 (``pam4_26g``, mid channel, -200 ppm)
+``FREQ`` ended with ``freq`` at -31, -147 and +31 ppm, where the lock holds
+about +200 ppm. The first climb entered ``PHASE`` inside a slip and the
+second with the phase slipping on, both took ``freq`` to the negative rail
+and timed out after all 16 ``DETECT`` windows, and only the third locked. With the hold the first climb locks (``make
+relock_reload BUILD_SIZE=reduced SEED=9000010 MODE=pam4_26g CHANNEL=mid
+PPM=-200 DETECT=dfe1 PRECODE=1 GRAY=0 PRBS=3``). At 144 symbols the pair's
+noise is about a third as large, the lobes class in nearly every block and
+the hold would keep the offset out of ``freq``. The proportional path there
+holds only about 27 ppm at the top of such a lobe, so the phase slips
+through ``FREQ`` and the detector steps ``freq`` in.
 
 The hold must not last longer. To carry a residue of ``FREQ`` the
 proportional path needs a detector output of about 4.7 per ppm at 144
@@ -904,7 +935,7 @@ In every cycle, with ``e`` from the filter stage:
 The registers other than ``fd_step``, ``fd_kick`` and ``fd_quiet`` run in
 every gear and mode. Only ``FREQ`` acts on them, apart from the steps of
 ``pam4_53g`` ``PHASE`` at 144 symbols and the class that the lobe hold of
-NRZ ``PHASE`` reads, so ``TRACK`` keeps exactly the loop of the
+``PHASE`` reads, so ``TRACK`` keeps exactly the loop of the
 small-signal model below. NRZ has no kick because in lock it would only
 move the phase, with no dead zone to leave. Summing two blocks and scaling
 the threshold with the number of kept terms (about 108 per block in PAM4 at
@@ -1711,9 +1742,10 @@ Assertion                Rule
                          only, with no proportional step, outside ``cdr_freq_clear``
 ``a_nrz_open_freq``      ``i_step`` is zero in ``FREQ`` in ``nrz_26g``
 ``a_freq_open``          ``i_step`` is zero in ``FREQ`` at 26.5625 GBd and below 144 symbols
-``a_nrz_phase_lobe``     in ``PHASE`` in ``nrz_26g`` with ``lvl_adapt`` low a block whose class
-                         is EARLY or LATE leaves ``freq`` unchanged
-``a_lobe_hold_scope``    the lobe hold acts only in ``PHASE`` in ``nrz_26g`` with ``lvl_adapt`` low
+``a_nrz_phase_lobe``     in ``PHASE`` with ``lvl_adapt`` low, in ``nrz_26g`` or below 144
+                         symbols, a block whose class is EARLY or LATE leaves ``freq`` unchanged
+``a_lobe_hold_scope``    the lobe hold acts only in ``PHASE`` with ``lvl_adapt`` low, in
+                         ``nrz_26g`` or below 144 symbols
 ``a_freq_max``           an overflowing sum leaves ``freq`` at 2^23 - 1
 ``a_freq_min``           an underflowing sum leaves ``freq`` at -2^23
 ``a_freq_saturates``     a cycle without hold leaves ``freq`` at the saturated sum of ``freq``,

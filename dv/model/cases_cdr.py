@@ -304,8 +304,8 @@ def acquire(symbols):
     def commit(mode):
         commits[len(script) - 1] = dict(lane=dict(mode=mode))
 
-    # pam4_26g: slips step freq, lobes leave it alone in FREQ and move it in
-    # PHASE, and a quiet stretch kicks by an eighth of a UI
+    # pam4_26g: slips step freq, lobes leave it alone in FREQ, move it in
+    # PHASE at 144 symbols only, and a quiet stretch kicks by an eighth of a UI
     commit(pkg.MODE_PAM4_26G)
     add("LLLoE" + "EEEoL" + "ppeemmll")
     add("EEeLLl", gear=pkg.GEAR_PHASE)

@@ -227,10 +227,10 @@ class Lf:
         p_step = 0 if freq_gear and nrz else filter_error * (1 << (FRAC_W - kp_eff))
         freq_open = freq_gear and (slow or self.symbols < 144)
         i_step = 0 if freq_open else filter_error * (1 << (FRAC_W - ki_eff))
-        # NRZ phase acquisition integrates only blocks near a crossing until
-        # the levels adapt
-        if (nrz and gear == pkg.GEAR_PHASE and not ctrl["lvl_adapt"]
-                and self.lobe_class(error, count_used, nrz) != LOBE_NONE):
+        # Phase acquisition in NRZ, and in every mode below 144 symbols,
+        # integrates only blocks near a crossing until the levels adapt
+        if ((nrz or self.symbols < 144) and gear == pkg.GEAR_PHASE and not ctrl["lvl_adapt"]
+                and self.lobe_class(error, count_used, nrz, slow) != LOBE_NONE):
             i_step = 0
         phase_steps = gear == pkg.GEAR_PHASE and not slow and self.full_block
         f_step = self.fd["step"] if freq_gear or phase_steps else 0

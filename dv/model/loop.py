@@ -443,8 +443,9 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
 
     The input phase starts at start_ui (0 is the eye centre) and moves at ppm;
     freq starts at start_ppm. slow selects a 26.5625 GBd mode (nrz implies it).
-    The NRZ lobe hold lasts the first t_lobe_hold blocks of PHASE (all of it
-    by default), the part of PHASE before the levels adapt.
+    The lobe hold of NRZ and of every mode below 144 symbols lasts the first
+    t_lobe_hold blocks of PHASE (all of it by default), the part of PHASE
+    before the levels adapt.
     Returns the readout at the end of FREQ and at the end, the largest phase
     error in the last 16 blocks of FREQ, the mean and peak phase error over the
     last 500 blocks, in UI.
@@ -491,13 +492,14 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
         k_step = kick_step(slow or nrz) if freq_gear and fd.kick else 0
         # NRZ frequency acquisition opens the proportional path, both
         # 26.5625 GBd modes and every mode below 144 symbols open the integral
-        # path, and NRZ phase acquisition integrates only blocks near a crossing
+        # path, and phase acquisition in NRZ and below 144 symbols integrates
+        # only blocks near a crossing
         open_gear = detector and gear == GEAR_FREQ
         p_e = 0 if nrz and open_gear else e
         i_e = 0 if (slow or nrz or symbols < 144) and open_gear else e
         lobe_hold = t_lobe_hold is None or c < t_freq + t_lobe_hold
-        if (nrz and gear == GEAR_PHASE and lobe_hold
-                and fd.lf.lobe_class(e, n, nrz) != cdr.LOBE_NONE):
+        if ((nrz or symbols < 144) and gear == GEAR_PHASE and lobe_hold
+                and fd.lf.lobe_class(e, n, nrz, slow or nrz) != cdr.LOBE_NONE):
             i_e = 0
         if gear == GEAR_TRACK:
             p_e = i_e = track_error(e)

@@ -312,17 +312,18 @@ module hrx_lf
   assign freq_sum_s5   = FREQ_SUM_W'(freq_s6) + FREQ_SUM_W'(f_step_s5) + FREQ_SUM_W'(i_step_s5);
   assign freq_detector_sum_s5 = FREQ_SUM_W'(freq_s6) + FREQ_SUM_W'(f_step_s5);
 
-  // NRZ phase acquisition integrates only blocks near a crossing. While a
-  // lobe pulls the phase in, the strong early lobe would gather more than the
-  // weak late lobe can hold, and the phase would slip on with freq running
-  // to its rail. The hold ends when the levels start to adapt, because the
-  // lobes are then even. Held on, it would leave the residue of FREQ in freq
-  // for the proportional path to carry with the phase in a lobe, and the
-  // taps and targets would adapt around that phase.
+  // Phase acquisition integrates only blocks near a crossing in NRZ, and in
+  // every mode below 144 symbols, where FREQ leaves up to about 240 ppm on
+  // the proportional path and PHASE can open inside a slip. A lobe that
+  // pulls the phase in or slips past would otherwise gather the mean of
+  // unequal lobes, and freq would run to its rail. The hold ends when the
+  // levels start to adapt. Held on, it would leave the residue of FREQ in
+  // freq for the proportional path to carry with the phase in a lobe, and
+  // the taps and targets would adapt around that phase.
   logic integral_lobe_hold_s5;
 
   assign integral_lobe_hold_s5 = seq_lane_ctrl.cdr_gear == HRX_GEAR_PHASE &&
-      !seq_lane_ctrl.lvl_adapt && fd_nrz_s5 && fd_lf_lobe_s5;
+      !seq_lane_ctrl.lvl_adapt && (fd_nrz_s5 || FREQ_OPEN_FAST) && fd_lf_lobe_s5;
 
   // A sparse block drops the integral step but never the detector's step,
   // because an NRZ block at 16 symbols is sparse about 40 % of the time and

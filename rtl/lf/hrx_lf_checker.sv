@@ -190,18 +190,20 @@ module hrx_lf_checker
       gear_freq && (slow_mode || SYMBOLS < 144) |-> i_step_s5 == '0)
   else $error("lf: integral step in FREQ at 26.5625 GBd or below 144 symbols");
 
-  // NRZ phase acquisition leaves freq alone while the block pair is in a
-  // lobe and the levels do not adapt yet, and the hold never reaches another
-  // gear, mode or climb step
+  // Phase acquisition in NRZ, and in every mode below 144 symbols, leaves
+  // freq alone while the block pair is in a lobe and the levels do not adapt
+  // yet, and the hold never reaches another gear, mode or climb step
+  localparam bit LOBE_HOLD_ALL = SYMBOLS < 144;
+
   a_nrz_phase_lobe :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gear_phase && !level_adapt && nrz_mode && lobe_seen |=> $stable(freq_s6))
-  else $error("lf: integral step from a lobe in NRZ phase acquisition");
+      gear_phase && !level_adapt && (nrz_mode || LOBE_HOLD_ALL) && lobe_seen |=> $stable(freq_s6))
+  else $error("lf: integral step from a lobe in phase acquisition");
 
   a_lobe_hold_scope :
   assert property (@(posedge clk) disable iff (!rst_n)
-      integral_lobe_hold |-> gear_phase && !level_adapt && nrz_mode)
-  else $error("lf: integral lobe hold outside NRZ phase acquisition");
+      integral_lobe_hold |-> gear_phase && !level_adapt && (nrz_mode || LOBE_HOLD_ALL))
+  else $error("lf: integral lobe hold outside phase acquisition");
 
   a_kick_size :
   assert property (@(posedge clk) disable iff (!rst_n)
