@@ -2612,6 +2612,8 @@ below 200,000           CI, the measurement targets and the first sweep,
 900,000 to 909,999      the pilot sweep below
 1,000,000 to 1,099,999  the release sweep at 16 symbols
 2,000,000 to 2,000,999  the release sweep at 144 symbols
+9,000,000 to 9,007,999  the release range at 16 symbols on 7921d76
+9,500,000 to 9,500,566  the release range at 144 symbols on 7921d76
 ======================  ==================================================
 
 Pilot sweep
@@ -2670,7 +2672,61 @@ No run crashed, and none of the listed faults at 0 ppm or in nrz_26g
 Release range
 ~~~~~~~~~~~~~
 
-The newest ranges ran on the RTL of d661745, with seeds that no fix or test
+The newest ranges ran in full on the RTL of 7921d76, with seeds that no fix
+or test had used: ``make tb-sweep BUILD_SIZE=reduced SWEEP_FIRST=9000000
+SWEEP_RUNS=8000 SWEEP_JOBS=5`` (30,436 s of run time) and ``make tb-sweep
+BUILD_SIZE=full BUILD=build_full TB_OPT=-O1 SWEEP_FIRST=9500000
+SWEEP_RUNS=567 SWEEP_JOBS=2`` (5,100 s), side by side with a layout and
+other runs. The 144-symbol range ran every test once in each of the 27
+cells of mode, reach and offset. No run crashed, and none of the 2,168
+nrz_26g runs at 16 symbols and 153 at 144 had wrong data.
+
+=======  =====  =====  ====  ====  ====  =====  =====
+Size     Runs   Pass   Data  Hang  Late  Other  Crash
+=======  =====  =====  ====  ====  ====  =====  =====
+16       8,000  7,809  7     4     11    169    0
+144      567    532    1     6     0     28     0
+=======  =====  =====  ====  ====  ====  =====  =====
+
+==============================================  ====  =====  ===================================================
+Failure on 7921d76                              Runs  Class  Example and cause
+==============================================  ====  =====  ===================================================
+``relock_reload_timeout_after_data``, 16        5     data   pam4_53g, short, slicer: 2 to 4 wrong bits after
+                                                             the relock that follows the forced timeout from
+                                                             the preset, seed 9000535 (``preset-short-kicks``)
+``relock_reload_timeout_after_data``, 144       1     data   seed 9500104, pam4_53g, short, -200 ppm, slicer:
+                                                             1 wrong bit in 172,800 (``preset-short-kicks``)
+``detect_switch`` data checks, 16               2     data   seeds 9002735 and 9004163, pam4_26g, long: 1 and 2
+                                                             wrong bits (``detect-switch-26g``)
+``relock_reload_timeout_relock_bound``, 16      11    late   6 in pam4_53g on the short channel
+                                                             (``preset-short-kicks``, 811,072 to 2,662,592 UI)
+                                                             and 5 in pam4_26g (seed 9000010, 2,547,904 UI
+                                                             against 925,696). With the lobe hold of PHASE
+                                                             below 144 symbols 9000010, 9000850 and 9000913
+                                                             relock within the bound (``tb-sweep``)
+``soak_relock``, 16                             2     hang   seeds 9001731 and 9004461, pam4_26g, long: no
+                                                             relock within the bound after a short loss of
+                                                             signal (``sweep-26g-relock-steps``), not traced
+``flap_late_signal``, 16                        2     hang   seeds 9004300 and 9004804, pam4_26g, mid
+                                                             (``sweep-26g-flap-false-zero``)
+``detect_switch`` watchdog, 144                 4     hang   pam4_26g with the 53.125 GBd trellis taps
+                                                             (``detect-switch-26g``)
+``relock_reload`` watchdog and                  2     hang   seeds 9500125 (short, -200 ppm) and 9500314
+``relock_reload_lol_relock``, 144                            (short, 0 ppm), pam4_26g, not traced
+``relock_reload_lol_fall``                      132   other  ``relock-reload-stimulus``, outside the
+                                                             conditions
+``soak_valid``, ``soak_eye_schedule``           65    other  the test's placement of eye-scan bursts at one or
+                                                             two codes at 16 symbols (``soak-eye-place``), and
+                                                             every 144-symbol soak at +/-200 ppm, not traced
+==============================================  ====  =====  ===================================================
+
+The per-run results stay in the sweep's build folder outside the
+repository. So 7921d76 still has wrong data and hangs inside the operating
+conditions, and this is not a release tally. The RTL changed after it (the
+lobe hold of PHASE below 144 symbols), so the 16-symbol range has not run
+on the RTL that ships. At 144 symbols that change is off by construction.
+
+The ranges before ran on the RTL of d661745, with seeds that no fix or test
 had used: ``make tb-sweep BUILD_SIZE=reduced SWEEP_FIRST=7000000
 SWEEP_RUNS=8000 SWEEP_JOBS=5`` and ``make tb-sweep BUILD_SIZE=full
 BUILD=build_full TB_OPT=-O1 SWEEP_FIRST=8000000 SWEEP_RUNS=567

@@ -153,10 +153,12 @@ before placement, the thinnest being the level unit at +43 ps. Some rows,
 among them `lf`, `seq` and `csr`, predate the last changes of their RTL
 (Synthesis and timing, Results).
 
-On d661745 the seed sweep ran in full at 144 symbols (567 runs, no wrong
-data, 3 hangs) and for 7,111 of its 8,000 runs at 16 symbols (14 runs with
-wrong data, 4 hangs), so it still finds faults inside the operating
-conditions (`tb-sweep`, Top-level verification, Release range). The faults
+On 7921d76 the seed sweep ran in full at 144 symbols (567 runs, 1 with
+wrong data, 6 hangs) and at 16 symbols (8,000 runs, 7 with wrong data, 4
+hangs, 11 late relocks), so it still finds faults inside the operating
+conditions (`tb-sweep`, Top-level verification, Release range). The lobe
+hold of phase acquisition below 144 symbols came after it, so the 16-symbol
+range has not run on the RTL that ships. The faults
 fixed before it are listed, each with the CI run that checks it, in Top-level
 verification (Faults inside the operating conditions). These are still open
 inside the conditions:
@@ -178,6 +180,10 @@ inside the conditions:
   monitor (`wrong-data-lock-check`).
 * A 40 ppm step on the mid channel at 25.0 dB with FFE_MAIN 193 alone still
   passes wrong bits (`freq-step-mid-25db`).
+* The climb after a forced loss of lock in pam4_53g on the long channel with
+  FFE_MAIN 139 alone times out (`lol-relock-pam4-long-139`), and the 144-symbol
+  relock_reload hangs in pam4_26g on the short channel are not traced
+  (`tb-sweep`).
 
 Outside the conditions, a frequency step of 56 ppm or more at 144 symbols,
 a phase step that the loop does not pull in and a lone slip reach the PCS
@@ -240,19 +246,22 @@ Each figure names the command that measured it. A figure marked
 figure without a mark was measured on the RTL of 06ed7e5 or f1c7fa7. The
 target measurements (acquisition over 20 seeds, tracking over 5 seeds, the
 reach matrix at both sizes, `ts_relock RELOCKS=50` and detection at both
-sizes) ran again on the RTL of d661745, with the 144-symbol
+sizes) ran again on the RTL of 7921d76, with the 144-symbol
 testbench built at `TB_OPT=-O1`, which simulates the same RTL faster than
-CI's `-O0` build. Where the last
+CI's `-O0` build. The RTL that ships adds after it the lobe hold of phase
+acquisition below 144 symbols (`doc/units/cdr.rst`, Filter stage), which
+leaves the 144-symbol figures unchanged by construction. The 16-symbol
+figures were not measured again on it. Where the last
 column gives a target, it is the specification's. Its other entries are
 limits of the interface specification or of a unit document, or a test's
 tolerance, and each names its source.
 
 | Measurement | Command | Result | Target or limit |
 | --- | --- | --- | --- |
-| Signal detect to lock, pam4_53g, mid channel, +/-200 ppm, seeds 1 to 20, 144 symbols | `make tb-acquire-seeds SEEDS=20 BUILD_SIZE=full TB_OPT=-O1` | 352,944 UI in all 40 runs, each passing its 14 checks with no bit error (RTL of 9d583e3, run with the same commands on its testbench) | 400,000 UI |
+| Signal detect to lock, pam4_53g, mid channel, +/-200 ppm, seeds 1 to 20, 144 symbols | `make tb-acquire-seeds SEEDS=20 BUILD_SIZE=full TB_OPT=-O1` | 352,944 UI in all 40 runs, each passing its 14 checks with no bit error (RTL of 7921d76) | 400,000 UI |
 | Lock on the long channel from the bring-up writes alone, +/-200 ppm, seeds 1 to 3 | `make tb-long-seeds` at both sizes, and with `PPM=-200` | first climb in all 12 runs, 352,944 UI at 144 symbols and 348,464 UI at 16, no bit error (RTL of d1831f3) | first climb (`long_bringup`, `doc/verification.rst`) |
-| Reach matrix: pam4_53g, pam4_26g and nrz_26g on the short, mid and long channels, +/-200 ppm, bring-up writes alone (FFE_TAP too on the short channel), seed 1, 144 symbols | `make tb-reach-matrix BUILD_SIZE=full TB_OPT=-O1` | 18 of 18 lock on the first climb in 352,944 UI with no bit error and settle within 0.036 UI of the lock point (RTL of d661745). This is worse than the 0.014 UI of 6d6636a. pam4_53g now settles 0.036 and 0.026 UI early of `phi_A` on the mid channel at +200 and -200 ppm and 0.025 UI early on the long channel at -200 ppm | first climb within the mode's bound, mean phase within 0.05 UI of the lock point `phi_A` (`doc/units/cdr.rst`, Lock point) |
-| Same, 16 symbols | `make tb-reach-matrix BUILD_SIZE=reduced` | 18 of 18 lock on the first climb in 348,464 UI with no bit error and settle within 0.034 UI of `phi_A` (RTL of d661745), worse than the 0.018 UI of 6d6636a, with pam4_53g 0.034 UI early on the mid channel at both signs | same |
+| Reach matrix: pam4_53g, pam4_26g and nrz_26g on the short, mid and long channels, +/-200 ppm, bring-up writes alone (FFE_TAP too on the short channel), seed 1, 144 symbols | `make tb-reach-matrix BUILD_SIZE=full TB_OPT=-O1` | 18 of 18 lock on the first climb in 352,944 UI with no bit error and settle within 0.042 UI of the lock point (RTL of 7921d76). This is worse than the 0.036 UI of d661745 and the 0.014 UI of 6d6636a. pam4_53g settles 0.042 and 0.026 UI early of `phi_A` on the mid channel at +200 and -200 ppm and 0.013 UI late on the short channel at -200 ppm | first climb within the mode's bound, mean phase within 0.05 UI of the lock point `phi_A` (`doc/units/cdr.rst`, Lock point) |
+| Same, 16 symbols | `make tb-reach-matrix BUILD_SIZE=reduced` | 18 of 18 lock on the first climb in 348,464 UI with no bit error and settle within 0.036 UI of `phi_A` (RTL of 7921d76), worse than the 0.034 UI of d661745 and the 0.018 UI of 6d6636a, with pam4_53g 0.034 and 0.036 UI early on the mid channel | same |
 | Settled phase against the cursor in the 26.5625 GBd modes | same | +0.10 UI on the short, +0.28 UI on the mid and +0.38 UI on the long channel with the bring-up writes alone, where `phi_A` lies with FFE_PRE1 at 0 (`reach`, RTL of d661745 at both sizes); pam4_26g within 0.019 UI on every channel at 144 symbols with the taps files written (`make top_acquire BUILD_SIZE=full TB_OPT=-O1 MODE=pam4_26g CHANNEL=<channel>`) | reported |
 | Frequency steps of 20 to 200 ppm on a locked lane, pam4_53g, mid channel, seed 1, 144 symbols | `make tb-freq-step BUILD_SIZE=full TB_OPT=-O1` | every step up to 60 ppm clean (largest phase error 0.076 UI at 40 ppm). 100 and 200 ppm slip 2 and 3 symbols, 121 and 88 valid blocks carry slipped data before `pcs_valid` falls, and the lane relocks in 350,208 UI with no bit error after | no symbol lost or repeated for steps of at most 40 ppm, the bounds for a slipping lane beyond (`doc/interface.rst`, Operating conditions) |
 | Same, 16 symbols | `make tb-freq-step BUILD_SIZE=reduced` | every step clean, largest phase error 0.068 UI at 200 ppm (RTL of 74f9851) | same |
@@ -260,14 +269,14 @@ tolerance, and each names its source.
 | Frequency step from +100 to -100 ppm while locked, outside the operating conditions, 144 symbols | `make pi_wrap BUILD_SIZE=full` | 3 symbols slip and 3,484 of 46,080 bits are wrong until `pcs_valid` falls, 11,952 UI after the first slipped block reaches the port, and the lane relocks on its first climb 350,208 UI later (`pi_wrap_full`). The same step at 16 symbols (`BUILD_SIZE=reduced`) causes no slip (RTL of 1e56709) | at most 29,088 UI of slipped data and 479,232 UI to relock (`doc/interface.rst`, Operating conditions) |
 | Wrap of the PI code through 127 to 0 and back under a ramp of 12 ppm/us between +100 and -100 ppm | `make pi_wrap_ramp BUILD_SIZE=full` and `BUILD_SIZE=reduced` | both ways at both sizes (44 forward and 47 back at 144 symbols, 138 each at 16), no slip, no bit error, `pcs_valid` high throughout, peak phase error 0.061 UI at 144 and 0.059 UI at 16 (RTL of 1e56709) | no symbol lost or repeated, `pcs_valid` high (`doc/interface.rst`, Operating conditions) |
 | Switch from pam4_53g to nrz_26g under traffic, 16 symbols | `make test TEST=mode_switch FROM=pam4_53g TO=nrz_26g BUILD_SIZE=reduced` | relock after 21,760 cycles, 20 checks pass | |
-| Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, mid channel, seeds 1 to 5, 144 symbols | `make tb-sj-seeds SEEDS=5 BUILD_SIZE=full TB_OPT=-O1` | 0.0502 to 0.0562 UI, worst 0.0562 UI in seed 5 (RTL of 9d583e3), which is worse than the 0.0524 to 0.0551 UI of d661745 | 0.06 UI |
+| Peak sampling-phase error, 0.2 UIpp at 2 MHz plus 200 ppm, pam4_53g, mid channel, seeds 1 to 5, 144 symbols | `make tb-sj-seeds SEEDS=5 BUILD_SIZE=full TB_OPT=-O1` | 0.0502 to 0.0562 UI, worst 0.0562 UI in seed 5 (RTL of 7921d76), which is worse than the 0.0524 to 0.0551 UI of d661745 | 0.06 UI |
 | Same across the SNR range at the ADC, +200 and -200 ppm, seeds 1 to 3, 144 symbols: clean channel at 42.0 dB (no noise), 39.6 dB (0.25 LSB), 35.6 dB and 32.0 dB, mid channel at 29.5 dB with its taps file, and at 28.9 and 25.0 dB (1.50 LSB) with FFE_MAIN 193 at position 4 alone | `make tb-sj-range BUILD_SIZE=full TB_OPT=-O1 SEEDS=3 SJ_POINTS="clean:200:- clean:43.28:- clean:36.7:- clean:32.45:- mid:30:- mid:29.3:193 mid:25.16:193"`, one run with `make top_sj BUILD_SIZE=full TB_OPT=-O1 CHANNEL=<channel> SNR=<snr> PPM=<ppm> SEED=<seed>` (and `MAIN_TAP=193`) | 0.0476 to 0.0672 UI at 42.0 dB (seed 1 misses with 0.0621 and 0.0672 UI, and over seeds 1 to 10 with `SEEDS=10` 3 of 20 runs miss), 0.0481 to 0.0595 UI at 39.6 dB (2 of 20 miss over seeds 1 to 10, 0.0612 UI at worst), 0.0455 to 0.0563 UI at 35.6 dB, 0.0469 to 0.0545 UI at 32.0 dB, 0.0532 to 0.0555 UI at 29.5 dB, 0.0598 to 0.0678 UI at 28.9 dB (5 of 6 miss) and 0.0672 to 0.0738 UI at 25.0 dB (every run misses, two with 1 wrong bit) (RTL of c53b4f4, `TB_OPT=-O1`). On 296c243 seed 1 gave 0.0761 and 0.0816 UI at 42.0 dB and 0.0688 and 0.0731 UI at 25.0 dB (`doc/verification.rst`, Tracking across the SNR range) | 0.06 UI, missed at both ends |
 | Same, 16 symbols, seed 1: clean channel at 42.0 and 39.6 dB at +200 and -200 ppm, mid channel at 29.5 dB with its taps file at +200 ppm | `make top_sj BUILD_SIZE=reduced CHANNEL=<channel> SNR=<snr> PPM=<ppm>` (`SNR=200`, `43.28` and `30`) | 0.0388 to 0.0409 UI at 42.0 dB, 0.0361 and 0.0388 UI at 39.6 dB, 0.0341 UI at 29.5 dB (RTL of c53b4f4) | 0.06 UI |
 | Frequency step of 40 ppm in lock, pam4_53g, seed 1, 144 symbols: clean channel with FFE_TAP[5..7] -26, 5, -1 at 25.6 dB at the ADC from +26, +22, -20 and +23 ppm, and at 32.0, 39.6 and 42.0 dB; mid channel at 29.5 dB with its taps file from +/-160 ppm | `make freq_step BUILD_SIZE=full TB_OPT=-O1 CHANNEL=clean ADC_SNR=25.6 FFE_TAPS=-26,5,-1 PPM=<from> STEP_PPM=<step>` (`SNR=<snr>` for the other points, `CHANNEL=mid SNR=30`) | no slip, no bit error and pcs_valid high in all 10 runs, peak 0.083 to 0.133 UI (RTL of 875b1d6), against 0.165 to 0.208 UI, wrong bits and a loss of lock in every run with the bound alone. The mid channel at 25.0 dB with FFE_MAIN 193 alone still passes 2 and 10 wrong bits (`freq-step-mid-25db`) | no slip, no error, pcs_valid high (`doc/interface.rst`, Operating conditions), met on the clean channel, missed on the mid channel at 25.0 dB |
 | Same, pam4_26g and nrz_26g, seed 1, in UI of the mode | `make top_sj MODE=<mode> BUILD_SIZE=full TB_OPT=-O1` | 0.1447 UI in pam4_26g, which locks on the first climb with 1 bit error in 172,800 (`sj-26g-climb-rules`). 0.1048 UI in nrz_26g, which locks on the first climb in 352,944 UI with no bit error (RTL of 9ef6005) | 0.06 UI, missed. NRZ lock within 481,968 UI at 144 symbols (`doc/units/cdr.rst`, NRZ acquisition bound), met |
-| Timestamp error over 50 relocks in each mode, main positions 4 and 9, 144 symbols | `make ts_relock RELOCKS=50 BUILD_SIZE=full TB_OPT=-O1` | 306 captures, worst 0.00 PI steps, LATENCY_UI constant, no bit error in 9,332,064 bits, 2,475 checks passed (RTL of d661745) | 2 PI steps |
-| SNR at BER 1e-4, long channel, closed loop, 2,000,000 symbols per point, 144 symbols, seeds 1 to 3 | `make tb-detect-ber BUILD_SIZE=full TB_OPT=-O1 SEED=<n>` | gain of mlse over dfe1 0.93, 0.77 and 0.88 dB (seed 1 mlse 18.92 dB and dfe1 19.85 dB, RTL of d661745). Seeds 1 and 2 are worse than the 1.01 and 0.80 dB of 6d6636a and seed 3 better than its 0.84 dB, and seed 1 no longer reaches the target | at least 1.0 dB, missed |
-| Same, 16 symbols | `make tb-detect-ber BUILD_SIZE=reduced SEED=<n>` | 1.01, 0.86 and 0.93 dB (RTL of d661745), against 1.02, 0.86 and 0.90 dB on 2c87fff | at least 1.0 dB, missed |
+| Timestamp error over 50 relocks in each mode, main positions 4 and 9, 144 symbols | `make ts_relock RELOCKS=50 BUILD_SIZE=full TB_OPT=-O1` | 306 captures, worst 0.00 PI steps, LATENCY_UI constant, no bit error in 9,332,064 bits, 2,475 checks passed (RTL of 7921d76) | 2 PI steps |
+| SNR at BER 1e-4, long channel, closed loop, 2,000,000 symbols per point, 144 symbols, seeds 1 to 3 | `make tb-detect-ber BUILD_SIZE=full TB_OPT=-O1 SEED=<n>` | gain of mlse over dfe1 0.92, 0.75 and 0.87 dB (seed 1 mlse 18.93 dB and dfe1 19.84 dB, RTL of 7921d76), each worse than the 0.93, 0.77 and 0.88 dB of d661745 | at least 1.0 dB, missed |
+| Same, 16 symbols | `make tb-detect-ber BUILD_SIZE=reduced SEED=<n>` | 0.91, 0.78 and 0.95 dB (RTL of 7921d76), against 1.01, 0.86 and 0.93 dB on d661745, so seeds 1 and 2 are worse and seed 3 better | at least 1.0 dB, missed |
 | CDR_PPM against the transmitter's offset, every mode at -200, -100, -20, -5, 0, +5, +20, +100 and +200 ppm and with 0.2 UIpp at 2 MHz at -200, 0 and +200 ppm, 8 seeds each, 16 symbols | `make tb-ppm-sweep BUILD_SIZE=reduced PPM_SEEDS=8 PPM_SEED=200300` | 288 runs, worst error 0.375 ppm static and 0.4375 ppm with the jitter (RTL of 28c9105) | 1 ppm static, 3 ppm with the jitter (`doc/interface.rst`, CDR_PPM) |
 | Windowed fixed-point MLSE against a full-length float Viterbi, long channel, 18.81 dB | `make model` | 3 of 1,000,080 symbols differ | at most 1e-5 |
 | FFE against its float twin on the same taps | `make model` | within 0.500 LSB | 1 LSB |
