@@ -133,13 +133,12 @@ filter's tracking bound on a long one-signed run of the detector, so that a
 lobe, so that the NRZ first climb also locks with ideal ADC slices and no
 noise, and take the common TI-ADC offset from the mean sample.
 
-`dv/known_issues.txt` excuses named checks of seven CI runs: `pi_wrap_full`,
+`dv/known_issues.txt` excuses named checks of six CI runs: `pi_wrap_full`,
 a frequency step outside the operating conditions, `sj_mid_25db_full` and
-`sj_mid_25db_minus_full`, the tracking target at 25 dB, `sj_pam4_26g_full`
+`sj_mid_25db_minus_full`, the tracking target at 25 dB, and `sj_pam4_26g_full`
 and `sj_nrz_26g_full`, which hold the 26.5625 GBd jitter runs to the figures
-listed before the branch rate in lock and miss them (`sj-26g-branch-rate`),
-and `lock_bit_relock_short_reduced`, a late relock after a timeout from the
-tap preset (`preset-short-kicks`). At 25 dB
+listed before the branch rate in lock and miss them (`sj-26g-branch-rate`).
+At 25 dB
 `sj_mid_25db_minus_full` also passes 2 wrong bits. Measured results gives the step times and
 totals of the last CI run recorded whole, on e01c81b.
 
