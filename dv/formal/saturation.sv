@@ -118,15 +118,18 @@ module saturation_lf
   assign error = (sparse || seq_lane_ctrl.cdr_hold) ? '0 : total;
   assign freq_now = WIDE_W'(lf_csr_status.freq);
 
-  // NRZ phase acquisition drops the integral step while this block and the
-  // one before sum beyond an eighth of their kept terms (a quarter at 144
-  // symbols), until the levels adapt
+  // Phase acquisition in NRZ, and in every mode below 144 symbols, drops the
+  // integral step while this block and the one before sum beyond the class
+  // threshold of the frequency detector, until the levels adapt. In NRZ that
+  // is an eighth of their kept terms (a quarter at 144 symbols), and in PAM4
+  // below 144 symbols all of them.
   assign kept = (sparse || seq_lane_ctrl.cdr_hold) ? '0 : count;
   assign pair = (HRX_PD_W + 1)'(error) + (HRX_PD_W + 1)'(error_q);
   assign pair_count = (HRX_PD_CNT_W + 1)'(kept) + (HRX_PD_CNT_W + 1)'(kept_q);
-  assign pair_limit = pair_count >> (BLOCK_SHIFT > 0 ? 3 : 2);
+  assign pair_limit = bank_nrz ? pair_count >> (BLOCK_SHIFT > 0 ? 3 : 2) : pair_count;
   assign lobe_hold = seq_lane_ctrl.cdr_gear == HRX_GEAR_PHASE && !seq_lane_ctrl.lvl_adapt &&
-      bank_nrz && (pair > $signed({1'b0, pair_limit}) || pair < -$signed({1'b0, pair_limit}));
+      (bank_nrz || SYMBOLS < 144) &&
+      (pair > $signed({1'b0, pair_limit}) || pair < -$signed({1'b0, pair_limit}));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
