@@ -1325,44 +1325,52 @@ MLSE traceback. Exempt blocks still count for slips. We keep EYE_PI_OFFSET
 within 32 codes, because the scoreboard finds a slip from the nearest
 transmitted symbol and cannot judge a sample near half a UI.
 
-Where ``pcs_valid`` may be low comes from ``pi_code`` instead, because the
-data phase cannot show an offset of a code or two against the tracking
-noise. A scan holds back output block ``b`` when ``pi_code`` carried an
-applied offset in any cycle from ``b - T - 2`` to ``b - 1`` (``T`` is 1 at
-144 symbols and 3 at 16, Lane side of the interface specification). The
-test records ``pi_code`` in every cycle and places the bursts of each scan
-with a non-zero EYE_PI_OFFSET once the scan has ended, from the scan's own
-schedule (``doc/units/seq.rst``, Eye scan). That is ``max(D, 1)`` burst
-blocks in bursts of ``B``, each followed by a gap of ``max(B, R + 10)``
-blocks, with the offset moving by the slew less the tracking step in every
-cycle of its ramps. The first burst is the start within
-``2 * HRX_LANE_LAT + B + 16`` cycles of the COMMIT whose offset steps best
-match ``pi_code`` over all the bursts, and a burst whose gap the schedule
-leaves open (``R + 10 > B``, at 144 symbols) is placed by its own opening
-steps. A run lasts from the first cycle of its burst to ``R - 1`` cycles
-after its last, with ``R`` at its largest, ``ceil(|o| / (slew - t))`` for a
-tracking step ``t`` of ``ceil(f)`` codes and at least 1. A tracking step in
-the cycle of a one-code offset step can hide it or fake one, so every run is
-widened by one cycle at each end (``SoakRunSlack``). A scan ended early
-stops in the load cycle of the aborting COMMIT, no earlier than the cycle
-after its write and the end of the flight of the scan's own COMMIT. Every
-burst that may have started by 8 cycles after that load is kept, and it
-ends at its scheduled end or 8 cycles after the load, whichever comes first.
-We do not look for the cut on ``pi_code``, because the step back of an
-offset of a code or two is no larger than a tracking step, and a larger
-tracking step inside the burst would place the end too early. For ``eye_schedule``
-a burst near the abort counts only when its opening steps and the steps
-back from the offset they reached match ``pi_code`` at some end to at least
-half of a perfect match. The low cycles of
-``pcs_valid`` during a scan are judged once its runs are placed. For example, a scan at EYE_PI_OFFSET -2 with ``B`` 15 and ``D`` 312
-at 16 symbols has 21 bursts that start 30 cycles apart, 15 blocks each but
-the last of 12. A run of 15 cycles is placed as 17, so it may hold back 21
-output blocks where the rule gives 19. The test does not require the hold.
+Where ``pcs_valid`` is low comes from the schedule of each scan instead,
+because the data phase cannot show an offset of a code or two against the
+tracking noise. A scan holds back output block ``b`` when the applied offset
+on ``pi_code`` was non-zero in any cycle from ``b - T - 2`` to ``b - 1``
+(``T`` is 1 at 144 symbols and 3 at 16, Lane side of the interface
+specification). A burst that keeps ``eye_active`` high from cycle ``S`` to
+cycle ``E`` applies a non-zero offset from ``S + 1`` to ``E + R``, where
+``R`` is the cycles of the ramp back (Clock recovery, Code generator).
+
+We place the bursts of every scan with a non-zero EYE_PI_OFFSET once the
+scan has ended. A COMMIT write that completes in testbench cycle ``w`` loads
+at the end of ``w + 1``, its first block reaches s1 in ``w + 3``, ``EYE``
+starts two cycles later, and the leading gap of ``max(B, 3)`` cycles puts
+the first burst at ``S = w + B + 5`` (``doc/units/seq.rst``, Eye scan).
+Bursts of ``B`` blocks, the last one shorter, follow with gaps of
+``max(B, R + 10)``. An aborting COMMIT held behind the scan's own flight
+loads at the end of ``w + 62``, and the scan ends in the sequencer's load
+cycle two cycles after the load. A burst in progress there stops in that
+cycle, and no later burst starts.
+
+``R`` depends on the tracking steps during the ramp back, which the
+specification leaves open. Each
+step moves the offset by the slew less the tracking step, so ``R`` lies
+between ``ceil(|a| / slew)`` and ``ceil(|a| / (slew - t))`` for an offset
+``a`` reached in the burst and a tracking step ``t`` of at most ``ceil(f)``
+codes, where ``f`` is the transmitter's offset in codes per block and ``t``
+is at least 1. The end of a run keeps that range, so the blocks whose hold
+depends on the exact ``R`` may be low or valid. An offset of at most
+``slew - t`` codes (7 at 16 symbols with the reset slew of 8) has ``R = 1``
+exactly. Where ``R + 10`` may exceed ``B`` (large offsets at 144 symbols)
+the next burst is found by its opening steps on ``pi_code`` within the
+range, and a gap longer than ``B`` then gives ``R`` exactly. With the reset
+slew every 16-symbol scan of soak has gaps of exactly ``B``.
+
+For example, a scan at EYE_PI_OFFSET -2 with ``B`` 15 and ``D`` 312 at 16
+symbols, written in cycle ``w``, has 21 bursts from ``w + 20`` on that start
+30 cycles apart, 15 blocks each but the last of 12. The first applies the
+offset from ``w + 21`` to ``w + 35`` and holds back the 19 output blocks
+``w + 22`` to ``w + 40`` (on the port 60 cycles later). At an offset of 8
+codes the run ends in ``w + 35`` or ``w + 36``, and block ``w + 41`` may be
+low or valid.
 
 ``SOAK_DROP=n`` shows that the rule still catches a lane that holds back
 too much. The record then sees ``pcs_valid`` low in the ``n``-th cycle after
 every low run during a scan. ``SOAK_TRACE=1`` notes ``pi_code`` over every
-scan with the first burst and the last run cycle that the test placed.
+scan with the placed bursts and the largest ``R`` of each.
 
 =================  ===============================================================================
 Check              Rule
@@ -1372,11 +1380,12 @@ Check              Rule
 ``idle_outputs``   Blocks with ``pcs_valid`` low carry no set bit.
 ``valid``          ``pcs_valid`` is low only after a loss of signal or on a block that a scan
                    may hold back, that is one whose cycles of ``pi_code`` from ``T + 2`` before
-                   to one before meet a run of the scan. Every cycle of such a run of
-                   ``pcs_valid`` must qualify, from the fall to the rise.
-``eye_schedule``   Every burst of a completed scan is found on ``pi_code``, and the offset
-                   steps at the ends of the placed bursts add up to at least half of what the
-                   ramps give.
+                   to one before meet a run of the scan at its largest ``R``. Every cycle of
+                   such a run of ``pcs_valid`` must qualify, from the fall to the rise.
+``eye_held``       ``pcs_valid`` is low on every block that a run at its smallest ``R`` holds
+                   back.
+``eye_schedule``   At an offset of at least the slew, the offset steps at both ends of the
+                   placed bursts match ``pi_code`` to at least half of what the ramps give.
 ``eye_stream``     After each gap of a scan hold the scoreboard aligns again with the same
                    shift between transmitted and output symbols as before the gap, so no symbol
                    is lost or repeated across it.
@@ -1482,22 +1491,20 @@ Run                                                                            R
 =============================================================================  ==============================================
 
 No run has shown a fault of the design. The test has not been run at 144
-symbols.
+symbols with the bursts placed from the schedule.
 
-A 16-symbol sweep from seed 5000000 failed ``soak_valid`` and
-``soak_eye_lock`` in 12 of its 14 soak runs, every one at an EYE_PI_OFFSET
-of under 5 codes, when the held blocks still came from the data phase.
-With the runs placed on ``pi_code`` all 12 pass every check on the RTL of
-8fb9c60 (seeds 5000034, 5000055, 5000076, 5000097, 5000118, 5000139,
-5000160, 5000181, 5000202, 5000223, 5000244 and 5000265 with their sweep
-knobs and ``SOAK_OPS=400``, 170 to 310 checks and 21 to 40 s each), and so
-do the two other soak runs of that sweep, seeds 1 to 3, seed 4 with
-``SOAK_OPS=2000`` (1,095 checks in 148 s) and the five soak runs of CI.
-``nrz_relock_lobe_hold`` passes 176 checks in 20.7 s. With ``SOAK_DROP=2``
-it fails ``soak_valid`` (88 low runs outside the holds) and
-``soak_eye_lock`` (17 of 24 scans), while ``SOAK_DROP=1`` passes, because
-one block more at either end of a hold lies within the slack of its run
-(``soak-eye-slack``).
+In the 16-symbol sweep from seed 9000000, 46 soak runs failed
+``soak_valid``, ``soak_eye_schedule`` or ``soak_eye_lock`` while the test
+placed the bursts by matching the offset's steps on ``pi_code``. With the
+bursts placed from the schedule, on the RTL of 6ced2af, all 46 pass every
+check (each with its sweep knobs and ``SOAK_OPS=400``, ``make soak
+BUILD_SIZE=reduced SEED=<seed>``), and so do 30 soak runs that passed in the
+sweep. Thirteen of the 46 ran on a build whose ``eye_schedule`` still
+expected a full ramp from a burst shorter than its ramp, and the placement
+and every other check were the same. The five soak runs of CI pass,
+``nrz_relock_lobe_hold`` with 177 checks. With ``SOAK_DROP=1`` and
+``SOAK_DROP=2`` that run fails ``soak_valid`` (93 and 105 low runs outside
+the holds) and ``soak_eye_lock`` (17 and 19 of 24 scans).
 
 Phase-step test
 ~~~~~~~~~~~~~~~
@@ -2611,11 +2618,11 @@ Failure on d661745                              Runs  Class  Example and cause
 ``relock_reload_timeout_adapted``, 144          17    other  the test read the targets after the timeout
                                                              (mended in the test, see Relock reload test)
 ``relock_reload_los_adapted``, 16               1     other  seed 7006123, pam4_26g, mid, not traced
-``soak_valid``, ``soak_eye_schedule``           69    other  the test's placement of eye-scan bursts: aborted
-                                                             scans at one or two codes at 16 symbols
-                                                             (``soak-eye-abort``), short dwells at large offsets
-                                                             and every 144-symbol failure at +/-200 ppm, not
-                                                             traced
+``soak_valid``, ``soak_eye_schedule``           69    other  the test's placement of eye-scan bursts on
+                                                             ``pi_code``: aborted scans at one or two codes
+                                                             at 16 symbols, short dwells at large offsets and
+                                                             (``soak-eye-ramp``), and every 144-symbol
+                                                             failure at +/-200 ppm, not traced
 ==============================================  ====  =====  ===================================================
 
 The per-run results of both ranges (``results.tsv`` of the 144-symbol range

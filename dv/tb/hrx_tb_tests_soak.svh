@@ -17,10 +17,6 @@ localparam int SoakSpanAhead = 1;
 localparam real SoakOffsetCodes = 2.0;
 // Input blocks before an output block whose codes hold it back from the PCS
 localparam int SoakHoldBack = (HRX_MLSE_WARMUP + HRX_FFE_TAPS - 1 + SYMBOLS - 1) / SYMBOLS;
-// A tracking step in the cycle of an offset step of one code can hide it or
-// fake one, so every found run of the applied offset is widened by a cycle
-// at each end
-localparam int SoakRunSlack = 1;
 // The scoreboard finds a slip from the nearest transmitted symbol, so the
 // scan offsets stay a quarter UI clear of the half-UI point
 localparam int SoakPiOffsetLimit = 32;
@@ -87,10 +83,11 @@ longint soak_scan_first[$];
 longint soak_scan_last[$];
 real soak_scan_base[$];
 
-// pi_code of every recorded cycle, and the cycles of pi_code that may carry
-// an applied offset, one run per burst
+// pi_code of every recorded cycle, and per burst the cycles of pi_code that
+// carry an applied offset: from first to sure for certain, and to last at most
 int soak_code[$];
 longint soak_run_first[$];
+longint soak_run_sure[$];
 longint soak_run_last[$];
 
 // While a scan's runs are not yet found, the low cycles of pcs_valid wait
@@ -245,12 +242,15 @@ endfunction
 
 // Output block b leaves the port HRX_LANE_LAT cycles after input block b,
 // and the interface holds it back when pi_code carried an applied offset in
-// any cycle from b - SoakHoldBack - 2 to b - 1
-function automatic bit soak_held(input longint port_cycle);
+// any cycle from b - SoakHoldBack - 2 to b - 1. With sure set only the
+// cycles certain to carry one count.
+function automatic bit soak_held(input longint port_cycle, input bit sure = 1'b0);
   longint block;
   block = port_cycle - HRX_LANE_LAT;
   foreach (soak_run_first[r]) begin
-    if (soak_run_first[r] <= block - 1 && soak_run_last[r] >= block - SoakHoldBack - 2) return 1'b1;
+    if (soak_run_first[r] <= block - 1 &&
+        (sure ? soak_run_sure[r] : soak_run_last[r]) >= block - SoakHoldBack - 2)
+      return 1'b1;
   end
   return 1'b0;
 endfunction
@@ -778,203 +778,150 @@ function automatic int soak_ramp_score(input longint c, input int sign, input in
   return score;
 endfunction
 
-// A scan's schedule as the sequencer runs it (doc/units/seq.rst, Eye scan):
-// max(D, 1) burst blocks in bursts of B, each followed by a gap of
-// max(B, R + 10) blocks, R being the cycles of the return ramp. The offset
-// moves by the slew less the tracking step in each cycle, so the ramp takes
-// between ramp_min and ramp_max cycles. An abort ends the scan in the load
-// cycle of its commit, which is no earlier than the cycle after the write
-// and no earlier than the end of the flight of the commit that started the
-// scan, and no later than abort_load.
-int soak_fit_sign;
-int soak_fit_steps[$];
-int soak_fit_ideal;
-int soak_fit_burst;
-int soak_fit_dwell;
-int soak_fit_bursts;
-int soak_fit_ramp_max;
-int soak_fit_gap_min;
-int soak_fit_gap_max;
-longint soak_fit_limit;
-longint soak_fit_abort_load;
-int soak_fit_found;
-int soak_fit_ideal_total;
-
-// Score of a burst from burst_start to burst_end whose ramp may have been cut
-// short: the opening steps it had time for, and the steps back from the
-// offset they reached. ideal is the score of a perfect match.
-function automatic int soak_cut_score(input longint burst_start, input longint burst_end,
-                                      output int ideal);
-  int up[$];
-  int down[$];
-  int reached;
-  int slew;
-  reached = 0;
-  foreach (soak_fit_steps[j]) begin
-    if (j > burst_end - burst_start) break;
-    up.push_back(soak_fit_steps[j]);
-    reached += soak_fit_steps[j];
-  end
-  slew = soak_fit_steps.size() > 0 ? soak_fit_steps[0] : 1;
-  for (int rest = reached; rest > 0; rest -= slew) down.push_back(rest < slew ? rest : slew);
-  ideal = 0;
-  foreach (up[j]) ideal += up[j] * up[j];
-  foreach (down[j]) ideal += down[j] * down[j];
-  return soak_ramp_score(burst_start, soak_fit_sign, up) +
-      soak_ramp_score(burst_end + 1, -soak_fit_sign, down);
-endfunction
-
-// Places every burst from a first burst start and returns how well the
-// offset steps match pi_code. A burst whose gap the schedule does not fix
-// is placed by its opening steps. With keep set the runs are added to the
-// held runs, each widened by SoakRunSlack.
-function automatic int soak_place_bursts(input longint first, input bit keep);
-  int score;
-  longint previous_end;
-  score = 0;
-  soak_fit_found = 0;
-  soak_fit_ideal_total = 0;
-  previous_end = -1;
-  for (int k = 0; k < soak_fit_bursts; k++) begin
-    int length;
-    int cut_score;
-    int cut_ideal;
-    bit cut;
-    bit matched;
-    longint burst_start;
-    longint burst_end;
-    length = k < soak_fit_bursts - 1 ? soak_fit_burst : soak_fit_dwell - k * soak_fit_burst;
-
-    // Opening steps
-    burst_start = k == 0 ? first : previous_end + 1 + soak_fit_gap_min;
-    for (longint c = burst_start + 1; k > 0 && c <= previous_end + 1 + soak_fit_gap_max; c++) begin
-      if (soak_ramp_score(c, soak_fit_sign, soak_fit_steps) >
-          soak_ramp_score(burst_start, soak_fit_sign, soak_fit_steps))
-        burst_start = c;
-    end
-    burst_end = burst_start + length - 1;
-
-    // Near an abort we keep every burst that may have started and let its run
-    // last to the latest end the abort allows. pi_code cannot place the end
-    // when the offset is no larger than the tracking steps, and a larger
-    // tracking step elsewhere in the burst would otherwise win the match and
-    // cut the run short. The match still counts towards eye_schedule when it
-    // is at least half of a perfect one.
-    cut = soak_fit_abort_load >= 0 &&
-        burst_end + soak_fit_ramp_max >= soak_fit_limit - CommitFlightCycles;
-    matched = 1'b1;
-    if (cut) begin
-      longint latest;
-      int best;
-      int best_ideal;
-      if (burst_start > soak_fit_abort_load + 8) break;
-      latest = burst_end < soak_fit_abort_load + 8 ? burst_end : soak_fit_abort_load + 8;
-      burst_end = latest;
-
-      // Scores only, end not placed
-      best = -1;
-      best_ideal = 0;
-      for (longint trial_end = burst_start; trial_end <= latest; trial_end++) begin
-        int ideal;
-        int match;
-        match = soak_cut_score(burst_start, trial_end, ideal);
-        if (match >= best) begin
-          best = match;
-          best_ideal = ideal;
-        end
-      end
-      matched = best > 0 && 2 * best >= best_ideal;
-      cut_score = best;
-      cut_ideal = best_ideal;
-    end else if (burst_end + soak_fit_ramp_max > soak_fit_limit) begin
-      break;
-    end
-
-    if (keep) begin
-      soak_run_first.push_back(burst_start - SoakRunSlack);
-      soak_run_last.push_back(burst_end + soak_fit_ramp_max - 1 + SoakRunSlack);
-    end
-    if (cut && matched) begin
-      soak_fit_found++;
-      score += cut_score;
-      soak_fit_ideal_total += cut_ideal;
-    end else if (!cut) begin
-      soak_fit_found++;
-      score += soak_ramp_score(burst_start, soak_fit_sign, soak_fit_steps) +
-          soak_ramp_score(burst_end + 1, -soak_fit_sign, soak_fit_steps);
-      soak_fit_ideal_total += 2 * soak_fit_ideal;
-    end
-    previous_end = burst_end;
-  end
-  return score;
-endfunction
-
-// Finds the runs of the applied offset of one scan on pi_code and adds them
-// to the held runs. The first burst is the start, within the leading gap's
-// reach after the COMMIT, that best matches the steps of every burst.
+// Bursts of one scan from the sequencer's schedule, added to the held runs.
+// A burst from cycle S to E of seq_lane_ctrl.eye_active applies a non-zero
+// offset on pi_code from S + 1 to E + R, where R is the cycles of the return
+// ramp (Clock recovery, Code generator). R is exact for a one-code offset and
+// otherwise lies between the slew alone and the slew less the largest
+// tracking step, so the run's end keeps that range and nothing more.
 function automatic void soak_scan_runs(input int pi_offset, input int burst, input int dwell,
                                        input longint start, input longint abort_cycle);
   int magnitude;
+  int sign;
   int slew;
   int drift;
-  int ramp_min;
-  int best_score;
+  int dwell_blocks;
+  int bursts;
+  int steps[$];
   int score;
-  longint best_start;
+  int ideal_total;
+  int matched;
+  longint burst_start;
+  longint abort_load;
+  string text;
 
   magnitude = pi_offset < 0 ? -pi_offset : pi_offset;
+  sign = pi_offset < 0 ? -1 : 1;
   slew = apb_written.exists(int'(SoakAddrCdrCtrl)) ? int'(apb_written[int'(SoakAddrCdrCtrl)][11:8]) :
       int'(HRX_CFG_DEFAULT.cdr.slew);
   drift = int'($ceil(soak_abs(hrx_tb_ppm()) * 1.0e-6 * SYMBOLS * 128.0));
   if (drift < 1) drift = 1;
   if (drift > slew - 1) drift = slew - 1;
-  soak_fit_sign = pi_offset < 0 ? -1 : 1;
-  soak_fit_steps.delete();
-  for (int rest = magnitude; rest > 0; rest -= slew) soak_fit_steps.push_back(rest < slew ? rest : slew);
-  soak_fit_ideal = 0;
-  foreach (soak_fit_steps[j]) soak_fit_ideal += soak_fit_steps[j] * soak_fit_steps[j];
-  ramp_min = (magnitude + slew - 1) / slew;
-  soak_fit_ramp_max = (magnitude + slew - drift - 1) / (slew - drift);
-  soak_fit_gap_min = burst > ramp_min + 10 ? burst : ramp_min + 10;
-  soak_fit_gap_max = burst > soak_fit_ramp_max + 10 ? burst : soak_fit_ramp_max + 10;
-  soak_fit_burst = burst;
-  soak_fit_dwell = dwell > 1 ? dwell : 1;
-  soak_fit_bursts = (soak_fit_dwell + burst - 1) / burst;
-  soak_fit_limit = soak_origin + soak_code.size() - 1;
-  soak_fit_abort_load = -1;
+  for (int rest = magnitude; rest > 0; rest -= slew) steps.push_back(rest < slew ? rest : slew);
+  dwell_blocks = dwell > 1 ? dwell : 1;
+  bursts = (dwell_blocks + burst - 1) / burst;
+
+  // First burst. The COMMIT that completes at the end of cycle start loads
+  // one edge later, so the first block of its epoch is on adc_sample in
+  // start + 2 (Configuration, shadows and commit) and at s1 in start + 3,
+  // the sequencer's load cycle (doc/units/tiadc.rst). EYE follows two
+  // cycles after the load, and the leading gap of max(B, 3) cycles puts the
+  // first burst at start + B + 5 (doc/units/seq.rst, Eye scan). Every
+  // commit before this one has left flight (soak_commit waits for it).
+  burst_start = start + burst + 5;
+
+  // An abort held behind the scan's own flight loads on the edge that ends
+  // start + 62, the first cycle with commit_busy 0. The scan ends in the
+  // sequencer's load cycle, two cycles after the load edge.
+  abort_load = -1;
   if (abort_cycle >= 0) begin
-    soak_fit_abort_load = abort_cycle + 1;
-    if (soak_fit_abort_load < start + CommitFlightCycles + 2)
-      soak_fit_abort_load = start + CommitFlightCycles + 2;
-    soak_fit_limit = soak_fit_abort_load - 2;
+    abort_load = abort_cycle + 1;
+    if (abort_load < start + CommitFlightCycles + 2) abort_load = start + CommitFlightCycles + 2;
+    abort_load += 2;
   end
 
-  best_score = 0;
-  best_start = -1;
-  for (longint first = start + 1; first <= start + 2 * CommitFlightCycles + burst + 16; first++) begin
-    score = soak_place_bursts(first, 1'b0);
-    if (score > best_score) begin
-      best_score = score;
-      best_start = first;
-    end
-  end
   score = 0;
-  soak_fit_found = 0;
-  soak_fit_ideal_total = 0;
-  if (best_start >= 0) score = soak_place_bursts(best_start, 1'b1);
-  if (soak_trace) begin
-    string text;
-    text = "";
-    for (longint c = start; c <= soak_origin + soak_code.size() - 1; c++)
-      text = {text, $sformatf(" %0d", soak_code_at(c))};
-    note($sformatf("soak scan from cycle %0d, abort write %0d, first burst %0d, runs to %0d, pi_code:%s",
-                   start, abort_cycle, best_start,
-                   soak_run_last.size() > 0 ? soak_run_last[soak_run_last.size()-1] : -1, text));
+  ideal_total = 0;
+  matched = 0;
+  text = "";
+  for (int k = 0; k < bursts; k++) begin
+    int length;
+    int reach_low;
+    int reach_high;
+    int ramp_low;
+    int ramp_high;
+    int gap_low;
+    int gap_high;
+    longint burst_end;
+    longint next_start;
+    bit cut;
+
+    if (abort_load >= 0 && burst_start > abort_load) break;
+    length = burst < dwell_blocks - k * burst ? burst : dwell_blocks - k * burst;
+    burst_end = burst_start + length - 1;
+    cut = abort_load >= 0 && burst_end >= abort_load;
+    if (cut) burst_end = abort_load;
+
+    // Offset reached and return ramp. Each step moves the offset by the
+    // slew less the tracking step, at least slew - drift.
+    reach_low = int'(burst_end - burst_start + 1) * (slew - drift);
+    reach_high = int'(burst_end - burst_start + 1) * slew;
+    if (reach_low > magnitude) reach_low = magnitude;
+    if (reach_high > magnitude) reach_high = magnitude;
+    ramp_low = (reach_low + slew - 1) / slew;
+    ramp_high = (reach_high + slew - drift - 1) / (slew - drift);
+
+    // Gap after the burst, max(B, R + 10) (doc/units/seq.rst, Eye scan).
+    // Where R + 10 may exceed B, the next burst is found by its opening
+    // steps on pi_code, which then also fixes R.
+    gap_low = burst > ramp_low + 10 ? burst : ramp_low + 10;
+    gap_high = burst > ramp_high + 10 ? burst : ramp_high + 10;
+    next_start = burst_end + 1 + gap_low;
+    if (k < bursts - 1 && !cut && gap_high > gap_low) begin
+      longint latest;
+      latest = burst_end + 1 + gap_high;
+      if (abort_load >= 0 && latest > abort_load) latest = abort_load;
+      for (longint c = next_start + 1; c <= latest; c++) begin
+        if (soak_ramp_score(c + 1, sign, steps) > soak_ramp_score(next_start + 1, sign, steps))
+          next_start = c;
+      end
+      if (next_start - burst_end - 1 > burst) begin
+        ramp_low = int'(next_start - burst_end - 11);
+        ramp_high = ramp_low;
+      end else if (ramp_high > burst - 10) begin
+        ramp_high = burst - 10;
+      end
+    end
+
+    // The ramps show on pi_code only where a full slew step stands clear of
+    // the tracking steps, so smaller offsets are placed by the schedule alone.
+    // A burst shorter than its ramp turns back from the offset it reached.
+    if (magnitude >= slew) begin
+      int up[$];
+      int down[$];
+      int reached;
+      reached = 0;
+      foreach (steps[j]) begin
+        if (j > burst_end - burst_start) break;
+        up.push_back(steps[j]);
+        reached += steps[j];
+      end
+      for (int rest = reached; rest > 0; rest -= slew) down.push_back(rest < slew ? rest : slew);
+      score += soak_ramp_score(burst_start + 1, sign, up) +
+          soak_ramp_score(burst_end + 2, -sign, down);
+      foreach (up[j]) ideal_total += up[j] * up[j];
+      foreach (down[j]) ideal_total += down[j] * down[j];
+      matched++;
+    end
+
+    soak_run_first.push_back(burst_start + 1);
+    soak_run_sure.push_back(burst_end + ramp_low);
+    soak_run_last.push_back(burst_end + ramp_high);
+    text = {text, $sformatf(" %0d-%0d/%0d", burst_start, burst_end, ramp_high)};
+    burst_start = next_start;
   end
-  soak_check(2 * score >= soak_fit_ideal_total &&
-             (abort_cycle >= 0 || soak_fit_found == soak_fit_bursts), "eye_schedule", $sformatf(
-             "%0d of %0d bursts found on pi_code from cycle %0d, steps matching %0d of %0d",
-             soak_fit_found, soak_fit_bursts, best_start, score, soak_fit_ideal_total));
+
+  if (soak_trace) begin
+    string codes;
+    codes = "";
+    for (longint c = start; c <= soak_origin + soak_code.size() - 1; c++)
+      codes = {codes, $sformatf(" %0d", soak_code_at(c))};
+    note($sformatf("soak scan from cycle %0d, abort write %0d, bursts%s, pi_code:%s", start,
+                   abort_cycle, text, codes));
+  end
+  soak_check(2 * score >= ideal_total, "eye_schedule", $sformatf(
+             "offset steps of %0d bursts from cycle %0d match pi_code %0d of %0d", matched,
+             start + burst + 5, score, ideal_total));
 endfunction
 
 // The runs of a scan are known, so the low cycles kept back meanwhile are
@@ -1435,6 +1382,8 @@ task automatic test_soak();
   int checked_errors;
   int bad_blocks;
   longint first_bad;
+  int held_valid;
+  longint first_held_valid;
   string kinds_text;
 
   if (!$value$plusargs("SOAK_OPS=%d", ops)) ops = SoakCiOps;
@@ -1522,6 +1471,16 @@ task automatic test_soak();
         hrx_sb_stat("unaligned")));
   check(hrx_sb_stat("idle_errors") == 0.0, "soak_idle_outputs", $sformatf(
         "%0.0f blocks with pcs_valid low carried a set bit", hrx_sb_stat("idle_errors")));
+  held_valid = 0;
+  first_held_valid = -1;
+  for (int i = 0; i < soak_valid.size(); i++) begin
+    if (!soak_valid[i] || !soak_held(soak_origin + i, 1'b1)) continue;
+    held_valid++;
+    if (first_held_valid < 0) first_held_valid = soak_origin + i;
+  end
+  check(held_valid == 0, "soak_eye_held", $sformatf(
+        "pcs_valid high in %0d blocks that the eye-scan rule holds back (first at cycle %0d)",
+        held_valid, first_held_valid));
   check(soak_unexpected_falls == 0, "soak_valid", $sformatf(
         "pcs_valid low %0d times outside a loss of signal and the eye-scan holds %s",
         soak_unexpected_falls, soak_fall_text));
