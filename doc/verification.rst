@@ -1490,8 +1490,9 @@ Run                                                                            R
                                                                                PRBS count checks
 =============================================================================  ==============================================
 
-No run has shown a fault of the design. The test has not been run at 144
-symbols with the bursts placed from the schedule.
+No run has shown a fault of the design. At 144 symbols with the bursts
+placed from the schedule, three soak runs at +/-200 ppm have run, and one
+fails in a scan whose gaps the schedule leaves open (``soak-eye-ramp``).
 
 In the 16-symbol sweep from seed 9000000, 46 soak runs failed
 ``soak_valid``, ``soak_eye_schedule`` or ``soak_eye_lock`` while the test
