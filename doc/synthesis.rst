@@ -597,8 +597,10 @@ placement below, run on 3 cores beside other layouts. Run on 06ed7e5, the
 flow's synthesis step alone gave the same netlist for ``tiadc``, ``lvl``
 and ``mon`` as on their older RTL, except one input bit of
 ``seq_lane_ctrl`` that they do not read (``cdr_freq_clear``). The ``lf``
-row ran on d7c684b, whose loop filter differs from d661745 only by a wire
-that names the same compare, on 2 cores beside a seed sweep. The RTL of
+row ran on aa23978, the loop filter that ships, on 2 cores beside other
+runs. On 7921d76, before the lobe hold of phase acquisition below 144
+symbols, it routed with +105.8 and +30.3 ps at WC, +1,174.4 and +7.7 ps at
+BC, 7,958 cells and no DRC violation in 43 min. The RTL of
 ``tiadc`` and ``csr`` has changed since their rows. ``tiadc`` on its RTL
 failed global routing twice (see the table of unfinished layouts), and
 ``csr`` has not run again. ``lvl`` on d7c684b routed with -1.2 ps of WC
@@ -613,7 +615,7 @@ Unit               Size          Cells   Area (um2)  WC setup  WC hold  BC setup
 ``tiadc``          16 symbols    54,808  6,665.9     +527.3    +72.2    +1,421.1  +32.7    0    d70af70  481.5       116 min    14.8 GB
 ``lvl``            16 symbols    32,244  3,619.2     +185.9    +60.6    +1,211.2  +24.2    0    e48141b  413.6       35 min     8.6 GB
 ``pd``             16 symbols    1,549   170.4       +1,004.2  +17.2    +1,580.4  +2.8     0    06ed7e5  625.1       7 min      1.9 GB
-``lf``             16 symbols    7,727   907.3       +183.9    +33.7    +1,219.3  +8.3     0    d7c684b  413.2       24 min     2.5 GB
+``lf``             16 symbols    7,905   928.5       +59.0     +24.3    +1,151.8  +9.2     0    aa23978  392.9       24 min     2.5 GB
 ``seq``            no parameter  3,828   424.9       +994.4    +28.0    +1,597.6  +4.1     0    06ed7e5  621.3       7 min      2.2 GB
 ``csr``            16 symbols    14,262  1,621.2     +856.8    +74.6    +1,240.0  +25.5    0    06ed7e5  572.4       16 min     5.4 GB
 ``out``            16 symbols    3,650   467.8       +1,316.1  +10.6    +1,450.9  +3.3     0    f4c11cb  776.5       34 min     1.7 GB
