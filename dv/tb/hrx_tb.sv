@@ -36,6 +36,7 @@ module hrx_tb
   localparam logic [11:0] AddrSeqAdapt = 12'h078;
   localparam logic [11:0] AddrSeqWatchdog = 12'h07C;
   localparam logic [11:0] AddrLockCtrl = 12'h080;
+  localparam logic [11:0] AddrLockLimit = 12'h084;
   localparam logic [31:0] LockCtrlMarginMask = 32'h0F00_0000;
   localparam logic [3:0] LockMarginReset = 4'd5;
   localparam int BlockScale = 144 / SYMBOLS;

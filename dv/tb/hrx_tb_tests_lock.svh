@@ -1,6 +1,5 @@
 // Locks on wrong decisions, made with register writes alone
 
-localparam logic [11:0] WrongAddrLockLimit = 12'h084;
 localparam logic [11:0] WrongAddrTarget = 12'h180;
 localparam logic [11:0] WrongAddrTargetLive = 12'h380;
 localparam int WrongLockLimitOpen = 65535;
@@ -18,7 +17,7 @@ int wrong_adapt_ctrl;
 // The error check opened, level and target adaptation off, and the targets
 // given, in one commit. Returns the cycle in which the COMMIT write ended.
 task automatic wrong_commit(input int targets[16], output longint commit_cycle);
-  apb_write(WrongAddrLockLimit, 32'(WrongLockLimitOpen));
+  apb_write(AddrLockLimit, 32'(WrongLockLimitOpen));
   apb_write(AddrLockCtrl, (32'(wrong_lock_ctrl) & 32'hFF00_FFFF) | (32'(WrongErrMagOpen) << 16));
   apb_write(AddrAdaptCtrl, 32'(wrong_adapt_ctrl) & ~32'h28);
   for (int i = 0; i < 16; i++) apb_write(WrongAddrTarget + 12'(4 * i), 32'(targets[i]) & 32'h3FF);
@@ -46,7 +45,7 @@ task automatic test_wrong_lock();
   ppm_readout_final();
   apb_read(AddrLockCtrl, value);
   wrong_lock_ctrl = int'(value);
-  apb_read(WrongAddrLockLimit, value);
+  apb_read(AddrLockLimit, value);
   wrong_lock_limit = int'(value);
   apb_read(AddrAdaptCtrl, value);
   wrong_adapt_ctrl = int'(value);
@@ -105,7 +104,7 @@ task automatic test_wrong_lock();
   // Written back, the lane locks again with clean data
   for (int i = 0; i < 16; i++) targets[i] = WrongTargetReset[i/4];
   for (int i = 0; i < 16; i++) apb_write(WrongAddrTarget + 12'(4 * i), 32'(targets[i]) & 32'h3FF);
-  apb_write(WrongAddrLockLimit, 32'(wrong_lock_limit));
+  apb_write(AddrLockLimit, 32'(wrong_lock_limit));
   apb_write(AddrLockCtrl, 32'(wrong_lock_ctrl));
   apb_write(AddrAdaptCtrl, 32'(wrong_adapt_ctrl));
   apb_write(AddrCommit, 32'h1);

@@ -1,26 +1,10 @@
 // Relock after a loss of lock that software forces through the lock registers
 
-localparam logic [11:0] LolAddrLockLimit = 12'h084;
 localparam logic [31:0] LolLockLimitReset = 32'd960;
 // LOCK_CTRL reset value without its window field, which follows the build
 localparam logic [31:0] LolLockCtrlResetFields = 32'h0512_0320;
 localparam int LolLockedBlocks = 300;
 localparam int LolFallMargin = 16;
-
-// Waits for a rise of irq after the cycle since, at most limit cycles, and
-// returns the cycle of the rise or -1
-task automatic lol_wait_event(input longint since, input longint limit, output longint event_cycle);
-  event_cycle = -1;
-  while (cycle - since < limit) begin
-    @(negedge clk);
-    if (irq === 1'b1) begin
-      // The edge monitor runs at this edge too and records the rise
-      #1;
-      event_cycle = irq_rise_cycle > since ? irq_rise_cycle : cycle;
-      return;
-    end
-  end
-endtask
 
 // The lane locks from the bring-up written in reset. About 300 blocks into
 // the lock, LOCK_LIMIT 0 and a LOCK_CTRL that holds only the window are
@@ -83,7 +67,7 @@ task automatic test_lol_relock();
   lock_cycle = -1;
   climb_start = start;
   while (climbs <= LoopClimbLimit) begin
-    lol_wait_event(climb_start, climb_watchdog + LoopEventMargin, event_cycle);
+    loop_wait_event(climb_start, climb_watchdog + LoopEventMargin, event_cycle);
     if (event_cycle < 0) break;
     apb_read(AddrIrqStatus, events);
     apb_write(AddrIrqStatus, 32'h7F);
@@ -106,7 +90,7 @@ task automatic test_lol_relock();
 
   // Every window bad from the commit on
   falls_before = pcs_falls;
-  apb_write(LolAddrLockLimit, 32'h0);
+  apb_write(AddrLockLimit, 32'h0);
   apb_write(AddrLockCtrl, 32'(lock_window_default()));
   apb_write(AddrCommit, 32'h1);
   force_cycle = apb_commit_cycle;
@@ -131,14 +115,14 @@ task automatic test_lol_relock();
         events[IrqLol], events[IrqLock], events[IrqLos], events[IrqTimeout]));
 
   // Reset values back while the climb runs
-  apb_write(LolAddrLockLimit, LolLockLimitReset);
+  apb_write(AddrLockLimit, LolLockLimitReset);
   apb_write(AddrLockCtrl, LolLockCtrlResetFields | 32'(lock_window_default()));
   apb_write(AddrCommit, 32'h1);
   note($sformatf("LOCK_LIMIT and LOCK_CTRL restored %0d cycles after the fall",
                  apb_commit_cycle - fall_cycle));
 
   // The climb after the loss of lock ends in lock, and no timeout comes first
-  lol_wait_event(fall_cycle, climb_watchdog + LoopEventMargin, relock_event);
+  loop_wait_event(fall_cycle, climb_watchdog + LoopEventMargin, relock_event);
   events = '0;
   status = '0;
   if (relock_event >= 0) begin

@@ -10,6 +10,22 @@ localparam real LoopRampPpmPerUs = 12.0;
 // names are written: MODE, DETECT, LANE_CTRL, FFE_MAIN, and FFE_PRE1 and
 // FFE_TAP when PRE1 or FFE_TAPS are given. The smaller build also scales the
 // loop gains and the timers as the interface asks of its software.
+// Waits for a rise of irq after the cycle since, at most limit cycles, and
+// returns the cycle of the rise or -1
+task automatic loop_wait_event(input longint since, input longint limit, output longint event_cycle);
+  event_cycle = -1;
+  while (cycle - since < limit) begin
+    @(negedge clk);
+    if (irq === 1'b1) begin
+      // The reads before the wait may have run past the event, whose cycle
+      // the edge monitor holds once it has run at this edge
+      #1;
+      event_cycle = irq_rise_cycle > since ? irq_rise_cycle : cycle;
+      return;
+    end
+  end
+endtask
+
 task automatic loop_bring_up_in_reset(output bit free_taps_written);
   int taps[24];
   int main;
@@ -172,18 +188,8 @@ task automatic test_timeout_climb();
   errors_before = 0.0;
   bits_before = 0.0;
   while (climbs <= climb_limit) begin
-    event_cycle = -1;
     if (climbs == 1 && force_timeout != 0) loop_check_forced_climb(short_watchdog);
-    while (cycle - climb_start < climb_watchdog + LoopEventMargin) begin
-      @(negedge clk);
-      if (irq === 1'b1) begin
-        // The reads above may have run past the event, whose cycle the edge
-        // monitor holds once it has run at this edge
-        #1;
-        event_cycle = irq_rise_cycle > climb_start ? irq_rise_cycle : cycle;
-        break;
-      end
-    end
+    loop_wait_event(climb_start, climb_watchdog + LoopEventMargin, event_cycle);
     check(event_cycle >= 0, "timeout_climb_end", $sformatf(
           "climb %0d %s", climbs, event_cycle >= 0 ? $sformatf(
           "ended %0d cycles after it started", event_cycle - climb_start) : $sformatf(

@@ -869,11 +869,17 @@ function automatic void soak_scan_runs(input int pi_offset, input int burst, inp
     next_start = burst_end + 1 + gap_low;
     if (k < bursts - 1 && !cut && gap_high > gap_low) begin
       longint latest;
+      int best;
+      int candidate;
       latest = burst_end + 1 + gap_high;
       if (abort_load >= 0 && latest > abort_load) latest = abort_load;
+      best = soak_ramp_score(next_start + 1, sign, steps);
       for (longint c = next_start + 1; c <= latest; c++) begin
-        if (soak_ramp_score(c + 1, sign, steps) > soak_ramp_score(next_start + 1, sign, steps))
+        candidate = soak_ramp_score(c + 1, sign, steps);
+        if (candidate > best) begin
           next_start = c;
+          best = candidate;
+        end
       end
       if (next_start - burst_end - 1 > burst) begin
         ramp_low = int'(next_start - burst_end - 11);
