@@ -1769,8 +1769,9 @@ leaves reset. IRQ_ENABLE holds lock, lol and timeout. About 300 blocks after
 the lock (2,700 at 16 symbols) the test writes LOCK_LIMIT 0 and LOCK_CTRL
 with the window field alone, and commits. Every window is then bad and the
 fail count is 0, so the first window that ends under the new values ends the
-lock. Once ``pcs_valid`` has fallen both registers are written back to their
-reset values and committed, which loads in ``FREQ`` of the new climb.
+lock. Both registers are read after the lock, ahead of that data run, and
+once ``pcs_valid`` has fallen the values read are written back and committed,
+which loads in ``FREQ`` of the new climb.
 
 ============================  ==================================================================
 Check                         Rule

@@ -1,17 +1,15 @@
 // Relock after a loss of lock that software forces through the lock registers
 
-localparam logic [31:0] LolLockLimitReset = 32'd960;
-// LOCK_CTRL reset value without its window field, which follows the build
-localparam logic [31:0] LolLockCtrlResetFields = 32'h0512_0320;
 localparam int LolLockedBlocks = 300;
 localparam int LolFallMargin = 16;
 
 // The lane locks from the bring-up written in reset. About 300 blocks into
 // the lock, LOCK_LIMIT 0 and a LOCK_CTRL that holds only the window are
 // committed, so the next window ends the lock. Once pcs_valid is low both
-// go back to their reset values. The climb after the loss of lock must lock
-// without a timeout, with pcs_valid back within the relock bound of its
-// fall, CDR_PPM within the readout accuracy and no wrong bit after it.
+// go back to the values read before the force. The climb after the loss of
+// lock must lock without a timeout, with pcs_valid back within the relock
+// bound of its fall, CDR_PPM within the readout accuracy and no wrong bit
+// after it.
 task automatic test_lol_relock();
   bit free_taps_written;
   bit locked;
@@ -34,6 +32,8 @@ task automatic test_lol_relock();
   logic [31:0] events;
   logic [31:0] status;
   logic [31:0] value;
+  logic [31:0] lock_limit;
+  logic [31:0] lock_ctrl;
   real errors_before;
   real bits_before;
   real slips_before;
@@ -85,6 +85,12 @@ task automatic test_lol_relock();
         $sformatf("no lock in %0d climbs, last IRQ_STATUS 0x%02h", climbs, events[6:0]));
   if (!locked) return;
   for (int i = 0; i < HRX_LANE_LAT + 8 && pcs_valid !== 1'b1; i++) @(negedge clk);
+
+  // Lock registers as the lane locked with them. They are read ahead of the
+  // data run, which ends at a fixed cycle after the lock, so the reads do not
+  // move the forced loss of lock.
+  apb_read(AddrLockLimit, lock_limit);
+  apb_read(AddrLockCtrl, lock_ctrl);
   run_data(LolLockedBlocks * BlockScale - int'(cycle - lock_cycle), "lol_relock_locked");
   if (pcs_valid !== 1'b1) return;
 
@@ -114,9 +120,9 @@ task automatic test_lol_relock();
         "IRQ_STATUS 0x%02h after the fall, lol %0d lock %0d los %0d timeout %0d", events[6:0],
         events[IrqLol], events[IrqLock], events[IrqLos], events[IrqTimeout]));
 
-  // Reset values back while the climb runs
-  apb_write(AddrLockLimit, LolLockLimitReset);
-  apb_write(AddrLockCtrl, LolLockCtrlResetFields | 32'(lock_window_default()));
+  // Values read before the force back while the climb runs
+  apb_write(AddrLockLimit, lock_limit);
+  apb_write(AddrLockCtrl, lock_ctrl);
   apb_write(AddrCommit, 32'h1);
   note($sformatf("LOCK_LIMIT and LOCK_CTRL restored %0d cycles after the fall",
                  apb_commit_cycle - fall_cycle));
