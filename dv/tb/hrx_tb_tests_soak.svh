@@ -778,6 +778,16 @@ function automatic int soak_ramp_score(input longint c, input int sign, input in
   return score;
 endfunction
 
+typedef int soak_steps_t[$];
+
+// An offset of that size taken in steps of slew at most, the last step the
+// remainder. The ramp out and the ramp back both move this way.
+function automatic soak_steps_t soak_slew_steps(input int size, input int slew);
+  soak_steps_t steps;
+  for (int rest = size; rest > 0; rest -= slew) steps.push_back(rest < slew ? rest : slew);
+  return steps;
+endfunction
+
 // Bursts of one scan from the sequencer's schedule, added to the held runs.
 // A burst from cycle S to E of seq_lane_ctrl.eye_active applies a non-zero
 // offset on pi_code from S + 1 to E + R, where R is the cycles of the return
@@ -807,7 +817,7 @@ function automatic void soak_scan_runs(input int pi_offset, input int burst, inp
   drift = int'($ceil(soak_abs(hrx_tb_ppm()) * 1.0e-6 * SYMBOLS * 128.0));
   if (drift < 1) drift = 1;
   if (drift > slew - 1) drift = slew - 1;
-  for (int rest = magnitude; rest > 0; rest -= slew) steps.push_back(rest < slew ? rest : slew);
+  steps = soak_slew_steps(magnitude, slew);
   dwell_blocks = dwell > 1 ? dwell : 1;
   bursts = (dwell_blocks + burst - 1) / burst;
 
@@ -902,7 +912,7 @@ function automatic void soak_scan_runs(input int pi_offset, input int burst, inp
         up.push_back(steps[j]);
         reached += steps[j];
       end
-      for (int rest = reached; rest > 0; rest -= slew) down.push_back(rest < slew ? rest : slew);
+      down = soak_slew_steps(reached, slew);
       score += soak_ramp_score(burst_start + 1, sign, up) +
           soak_ramp_score(burst_end + 2, -sign, down);
       foreach (up[j]) ideal_total += up[j] * up[j];
