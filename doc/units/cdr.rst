@@ -1742,7 +1742,7 @@ Assertion                Rule
                          only, with no proportional step, outside ``cdr_freq_clear``
 ``a_nrz_open_freq``      ``i_step`` is zero in ``FREQ`` in ``nrz_26g``
 ``a_freq_open``          ``i_step`` is zero in ``FREQ`` at 26.5625 GBd and below 144 symbols
-``a_nrz_phase_lobe``     in ``PHASE`` with ``lvl_adapt`` low, in ``nrz_26g`` or below 144
+``a_lobe_hold_freq``     in ``PHASE`` with ``lvl_adapt`` low, in ``nrz_26g`` or below 144
                          symbols, a block whose class is EARLY or LATE leaves ``freq`` unchanged
 ``a_lobe_hold_scope``    the lobe hold acts only in ``PHASE`` with ``lvl_adapt`` low, in
                          ``nrz_26g`` or below 144 symbols

@@ -195,7 +195,7 @@ module hrx_lf_checker
   // yet, and the hold never reaches another gear, mode or climb step
   localparam bit LOBE_HOLD_ALL = SYMBOLS < 144;
 
-  a_nrz_phase_lobe :
+  a_lobe_hold_freq :
   assert property (@(posedge clk) disable iff (!rst_n)
       gear_phase && !level_adapt && (nrz_mode || LOBE_HOLD_ALL) && lobe_seen |=> $stable(freq_s6))
   else $error("lf: integral step from a lobe in phase acquisition");
