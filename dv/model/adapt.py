@@ -40,9 +40,7 @@ def lms_solution(ch, main_pos, main_tap, pre1_tap, snr_db, phase_ui=0.0):
     g = ui_pulse(ch, phase_ui, np.arange(first, first + channel.SPAN_UI))
 
     # Equalized response f(l) = sum_j c_j g(l - j) / 64, in FFE output LSBs
-    conv = np.zeros((g.size + taps - 1, taps))
-    for j in range(taps):
-        conv[j:j + g.size, j] = g / 64.0
+    conv = channel.conv_matrix(g / 64.0, taps)
     row_lag = np.arange(conv.shape[0]) + first
     keep = (row_lag != main_pos) & (row_lag != main_pos + 1)
 
@@ -54,14 +52,7 @@ def lms_solution(ch, main_pos, main_tap, pre1_tap, snr_db, phase_ui=0.0):
     if main_pos > 0:
         fixed[main_pos - 1] = pre1_tap
 
-    a = conv[keep][:, free] * np.sqrt(level_power)
-    b = -(conv[keep] @ fixed) * np.sqrt(level_power)
-    a = np.vstack([a, np.eye(len(free)) * np.sqrt(noise) / 64.0])
-    b = np.concatenate([b, np.zeros(len(free))])
-    solution, *_ = np.linalg.lstsq(a, b, rcond=None)
-    coef = fixed.copy()
-    coef[free] = solution
-    residual = a @ solution - b
+    coef, residual = channel.settled_taps(conv, keep, free, fixed, level_power, noise)
     noise_fixed = noise * (fixed @ fixed) / 64.0 ** 2
     return coef, float(residual @ residual + noise_fixed)
 

@@ -98,14 +98,35 @@ def ui_samples(pulse, cursor):
     return taps, cursor // UI_STEPS
 
 
+def conv_matrix(h, taps):
+    """Column j holds h delayed by j symbols, so conv @ c is the response of taps c."""
+    conv = np.zeros((h.size + taps - 1, taps))
+    for j in range(taps):
+        conv[j:j + h.size, j] = h
+    return conv
+
+
+def settled_taps(conv, keep, free, fixed, power, noise):
+    """Free taps that minimize the kept lags of the equalized response, weighted
+    by the level power, plus the noise they pass, beside the fixed taps as given.
+    This is where LMS settles against targets that absorb the other lags.
+    Returns the taps and the residual of the solve."""
+    a = conv[keep][:, free] * np.sqrt(power)
+    b = -(conv[keep] @ fixed) * np.sqrt(power)
+    a = np.vstack([a, np.eye(len(free)) * np.sqrt(noise) / 64.0])
+    b = np.concatenate([b, np.zeros(len(free))])
+    solution, *_ = np.linalg.lstsq(a, b, rcond=None)
+    coef = fixed.copy()
+    coef[free] = solution
+    return coef, a @ solution - b
+
+
 def ffe_solve(h, main, precursors, taps=24, ffe_gain=2.0, level_lsb=32.0,
               noise_var=0.0):
     """MMSE FFE for full-response targets; returns float coefficients."""
     # Convolution matrix: y_n = sum_j c_j x_(n-j), x_n = sum_k h_k a_(n-k)
     length = h.size + taps - 1
-    conv = np.zeros((length, taps))
-    for j in range(taps):
-        conv[j:j + h.size, j] = h
+    conv = conv_matrix(h, taps)
     # Equalized response of symbol delay d: sum_j c_j h_(d-j)
     delay = precursors + main
     desired = np.zeros(length)

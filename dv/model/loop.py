@@ -47,6 +47,15 @@ def pd_totals(ch, phase_ui, snr_db, blocks=60, symbols=144, seed=3, main=4,
     return totals[2:]
 
 
+def falling_lock(phases, means, step):
+    """The S-curve's falling zero crossing nearest the cursor, interpolated,
+    and the span of steps about it that its slope and noise are taken over."""
+    falling = np.nonzero((means[:-1] > 0) & (means[1:] <= 0))[0]
+    k = int(falling[np.argmin(np.abs(phases[falling]))])
+    lock = phases[k] + step * means[k] / (means[k] - means[k + 1])
+    return lock, max(k - 1, 0), min(k + 3, phases.size)
+
+
 def s_curve(ch, snr_db, span=0.25, step=1 / 128, nrz=False):
     phases = np.arange(-span, span + step / 2, step)
     means, stds = [], []
@@ -57,11 +66,7 @@ def s_curve(ch, snr_db, span=0.25, step=1 / 128, nrz=False):
     means = np.array(means)
     stds = np.array(stds)
 
-    # Lock point: the falling zero crossing nearest the cursor
-    falling = np.nonzero((means[:-1] > 0) & (means[1:] <= 0))[0]
-    k = int(falling[np.argmin(np.abs(phases[falling]))])
-    lock = phases[k] + step * means[k] / (means[k] - means[k + 1])
-    lo, hi = max(k - 1, 0), min(k + 3, phases.size)
+    lock, lo, hi = falling_lock(phases, means, step)
     slope = np.polyfit(phases[lo:hi], means[lo:hi], 1)[0]
     return dict(phases=phases, means=means, stds=stds, kd=-slope, lock=lock,
                 noise=float(np.mean(stds[lo:hi])), step=step)

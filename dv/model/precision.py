@@ -5,6 +5,7 @@ import numpy as np
 import adc
 import channel
 import pkg
+from viterbi import traceback
 
 
 def signed_bits(low, high):
@@ -98,12 +99,7 @@ def viterbi(y4, targets, metric):
             row[a] = arg
         low = min(new)
         pm = [v - low for v in new]
-    state = int(np.argmin(pm))
-    out = np.zeros(n, dtype=np.int64)
-    for k in range(n - 1, -1, -1):
-        out[k] = state
-        state = back[k, state]
-    return out
+    return traceback(back, pm)
 
 
 def metric_study(name="long", snr_db=21.0, post=0.5, symbols=40000):
@@ -113,9 +109,7 @@ def metric_study(name="long", snr_db=21.0, post=0.5, symbols=40000):
     samples, syms = adc.adc_blocks(ch, blocks, 144, snr_db, seed=15, mismatch=False, warmup=192)
     h, cursor = ch.ui_response()
     length = h.size + 23
-    conv = np.zeros((length, 24))
-    for j in range(24):
-        conv[j:j + h.size, j] = h
+    conv = channel.conv_matrix(h, 24)
     desired = np.zeros(length)
     desired[cursor + 4] = 16.0
     desired[cursor + 5] = 16.0 * post

@@ -158,9 +158,7 @@ def converged_taps(ch, mode, start, main, phase_ui, snr_db):
     """
     taps = pkg.FFE_TAPS
     g, pre = adc.pulse_at(ch, phase_ui)
-    conv = np.zeros((g.size + taps - 1, taps))
-    for j in range(taps):
-        conv[j:j + g.size, j] = g / 64.0
+    conv = channel.conv_matrix(g / 64.0, taps)
     row_lag = np.arange(conv.shape[0]) - pre
     keep = (row_lag != main) & (row_lag != main + 1)
     fixed_index = [j for j in (main, main - 1) if j >= 0]
@@ -169,13 +167,7 @@ def converged_taps(ch, mode, start, main, phase_ui, snr_db):
     fixed[fixed_index] = np.asarray(start)[fixed_index]
     power = level_power(ch, mode)
     noise = noise_sigma(ch, mode, snr_db) ** 2 + 1 / 12
-    a = conv[keep][:, free] * np.sqrt(power)
-    b = -(conv[keep] @ fixed) * np.sqrt(power)
-    a = np.vstack([a, np.eye(len(free)) * np.sqrt(noise) / 64.0])
-    b = np.concatenate([b, np.zeros(len(free))])
-    solution, *_ = np.linalg.lstsq(a, b, rcond=None)
-    coef = fixed.copy()
-    coef[free] = solution
+    coef, _ = channel.settled_taps(conv, keep, free, fixed, power, noise)
     return np.clip(np.round(coef), -256, 255).astype(np.int64)
 
 

@@ -27,10 +27,7 @@ def curve_for(ch, snr_db, nrz, symbols):
         stds.append(totals.std())
     means = np.array(means)
     stds = np.array(stds)
-    falling = np.nonzero((means[:-1] > 0) & (means[1:] <= 0))[0]
-    k = int(falling[np.argmin(np.abs(phases[falling]))])
-    lock = phases[k] + step * means[k] / (means[k] - means[k + 1])
-    lo, hi = max(k - 1, 0), min(k + 3, phases.size)
+    lock, lo, hi = loop.falling_lock(phases, means, step)
     return dict(phases=phases, means=means, step=step, lock=lock,
                 noise=float(np.mean(stds[lo:hi])))
 

@@ -310,9 +310,14 @@ def viterbi_float(y, targets_float, chunk=50000):
             pm = [v - low for v in new]
             rows.append(row)
         back[start:start + len(rows)] = rows
+    return traceback(back, pm)
+
+
+def traceback(back, pm):
+    """Decisions of a 4-state trellis, traced back from the best final state."""
     state = int(np.argmin(pm))
-    out = np.zeros(n, dtype=np.int64)
-    for k in range(n - 1, -1, -1):
+    out = np.zeros(back.shape[0], dtype=np.int64)
+    for k in range(back.shape[0] - 1, -1, -1):
         out[k] = state
         state = back[k, state]
     return out
@@ -344,9 +349,7 @@ def dfe_ffe(ch, snr_db, main=4, free_post=True, level_lsb=32.0):
     h, cursor = ch.ui_response()
     taps = pkg.FFE_TAPS
     length = h.size + taps - 1
-    conv = np.zeros((length, taps))
-    for j in range(taps):
-        conv[j:j + h.size, j] = h
+    conv = channel.conv_matrix(h, taps)
     delay = cursor + main
     desired = np.zeros(length)
     desired[delay] = level_lsb / 2

@@ -31,6 +31,25 @@ task automatic check_live_taps(input string name);
   end
 endtask
 
+// Live taps in a note, as the lane adapted them
+task automatic note_live_taps();
+  logic [31:0] value;
+  string text;
+  text = "";
+  for (int j = 0; j < 24; j++) begin
+    apb_read(AddrFfeTapLive + 12'(4 * j), value);
+    text = {text, $sformatf(" %0d", $signed(value))};
+  end
+  note($sformatf("FFE_TAP_LIVE%s", text));
+endtask
+
+// Both channel files of the long reach, 0 when either is missing
+function automatic bit load_long_channel();
+  channel_name = "long";
+  return hrx_tb_load_channel("dv/tests/cases/channel/long.txt", 0) != 0 &&
+      hrx_tb_load_channel("dv/tests/cases/channel/long_26g.txt", 1) != 0;
+endfunction
+
 function automatic int ui_per_symbol(input int mode);
   return mode == int'(HRX_MODE_PAM4_53G) ? 1 : 2;
 endfunction
@@ -177,14 +196,35 @@ task automatic bring_up(input int mode, input int detector, input int main, inpu
   commit_write_cycle = apb_done_cycle;
   for (int j = 0; j < 24; j++) programmed_taps[j] = taps[j];
 
+  receive_as(mode, main, int'(use_precode), detector, at_restart);
+  apb_read(AddrStatus, value);
+endtask
+
+// Settings the scoreboard decodes with. With at_restart set the old bank
+// stays until pcs_valid falls.
+function automatic void receive_as(input int mode, input int main, input int use_precode,
+                                   input int detector, input bit at_restart = 1'b0);
   rx_mode = mode;
   rx_main = main;
-  rx_precode = mode == int'(HRX_MODE_NRZ_26G) ? 0 : int'(use_precode);
+  rx_precode = mode == int'(HRX_MODE_NRZ_26G) ? 0 : use_precode;
   rx_gray = gray;
   rx_detect = detector;
   if (at_restart) hrx_sb_restart_bank(rx_mode, rx_gray, rx_precode, rx_main);
   else hrx_sb_bank(0, rx_mode, rx_gray, rx_precode, rx_main);
-  apb_read(AddrStatus, value);
+endfunction
+
+// Lane out of reset with the signal present. Signal detect counts from
+// three cycles after the release.
+task automatic release_lane(output longint release_cycle, output longint start);
+  hrx_tb_set("signal", 1.0);
+  sigdet_async = 1'b1;
+  adc_valid = 1'b1;
+  scoreboard_on = 1'b1;
+  wait_cycles(4);
+  rst_n = 1'b1;
+  release_cycle = cycle;
+  start = release_cycle + 3;
+  sigdet_cycle = start;
 endtask
 
 // CDR_PPM readout against the transmitter's offset. CDR_PPM counts 1/16 ppm
@@ -361,6 +401,34 @@ task automatic run_data(input int count, input string name);
         ));
   check(pcs_falls == falls_before && pcs_valid === 1'b1, {name, "_valid"}, $sformatf(
         "pcs_valid fell %0d times", pcs_falls - falls_before));
+endtask
+
+// Every bit since signal detect
+function automatic void check_all_data(input string name);
+  check(hrx_sb_stat("errors") == 0.0 && hrx_sb_stat("bits") > 0.0, name, $sformatf(
+        "%0.0f bit errors in %0.0f bits since signal detect", hrx_sb_stat("errors"),
+        hrx_sb_stat("bits")));
+endfunction
+
+// Clean data with the sampling phase recorded, for its circular mean and peak error
+task automatic run_data_phase(input string name, output real centre, output real peak);
+  hrx_ph_clear();
+  phase_on = 1'b1;
+  run_data(data_cycles, name);
+  phase_on = 1'b0;
+  centre = hrx_ph_result("center");
+  peak = hrx_ph_result("peak");
+endtask
+
+// Cycles from the fall of pcs_valid to its return, once the lane locks
+// within limit cycles, or -1
+task automatic wait_relock(input longint fall_cycle, input longint limit, output longint relock);
+  bit locked;
+  longint lock_cycle;
+  wait_lock(int'(limit), locked, lock_cycle);
+  for (int i = 0; i < 8 && !pcs_valid; i++) @(negedge clk);
+  relock = -1;
+  if (locked && pcs_valid) relock = pcs_rise_cycle - fall_cycle;
 endtask
 
 // Brings the lane to lock from power-up with the signal arriving after

@@ -231,7 +231,6 @@ endfunction
 task automatic test_pi_wrap();
   bit locked;
   longint lock_symbols;
-  longint lock_cycle;
   int forward;
   int back;
   int falls_before;
@@ -305,9 +304,7 @@ task automatic test_pi_wrap();
   end
   relock = -1;
   if (fall_cycle >= 0) begin
-    wait_lock(int'(2 * relock_bound()), locked, lock_cycle);
-    for (int i = 0; i < 8 && !pcs_valid; i++) @(negedge clk);
-    if (locked && pcs_valid) relock = pcs_rise_cycle - fall_cycle;
+    wait_relock(fall_cycle, 2 * relock_bound(), relock);
     check(relock >= 0 && relock <= relock_bound(), "pi_wrap_relock", $sformatf(
           "pcs_valid %s after its fall, bound %0d cycles (%0d UI)",
           relock < 0 ? "not back" : $sformatf("back %0d cycles (%0d UI)", relock, relock * ui),

@@ -61,13 +61,11 @@ task automatic test_freq_step();
   bit end_in_range;
   bit settled;
   longint lock_symbols;
-  longint lock_cycle;
   real step_ppm;
   real from_ppm;
   real to_ppm;
   real centre;
   real peak_before;
-  real deviation;
   real worst;
   real errors_before;
   real bits_before;
@@ -120,12 +118,7 @@ task automatic test_freq_step();
   if (!locked) return;
 
   // Clean data and the lock point before the step
-  hrx_ph_clear();
-  phase_on = 1'b1;
-  run_data(data_cycles, "freq_step_before");
-  phase_on = 1'b0;
-  centre = hrx_ph_result("center");
-  peak_before = hrx_ph_result("peak");
+  run_data_phase("freq_step_before", centre, peak_before);
   check(hrx_sb_stat("slips") == 0.0 && hrx_sb_stat("slip_cycle") < 0.0, "freq_step_lock_clean",
         $sformatf("%0.0f slipped symbols since lock at %s, expected 0, mean phase %0.4f UI, peak error %0.4f UI",
                   hrx_sb_stat("slips"), ppm_text(from_ppm), centre, peak_before));
@@ -150,15 +143,7 @@ task automatic test_freq_step();
   // Watch until pcs_valid falls or the watch ends. After a slip the watch
   // goes on to twice the fall bound, to measure a late fall as well.
   forever begin
-    @(negedge clk);
-    last_seen = cycle - 1;
-    deviation = hrx_tb_block_phase_peak(last_seen, centre);
-    if (deviation > worst) worst = deviation;
-    if (deviation > PhaseTrackingTarget) last_outside = last_seen;
-    if (verbose > 0 && (cycle - step_cycle) % (verbose > 1 ? 8 : 64) == 0) begin
-      note($sformatf("cycle %0d after the step: pi_code %0d, data phase %0.3f UI, error %0.3f UI",
-                     cycle - step_cycle, pi_code, hrx_tb_block_phase(last_seen), deviation));
-    end
+    phase_watch_block(step_cycle, centre, worst, last_outside, last_seen);
     slip_cycle = hrx_sb_stat("slip_cycle") >= real'(step_cycle) ?
         longint'(hrx_sb_stat("slip_cycle")) : -1;
     if (pcs_falls > falls_before) break;
@@ -221,9 +206,7 @@ task automatic test_freq_step();
   // the step is static and within the conditions.
   relock = -1;
   if (fall_cycle >= 0) begin
-    wait_lock(int'(2 * relock_bound()), locked, lock_cycle);
-    for (int i = 0; i < 8 && !pcs_valid; i++) @(negedge clk);
-    if (locked && pcs_valid) relock = pcs_rise_cycle - fall_cycle;
+    wait_relock(fall_cycle, 2 * relock_bound(), relock);
     relock_text = relock < 0 ? "not back" : $sformatf("back %0d blocks (%0d UI)", relock,
                                                        relock * ui);
     if (freq_abs(to_ppm) <= FreqOffsetLimitPpm) begin

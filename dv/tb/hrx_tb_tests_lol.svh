@@ -51,15 +51,7 @@ task automatic test_lol_relock();
   wait_cycles(4);
   loop_bring_up_in_reset(free_taps_written);
   apb_write(AddrIrqEnable, (32'h1 << IrqLock) | (32'h1 << IrqLol) | (32'h1 << IrqTimeout));
-  hrx_tb_set("signal", 1.0);
-  sigdet_async = 1'b1;
-  adc_valid = 1'b1;
-  scoreboard_on = 1'b1;
-  wait_cycles(4);
-  rst_n = 1'b1;
-  release_cycle = cycle;
-  start = release_cycle + 3;
-  sigdet_cycle = start;
+  release_lane(release_cycle, start);
 
   // First lock, a timeout ending a climb on the way
   climbs = 1;

@@ -41,12 +41,7 @@ task automatic long_bring_up(input int main, output int main_tap);
 
   for (int j = 0; j < 24; j++) programmed_taps[j] = 0;
   programmed_taps[main] = main_tap;
-  rx_mode = tx_mode;
-  rx_main = main;
-  rx_precode = tx_mode == int'(HRX_MODE_NRZ_26G) ? 0 : precode;
-  rx_gray = gray;
-  rx_detect = detect;
-  hrx_sb_bank(0, rx_mode, rx_gray, rx_precode, rx_main);
+  receive_as(tx_mode, main, precode, detect);
 endtask
 
 // Lock on the first climb from signal detect, with no timeout, loss of lock
@@ -59,15 +54,8 @@ task automatic test_long_bringup();
   int main_tap;
   logic [31:0] status;
   logic [31:0] events;
-  logic [31:0] value;
-  string text;
 
-  channel_name = "long";
-  if (hrx_tb_load_channel(
-          "dv/tests/cases/channel/long.txt", 0
-      ) == 0 || hrx_tb_load_channel(
-          "dv/tests/cases/channel/long_26g.txt", 1
-      ) == 0) begin
+  if (!load_long_channel()) begin
     check(1'b0, "long_bringup_setup", "channel files of long not found");
     return;
   end
@@ -114,22 +102,8 @@ task automatic test_long_bringup();
   check(status[0] == 1'b1 && (events[6:0] & LongClimbEvents) == '0 && events[IrqLock] == 1'b0,
         "long_bringup_no_relock", $sformatf(
         "STATUS 0x%08h, IRQ_STATUS 0x%02h after the data run", status, events[6:0]));
-  check(hrx_sb_stat("errors") == 0.0 && hrx_sb_stat("bits") > 0.0, "long_bringup_all_data",
-        $sformatf(
-        "%0.0f bit errors in %0.0f bits since signal detect",
-        hrx_sb_stat(
-            "errors"
-        ),
-        hrx_sb_stat(
-            "bits"
-        )
-        ));
-  text = "";
-  for (int j = 0; j < 24; j++) begin
-    apb_read(AddrFfeTapLive + 12'(4 * j), value);
-    text = {text, $sformatf(" %0d", $signed(value))};
-  end
-  note($sformatf("FFE_TAP_LIVE%s", text));
+  check_all_data("long_bringup_all_data");
+  note_live_taps();
 endtask
 
 task automatic run_long_test(input string name, output bit found);

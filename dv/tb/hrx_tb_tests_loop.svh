@@ -77,12 +77,7 @@ task automatic loop_bring_up_in_reset(output bit free_taps_written);
   note($sformatf("FFE_MAIN %0d at position %0d, FFE_PRE1 %s, free taps %s", taps[main], main,
                  pre1_text, taps_text));
   for (int j = 0; j < 24; j++) programmed_taps[j] = taps[j];
-  rx_mode = tx_mode;
-  rx_main = main;
-  rx_precode = tx_mode == int'(HRX_MODE_NRZ_26G) ? 0 : precode;
-  rx_gray = gray;
-  rx_detect = detect;
-  hrx_sb_bank(0, rx_mode, rx_gray, rx_precode, rx_main);
+  receive_as(tx_mode, main, precode, detect);
 endtask
 
 // The nrz_26g acquisition bound of the clock recovery covers the short and
@@ -168,15 +163,7 @@ task automatic test_timeout_climb();
   end
   reload_mismatches = 0;
   reload_expect_bring_up(free_taps_written, $test$plusargs("PRE1="));
-  hrx_tb_set("signal", 1.0);
-  sigdet_async = 1'b1;
-  adc_valid = 1'b1;
-  scoreboard_on = 1'b1;
-  wait_cycles(4);
-  rst_n = 1'b1;
-  release_cycle = cycle;
-  start = release_cycle + 3;
-  sigdet_cycle = start;
+  release_lane(release_cycle, start);
 
   climbs = 1;
   timeouts = 0;

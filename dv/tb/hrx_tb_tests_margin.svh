@@ -208,12 +208,7 @@ task automatic test_lock_margin_low_snr();
   $display("RESULT lock_margin_low_snr lock_ui=%0d climbs=%0d snr=%0.2f mode=%s channel=%s",
            locked ? lock_symbols : -1, nrz_climbs, snr_db, mode_name(tx_mode), channel_name);
   if (!locked) return;
-`ifdef HRX_GATE
-  check(1'b0, "lock_margin_low_snr_first_climb", "no sequencer state to count climbs in a netlist");
-`else
-  check(nrz_climbs == 1, "lock_margin_low_snr_first_climb", $sformatf(
-        "locked on climb %0d after %0d UI", nrz_climbs, lock_symbols));
-`endif
+  check_first_climb("lock_margin_low_snr_first_climb", lock_symbols);
   apb_read(AddrLockCtrl, lock_ctrl);
   hold_cycles = longint'(MarginLowHoldWindows) << lock_ctrl[3:0];
   if ($test$plusargs("DATA_CYCLES=")) hold_cycles = data_cycles;

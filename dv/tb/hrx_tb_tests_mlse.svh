@@ -24,12 +24,7 @@ endfunction
 // Detection tests run on the long channel unless CHANNEL is given
 task automatic use_long_channel();
   if ($test$plusargs("CHANNEL=")) return;
-  channel_name = "long";
-  if (hrx_tb_load_channel(
-          "dv/tests/cases/channel/long.txt", 0
-      ) == 0 || hrx_tb_load_channel(
-          "dv/tests/cases/channel/long_26g.txt", 1
-      ) == 0) begin
+  if (!load_long_channel()) begin
     check(1'b0, "setup", "long channel files not found (run from the repository root)");
   end
 endtask

@@ -18,6 +18,17 @@ always @(negedge clk) begin
 end
 `endif
 
+// Lock on the first climb. A netlist has no sequencer state to count climbs
+// in, so there the check fails.
+function automatic void check_first_climb(input string name, input longint lock_symbols);
+`ifdef HRX_GATE
+  check(1'b0, name, "no sequencer state to count climbs in a netlist");
+`else
+  check(nrz_climbs == 1, name, $sformatf("locked on climb %0d after %0d UI", nrz_climbs,
+                                         lock_symbols));
+`endif
+endfunction
+
 // Lock on the first climb. The bound is one climb that DETECT ends at its
 // last window, from the timers as programmed.
 task automatic test_nrz_acquire();
@@ -46,12 +57,7 @@ task automatic test_nrz_acquire();
            locked ? lock_symbols : -1, nrz_climbs, bound_symbols, mode_name(tx_mode),
            channel_name, ppm);
   if (!locked) return;
-`ifdef HRX_GATE
-  check(1'b0, "nrz_acquire_first_climb", "no sequencer state to count climbs in a netlist");
-`else
-  check(nrz_climbs == 1, "nrz_acquire_first_climb", $sformatf(
-        "locked on climb %0d after %0d UI", nrz_climbs, lock_symbols));
-`endif
+  check_first_climb("nrz_acquire_first_climb", lock_symbols);
   check(lock_symbols <= bound_symbols, "nrz_acquire_bound", $sformatf(
         "%0d UI from signal detect to lock, bound %0d UI", lock_symbols, bound_symbols));
   run_data(data_cycles, "nrz_acquire");

@@ -23,6 +23,22 @@ task automatic phase_loop_state(input string name);
   check_live_taps("phase_step");
 endtask
 
+// One block of the watch after a step: the largest phase error about the
+// old lock point, and the last block outside the tracking target
+task automatic phase_watch_block(input longint step_cycle, input real centre, inout real worst,
+                                 inout longint last_outside, output longint last_seen);
+  real deviation;
+  @(negedge clk);
+  last_seen = cycle - 1;
+  deviation = hrx_tb_block_phase_peak(last_seen, centre);
+  if (deviation > worst) worst = deviation;
+  if (deviation > PhaseTrackingTarget) last_outside = last_seen;
+  if (verbose > 0 && (cycle - step_cycle) % (verbose > 1 ? 8 : 64) == 0) begin
+    note($sformatf("cycle %0d after the step: pi_code %0d, data phase %0.3f UI, error %0.3f UI",
+                   cycle - step_cycle, pi_code, hrx_tb_block_phase(last_seen), deviation));
+  end
+endtask
+
 // The transmitter's stream jumps by STEP_UI symbol periods while the lane is
 // locked and carries on without a restart. A positive step makes every later
 // sample land STEP_UI UI later in its symbol. The interface specification
@@ -31,11 +47,9 @@ endtask
 task automatic test_phase_step();
   bit locked;
   longint lock_symbols;
-  longint lock_cycle;
   real step_ui;
   real centre;
   real peak_before;
-  real deviation;
   real worst;
   real errors_before;
   real bits_before;
@@ -65,12 +79,7 @@ task automatic test_phase_step();
   if (!locked) return;
 
   // Clean data and the lock point before the step
-  hrx_ph_clear();
-  phase_on = 1'b1;
-  run_data(data_cycles, "phase_step_before");
-  phase_on = 1'b0;
-  centre = hrx_ph_result("center");
-  peak_before = hrx_ph_result("peak");
+  run_data_phase("phase_step_before", centre, peak_before);
   phase_loop_state("before the step");
   check(hrx_sb_stat("slips") == 0.0 && hrx_sb_stat("slip_cycle") < 0.0, "phase_step_before_lock",
         $sformatf("%0.0f slipped symbols since lock, mean phase %0.4f UI, peak error %0.4f UI",
@@ -92,15 +101,7 @@ task automatic test_phase_step();
   worst = 0.0;
   hrx_tb_set("phase_step", step_ui);
   forever begin
-    @(negedge clk);
-    last_seen = cycle - 1;
-    deviation = hrx_tb_block_phase_peak(last_seen, centre);
-    if (deviation > worst) worst = deviation;
-    if (deviation > PhaseTrackingTarget) last_outside = last_seen;
-    if (verbose > 0 && (cycle - step_cycle) % (verbose > 1 ? 8 : 64) == 0) begin
-      note($sformatf("cycle %0d after the step: pi_code %0d, data phase %0.3f UI, error %0.3f UI",
-                     cycle - step_cycle, pi_code, hrx_tb_block_phase(last_seen), deviation));
-    end
+    phase_watch_block(step_cycle, centre, worst, last_outside, last_seen);
     if (pcs_falls > falls_before) break;
     if (cycle - step_cycle >= watch_cycles) break;
   end
@@ -139,9 +140,7 @@ task automatic test_phase_step();
   // long, to tell a slow relock from none.
   relock = -1;
   if (fall_cycle >= 0) begin
-    wait_lock(int'(4 * relock_bound()), locked, lock_cycle);
-    for (int i = 0; i < 8 && !pcs_valid; i++) @(negedge clk);
-    if (locked && pcs_valid) relock = pcs_rise_cycle - fall_cycle;
+    wait_relock(fall_cycle, 4 * relock_bound(), relock);
     check(relock >= 0 && relock <= relock_bound(), "phase_step_relock", $sformatf(
           "pcs_valid %s after its fall, bound %0d cycles (%0d UI), data phase %0.3f UI",
           relock < 0 ? "not back" : $sformatf("back %0d cycles (%0d UI)", relock, relock * ui),

@@ -128,12 +128,7 @@ task automatic reach_bring_up(input bit programmed, output bit taps_found);
   apb_write(AddrIrqEnable, (32'h1 << IrqLock) | 32'(ReachClimbEvents));
   apb_write(AddrCommit, 32'h1);
 
-  rx_mode = tx_mode;
-  rx_main = main_position;
-  rx_precode = tx_mode == int'(HRX_MODE_NRZ_26G) ? 0 : precode;
-  rx_gray = gray;
-  rx_detect = detect;
-  hrx_sb_bank(0, rx_mode, rx_gray, rx_precode, rx_main);
+  receive_as(tx_mode, main_position, precode, detect);
 endtask
 
 // Signal detect to lock bound in blocks, from the registers as programmed:
@@ -385,24 +380,11 @@ task automatic test_reach();
         value[6:0]
         ));
   reach_idle_outputs();
-  check(hrx_sb_stat("errors") == 0.0 && hrx_sb_stat("bits") > 0.0, "reach_all_data", $sformatf(
-        "%0.0f bit errors in %0.0f bits since signal detect",
-        hrx_sb_stat(
-            "errors"
-        ),
-        hrx_sb_stat(
-            "bits"
-        )
-        ));
+  check_all_data("reach_all_data");
 
   // Adaptation holds while the sparse flag is up, so its share is reported
   // beside the taps the lane adapted to
-  text = "";
-  for (int j = 0; j < 24; j++) begin
-    apb_read(AddrFfeTapLive + 12'(4 * j), value);
-    text = {text, $sformatf(" %0d", $signed(value))};
-  end
-  note($sformatf("FFE_TAP_LIVE%s", text));
+  note_live_taps();
   sparse_reads = 0;
   for (int i = 0; i < 64; i++) begin
     apb_read(AddrPiCode, value);

@@ -345,9 +345,7 @@ task automatic test_relock_reload();
   reload_check_event("relock_reload_lol", IrqLol, "the phase step");
   reload_check_climb("relock_reload_lol", "the loss of lock", relock_bound());
 
-  wait_lock(int'(4 * relock_bound()), locked, lock_cycle);
-  for (int i = 0; i < 8 && !pcs_valid; i++) @(negedge clk);
-  relock = locked && pcs_valid ? pcs_rise_cycle - fall_cycle : -1;
+  wait_relock(fall_cycle, 4 * relock_bound(), relock);
   check(relock >= 0 && relock <= relock_bound(), "relock_reload_lol_relock", $sformatf(
         "pcs_valid %s after its fall, bound %0d cycles (%0d UI)",
         relock < 0 ? "not back" : $sformatf("back %0d cycles (%0d UI)", relock, relock * ui),
