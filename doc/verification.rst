@@ -2714,13 +2714,19 @@ Failure on 7921d76                              Runs  Class  Example and cause
                                                              relock within the bound (``tb-sweep``)
 ``soak_relock``, 16                             2     hang   seeds 9001731 and 9004461, pam4_26g, long: no
                                                              relock within the bound after a short loss of
-                                                             signal (``sweep-26g-relock-steps``), not traced
+                                                             signal (``sweep-26g-relock-steps``). Both pass
+                                                             with the lobe hold of PHASE below 144 symbols
 ``flap_late_signal``, 16                        2     hang   seeds 9004300 and 9004804, pam4_26g, mid
-                                                             (``sweep-26g-flap-false-zero``)
+                                                             (``sweep-26g-flap-false-zero``). Both lock on
+                                                             the clean climb with the lobe hold
 ``detect_switch`` watchdog, 144                 4     hang   pam4_26g with the 53.125 GBd trellis taps
                                                              (``detect-switch-26g``)
-``relock_reload`` watchdog and                  2     hang   seeds 9500125 (short, -200 ppm) and 9500314
-``relock_reload_lol_relock``, 144                            (short, 0 ppm), pam4_26g, not traced
+``relock_reload`` watchdog and                  2     hang   seeds 9500125 (short, -200 ppm), the climbs
+``relock_reload_lol_relock``, 144                            after the timeout from the tap preset
+                                                             (``sweep-26g-144-preset-short``), and 9500314
+                                                             (short, 0 ppm), whose climb after the loss of
+                                                             lock rests near +0.29 UI until the last
+                                                             ``DETECT`` window (``sweep-26g-flap-false-zero``)
 ``relock_reload_lol_fall``                      132   other  ``relock-reload-stimulus``, outside the
                                                              conditions
 ``soak_valid``, ``soak_eye_schedule``           65    other  the test's placement of eye-scan bursts at one or
@@ -2732,7 +2738,11 @@ The per-run results stay in the sweep's build folder outside the
 repository. So 7921d76 still has wrong data and hangs inside the operating
 conditions, and this is not a release tally. The RTL changed after it (the
 lobe hold of PHASE below 144 symbols), so the 16-symbol range has not run
-on the RTL that ships. At 144 symbols that change is off by construction.
+on the RTL that ships. Its four hangs pass on that RTL as the commands of
+``make tb-sweep-list`` give them, and run in CI (``flap_late_26g_mid``,
+``flap_late_26g_mid_slicer``, and the soak seeds up to the operation that
+failed as ``los_relock_26g_long`` and ``los_relock_26g_long_dfe1``). At 144
+symbols that change is off by construction, and both hangs still fail.
 
 The ranges before ran on the RTL of d661745, with seeds that no fix or test
 had used: ``make tb-sweep BUILD_SIZE=reduced SWEEP_FIRST=7000000

@@ -53,6 +53,10 @@ ppm_readout_walk_26g=commit_ffe_main:+SEED=1000661:+MODE=pam4_26g:+CHANNEL=short
 walk_26g_prbs7=top_acquire:+SEED=11:+MODE=pam4_26g:+CHANNEL=short:+PPM=0:+DETECT=dfe1:+PRECODE=1:+GRAY=1:+PRBS=1:+DATA_CYCLES=60000:+verilator+seed+11
 ppm_readout_settle_nrz=reset_lane:+SEED=2000234:+MODE=nrz_26g:+CHANNEL=short:+PPM=200:+DETECT=dfe1:+PRBS=0:+verilator+seed+2000234
 nrz_relock_lobe_hold=soak:+SEED=1005120:+MODE=nrz_26g:+CHANNEL=mid:+PPM=154:+DETECT=dfe1:+PRBS=3:+SOAK_OPS=229:+verilator+seed+1005120
+flap_late_26g_mid=sigdet_flap:+SEED=9004300:+MODE=pam4_26g:+CHANNEL=mid:+PPM=-166:+DETECT=mlse:+PRECODE=0:+GRAY=1:+PRBS=3:+verilator+seed+9004300
+flap_late_26g_mid_slicer=sigdet_flap:+SEED=9004804:+MODE=pam4_26g:+CHANNEL=mid:+PPM=-149:+DETECT=slicer:+PRECODE=1:+GRAY=0:+PRBS=3:+verilator+seed+9004804
+los_relock_26g_long=soak:+SEED=9001731:+MODE=pam4_26g:+CHANNEL=long:+PPM=-154:+DETECT=mlse:+PRECODE=1:+GRAY=1:+PRBS=0:+SOAK_OPS=200:+verilator+seed+9001731
+los_relock_26g_long_dfe1=soak:+SEED=9004461:+MODE=pam4_26g:+CHANNEL=long:+PPM=-9:+DETECT=dfe1:+PRECODE=1:+GRAY=1:+PRBS=3:+SOAK_OPS=254:+verilator+seed+9004461
 long_26g_climb_plus=long_bringup:+SEED=2000288:+MODE=pam4_26g:+PPM=200:+DETECT=mlse:+PRECODE=1:+GRAY=0:+PRBS=1:+verilator+seed+2000288
 long_26g_climb_minus=long_bringup:+SEED=2000414:+MODE=pam4_26g:+PPM=-200:+DETECT=dfe1:+PRECODE=1:+GRAY=1:+PRBS=0:+verilator+seed+2000414
 timeout_climb_preset=timeout_climb:+SEED=2:+MODE=pam4_53g:+CHANNEL=short:+PPM=200:+SNR=31:+MAIN_TAP=150:+verilator+seed+2
@@ -127,6 +131,11 @@ top_full="$top_full ppm_readout_settle_nrz"
 top_full="$top_full sj_clean_42db sj_clean_40db sj_clean_40db_minus sj_clean_32db sj_mid_25db"
 top_full="$top_full sj_mid_25db_minus"
 top_reduced="$top_reduced nrz_relock_lobe_hold"
+# pam4_26g climbs of the release range that hung before the lobe hold of
+# PHASE below 144 symbols: the first climb of a late signal on the mid
+# reach, and the relock after a short loss of signal on the long reach
+top_reduced="$top_reduced flap_late_26g_mid flap_late_26g_mid_slicer"
+top_reduced="$top_reduced los_relock_26g_long los_relock_26g_long_dfe1"
 # Steps of 40 ppm on the clean channel at 25.6 dB at the ADC, and the
 # 26.5625 GBd tracking runs held to their listed figures
 top_full="$top_full freq_step_clean_26_down freq_step_clean_22_up freq_step_clean_m20_up"
