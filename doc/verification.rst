@@ -2715,7 +2715,8 @@ Failure on 7921d76                              Runs  Class  Example and cause
 ``soak_relock``, 16                             2     hang   seeds 9001731 and 9004461, pam4_26g, long: no
                                                              relock within the bound after a short loss of
                                                              signal (``sweep-26g-relock-steps``). Both pass
-                                                             with the lobe hold of PHASE below 144 symbols
+                                                             with the lobe hold of PHASE below 144 symbols,
+                                                             which pulls in what ``FREQ`` stepped on noise
 ``flap_late_signal``, 16                        2     hang   seeds 9004300 and 9004804, pam4_26g, mid
                                                              (``sweep-26g-flap-false-zero``). Both lock on
                                                              the clean climb with the lobe hold

@@ -1587,6 +1587,13 @@ MODE=pam4_26g``) the lane also locks on the first climb, but one of the
 ``dv/known_issues.txt``). The loop model's misses at 21 dB stay listed there
 as well (``pam4-26g-144``).
 
+The short channel's tap preset is the exception at 144 symbols. Its early
+lobe reaches only about 0.82 per kept term against the reset targets, below
+the class threshold, so ``FREQ`` takes few steps, and at -200 ppm
+``timeout_climb`` from the preset (FFE_MAIN 112, FFE_PRE1 6) times out on
+every climb (``sweep-26g-144-preset-short``). The programmed taps of that
+channel lock as above.
+
 The testbench prints only the phase of the block before lock. For the mean
 that the tolerance names, a copy of the testbench that also printed the
 circular mean over the 4,000 data blocks after lock (``DATA_CYCLES=4000``)
