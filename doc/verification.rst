@@ -2726,8 +2726,9 @@ Failure on 7921d76                              Runs  Class  Example and cause
 ``relock_reload_lol_relock``, 144                            after the timeout from the tap preset
                                                              (``sweep-26g-144-preset-short``), and 9500314
                                                              (short, 0 ppm), whose climb after the loss of
-                                                             lock rests near +0.29 UI until the last
-                                                             ``DETECT`` window (``sweep-26g-flap-false-zero``)
+                                                             lock rests near +0.29 UI into ``DETECT`` and
+                                                             reaches the cursor only in its last window
+                                                             (``sweep-26g-flap-false-zero``)
 ``relock_reload_lol_fall``                      132   other  ``relock-reload-stimulus``, outside the
                                                              conditions
 ``soak_valid``, ``soak_eye_schedule``           65    other  the test's placement of eye-scan bursts at one or
