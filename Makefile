@@ -26,7 +26,7 @@ endif
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Irtl/common \
 	--x-assign unique --x-initial unique -CFLAGS -O1
 
-.PHONY: all lint lint-header test elab formal mutants model model-acquire model-track model-step model-readout coverage clean FORCE
+.PHONY: all lint lint-header test elab formal mutants model vectors model-acquire model-track model-step model-readout coverage clean FORCE
 
 all: lint test elab
 
@@ -95,6 +95,18 @@ coverage:
 
 model:
 	$(PYTHON) dv/model/hrx_model.py --out dv/tests/cases $(if $(CH),--channel $(CH)) $(if $(SNR),--snr $(SNR))
+
+# The committed unit vectors must be what the model writes now
+MODEL_UNITS := ffe mlse cdr out tiadc lvl seq adapt mon
+vectors: $(addprefix vectors-,$(MODEL_UNITS))
+vectors-%: FORCE
+	@rm -rf $(BUILD)/vectors/$* && mkdir -p $(BUILD)/vectors/$*
+	@$(PYTHON) dv/model/hrx_model.py --out $(BUILD)/vectors/$* --unit $* >/dev/null
+	@cd $(BUILD)/vectors/$* && files=$$(find . -type f | sort) && [ -n "$$files" ] || \
+		{ echo "vectors-$*: the model wrote no file"; exit 1; }; \
+		for file in $$files; do cmp -s "$$file" "$(CURDIR)/dv/tests/cases/$$file" || \
+		{ echo "vectors-$*: dv/tests/cases/$${file#./} differs from the model"; exit 1; }; done; \
+		echo "vectors-$*: $$(echo "$$files" | wc -l) files as the model writes them"
 
 # NRZ acquisition in the loop model at 144 and 16 symbols
 model-acquire:

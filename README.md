@@ -92,6 +92,7 @@ review in `doc/design_review.rst`. The software register header is
 | `make formal PROP=pi_slew` | one SymbiYosys proof (`pi_slew`, `one_bank`, `out_path`, `seq_bound`, `pm_modulo`, `saturation`, `mon_counters`), or all without PROP |
 | `make mutants` | the 55 one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its unit test, with the equivalence proofs of the three survivors listed in `dv/mutants/equivalent.txt` |
 | `make model CH=long SNR=21` | the reference model writes the channels, the ADC vectors, every unit's vectors at both sizes and the model report |
+| `make vectors` | each unit's vectors written again by the model into the build folder and compared with the committed ones, which must match byte for byte |
 | `make model-acquire` | acquisition in the loop model at 144 and 16 symbols |
 | `make model-track` | the tracking peak of the loop model across the SNR range at both sizes, with the plain and the bounded error of the tracking gear |
 | `make model-step` | frequency steps in the tracking gear of the loop model, with the step assists tried for them |
@@ -114,7 +115,7 @@ review in `doc/design_review.rst`. The software register header is
 `BUILD_SIZE=reduced` builds the 16-symbol testbench, and `TB_OPT=-O1` a
 144-symbol one that runs several times faster than the CI's `-O0` build.
 CI runs `.ci/run`, which installs NumPy, SciPy, ccache and GNU time and runs
-lint, elab, the tests once instrumented, coverage, formal and mutants, and
+lint, elab, vectors, the tests once instrumented, coverage, formal and mutants, and
 prints the time of each step (`build/ci_times.txt`). `make synth`,
 `make pnr`, `make gate`, `make model` and the long measurements are not
 part of CI. The EDA tools (Verilator 5.052, slang, Yosys with read_slang,
