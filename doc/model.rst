@@ -546,12 +546,26 @@ Trellis taps for the testbench
 
 The closed-loop detection tests need an FFE that leaves the post-cursor to
 the detector. The model writes
-``dv/tests/cases/mlse/<channel>_trellis_taps.txt`` for every channel: the
-FFE above designed at 19 dB for every main position, in the format of the
-programmed taps, and one line ``targets 99 t0 .. t15`` with the 16 branch
-targets (``i = 4a + p``) that the adaptation settles on at main position 4,
-padded with zeros to 24 fields so that the taps reader of the testbench
-takes it.
+``dv/tests/cases/mlse/<channel>_trellis_taps.txt`` for every channel at
+53.125 GBd and ``<channel>_26g_trellis_taps.txt`` for the same channel at
+26.5625 GBd: the FFE above designed at 19 dB for every main position, in the
+format of the programmed taps, and one line ``targets 99 t0 .. t15`` with
+the 16 branch targets (``i = 4a + p``) that the adaptation settles on at main
+position 4, padded with zeros to 24 fields so that the taps reader of the
+testbench takes it.
+
+The slower channel keeps little of its first post-cursor after the FFE, so
+its targets differ by only a few quarter LSBs across ``p`` (on the long
+channel -326 to -312 at level 0, where the 53.125 GBd file spans -461 to
+-175). The two designs are not interchangeable. Applied to the long
+channel at 26.5625 GBd, the row for main position 4 of the 53.125 GBd file
+puts ``phi_L`` at +0.340 UI and ``phi_A`` at +0.375 UI (Clock recovery, Lock
+point), and its own file puts them at +0.022 and +0.046 UI. On the mid
+channel the figures are +0.153 and +0.231 UI against -0.067 and +0.020 UI,
+and on the short channel +0.056 and +0.084 UI against -0.093 and +0.001 UI.
+These come from ``rule_curve`` and ``adapted_lock_point`` of
+``dv/model/reach.py`` called with the file's row, which no make target
+prints.
 
 The figures of this section are the ``mlse`` lines of ``model_report.txt``,
 except three that no make target prints: the 4.7e-5 of the first proposed

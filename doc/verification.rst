@@ -404,7 +404,12 @@ Detector tests
 The detector tests run on the long channel unless ``CHANNEL`` is given. They
 need an FFE that leaves the first post-cursor to the detector, so their
 bring-up programs the trellis taps and branch targets that the model writes
-into ``dv/tests/cases/mlse/<channel>_trellis_taps.txt``. The targets go into
+into ``dv/tests/cases/mlse/<channel>_trellis_taps.txt``, and in pam4_26g
+into ``<channel>_26g_trellis_taps.txt``, the design for the channel at that
+rate. ``TRELLIS_53G=1`` makes pam4_26g program the 53.125 GBd design
+instead, which locks the long channel near +0.34 UI and lies outside what
+the interface covers (``detect-switch-26g``). nrz_26g still programs the
+53.125 GBd design. The targets go into
 LVL_TARGET with a commit that has level and target adaptation off, because
 only then does a commit without a restart reload them. A second commit
 brings the trellis taps and the programmed ADAPT_CTRL. The lane then locks at
@@ -2622,6 +2627,7 @@ below 200,000           CI, the measurement targets and the first sweep,
 2,000,000 to 2,000,999  the release sweep at 144 symbols
 9,000,000 to 9,007,999  the release range at 16 symbols on 7921d76
 9,500,000 to 9,500,566  the release range at 144 symbols on 7921d76
+9,900,002 to 9,905,273  ``detect_switch`` in pam4_26g, every 21st seed
 ======================  ==================================================
 
 Pilot sweep
@@ -2705,7 +2711,8 @@ Failure on 7921d76                              Runs  Class  Example and cause
 ``relock_reload_timeout_after_data``, 144       1     data   seed 9500104, pam4_53g, short, -200 ppm, slicer:
                                                              1 wrong bit in 172,800 (``preset-short-kicks``)
 ``detect_switch`` data checks, 16               2     data   seeds 9002735 and 9004163, pam4_26g, long: 1 and 2
-                                                             wrong bits (``detect-switch-26g``)
+                                                             wrong bits with the 53.125 GBd trellis taps,
+                                                             outside the conditions (``detect-switch-26g``)
 ``relock_reload_timeout_relock_bound``, 16      11    late   6 in pam4_53g on the short channel
                                                              (``preset-short-kicks``, 811,072 to 2,662,592 UI)
                                                              and 5 in pam4_26g (seed 9000010, 2,547,904 UI
@@ -2717,8 +2724,8 @@ Failure on 7921d76                              Runs  Class  Example and cause
                                                              signal (``sweep-26g-relock-steps``), not traced
 ``flap_late_signal``, 16                        2     hang   seeds 9004300 and 9004804, pam4_26g, mid
                                                              (``sweep-26g-flap-false-zero``)
-``detect_switch`` watchdog, 144                 4     hang   pam4_26g with the 53.125 GBd trellis taps
-                                                             (``detect-switch-26g``)
+``detect_switch`` watchdog, 144                 4     hang   pam4_26g with the 53.125 GBd trellis taps,
+                                                             outside the conditions (``detect-switch-26g``)
 ``relock_reload`` watchdog and                  2     hang   seeds 9500125 (short, -200 ppm) and 9500314
 ``relock_reload_lol_relock``, 144                            (short, 0 ppm), pam4_26g, not traced
 ``relock_reload_lol_fall``                      132   other  ``relock-reload-stimulus``, outside the
@@ -2733,6 +2740,38 @@ repository. So 7921d76 still has wrong data and hangs inside the operating
 conditions, and this is not a release tally. The RTL changed after it (the
 lobe hold of PHASE below 144 symbols), so the 16-symbol range has not run
 on the RTL that ships. At 144 symbols that change is off by construction.
+
+The ``detect_switch`` failures of this range came from a stimulus outside
+the operating conditions. In pam4_26g the test programmed the partial-response
+design for the channel at 53.125 GBd, which puts the lock point of the long
+channel at +0.375 UI (``sweep-26g-dfe1-bit``). It now programs the model's
+design for the channel at 26.5625 GBd, and ``TRELLIS_53G=1`` brings back the
+old one. We ran both at 16 symbols on the RTL of a9548fc, in pam4_26g, for
+seeds 9002735 and 9004163 with their sweep knobs and for 252 fresh seeds
+from 9900002 in steps of 21. The fresh seeds take 28 runs in each cell of
+the short, mid and long channels at -200, 0 and +200 ppm, and PRECODE, GRAY
+and PRBS as ``make tb-sweep-list BUILD_SIZE=reduced SWEEP_FIRST=9900002
+SWEEP_RUNS=5292`` draws them, with precoding off and Gray coding on where
+the seed drew nrz_26g. A run is ``make detect_switch BUILD_SIZE=reduced
+SEED=9900044 MODE=pam4_26g CHANNEL=long PPM=-200 PRECODE=1 GRAY=1 PRBS=0``,
+with ``TRELLIS_53G=1`` added for the old design, and
+``dv/detect_switch_26g_runs.txt`` lists every run of both.
+
+==============  ====  ====  ====  =====================  ====================
+Trellis design  Runs  Pass  Hang  Phase at lock (UI)     Wrong bits
+==============  ====  ====  ====  =====================  ====================
+26.5625 GBd     254   254   0     -0.026 to +0.051       0
+53.125 GBd      254   253   1     +0.06 to +0.38         0
+==============  ====  ====  ====  =====================  ====================
+
+With the new design every run locked on its first climb, 21,779 cycles
+after signal detect, within 0.05 UI of the model's ``phi_A``, which is
++0.001, +0.020 and +0.046 UI on the short, mid and long channels. With the
+old one the long channel locked at +0.32 to +0.38 UI, 15 of its 86 runs
+only after a timeout, and seed 9902438 (long, +200 ppm) hit the
+testbench's watchdog.
+Seeds 9002735 and 9004163 passed with either design on this RTL. The four
+144-symbol hangs have not been run again.
 
 The ranges before ran on the RTL of d661745, with seeds that no fix or test
 had used: ``make tb-sweep BUILD_SIZE=reduced SWEEP_FIRST=7000000

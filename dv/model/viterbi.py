@@ -514,17 +514,20 @@ if __name__ == "__main__":
 
 TAPS_SNR_DB = 19.0
 TARGETS_KEY = 99
+TAPS_RATES = (("", channel.BAUD), ("_26g", channel.BAUD / 2))
 
 
 def write_taps(out, script):
-    """Per channel, trellis taps for every main position and the targets the
-    adaptation settles on, in the format of the channel taps files."""
+    """Per channel and symbol rate, trellis taps for every main position and the
+    targets the adaptation settles on, in the format of the channel taps files."""
     from vecfile import write_text
     paths = []
-    for name in channel.CHANNELS:
-        ch = channel.get(name)
-        rows = [f"# {name} channel: MMSE FFE for {PR_LEVEL_LSB:g} LSB per unit level with the "
-                f"first post-cursor left to the detector, designed at {TAPS_SNR_DB:g} dB",
+    for name, suffix, baud in [(name, suffix, baud) for suffix, baud in TAPS_RATES
+                               for name in channel.CHANNELS]:
+        ch = channel.get(name, baud)
+        rows = [f"# {name} channel at {baud / 1e9:g} GBd: MMSE FFE for {PR_LEVEL_LSB:g} LSB "
+                f"per unit level with the first post-cursor left to the detector, designed at "
+                f"{TAPS_SNR_DB:g} dB",
                 "# fields: main tap0 .. tap23"]
         for main in range(pkg.FFE_TAPS):
             taps = dfe_ffe(ch, TAPS_SNR_DB, main=main, level_lsb=PR_LEVEL_LSB)
@@ -537,7 +540,7 @@ def write_taps(out, script):
         rows.append(f"# branch targets t(a, p) at i = 4a + p in quarter LSBs, after the key "
                     f"{TARGETS_KEY} and padded to 24 fields for the taps reader")
         rows.append(f"targets {TARGETS_KEY} " + " ".join(str(t) for t in flat + [0] * 8))
-        path = os.path.join(out, "mlse", f"{name}_trellis_taps.txt")
+        path = os.path.join(out, "mlse", f"{name}{suffix}_trellis_taps.txt")
         write_text(path, script, rows)
         paths.append(path)
     return paths

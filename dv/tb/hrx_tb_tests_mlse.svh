@@ -17,8 +17,15 @@ localparam longint BerSymbols = 2000000;
 int trellis_taps[24];
 int trellis_targets[16];
 
+// pam4_26g takes the design for its own symbol rate. TRELLIS_53G=1 keeps the
+// 53.125 GBd design there, which moves the long channel's lock point to
+// about +0.34 UI and is outside what the interface covers.
 function automatic string trellis_file();
-  return {"dv/tests/cases/mlse/", channel_name, "_trellis_taps.txt"};
+  string rate;
+  int keep_fast;
+  if (!$value$plusargs("TRELLIS_53G=%d", keep_fast)) keep_fast = 0;
+  rate = tx_mode == int'(HRX_MODE_PAM4_26G) && keep_fast == 0 ? "_26g" : "";
+  return {"dv/tests/cases/mlse/", channel_name, rate, "_trellis_taps.txt"};
 endfunction
 
 // Detection tests run on the long channel unless CHANNEL is given

@@ -157,7 +157,10 @@ wrong data, 6 hangs) and at 16 symbols (8,000 runs, 7 with wrong data, 4
 hangs, 11 late relocks), so it still finds faults inside the operating
 conditions (`tb-sweep`, Top-level verification, Release range). The lobe
 hold of phase acquisition below 144 symbols came after it, so the 16-symbol
-range has not run on the RTL that ships. The faults
+range has not run on the RTL that ships. Its `detect_switch` failures in
+pam4_26g came from trellis taps designed for 53.125 GBd, outside the
+conditions, and the test now programs the 26.5625 GBd design there
+(`detect-switch-26g`). The faults
 fixed before it are listed, each with the CI run that checks it, in Top-level
 verification (Faults inside the operating conditions). These are still open
 inside the conditions:
@@ -166,9 +169,7 @@ inside the conditions:
   relock late at 16 symbols and pass bit errors after the relock at 144
   (`preset-short-kicks`, `preset-short-53g-bits`).
 * pam4_26g climbs and relocks that rest on a false zero or step on noise
-  (`sweep-26g-flap-false-zero`, `sweep-26g-relock-steps`), and
-  `detect_switch` in pam4_26g with the trellis taps of 53.125 GBd
-  (`detect-switch-26g`, `sweep-26g-dfe1-bit`).
+  (`sweep-26g-flap-false-zero`, `sweep-26g-relock-steps`).
 * nrz_26g relocks and slips at 144 symbols (`sweep-nrz-144-relock-walk`,
   `sweep-nrz-144-relock-steps`, `sweep-nrz-144-soak-slips`).
 * The pattern bias and the common drift of the TI-ADC gain trims
