@@ -667,7 +667,7 @@ The other units have no finished layout with this configuration:
 =================  ==========  ==================================================
 Unit               Size        State
 =================  ==========  ==================================================
-``tiadc``          16 symbols    two attempts on the RTL that takes its
+``tiadc``          16 symbols  two attempts on the RTL that takes its
                                offsets against the decisions, both failed
                                in global routing with congestion: 1,593
                                overflows on M2 to M7 at 50 % utilization

@@ -430,8 +430,8 @@ clean 42.0 dB, +26 to -14 ppm               0.203 UI, 72 bits   0.083 UI, clean
 clean 42.0 dB, +22 to +62 ppm               0.165 UI, 1 bit     0.126 UI, clean
 clean 39.6 dB, -20 to +20 ppm               0.203 UI, 77 bits   0.131 UI, clean
 clean 32.0 dB, +23 to -17 ppm               0.208 UI, 260 bits  0.118 UI, clean
-mid 29.5 dB, taps file, +160 to +200 ppm      0.200 UI, 40 bits   0.133 UI, clean
-mid 29.5 dB, taps file, -160 to -200 ppm      0.191 UI, 277 bits  0.128 UI, clean
+mid 29.5 dB, taps file, +160 to +200 ppm    0.200 UI, 40 bits   0.133 UI, clean
+mid 29.5 dB, taps file, -160 to -200 ppm    0.191 UI, 277 bits  0.128 UI, clean
 mid 25.0 dB, 193 alone, +26 to -14 ppm      0.187 UI, 360 bits  0.119 UI, 2 bits
 mid 25.0 dB, 193 alone, -20 to +20 ppm      0.197 UI, 126 bits  0.140 UI, 10 bits
 ==========================================  ==================  ==================
