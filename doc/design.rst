@@ -164,7 +164,6 @@ The errors are not on the clock-recovery loop and add no stage to it. The
 path back takes 8 cycles, while a window takes at least 16, so the window
 sets the speed of the loop.
 
-===============================================  ===================
 Precision
 ---------
 
