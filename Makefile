@@ -26,7 +26,7 @@ endif
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Irtl/common \
 	--x-assign unique --x-initial unique -CFLAGS -O1
 
-.PHONY: all lint lint-header test elab formal mutants model model-acquire model-track model-step model-readout coverage clean FORCE
+.PHONY: all lint lint-header test elab formal mutants model model-acquire model-track model-track-slow model-step model-readout coverage clean FORCE
 
 all: lint test elab
 
@@ -103,6 +103,10 @@ model-acquire:
 # Tracking peak across the SNR range at both sizes, with the plain and the bounded error
 model-track:
 	$(PYTHON) dv/model/loop.py track
+
+# Tracking peak of the 26.5625 GBd modes at 144 symbols, plain and with the lead
+model-track-slow:
+	$(PYTHON) dv/model/loop.py track-slow
 
 # Frequency steps in the tracking gear, with the step assists tried for them
 model-step:

@@ -197,7 +197,8 @@ The state is the phase accumulator ``phase`` (27 bits unsigned, reset 0),
 the frequency integrator ``freq`` (24 bits signed, reset 0), and the
 tracking bound's run of blocks beyond ``+/-b`` and its sign, ``lift_run``
 (5 bits, reset 0) and ``lift_sign`` (1 bit, reset 0, 1 for a run below
-``-b``). The top 7 bits of ``phase`` are whole PI codes and the 20 bits
+``-b``), and the tracking lead's mean ``lead_mean`` (17 bits signed, reset
+0). The top 7 bits of ``phase`` are whole PI codes and the 20 bits
 below them are fraction, so one LSB is 2^-20 code. ``freq`` is in the same
 LSBs per block. The frequency detector described next adds two registers of
 its own, ``fd_step`` and ``fd_kick``, which act here.
@@ -231,7 +232,11 @@ In every cycle, with the block at s5 and its bank ``cfg``:
    ``i_step = f * 2^(20 - ki_eff)``, exact integers. In gear ``FREQ``
    ``i_step`` is 0 when ``cfg.mode`` is ``pam4_26g`` or ``nrz_26g`` (the
    26.5625 GBd modes) and in every mode below 144 symbols, and ``p_step`` is
-   0 as well when ``cfg.mode`` is ``nrz_26g``.
+   0 as well when ``cfg.mode`` is ``nrz_26g``. In gear ``TRACK`` (gear value
+   3 too) in the 26.5625 GBd modes at 144 symbols ``p_step`` takes the led
+   error instead, ``p_step = floor(l * 2^(20 - kp_eff) / 16)``, and is 0 for
+   a sparse block and while the loop is held (see Tracking lead). ``i_step``
+   keeps ``f`` there.
 6. The frequency step ``f_step`` is ``fd_step`` when the gear is ``FREQ``,
    or when the gear is ``PHASE`` and ``cfg.mode`` is ``pam4_53g`` at 144
    symbols, and 0 otherwise. The kick ``k_step`` is 0 unless ``fd_kick`` is
@@ -360,7 +365,9 @@ test, so the class compare runs beside the shift and the add.
 The tracking bound adds two compares of ``total`` against the constant
 ``b`` and a select in front of the shifter. Its lift adds a 5-bit run count
 beside the shifter, and the select then also waits for the compare of the
-block's sign with the run's.
+block's sign with the run's. The tracking lead puts an add of constant
+multiples, a limit and its own shifter beside the plain shifter, and a
+select after both.
 
 Tracking bound
 ~~~~~~~~~~~~~~
@@ -501,6 +508,98 @@ jitter, whose slope is then about 0.9 codes per block, more than the
 bounded step gives. In the loop model the bound raised their peak on the
 clean channel without noise from 0.110 to 0.143 UI in ``pam4_26g`` and from
 0.130 to 0.143 UI in ``nrz_26g``.
+
+Tracking lead
+~~~~~~~~~~~~~
+
+At 26.5625 GBd a block of 144 symbols lasts twice as long, so the 2 MHz
+jitter of the operating conditions moves the phase by up to about 0.9 codes
+per block. The weak early lobe of the mid, short and long channels reaches
+only about 115 to 150 per block, which at ``kp`` 8 moves the code by at
+most about 0.6 codes per block. The loop therefore falls behind on the early side, the
+error grows until it nearly leaves the lobe, and the loop model peaks at
+about 0.155 UI on every one of these channels, whatever the SNR. While the
+branch targets adapted at the full rate in lock, they followed part of that
+error, and the post-cursor term then reached the loop with a phase lead that
+made up for some of this. At the slow rate of ``hrx_lvl`` (Branch rate in
+lock) that lead is gone.
+
+In ``TRACK`` in the 26.5625 GBd modes at 144 symbols the proportional path
+therefore takes a lead of its own. ``lead_mean`` becomes 0 when the loop is
+held, outside that gear and mode and at 16 symbols. Otherwise it keeps its
+value for a sparse block and becomes ``lead_mean + total -
+floor(lead_mean / 16)`` for any other, so ``lead_mean / 16`` is the mean of
+``total`` over about the last 16 blocks. The led error, in sixteenths, is
+
+.. code-block:: text
+
+   l = min(max(2 * 16 * total - lead_mean, -3072), 3072)
+
+Well above the corner of about 1/16 radian per block (1.8 MHz) the
+proportional gain is 2, and well below it the gain is 1. At 2 MHz that is
+a gain of about 1.6 with about 18 degrees of lead. The limit of 192 (3072
+sixteenths) keeps the step near the quantization alone at or below the
+plain one. There the clean channel's S-curve swings through about +/-260
+within about 0.01 UI of the lock point, and a lead of 3 without a limit
+tripled the step of that bang-bang loop and raised the model's peak on the
+clean channel to 0.258 UI in ``pam4_26g`` and 0.224 UI in ``nrz_26g``, at
+200 dB and at 36 dB alike. On the other channels the led error of the weak
+lobe mostly stays below the limit. With a limit of 128 and a gain of 2, 2.5
+or 3 the loop model slipped whole UIs after a 40 ppm step in ``pam4_26g``
+on the mid channel at 30 dB, because the proportional path could then no
+longer hold the step.
+
+The integral path keeps the plain ``total``, and below the corner the
+proportional gain is the plain one, so a static offset, the ramp and a
+frequency step of the operating conditions are still held. A lead that
+lowered the gain to a quarter below the corner instead, as the branch
+targets did, slipped whole UIs after a step from 180 to 140 ppm in the loop
+model (mid channel at 30 dB, a script that was not kept), because the
+proportional path then held only a quarter of the step until the integral
+path caught up.
+
+The lead has a cost when the jitter is absent. A higher gain above the
+corner brings the loop nearer its limit against the 9-cycle delay, so the
+phase wanders further on the detector's noise. In the loop model the peak
+with 200 ppm alone rises from 0.031 to 0.047 UI in ``pam4_26g`` and from
+0.029 to 0.053 UI in ``nrz_26g`` on the mid channel at 30 dB, and to 0.035
+to 0.061 UI on the other channels with a weak lobe, while the clean channel
+drops from 0.078 to 0.084 UI to 0.066 to 0.068 UI (``make
+model-track-slow``). We first built a gain of 3, which gave 0.063 and
+0.062 UI there and in the closed loop failed the settling check of a
+40 ppm step in ``nrz_26g``. A gain of 2.5 (``(5 * 16 * total - 3 *
+lead_mean) / 2``) gave 0.057 and 0.059 UI, and ``make synth UNIT=lf`` put
+its wider sum on a path of -118.6 ps. With a gain of 2 both products are
+shifts. A corner at 1/8 radian per block instead of 1/16 gave less of the
+rise for the same gain but less of the jitter gain too, and with a gain of
+3 it slipped after a step in the loop model, so the corner stays at 1/16.
+The limits and the corner were compared in a loop-model sweep that was not
+kept.
+
+``make model-track-slow`` runs the locked loop of the loop model in
+``TRACK`` at 26.5625 GBd with 200 ppm and 0.2 UIpp at 2 MHz, as ``make
+model-track`` does for ``pam4_53g``, with the plain error and with the
+lead, and once more with 200 ppm alone. The table gives the worst peak with
+the jitter over seeds 3 to 5 at +200 and -200 ppm.
+The SNR is the testbench's ``SNR``.
+
+=========  ========  ============  ============  ============  ============
+Channel    SNR       ``pam4_26g``  ``pam4_26g``  ``nrz_26g``   ``nrz_26g``
+                     plain         lead          plain         lead
+=========  ========  ============  ============  ============  ============
+clean      200 dB    0.125 UI      0.132 UI      0.133 UI      0.129 UI
+clean      36 dB     0.083 UI      0.126 UI      0.134 UI      0.129 UI
+mid        45 dB     0.156 UI      0.119 UI      0.160 UI      0.121 UI
+mid        30 dB     0.155 UI      0.108 UI      0.157 UI      0.115 UI
+mid        25.16 dB  0.155 UI      0.111 UI      0.155 UI      0.111 UI
+short      25 dB     0.156 UI      0.131 UI      0.154 UI      0.124 UI
+long       25 dB     0.155 UI      0.107 UI      0.151 UI      0.105 UI
+=========  ========  ============  ============  ============  ============
+
+The lead lowers the peak by 15 to 32 % on the channels with a weak early
+lobe. On the clean channel in ``pam4_26g`` at 36 dB, where the plain loop is
+not yet bang-bang and stays well inside the lobes, it raises the model's
+peak from 0.083 to 0.126 UI.
 
 Frequency detector
 ~~~~~~~~~~~~~~~~~~
@@ -1771,6 +1870,10 @@ Assertion                Rule
 ``a_plain_error``        outside ``TRACK`` in ``pam4_53g`` or under the lift the filter error is
                          ``total``
 ``a_bound_scope``        the bound acts only in ``TRACK`` (gear value 3 too) in ``pam4_53g``
+``a_lead_step``          in ``TRACK`` at 26.5625 GBd at 144 symbols an unheld, non-sparse block
+                         adds the step of the led error, with the checker's own mean
+``a_lead_scope``         everywhere else the proportional step is the plain one
+``a_lead_integral``      under the lead the integral step is the plain one
 ``a_sparse_zero``        a sparse block adds no proportional step
 ``a_sparse_flag``        a sparse block raises ``lf_lvl_sparse`` in the next cycle
 ``a_sparse_rise``        ``lf_lvl_sparse`` rises only after a sparse block

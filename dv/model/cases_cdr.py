@@ -116,6 +116,23 @@ def lf_cases(symbols):
         symbols, len(signs), 59, {190: dict(lane=dict(mode=pkg.MODE_PAM4_26G))},
         run_ctrl, run_total, lambda t, rng: 0 if 90 <= t < 93 else symbols // 2)
 
+    # Lead of TRACK at 26.5625 GBd: a swinging error in both modes, with sparse
+    # blocks, a hold, the PHASE gear and gear value 3, then pam4_53g without it
+    def lead_ctrl(t):
+        gear = pkg.GEAR_PHASE if 60 <= t < 64 else 3 if 90 <= t < 100 else pkg.GEAR_TRACK
+        return pkg.seq_ctrl(cdr_gear=gear, cdr_hold=int(140 <= t < 144))
+
+    def lead_total(t, rng):
+        swing = top // 3 if (t // 25) % 2 else -top // 4
+        return 2 * (int(rng.integers(-top // 8, top // 8)) + swing // 2)
+
+    result["track_lead"] = lf_build(
+        symbols, 260, 60,
+        {1: dict(lane=dict(mode=pkg.MODE_PAM4_26G), cdr=dict(kp=5, slew=15)),
+         120: dict(lane=dict(mode=pkg.MODE_NRZ_26G)), 200: dict(lane=dict(mode=pkg.MODE_PAM4_53G))},
+        lead_ctrl, lead_total,
+        lambda t, rng: 0 if t % 13 == 5 else symbols // 2)
+
     # Acquisition gears, holds and fast gains drive the code round the wrap
     def gears(t):
         if t < 40:

@@ -7,6 +7,13 @@ FRAC_W = 20
 EYE_SETTLE = 9
 # Blocks beyond the tracking bound in one sign before TRACK takes the plain error
 LIFT_RUN = 24
+# Tracking lead of the 26.5625 GBd modes at 144 symbols: proportional gains
+# above and below the corner, the mean's time constant (2^n blocks) and the
+# limit of the led error
+LEAD_HIGH = 2
+LEAD_LOW = 1
+LEAD_SHIFT = 4
+LEAD_LIMIT = 192
 LOBE_NONE, LOBE_EARLY, LOBE_LATE = 0, 1, 2
 
 
@@ -91,6 +98,29 @@ def kick_step(slow):
     return 1 << (PHASE_W - 3 if slow else PHASE_W - 2)
 
 
+class TrackLead:
+    """Proportional error of TRACK at 26.5625 GBd, one block per call.
+
+    The mean follows the error with a time constant of 2^LEAD_SHIFT blocks and
+    is kept scaled by that, so the step is exact in phase LSBs.
+    """
+
+    def __init__(self):
+        self.mean = 0
+
+    def clear(self):
+        self.mean = 0
+
+    def update(self, error):
+        self.mean += error - (self.mean >> LEAD_SHIFT)
+
+    def step(self, error, kp_left):
+        scaled = LEAD_HIGH * (error << LEAD_SHIFT) - (LEAD_HIGH - LEAD_LOW) * self.mean
+        limit = LEAD_LIMIT << LEAD_SHIFT
+        scaled = max(-limit, min(limit, scaled))
+        return (scaled << kp_left) >> LEAD_SHIFT
+
+
 def gear_shifts(cfg_cdr, gear):
     kp = cfg_cdr["kp"]
     ki = cfg_cdr["ki"]
@@ -156,6 +186,7 @@ class Lf:
         self.settled = 0
         self.lift_run = 0
         self.lift_sign = 0
+        self.lead = TrackLead()
         self.fd = dict(error=0, count=0, lobe=LOBE_NONE, span=0, gap=self.run_max, quiet=0, step=0,
                        kick=0, period=0, last_period=0, down=0, active=0, armed=0,
                        vote=0, side=LOBE_NONE, done=0, last_gap=0, zone_error=0,
@@ -224,7 +255,14 @@ class Lf:
             next_lift = (min(self.lift_run + 1, LIFT_RUN), int(low))
         else:
             next_lift = (int(high or low), int(low))
-        p_step = 0 if freq_gear and nrz else filter_error * (1 << (FRAC_W - kp_eff))
+        # TRACK at 26.5625 GBd gives the proportional path a lead
+        lead_gear = (gear not in (pkg.GEAR_FREQ, pkg.GEAR_PHASE) and slow
+                     and self.symbols >= 144)
+        if lead_gear:
+            p_error_step = self.lead.step(total, FRAC_W - kp_eff)
+        else:
+            p_error_step = filter_error * (1 << (FRAC_W - kp_eff))
+        p_step = 0 if freq_gear and nrz or sparse or hold else p_error_step
         freq_open = freq_gear and (slow or self.symbols < 144)
         i_step = 0 if freq_open else filter_error * (1 << (FRAC_W - ki_eff))
         # Phase acquisition in NRZ, and in every mode below 144 symbols,
@@ -275,6 +313,10 @@ class Lf:
         self.freq = next_freq
         self.pi_code = next_code
         self.lift_run, self.lift_sign = next_lift
+        if not lead_gear or hold:
+            self.lead.clear()
+        elif not sparse:
+            self.lead.update(total)
         self.track = next_track
         self.applied = next_applied
         self.settle = next_settle

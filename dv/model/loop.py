@@ -249,7 +249,7 @@ TRACK_POINTS = (("clean", 200.0), ("clean", 43.28), ("clean", 36.0), ("clean", 3
                 ("short", 25.0), ("long", 25.0))
 
 
-def fine_curve(ch, snr_db, span=0.3, step=1 / 512, blocks=80, symbols=144):
+def fine_curve(ch, snr_db, span=0.3, step=1 / 512, blocks=80, symbols=144, nrz=False):
     """Detector mean, spread and count near the lock point in fine steps.
 
     Near the quantization alone the detector swings through its whole range
@@ -259,7 +259,7 @@ def fine_curve(ch, snr_db, span=0.3, step=1 / 512, blocks=80, symbols=144):
     means, stds, counts = [], [], []
     for phase in phases:
         totals, kept = pd_totals(ch, phase, snr_db, blocks=blocks * 144 // symbols,
-                                 symbols=symbols, with_count=True)
+                                 symbols=symbols, with_count=True, nrz=nrz)
         means.append(totals.mean())
         stds.append(totals.std())
         counts.append(kept.mean())
@@ -274,21 +274,23 @@ def fine_curve(ch, snr_db, span=0.3, step=1 / 512, blocks=80, symbols=144):
 
 
 def track_peak(curve, kp=8, ki=16, bound="rtl", slew=8, ppm=200.0, sj_uipp=0.2, sj_hz=2e6,
-               symbols=144, settle=2000, blocks=3000, seed=3, points=9):
+               symbols=144, settle=2000, blocks=3000, seed=3, points=9, baud=channel.BAUD,
+               lead=False):
     """Peak sampling-phase error of the locked loop in TRACK, in UI, about its mean.
 
     As simulate, but each block's mean and spread are taken over the phases
     of its own samples, because at 200 ppm a block of 144 symbols spans
     0.029 UI, wider than the detector's swing near the quantization alone.
-    The jitter starts at a random phase of the seed.
+    The jitter starts at a random phase of the seed. A slower baud runs a
+    26.5625 GBd mode, and lead gives its proportional path the lead of hrx_lf.
     """
     if bound == "rtl":
-        bound = track_bound(symbols)
+        bound = track_bound(symbols, baud < channel.BAUD)
     rng = np.random.default_rng(seed)
     total_blocks = settle + blocks
     n = np.arange(total_blocks * symbols)
     start = rng.uniform(0, 2 * np.pi)
-    theta = ppm * 1e-6 * n + sj_uipp / 2 * np.sin(2 * np.pi * sj_hz * n / channel.BAUD + start)
+    theta = ppm * 1e-6 * n + sj_uipp / 2 * np.sin(2 * np.pi * sj_hz * n / baud + start)
     theta = theta.reshape(total_blocks, symbols)
     picks = np.linspace(0, symbols - 1, points).astype(int)
     phase = 0
@@ -299,6 +301,7 @@ def track_peak(curve, kp=8, ki=16, bound="rtl", slew=8, ppm=200.0, sj_uipp=0.2, 
     pending = [0] * 5
     limit = 6 * symbols
     track_error = TrackError(bound)
+    track_lead = cdr.TrackLead()
     for c in range(total_blocks):
         effective = codes[c - 2] if c >= 2 else 0
         error = effective / 128.0 - theta[c, picks] + curve["lock"]
@@ -309,7 +312,12 @@ def track_peak(curve, kp=8, ki=16, bound="rtl", slew=8, ppm=200.0, sj_uipp=0.2, 
         e = track_error(pending.pop(0))
         code, move = code_step(phase, code, slew)
         unwrapped += move
-        phase = (phase + freq + e * (1 << (FRAC_W - kp))) % (1 << PHASE_W)
+        if lead:
+            p_step = track_lead.step(e, FRAC_W - kp)
+            track_lead.update(e)
+        else:
+            p_step = e * (1 << (FRAC_W - kp))
+        phase = (phase + freq + p_step) % (1 << PHASE_W)
         freq = max(-(1 << 23), min((1 << 23) - 1, freq + e * (1 << (FRAC_W - ki))))
         codes[c + 1] = unwrapped
     effective = np.concatenate([[0, 0], codes[:total_blocks - 2]])
@@ -333,6 +341,28 @@ def tracking_range_report(points=TRACK_POINTS, seeds=(3, 4, 5), symbols=144):
         lines.append(f"track {name} {snr:g} dB at {symbols} symbols: Kd {curve['kd']:.0f} per UI, "
                      f"peak {peaks['plain']:.4f} UI plain, {peaks['bounded']:.4f} UI bounded")
     return lines
+
+
+SLOW_TRACK_POINTS = (("clean", 200.0), ("clean", 36.0), ("mid", 45.0), ("mid", 30.0),
+                     ("mid", 25.16), ("short", 25.0), ("long", 25.0))
+
+
+def slow_track_point(point, seeds=(3, 4, 5)):
+    """Worst peak of one channel and SNR at 26.5625 GBd, plain and with the lead,
+    with the jitter and with 200 ppm alone."""
+    name, snr, nrz = point
+    baud = channel.BAUD / 2
+    curve = fine_curve(channel.get(name, baud), snr, span=0.45, step=1 / 256, nrz=nrz)
+    peaks = {}
+    for jitter in (0.2, 0.0):
+        for lead in (False, True):
+            peaks[jitter, lead] = max(track_peak(curve, baud=baud, lead=lead, ppm=ppm, seed=seed,
+                                                 sj_uipp=jitter)
+                                      for ppm in (200.0, -200.0) for seed in seeds)
+    mode = "nrz_26g" if nrz else "pam4_26g"
+    return (f"track {mode} {name} {snr:g} dB: Kd {curve['kd']:.0f} per UI, "
+            f"peak {peaks[0.2, False]:.4f} UI plain, {peaks[0.2, True]:.4f} UI with the lead, "
+            f"without jitter {peaks[0.0, False]:.4f} and {peaks[0.0, True]:.4f} UI")
 
 
 def tracking_range_report_size(symbols):
@@ -462,6 +492,7 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
     pending = [(0, 0)] * 5
     fd = FreqDetector(nrz, symbols)
     track_error = TrackError(track_bound(symbols, slow or nrz))
+    track_lead = cdr.TrackLead() if (slow or nrz) and symbols >= 144 else None
     blocks = t_freq + t_phase + t_track
     errors = np.zeros(blocks)
     freqs = np.zeros(blocks, dtype=np.int64)
@@ -503,7 +534,12 @@ def acquire(curve, ppm, kp=8, ki=16, acq_gear=2, slew=8, t_freq=1024, t_phase=51
             i_e = 0
         if gear == GEAR_TRACK:
             p_e = i_e = track_error(e)
-        phase = (phase + freq + p_e * (1 << (FRAC_W - kp_eff)) + k_step) % (1 << PHASE_W)
+        if gear == GEAR_TRACK and track_lead is not None:
+            p_step = track_lead.step(e, FRAC_W - kp_eff)
+            track_lead.update(e)
+        else:
+            p_step = p_e * (1 << (FRAC_W - kp_eff))
+        phase = (phase + freq + p_step + k_step) % (1 << PHASE_W)
         freq = max(-(1 << 23), min((1 << 23) - 1,
                                    freq + i_e * (1 << (FRAC_W - ki_eff)) + f_step))
         fd.update(e, n, gear, False, slow)
@@ -616,6 +652,14 @@ if __name__ == "__main__":
             for lines in pool.imap(tracking_range_report_size, (144, 16)):
                 for text in lines:
                     print(text, flush=True)
+        sys.exit(0)
+
+    # The 26.5625 GBd modes at 144 symbols, with and without the lead
+    if sys.argv[1:] == ["track-slow"]:
+        points = [(name, snr, nrz) for nrz in (False, True) for name, snr in SLOW_TRACK_POINTS]
+        with multiprocessing.Pool(2) as pool:
+            for text in pool.imap(slow_track_point, points):
+                print(text, flush=True)
         sys.exit(0)
 
     # pam4_26g and NRZ acquisition at both block sizes, as quoted in the

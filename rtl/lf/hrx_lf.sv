@@ -4,7 +4,8 @@
 // accumulator. In the FREQ gear the frequency detector (hrx_lf_fd) steps the
 // integrator and kicks the phase, and at 26.5625 GBd or below 144 symbols only
 // the detector moves the integrator there. In NRZ the PHASE gear integrates
-// only blocks near a crossing. The code stage keeps a tracking code that
+// only blocks near a crossing, and in TRACK at 26.5625 GBd the proportional
+// path takes a limited lead. The code stage keeps a tracking code that
 // follows the accumulator's integer part the short way round and a linear
 // eye-scan offset beside it, and pi_code is their sum modulo 128, moved by at
 // most the programmed slew per cycle. The CDR_PPM readout window is in
@@ -62,6 +63,17 @@ module hrx_lf
   // about 18 blocks, so a longer run beyond the bound is a frequency error
   localparam int LIFT_RUN_W = 5;
   localparam logic [LIFT_RUN_W-1:0] LIFT_RUN = LIFT_RUN_W'(24);
+
+  // Tracking lead of the 26.5625 GBd modes: proportional gain above and below
+  // the corner, the mean's time constant (2^n blocks) and the limit of the
+  // led error. The reduced build keeps the plain path.
+  localparam bit LEAD_BUILT = SYMBOLS >= 144;
+  localparam int LEAD_HIGH = 2;
+  localparam int LEAD_LOW = 1;
+  localparam int LEAD_SHIFT = 4;
+  localparam int LEAD_LIMIT = 192;
+  localparam int LEAD_W = HRX_PD_W + LEAD_SHIFT;
+  localparam int LEAD_SCALED_W = LEAD_W + 2;
 
   typedef struct packed {
     hrx_mode_e mode;
@@ -243,8 +255,57 @@ module hrx_lf
 
   assign filter_error_s5 = (track_bound_s5 && !track_lift_s5) ? track_error_s5 : pd_total_s5;
 
+  // Tracking lead at 26.5625 GBd. The proportional path takes
+  // LEAD_HIGH * e - (LEAD_HIGH - LEAD_LOW) * mean, where mean follows e with a
+  // time constant of 2^LEAD_SHIFT blocks, limited to +/-LEAD_LIMIT. The gain
+  // is 2 above the corner and 1 below it, so a frequency step is held as
+  // before, and the limit keeps the bang-bang step of a steep S-curve near its
+  // plain size. The integral path keeps the plain error.
+  logic gear_lead_s5;
+  logic lead_clear_s5;
+  logic lead_enable_s5;
+  logic signed [LEAD_W-1:0] lead_mean_s6;
+  logic signed [LEAD_W-1:0] lead_mean_decay_s5;
+  logic signed [LEAD_W-1:0] lead_mean_sum_s5;
+  logic signed [LEAD_W-1:0] lead_mean_next_s5;
+  logic signed [LEAD_SCALED_W-1:0] lead_sum_s5;
+  logic signed [LEAD_SCALED_W-1:0] lead_error_s5;
+
+  // Bits below the step and above the phase are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [LEAD_SCALED_W+PHASE_FRAC-1:0] lead_shifted_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam logic signed [LEAD_SCALED_W-1:0] LEAD_MAX = LEAD_SCALED_W'(LEAD_LIMIT <<< LEAD_SHIFT);
+
+  assign gear_lead_s5 = gear_track_s5 && slow_mode_s5 && LEAD_BUILT;
+  assign lead_clear_s5 = !gear_lead_s5 || loop_hold_s5;
+  assign lead_enable_s5 = lead_clear_s5 || !block_sparse_s5;
+
+  // The decay is kept apart from the select, because an unsigned '0 in the
+  // select would turn the arithmetic shift into a logical one
+  assign lead_mean_decay_s5 = lead_mean_s6 >>> LEAD_SHIFT;
+  assign lead_mean_sum_s5 = lead_mean_s6 + LEAD_W'(pd_total_s5) - lead_mean_decay_s5;
+  assign lead_mean_next_s5 = lead_clear_s5 ? '0 : lead_mean_sum_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_mean_s6 <= '0;
+    end else if (lead_enable_s5) begin
+      lead_mean_s6 <= lead_mean_next_s5;
+    end
+  end
+
+  // Scaled by 2^LEAD_SHIFT, so the step stays exact down to the phase LSB
+  assign lead_sum_s5 = LEAD_SCALED_W'(LEAD_HIGH) * (LEAD_SCALED_W'(pd_total_s5) <<< LEAD_SHIFT) -
+      LEAD_SCALED_W'(LEAD_HIGH - LEAD_LOW) * LEAD_SCALED_W'(lead_mean_s6);
+  assign lead_error_s5 = (lead_sum_s5 > LEAD_MAX) ? LEAD_MAX :
+      (lead_sum_s5 < -LEAD_MAX) ? -LEAD_MAX : lead_sum_s5;
+  assign lead_shifted_s5 = (LEAD_SCALED_W + PHASE_FRAC)'(lead_error_s5) <<< kp_left_s5;
+
   // Only the bits the phase keeps modulo 2^27 are formed
-  assign p_shifted_s5 = PHASE_W'(STEP_W'(filter_error_s5) <<< kp_left_s5);
+  assign p_shifted_s5 = gear_lead_s5 ? lead_shifted_s5[LEAD_SHIFT+:PHASE_W] :
+      PHASE_W'(STEP_W'(filter_error_s5) <<< kp_left_s5);
   assign p_step_s5 = (p_hold_s5 || nrz_open_s5) ? '0 : p_shifted_s5;
   assign i_step_s5 = freq_open_s5 ? '0 : STEP_W'(filter_error_s5) <<< ki_left_s5;
 

@@ -40,7 +40,10 @@ module hrx_lf_checker
     input logic track_bound,
     input logic track_lift,
     input logic signed [HRX_PD_W-1:0] pd_total,
-    input logic signed [HRX_PD_W-1:0] filter_error
+    input logic signed [HRX_PD_W-1:0] filter_error,
+    input logic [4:0] kp_left,
+    input logic [4:0] ki_left,
+    input logic p_hold
 );
 
   localparam int WIDE_W = STEP_W + 3;
@@ -343,6 +346,54 @@ module hrx_lf_checker
       track_bound |-> !gear_freq && !gear_phase && !slow_mode)
   else $error("lf: tracking bound outside TRACK in pam4_53g");
 
+  // Tracking lead at 26.5625 GBd, with the checker's own mean of the error
+  localparam longint LEAD_HIGH = 2;
+  localparam longint LEAD_LOW = 1;
+  localparam int LEAD_SHIFT = 4;
+  localparam longint LEAD_MAX = 192 <<< LEAD_SHIFT;
+
+  logic lead_scope;
+  int lead_mean;
+  longint lead_sum;
+  longint lead_error;
+  logic [PHASE_W-1:0] lead_step;
+  logic [PHASE_W-1:0] plain_step;
+
+  assign lead_scope = !gear_freq && !gear_phase && slow_mode && SYMBOLS >= 144;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_mean <= 0;
+    end else if (!lead_scope || loop_hold) begin
+      lead_mean <= 0;
+    end else if (!block_sparse_s5) begin
+      lead_mean <= lead_mean + int'(pd_total) - (lead_mean >>> LEAD_SHIFT);
+    end
+  end
+
+  assign lead_sum = LEAD_HIGH * (longint'(pd_total) <<< LEAD_SHIFT) -
+      (LEAD_HIGH - LEAD_LOW) * longint'(lead_mean);
+  assign lead_error = lead_sum > LEAD_MAX ? LEAD_MAX : lead_sum < -LEAD_MAX ? -LEAD_MAX : lead_sum;
+  assign lead_step = PHASE_W'((lead_error <<< kp_left) >>> LEAD_SHIFT);
+  assign plain_step = PHASE_W'(longint'(filter_error) <<< kp_left);
+
+  a_lead_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lead_scope && !p_hold |-> p_step_s5 == lead_step)
+  else $error("lf: led step %0d, expected %0d from a total of %0d and a mean of %0d", p_step_s5,
+               lead_step, pd_total, lead_mean);
+
+  a_lead_scope :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lead_scope && !p_hold && !nrz_open |-> p_step_s5 == plain_step)
+  else $error("lf: proportional step %0d outside the lead's scope, expected %0d", p_step_s5,
+               plain_step);
+
+  a_lead_integral :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lead_scope |-> i_step_s5 == STEP_W'(longint'(pd_total) <<< ki_left))
+  else $error("lf: integral step %0d under the lead from a total of %0d", i_step_s5, pd_total);
+
   // Cover points: the code wraps forward (127 to 0 side) and backward
   c_pi_wrap_forward :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -393,5 +444,8 @@ bind hrx_lf hrx_lf_checker #(
     .track_bound(track_bound_s5),
     .track_lift(track_lift_s5),
     .pd_total(pd_total_s5),
-    .filter_error(filter_error_s5)
+    .filter_error(filter_error_s5),
+    .kp_left(kp_left_s5),
+    .ki_left(ki_left_s5),
+    .p_hold(p_hold_s5)
 );
