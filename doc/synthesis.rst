@@ -139,7 +139,12 @@ UNIT=lf``, after the tracking bound was added. The ``lvl_near``, ``lvl`` and
 ``seq`` rows were measured again after the margin check of the lock monitor
 was added, with ``make synth UNIT="lvl_error lvl_sign_sum lvl_near lvl seq"``,
 and the error slice and sign tree rows came out as before. The ``lf`` row
-predates the frequency detector rules of 144 symbols and d661745, the
+was measured again with ``make synth UNIT=lf`` after the tracking lead of
+the 26.5625 GBd modes was added. The same command on the RTL just before the
+lead (a9548fc) gave 3,736 cells, 494.6 um2 and +246 ps, with the worst path
+from ``pd_lf_cs_s5`` to ``u_fd.fd_step_s6``, so the lead adds 368 cells and
+the worst slack, still on a path into the frequency detector, falls by
+152 ps. The
 ``seq`` row predates LOCK_CTRL.margin, and the ``csr`` row predates both
 LOCK_CTRL.margin and the move of the shadow bank into ``hrx_csr_shadow``.
 The lane's sum was not added up again, and its figure still holds the
@@ -157,7 +162,7 @@ lvl_error      361      0       35.6        +1,863 ps    ``sym``, ``exceeds`` (t
 lvl_sign_sum   1,635    0       215.6       +1,175 ps    ``term``, ``sum`` (adder tree)
 lvl_near       567      0       62.2        +1,876 ps    ``prev``, ``is_near`` (threshold select, distance compares)
 lvl            24,220   0       3,415.9     +43 ps       configuration epoch, ``lvl_seq_near_s5`` (mode select, margin slice, tree)
-lf             3,649    0       479.5       +452 ps      ``pd_lf_cs_s5``, ``u_fd.fd_step_s6``
+lf             4,104    0       542.6       +93 ps       ``u_cfg_copy.cfg_local``, ``u_fd.fd_step_s6``
 seq            3,212    0       451.2       +503 ps      ``level_sum_q``, ``watchdog_count_q`` (window rules, lock test)
 csr            8,894    0       1,259.1     +1,776 ps    ``paddr`` input, ``prdata``
 out            5,687    0       1,095.2     +1,118 ps    ``u_ts.ts_wrap_fwd_s1``, ``u_ts.ts_ui_s2``

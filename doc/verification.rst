@@ -3547,18 +3547,19 @@ SJ_BOUND=0.1447 SJ_ERRORS=1`` and ``sj_nrz_26g`` runs ``top_sj
 MODE=nrz_26g SJ_BOUND=0.1048 SJ_ERRORS=0``, both on the mid channel at
 30 dB, +200 ppm and seed 1. These bounds are the listed misses and not the
 tracking target. Both runs still check 0.06 UI (``sj_phase_error``), and
-their entries in ``dv/known_issues.txt`` excuse that check, and in pam4_26g
-also ``sj_data``, which allows no wrong bit, so ``sj_peak_bound`` and
-``sj_error_bound`` decide their CI status.
+their entries in ``dv/known_issues.txt`` excuse that check only, so
+``sj_peak_bound`` and ``sj_error_bound`` decide their CI status.
 
 ===============  ==========  =========  =================================================
-Run, 097f4df     Peak        RMS        Data
+Run, 7530f08     Peak        RMS        Data
 ===============  ==========  =========  =================================================
-``sj_pam4_26g``  0.1864 UI   0.0998 UI  15 wrong bits in 124,416, ``pcs_valid`` falls once
-``sj_nrz_26g``   0.1517 UI   0.0889 UI  no wrong bit in 86,400
+``sj_pam4_26g``  0.1012 UI   0.0547 UI  no wrong bit in 172,800
+``sj_nrz_26g``   0.0940 UI   0.0472 UI  no wrong bit in 86,400
 ===============  ==========  =========  =================================================
 
-Both fail their bounds on the RTL of 097f4df (``sj-26g-branch-rate``).
+Both meet their bounds with the tracking lead of ``hrx_lf`` (Clock recovery,
+Tracking lead), measured on a ``TB_OPT=-O0`` build. Without it they peak at 0.1627 and 0.1489 UI on the RTL of
+0fc14ca (``sj-26g-branch-rate``).
 
 The clean channel at 2.0 LSB of noise (25.1 dB at the ADC) with FFE_TAP[5]
 at -26 and FFE_TAP[7] at -1 is a second case at 26.5625 GBd. It is not in

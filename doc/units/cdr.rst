@@ -599,7 +599,66 @@ long       25 dB     0.155 UI      0.107 UI      0.151 UI      0.105 UI
 The lead lowers the peak by 15 to 32 % on the channels with a weak early
 lobe. On the clean channel in ``pam4_26g`` at 36 dB, where the plain loop is
 not yet bang-bang and stays well inside the lobes, it raises the model's
-peak from 0.083 to 0.126 UI.
+peak from 0.083 to 0.126 UI, and the closed loop shows the same rise.
+
+In the closed loop at 144 symbols (seed 1 on the mid channel at 30 dB and
++200 ppm unless the row says otherwise) the lead gives these peaks, against
+the RTL just before it. The ramp rows are the CI runs
+``ramp_hold_pam4_26g`` and ``ramp_hold_nrz_26g`` of ``dv/run_tests.sh``,
+and ``make pi_wrap_ramp BUILD_SIZE=full MODE=<mode>``. The step rows are
+``make freq_step BUILD_SIZE=full MODE=<mode> PPM=<from> STEP_PPM=<step>``,
+with the blocks of the last run within 0.06 UI that ``freq_step_settle``
+counts out of 1,542 (it asks for 64). The jitter rows are ``make top_sj
+BUILD_SIZE=full MODE=<mode>`` with the knobs in the row. The column without
+the lead is from ``TB_OPT=-O1`` builds of 0fc14ca, and the column with it
+from the ``TB_OPT=-O0`` build of 7530f08.
+
+====================================  =============================  =============================
+Run                                   Without the lead               With the lead
+====================================  =============================  =============================
+pam4_26g jitter                       0.1627 UI                      0.1012 UI
+pam4_26g jitter, -200 ppm             0.1550 UI, 2 wrong bits        0.0921 UI
+pam4_26g jitter, ``SEED=2``           0.1927 UI, 3 wrong bits, fall  0.1009 UI
+pam4_26g jitter, ``SEED=3``           0.1609 UI                      0.0993 UI
+pam4_26g jitter, ``SNR=25``           0.1524 UI, 4 wrong bits, fall  0.1064 UI
+pam4_26g jitter, clean, ``SNR=36``    0.0941 UI                      0.1212 UI
+pam4_26g jitter, clean, ``SNR=200``   0.0910 UI                      0.1182 UI
+nrz_26g jitter                        0.1489 UI                      0.0940 UI
+nrz_26g jitter, -200 ppm              0.1495 UI                      0.0853 UI
+nrz_26g jitter, ``SEED=2``            0.1499 UI                      0.0994 UI
+nrz_26g jitter, ``SEED=3``            0.1553 UI                      0.0872 UI
+nrz_26g jitter, ``SNR=25``            0.1542 UI                      0.1054 UI
+nrz_26g jitter, clean, ``SNR=36``     0.1326 UI                      0.1075 UI
+nrz_26g jitter, clean, ``SNR=200``    0.1300 UI                      0.1112 UI
+``ramp_hold_pam4_26g``                0.0854 UI                      0.0938 UI
+``ramp_hold_nrz_26g``                 0.1029 UI                      0.1080 UI
+pam4_26g ``pi_wrap_ramp``             0.0600 UI                      0.0674 UI
+nrz_26g ``pi_wrap_ramp``              0.0630 UI                      0.0791 UI
+pam4_26g step, +200 to +160 ppm       0.1160 UI                      0.0845 UI, 1,373 blocks
+pam4_26g step, -200 to -160 ppm       0.1046 UI                      0.0942 UI, 1,294 blocks
+nrz_26g step, +200 to +160 ppm        0.1093 UI                      0.0910 UI, 1,307 blocks
+nrz_26g step, -200 to -160 ppm        0.1047 UI                      0.0858 UI, 1,132 blocks
+====================================  =============================  =============================
+
+A fall is one fall of ``pcs_valid``. With the lead no run slips a symbol,
+passes a wrong bit or drops ``pcs_valid``, and the first climb locks in
+352,944 UI in ``top_acquire`` at +200 and -200 ppm in both modes and in
+``walk_26g_prbs7_taps``. On the mid channel the jitter peaks fall by 30 to
+48 %, and in ``nrz_26g`` on the clean channel by 14 to 19 %, but in
+``pam4_26g`` on the clean channel they rise by about 0.03 UI, as the loop
+model predicts (``track-lead-clean`` in ``dv/known_issues.txt``). The ramp
+peaks rise by 5 to 26 %. With ``SEED=2`` to ``5`` the other 16 steps settle
+as well, within 0.06 UI for the last 1,210 to 1,363 blocks, at peaks of
+0.0781 to 0.1082 UI.
+
+A gain of 3, the first build of the lead (c96a154, on the RTL before the
+lobe hold of ``PHASE``), gave lower jitter peaks (0.0791 UI in
+``pam4_26g`` and 0.0741 UI in ``nrz_26g``) but ramp peaks of 0.0887 to
+0.1151 UI, and in ``nrz_26g`` 4 of the 10 steps of 40 ppm over seeds 1 to 5
+failed ``freq_step_settle``, with the phase within 0.06 UI for only the last
+15 to 57 blocks. Its steps in ``pam4_26g`` settled. The gain of 2 keeps the
+jitter runs within their CI bounds (0.1447 and 0.1048 UI) and lets every
+step settle.
 
 Frequency detector
 ~~~~~~~~~~~~~~~~~~

@@ -131,14 +131,17 @@ layout. Every feature above is in the RTL. Its last changes lift the loop
 filter's tracking bound on a long one-signed run of the detector, so that a
 40 ppm step holds lock, time the NRZ slip period between entries into one
 lobe, so that the NRZ first climb also locks with ideal ADC slices and no
-noise, and take the common TI-ADC offset from the mean sample.
+noise, and take the common TI-ADC offset from the mean sample. In the
+26.5625 GBd modes the tracking gear gives its proportional path a limited
+lead, which makes up for the lead that the branch targets lost when they
+slowed in lock (`doc/units/cdr.rst`, Tracking lead).
 
 `dv/known_issues.txt` excuses named checks of six CI runs: `pi_wrap_full`,
 a frequency step outside the operating conditions, `sj_mid_25db_full` and
 `sj_mid_25db_minus_full`, the tracking target at 25 dB, and `sj_pam4_26g_full`
 and `sj_nrz_26g_full`, which hold the 26.5625 GBd jitter runs to the figures
-listed before the branch rate in lock and miss them (`sj-26g-branch-rate`).
-At 25 dB
+listed before the branch rate in lock and meet them but miss 0.06 UI
+(`sj-26g-branch-rate`). At 25 dB
 `sj_mid_25db_minus_full` also passes 2 wrong bits. Measured results gives the step times and
 totals of the last CI run recorded whole, on e01c81b.
 
@@ -147,9 +150,9 @@ acquisition and timestamp targets were met on 6d6636a. Detection is missed
 (`target:detection`, `detect_ber`), and so is tracking in pam4_53g at the
 bottom of the SNR range and in some seeds at its top, and in the
 26.5625 GBd modes (`target:tracking`, `sj-26g-branch-rate`,
-`sj-26g-climb-rules`). In the synthesis figures every unit meets 2,604 ps
+`sj-26g-climb-rules`, `track-lead-clean`). In the synthesis figures every unit meets 2,604 ps
 before placement, the thinnest being the level unit at +43 ps. Some rows,
-among them `lf`, `seq` and `csr`, predate the last changes of their RTL
+among them `seq` and `csr`, predate the last changes of their RTL
 (Synthesis and timing, Results).
 
 On 7921d76 the seed sweep ran in full at 144 symbols (567 runs, 1 with
@@ -272,7 +275,7 @@ tolerance, and each names its source.
 | Same across the SNR range at the ADC, +200 and -200 ppm, seeds 1 to 3, 144 symbols: clean channel at 42.0 dB (no noise), 39.6 dB (0.25 LSB), 35.6 dB and 32.0 dB, mid channel at 29.5 dB with its taps file, and at 28.9 and 25.0 dB (1.50 LSB) with FFE_MAIN 193 at position 4 alone | `make tb-sj-range BUILD_SIZE=full TB_OPT=-O1 SEEDS=3 SJ_POINTS="clean:200:- clean:43.28:- clean:36.7:- clean:32.45:- mid:30:- mid:29.3:193 mid:25.16:193"`, one run with `make top_sj BUILD_SIZE=full TB_OPT=-O1 CHANNEL=<channel> SNR=<snr> PPM=<ppm> SEED=<seed>` (and `MAIN_TAP=193`) | 0.0476 to 0.0672 UI at 42.0 dB (seed 1 misses with 0.0621 and 0.0672 UI, and over seeds 1 to 10 with `SEEDS=10` 3 of 20 runs miss), 0.0481 to 0.0595 UI at 39.6 dB (2 of 20 miss over seeds 1 to 10, 0.0612 UI at worst), 0.0455 to 0.0563 UI at 35.6 dB, 0.0469 to 0.0545 UI at 32.0 dB, 0.0532 to 0.0555 UI at 29.5 dB, 0.0598 to 0.0678 UI at 28.9 dB (5 of 6 miss) and 0.0672 to 0.0738 UI at 25.0 dB (every run misses, two with 1 wrong bit) (RTL of c53b4f4, `TB_OPT=-O1`). On 296c243 seed 1 gave 0.0761 and 0.0816 UI at 42.0 dB and 0.0688 and 0.0731 UI at 25.0 dB (`doc/verification.rst`, Tracking across the SNR range) | 0.06 UI, missed at both ends |
 | Same, 16 symbols, seed 1: clean channel at 42.0 and 39.6 dB at +200 and -200 ppm, mid channel at 29.5 dB with its taps file at +200 ppm | `make top_sj BUILD_SIZE=reduced CHANNEL=<channel> SNR=<snr> PPM=<ppm>` (`SNR=200`, `43.28` and `30`) | 0.0388 to 0.0409 UI at 42.0 dB, 0.0361 and 0.0388 UI at 39.6 dB, 0.0341 UI at 29.5 dB (RTL of c53b4f4) | 0.06 UI |
 | Frequency step of 40 ppm in lock, pam4_53g, seed 1, 144 symbols: clean channel with FFE_TAP[5..7] -26, 5, -1 at 25.6 dB at the ADC from +26, +22, -20 and +23 ppm, and at 32.0, 39.6 and 42.0 dB; mid channel at 29.5 dB with its taps file from +/-160 ppm | `make freq_step BUILD_SIZE=full TB_OPT=-O1 CHANNEL=clean ADC_SNR=25.6 FFE_TAPS=-26,5,-1 PPM=<from> STEP_PPM=<step>` (`SNR=<snr>` for the other points, `CHANNEL=mid SNR=30`) | no slip, no bit error and pcs_valid high in all 10 runs, peak 0.083 to 0.133 UI (RTL of 875b1d6), against 0.165 to 0.208 UI, wrong bits and a loss of lock in every run with the bound alone. The mid channel at 25.0 dB with FFE_MAIN 193 alone still passes 2 and 10 wrong bits (`freq-step-mid-25db`) | no slip, no error, pcs_valid high (`doc/interface.rst`, Operating conditions), met on the clean channel, missed on the mid channel at 25.0 dB |
-| Same, pam4_26g and nrz_26g, seed 1, in UI of the mode | `make top_sj MODE=<mode> BUILD_SIZE=full TB_OPT=-O1` | 0.1447 UI in pam4_26g, which locks on the first climb with 1 bit error in 172,800 (`sj-26g-climb-rules`). 0.1048 UI in nrz_26g, which locks on the first climb in 352,944 UI with no bit error (RTL of 9ef6005) | 0.06 UI, missed. NRZ lock within 481,968 UI at 144 symbols (`doc/units/cdr.rst`, NRZ acquisition bound), met |
+| Same, pam4_26g and nrz_26g, seed 1, in UI of the mode | `make top_sj MODE=<mode> BUILD_SIZE=full TB_OPT=-O0` | 0.1012 UI in pam4_26g and 0.0940 UI in nrz_26g, both locking on the first climb in 352,944 UI with no bit error (RTL of 7530f08, `TB_OPT=-O0`) | 0.06 UI, missed. NRZ lock within 481,968 UI at 144 symbols (`doc/units/cdr.rst`, NRZ acquisition bound), met |
 | Timestamp error over 50 relocks in each mode, main positions 4 and 9, 144 symbols | `make ts_relock RELOCKS=50 BUILD_SIZE=full TB_OPT=-O1` | 306 captures, worst 0.00 PI steps, LATENCY_UI constant, no bit error in 9,332,064 bits, 2,475 checks passed (RTL of 7921d76) | 2 PI steps |
 | SNR at BER 1e-4, long channel, closed loop, 2,000,000 symbols per point, 144 symbols, seeds 1 to 3 | `make tb-detect-ber BUILD_SIZE=full TB_OPT=-O1 SEED=<n>` | gain of mlse over dfe1 0.92, 0.75 and 0.87 dB (seed 1 mlse 18.93 dB and dfe1 19.84 dB, RTL of 7921d76), each worse than the 0.93, 0.77 and 0.88 dB of d661745 | at least 1.0 dB, missed |
 | Same, 16 symbols | `make tb-detect-ber BUILD_SIZE=reduced SEED=<n>` | 0.91, 0.78 and 0.95 dB (RTL of 7921d76), against 1.01, 0.86 and 0.93 dB on d661745, so seeds 1 and 2 are worse and seed 3 better | at least 1.0 dB, missed |
