@@ -822,6 +822,16 @@ resizer adds at most as many buffers as the design has instances, and that
 cap stopped it at 44,535 buffers with -346.1 ps left. The window's fix
 applies here too.
 
+With the port budgets the engine passes hold repair and global routing
+(+341.2 ps of WC setup slack, 13,018 cells, no overflow). Its detailed
+route has never ended. The longest run resumed from that global route of
+64bef71 (the engine's RTL unchanged since 06ed7e5) with ``NUM_CORES=2``
+beside a seed sweep. Its first pass ended with 9,758 violations after
+1 h 37 min at a peak of 18.1 GB, and it was stopped at the start of the
+second pass to free the memory for the layouts of units whose RTL had
+changed. So that run is not an attempt either, and the engine stays listed
+with the best figure of its two attempts.
+
 FFE placement
 ~~~~~~~~~~~~~
 
