@@ -2333,13 +2333,6 @@ climbs                         detector does not step while    in ``PHASE`` and 
                                the closed integral path adds   adaptation steps too
                                the lobes' mean over every      (``hrx_lf_fd``, ``hrx_lf``)
                                slipped UI
-pam4_53g, short, tap preset,   The block pair seldom classes   Below 144 symbols the pam4_53g  the 11 runs
-16 symbols: the relock after   the preset's early lobe, and    slip test classes the 16-block  ``timeout_relock_preset_`` and
-a timeout misses its first     noise classes in the dead zone  zone sums against half their    a seed, two listed for wrong
-climb (sweep seeds 1000144,    stretch the last lobe's span,   kept terms, with the gap test   bits after the relock
-1005814, 9000535 and five      so FREQ stepped up and down     (``hrx_lf_fd``)
-more)                          alike and PHASE slipped on
-                               with freq running off
 A lock with its levels in      The error check allows about    The margin check counts the     ``lock_margin_noise``
 place passes wrong decisions   a tenth of a window's           early decisions within a        (3 modes),
 now and then: detect_switch    decisions to be large, and the  quarter of the gap of a         ``lock_margin_low_snr``

@@ -756,30 +756,10 @@ the gap test 40. The table under Acquisition still passes 108 of 108 runs.
 At 16 symbols the pair's noise is about 0.55 per kept term and the
 detector steps on noise at the lock crossing. There the same runs lock 43
 of 48 without the rules and 37 with them, so the smaller block keeps the
-full threshold of the pair and the steps of ``FREQ`` alone.
-
-The slip test at 16 symbols in ``pam4_53g`` takes its classes from the zone
-sums of the dead-zone test instead (step 4 below), one class per zone of
-16 blocks. With the preset the pair seldom classes the weak early lobe,
-while the small bumps of the dead zone class now and then, and each such
-class stretches the span of the last lobe across the dead zone. A lobe at
-the far side of the dead zone then passed for a slip about as often as the
-lock crossing, so ``FREQ`` stepped up and down about equally and ended
-within about 150 ppm of 0 whatever the offset. A zone holds about as many
-terms as the pair at 144 symbols, so its noise is about 0.19 per kept term,
-but it lies on a fixed grid, and an early lobe two zones wide seldom fills
-one. Zones therefore class against half their kept terms, and they take the
-gap test of 144 symbols as well. In the loop model with the preset of
-FFE_MAIN 138 on the short channel at 31 dB, with ``freq`` at 0 and the
-phase 0.27 UI from the lock crossing as after a timeout (``acquire`` at
--200, -121, -17, +17, +93, +121, +171 and +200 ppm, seeds 1 to 8, with the
-lobe hold of ``PHASE``), 53 of 64 runs lock with zone classes against 36
-with pair classes. The 48 runs above with FFE_MAIN 150 lock 48 of 48
-against 47, and the table under Acquisition passes 108 of 108 runs either
-way. At 16 symbols the proportional path still holds up to about 150 ppm on
-the weak early lobe, so ``FREQ`` stops slipping, and stepping, before it
-reaches a large offset of that sign, and ``PHASE`` has to pull in the rest
-(``dv/known_issues.txt``, ``preset-short-kicks``).
+full threshold, the span test and the steps of ``FREQ`` alone. A
+negative offset from the preset on the short channel then still has to be
+held by the weak early lobe, and the climb after a timeout can lock only on
+a later climb (``dv/known_issues.txt``, ``preset-short-kicks``).
 
 The NRZ S-curve has no dead zone. Its lobes meet at the lock point and again
 at the wrap, 0.38 to 0.45 UI from it on the model's channels. On the short
@@ -986,8 +966,8 @@ Register              Width                   Reset  Content
 ``fd_error``          13 bits, signed         0      ``e`` of the previous cycle
 ``fd_count``          9 bits                  0      ``n`` of the previous cycle
 ``fd_lobe``           2 bits                  NONE   last lobe seen (NONE 0, EARLY 1, LATE 2)
-``fd_span``           6 bits                  0      run steps from entering ``fd_lobe`` to its last class
-``fd_gap``            6 bits                  63     run steps without a lobe since then
+``fd_span``           6 bits                  0      blocks from entering ``fd_lobe`` to its last block
+``fd_gap``            6 bits                  63     blocks without a lobe since then
 ``fd_last_gap``       6 bits                  0      ``fd_gap`` at the last change
 ``fd_quiet``          6 bits                  0      blocks without a lobe in ``FREQ``
 ``fd_step``           24 bits, signed         0      frequency step for the next cycle, ``freq`` LSBs
@@ -1024,18 +1004,15 @@ In every cycle, with ``e`` from the filter stage:
    ``B``. In ``pam4_53g`` at ``B`` = 0 it is ``pair_n - floor(pair_n / 4)``. The class is
    EARLY when ``pair > limit``, LATE when ``pair < -limit`` and NONE
    otherwise.
-4. The run class is the class of step 3, and every cycle is a run step,
-   except in ``pam4_53g`` at ``B`` > 0. There the run class is the zone
-   class of step 8 at a zone end and NONE in other cycles, and only a zone
-   end is a run step. A change is seen when the run class is not NONE,
-   ``fd_lobe`` is not NONE and the run class differs from ``fd_lobe``. A
-   slip is a change with ``fd_gap < fd_span`` or ``fd_gap < fd_last_gap``.
-5. At the end of the cycle, for a run class other than NONE, ``fd_span``
-   becomes ``min(fd_span + fd_gap + 1, R)`` if the run class equals
-   ``fd_lobe`` and 1 otherwise, ``fd_lobe`` becomes the run class and
-   ``fd_gap`` becomes 0. For run class NONE, ``fd_gap`` becomes
-   ``min(fd_gap + 1, R)`` in a run step and keeps its value in other cycles,
-   and ``fd_lobe`` and ``fd_span`` keep their values. ``R`` is 63 when ``cfg.mode`` (the bank of
+4. A change is seen when the class is not NONE, ``fd_lobe`` is not NONE and
+   the class differs from ``fd_lobe``. A slip is a change with
+   ``fd_gap < fd_span``, or in ``pam4_26g``, and in ``pam4_53g`` at ``B`` = 0,
+   a change with ``fd_gap < fd_span`` or ``fd_gap < fd_last_gap``.
+5. At the end of the cycle, for a class other than NONE, ``fd_span`` becomes
+   ``min(fd_span + fd_gap + 1, R)`` if the class equals ``fd_lobe`` and 1
+   otherwise, ``fd_lobe`` becomes the class and ``fd_gap`` becomes 0. For
+   class NONE, ``fd_gap`` becomes ``min(fd_gap + 1, R)`` and ``fd_lobe`` and
+   ``fd_span`` keep their values. ``R`` is 63 when ``cfg.mode`` (the bank of
    the block at s5) is ``pam4_26g`` or ``nrz_26g`` and 15 in ``pam4_53g``. ``fd_last_gap`` becomes 0 in an entry
    cycle (step 6), takes ``fd_gap`` in any other cycle with a change and
    otherwise keeps its value.
@@ -1085,8 +1062,8 @@ In every cycle, with ``e`` from the filter stage:
    bank of the block at s5) is not ``nrz_26g``, and also when the gear is
    ``PHASE``, ``cfg.mode`` is ``pam4_53g`` and ``B`` is 0. The NRZ rule
    applies when the gear is ``FREQ`` and ``cfg.mode`` is ``nrz_26g``. Under the PAM4 rule
-   ``fd_step`` becomes ``+2^(19 - B)`` for a slip whose run class is EARLY
-   and ``-2^(19 - B)`` for one whose run class is LATE. Under the NRZ rule it becomes, on a
+   ``fd_step`` becomes ``+2^(19 - B)`` for a slip into EARLY and
+   ``-2^(19 - B)`` for a slip into LATE. Under the NRZ rule it becomes, on a
    measured rise with ``fd_done`` 0 and ``fd_period`` below ``2^(8 + B) - 1``,
    ``2^(26 - max(floor(log2 fd_period), 4))`` with ``fd_period`` and
    ``fd_done`` the values before step 6, negated if ``fd_down`` as step 6
@@ -1099,8 +1076,6 @@ In every cycle, with ``e`` from the filter stage:
 8. The zone sums are ``ze = fd_zone_error + e`` and
    ``zn = fd_zone_count + n``, and the zone ends when ``fd_zone_index`` is
    ``2^(B + 1) - 1``. A zone lobe is a zone end with ``|ze| > zn``. The
-   zone class is EARLY at a zone end with ``ze > floor(zn / 2)``, LATE at
-   one with ``ze < -floor(zn / 2)`` and NONE otherwise. The
    dead-zone test sees a lobe when the class is not NONE at ``B`` = 0, and on
    a zone lobe at larger ``B``. At the end of the cycle ``fd_zone_error`` and
    ``fd_zone_count`` take ``ze`` and ``zn``, or 0 at a zone end, and
@@ -1138,9 +1113,8 @@ dead zone in turn, and the dead zone (about 0.48 UI there) is always the
 longer gap. In ``pam4_26g`` a change therefore also counts as a slip when
 its gap is shorter than the gap before the last change. The first change of
 an acquisition finds ``fd_last_gap`` at 0 and needs the span test. At 16
-symbols both gaps of ``pam4_26g`` reach 63 blocks at 200 ppm, so the added
-test rarely fires there. ``pam4_53g`` takes it at either size, on its zone
-classes at 16 symbols.
+symbols both gaps reach 63 blocks at 200 ppm, so the added test rarely fires
+there, and ``pam4_53g`` keeps the span test alone.
 
 At 26.5625 GBd the run counters go to 63 blocks because at 144 symbols a
 UI at 200 ppm takes only about 35 blocks, and both gaps of a UI can be
@@ -1902,7 +1876,7 @@ Checks
 
 Bound checkers hold these assertions in simulation. ``hrx_pd_checker`` and
 ``hrx_lf_checker`` take the rules of their units, ``hrx_lf_fd_checker`` the
-slip rules (``a_fast_slip``, ``a_zone_step``, ``a_slow_slip``, ``a_nrz_entry``) and
+slip rules (``a_fast_slip``, ``a_slow_slip``, ``a_nrz_entry``) and
 ``hrx_lf_ppm_checker`` those
 of the readout window.
 
@@ -1923,8 +1897,6 @@ Assertion                Rule
                          hold) never raises ``freq`` (no wrap)
 ``a_step_gear``          ``f_step`` is zero outside ``FREQ``
 ``a_fast_slip``          in ``pam4_53g`` a frequency step follows a change with ``fd_gap < fd_span``
-                         or ``fd_gap < fd_last_gap``
-``a_zone_step``          in ``pam4_53g`` below 144 symbols a frequency step comes at a zone end
 ``a_slow_slip``          in ``pam4_26g`` a frequency step follows a change with ``fd_gap < fd_span``
                          or ``fd_gap < fd_last_gap``
 ``a_nrz_entry``          in ``nrz_26g`` a frequency step follows ``8 * fd_side_run >= fd_period``

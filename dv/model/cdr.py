@@ -343,28 +343,13 @@ class Lf:
         """Rotational frequency detector, one update per cycle."""
         fd = self.fd
         lobe = self.lobe_class(error, count, nrz, slow)
-        # Zone sums, which below 144 symbols the dead-zone test and the
-        # pam4_53g slip test share
-        zone_error = fd["zone_error"] + error
-        zone_count = fd["zone_count"] + count
-        zone_end = fd["zone_index"] == self.zone_blocks - 1
-        # Below 144 symbols pam4_53g times its runs in zones and classes each
-        # zone sum against half its kept terms
-        zone_runs = self.zone_summed and not slow
-        run_step = not zone_runs or zone_end
-        if zone_runs:
-            half = zone_count >> 1
-            run_lobe = (LOBE_NONE if not zone_end else LOBE_EARLY if zone_error > half else
-                        LOBE_LATE if zone_error < -half else LOBE_NONE)
-        else:
-            run_lobe = lobe
-        change = run_lobe != LOBE_NONE and fd["lobe"] != LOBE_NONE and run_lobe != fd["lobe"]
+        change = lobe != LOBE_NONE and fd["lobe"] != LOBE_NONE and lobe != fd["lobe"]
         # At 26.5625 GBd the lock crossing can outlast the late lobe, but it is
         # always shorter than the dead zone crossed before or after it. The
-        # same holds beside a weak pam4_53g lobe at 144 symbols and in zones.
+        # same holds beside a weak pam4_53g lobe at 144 symbols.
         fast_full = not slow and self.full_block
         slip = change and (fd["gap"] < fd["span"]
-                           or ((slow or fast_full or zone_runs) and fd["gap"] < fd["last_gap"]))
+                           or ((slow or fast_full) and fd["gap"] < fd["last_gap"]))
 
         # NRZ lobe side: it turns after vote_max more votes for the new lobe
         vote = fd["vote"] + (1 if lobe == LOBE_EARLY else -1 if lobe == LOBE_LATE else 0)
@@ -399,14 +384,14 @@ class Lf:
 
         result = dict(fd)
         run_max = self.run_max if slow else self.run_fast_max
-        if run_lobe != LOBE_NONE:
-            if run_lobe == fd["lobe"]:
+        if lobe != LOBE_NONE:
+            if lobe == fd["lobe"]:
                 result["span"] = min(fd["span"] + fd["gap"] + 1, run_max)
             else:
                 result["span"] = 1
-            result["lobe"] = run_lobe
+            result["lobe"] = lobe
             result["gap"] = 0
-        elif run_step:
+        else:
             result["gap"] = min(fd["gap"] + 1, run_max)
 
         # Slip period, NRZ direction and the last gap, cleared when an
@@ -446,7 +431,7 @@ class Lf:
         # The NRZ step is 2^(26 - floor(log2 P)) for a UI slipped in P blocks,
         # with floor(log2 P) taken as at least 4
         if pam4_rule and slip:
-            step = (1 if run_lobe == LOBE_EARLY else -1) << self.step_shift
+            step = (1 if lobe == LOBE_EARLY else -1) << self.step_shift
         elif nrz_rule and stepped:
             size = 1 << (26 - max(4, fd["period"].bit_length() - 1))
             step = -size if result["down"] else size
@@ -471,6 +456,9 @@ class Lf:
         elif measured:
             result["cut"] = 0
         # Dead-zone test, on the block's own class at 144 symbols
+        zone_error = fd["zone_error"] + error
+        zone_count = fd["zone_count"] + count
+        zone_end = fd["zone_index"] == self.zone_blocks - 1
         zone_lobe = zone_end and abs(zone_error) > zone_count
         quiet_lobe = zone_lobe if self.zone_summed else lobe != LOBE_NONE
         result["zone_error"] = 0 if zone_end else zone_error

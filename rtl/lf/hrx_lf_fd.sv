@@ -150,46 +150,6 @@ module hrx_lf_fd
     end
   end
 
-  // Dead-zone test. At 16 symbols about one block in ten of the dead zone
-  // classes as a lobe on noise alone, so 64 quiet blocks in a row hardly ever
-  // come and the phase can rest on a false zero there. Below 144 symbols the
-  // quiet count therefore restarts only on a lobe in the sum of 2^(B+1)
-  // blocks, which holds about as many terms as the pair at 144 symbols.
-  localparam bit FD_ZONE_SUMMED = FD_BLOCK_SHIFT > 0;
-  localparam int FD_ZONE_SHIFT = FD_BLOCK_SHIFT + 1;
-  localparam int FD_ZONE_ERROR_W = HRX_PD_W + FD_ZONE_SHIFT;
-  localparam int FD_ZONE_COUNT_W = HRX_PD_CNT_W + FD_ZONE_SHIFT;
-
-  logic signed [FD_ZONE_ERROR_W-1:0] fd_zone_error_s6;
-  logic signed [FD_ZONE_ERROR_W-1:0] fd_zone_error_next_s5;
-  logic [FD_ZONE_COUNT_W-1:0] fd_zone_count_s6;
-  logic [FD_ZONE_COUNT_W-1:0] fd_zone_count_next_s5;
-  logic [FD_ZONE_SHIFT-1:0] fd_zone_index_s6;
-  logic signed [FD_ZONE_ERROR_W:0] fd_zone_bound_s5;
-  logic fd_zone_end_s5;
-  logic fd_zone_lobe_s5;
-  logic fd_quiet_lobe_s5;
-
-  assign fd_zone_error_next_s5 = fd_zone_error_s6 + FD_ZONE_ERROR_W'(fd_error_s5);
-  assign fd_zone_count_next_s5 = fd_zone_count_s6 + FD_ZONE_COUNT_W'(fd_count_s5);
-  assign fd_zone_bound_s5 = (FD_ZONE_ERROR_W + 1)'(fd_zone_count_next_s5);
-  assign fd_zone_end_s5 = &fd_zone_index_s6;
-  assign fd_zone_lobe_s5 = fd_zone_end_s5 &&
-      ((FD_ZONE_ERROR_W + 1)'(fd_zone_error_next_s5) > fd_zone_bound_s5 ||
-       (FD_ZONE_ERROR_W + 1)'(fd_zone_error_next_s5) < -fd_zone_bound_s5);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fd_zone_error_s6 <= '0;
-      fd_zone_count_s6 <= '0;
-      fd_zone_index_s6 <= '0;
-    end else begin
-      fd_zone_error_s6 <= fd_zone_end_s5 ? '0 : fd_zone_error_next_s5;
-      fd_zone_count_s6 <= fd_zone_end_s5 ? '0 : fd_zone_count_next_s5;
-      fd_zone_index_s6 <= fd_zone_index_s6 + 1'b1;
-    end
-  end
-
   // Slip test: a change of lobe within the span of the lobe before it. At
   // 26.5625 GBd the lock crossing can outlast the late lobe, and so can it
   // beside a weak pam4_53g lobe at 144 symbols, so a change whose gap is
@@ -208,58 +168,21 @@ module hrx_lf_fd
   logic fd_change_s5;
   logic fd_slip_s5;
 
-  // Below 144 symbols pam4_53g runs the slip test on the zone sums, one
-  // class per zone. A block pair there is so noisy that the preset's weak
-  // early lobe seldom classes while the dead zone's small bumps often do, and
-  // those classes keep the last lobe's span alive across the dead zone. A
-  // change at the far side then passes for a slip, and FREQ steps up and down
-  // about equally whatever the offset. The zone holds about as many terms as
-  // the pair at 144 symbols but lies on a fixed grid, so a lobe of two zones
-  // seldom fills one, and half the kept terms finds it.
-  logic fd_zone_runs_s5;
-  logic fd_run_step_s5;
-  logic fd_run_seen_s5;
-  logic signed [FD_ZONE_ERROR_W:0] fd_zone_half_s5;
-  fd_lobe_e fd_zone_class_s5;
-  fd_lobe_e fd_run_class_s5;
-
-  assign fd_zone_runs_s5 = FD_ZONE_SUMMED && !slow_mode_s5;
-  assign fd_zone_half_s5 = (FD_ZONE_ERROR_W + 1)'(fd_zone_count_next_s5 >> 1);
-
-  always_comb begin
-    if (!fd_zone_end_s5) begin
-      fd_zone_class_s5 = FD_NONE;
-    end else if ((FD_ZONE_ERROR_W + 1)'(fd_zone_error_next_s5) > fd_zone_half_s5) begin
-      fd_zone_class_s5 = FD_EARLY;
-    end else if ((FD_ZONE_ERROR_W + 1)'(fd_zone_error_next_s5) < -fd_zone_half_s5) begin
-      fd_zone_class_s5 = FD_LATE;
-    end else begin
-      fd_zone_class_s5 = FD_NONE;
-    end
-  end
-
-  assign fd_run_class_s5 = fd_zone_runs_s5 ? fd_zone_class_s5 : fd_class_s5;
-  assign fd_run_step_s5 = !fd_zone_runs_s5 || fd_zone_end_s5;
-  assign fd_run_seen_s5 = fd_run_class_s5 != FD_NONE;
-
   assign fd_lobe_seen_s5 = fd_class_s5 != FD_NONE;
-  assign fd_change_s5 = fd_run_seen_s5 && fd_lobe_s6 != FD_NONE && fd_run_class_s5 != fd_lobe_s6;
+  assign fd_change_s5 = fd_lobe_seen_s5 && fd_lobe_s6 != FD_NONE && fd_class_s5 != fd_lobe_s6;
   assign fd_slip_s5 = fd_change_s5 &&
       (fd_gap_s6 < fd_span_s6 ||
-       ((slow_mode_s5 || fd_fast_full_s5 || fd_zone_runs_s5) && fd_gap_s6 < fd_last_gap_s6));
+       ((slow_mode_s5 || fd_fast_full_s5) && fd_gap_s6 < fd_last_gap_s6));
   assign fd_span_sum_s5 = (FD_RUN_W + 1)'(fd_span_s6) + (FD_RUN_W + 1)'(fd_gap_s6) + 1'b1;
   assign fd_run_max_s5 = slow_mode_s5 ? FD_RUN_MAX : FD_RUN_FAST_MAX;
 
   // A count left above 15 by the slow modes drops to 15 at once in pam4_53g
   always_comb begin
     fd_span_next_s5 = fd_span_s6;
-    fd_gap_next_s5  = fd_gap_s6;
-    if (fd_run_step_s5) begin
-      fd_gap_next_s5 = (fd_gap_s6 >= fd_run_max_s5) ? fd_run_max_s5 : fd_gap_s6 + 1'b1;
-    end
-    if (fd_run_seen_s5) begin
+    fd_gap_next_s5  = (fd_gap_s6 >= fd_run_max_s5) ? fd_run_max_s5 : fd_gap_s6 + 1'b1;
+    if (fd_lobe_seen_s5) begin
       fd_gap_next_s5 = '0;
-      if (fd_run_class_s5 != fd_lobe_s6) begin
+      if (fd_class_s5 != fd_lobe_s6) begin
         fd_span_next_s5 = FD_RUN_W'(1);
       end else if (fd_span_sum_s5 > (FD_RUN_W + 1)'(fd_run_max_s5)) begin
         fd_span_next_s5 = fd_run_max_s5;
@@ -438,7 +361,7 @@ module hrx_lf_fd
 
   always_comb begin
     if (fd_pam4_rule_s5 && fd_slip_s5) begin
-      fd_step_rule_s5 = (fd_run_class_s5 == FD_EARLY) ? HRX_FREQ_W'(1) <<< FD_STEP_SHIFT :
+      fd_step_rule_s5 = (fd_class_s5 == FD_EARLY) ? HRX_FREQ_W'(1) <<< FD_STEP_SHIFT :
           -(HRX_FREQ_W'(1) <<< FD_STEP_SHIFT);
     end else if (gear_freq_s5 && fd_nrz_s5 && fd_nrz_stepped_s5) begin
       fd_step_rule_s5 = fd_down_rule_s5 ? -fd_nrz_step_s5 : fd_nrz_step_s5;
@@ -466,6 +389,47 @@ module hrx_lf_fd
     end
   end
 
+  // Dead-zone test. At 16 symbols about one block in ten of the dead zone
+  // classes as a lobe on noise alone, so 64 quiet blocks in a row hardly ever
+  // come and the phase can rest on a false zero there. Below 144 symbols the
+  // quiet count therefore restarts only on a lobe in the sum of 2^(B+1)
+  // blocks, which holds about as many terms as the pair at 144 symbols.
+  localparam bit FD_ZONE_SUMMED = FD_BLOCK_SHIFT > 0;
+  localparam int FD_ZONE_SHIFT = FD_BLOCK_SHIFT + 1;
+  localparam int FD_ZONE_ERROR_W = HRX_PD_W + FD_ZONE_SHIFT;
+  localparam int FD_ZONE_COUNT_W = HRX_PD_CNT_W + FD_ZONE_SHIFT;
+
+  logic signed [FD_ZONE_ERROR_W-1:0] fd_zone_error_s6;
+  logic signed [FD_ZONE_ERROR_W-1:0] fd_zone_error_next_s5;
+  logic [FD_ZONE_COUNT_W-1:0] fd_zone_count_s6;
+  logic [FD_ZONE_COUNT_W-1:0] fd_zone_count_next_s5;
+  logic [FD_ZONE_SHIFT-1:0] fd_zone_index_s6;
+  logic signed [FD_ZONE_ERROR_W:0] fd_zone_bound_s5;
+  logic fd_zone_end_s5;
+  logic fd_zone_lobe_s5;
+  logic fd_quiet_lobe_s5;
+
+  assign fd_zone_error_next_s5 = fd_zone_error_s6 + FD_ZONE_ERROR_W'(fd_error_s5);
+  assign fd_zone_count_next_s5 = fd_zone_count_s6 + FD_ZONE_COUNT_W'(fd_count_s5);
+  assign fd_zone_bound_s5 = (FD_ZONE_ERROR_W + 1)'(fd_zone_count_next_s5);
+  assign fd_zone_end_s5 = &fd_zone_index_s6;
+  assign fd_zone_lobe_s5 = fd_zone_end_s5 &&
+      ((FD_ZONE_ERROR_W + 1)'(fd_zone_error_next_s5) > fd_zone_bound_s5 ||
+       (FD_ZONE_ERROR_W + 1)'(fd_zone_error_next_s5) < -fd_zone_bound_s5);
+  assign fd_quiet_lobe_s5 = FD_ZONE_SUMMED ? fd_zone_lobe_s5 : fd_lobe_seen_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fd_zone_error_s6 <= '0;
+      fd_zone_count_s6 <= '0;
+      fd_zone_index_s6 <= '0;
+    end else begin
+      fd_zone_error_s6 <= fd_zone_end_s5 ? '0 : fd_zone_error_next_s5;
+      fd_zone_count_s6 <= fd_zone_end_s5 ? '0 : fd_zone_count_next_s5;
+      fd_zone_index_s6 <= fd_zone_index_s6 + 1'b1;
+    end
+  end
+
   // Below 144 symbols an acquisition kicks at most four times. That leaves
   // the dead zone in every mode, and further kicks come only from a zero
   // with a lobe beside it, which the summed test takes for the dead zone.
@@ -489,7 +453,6 @@ module hrx_lf_fd
     end
   end
 
-  assign fd_quiet_lobe_s5 = FD_ZONE_SUMMED ? fd_zone_lobe_s5 : fd_lobe_seen_s5;
   assign fd_kick_next_s5 = fd_enable_s5 && !loop_hold_s5 && !fd_quiet_lobe_s5 &&
       fd_quiet_s6 == FD_QUIET_LAST && !fd_kicks_spent_s5;
   assign fd_quiet_next_s5 = (fd_quiet_lobe_s5 || loop_hold_s5 || !gear_freq_s5) ? '0 :
@@ -523,8 +486,8 @@ module hrx_lf_fd
     end else begin
       fd_error_s6 <= fd_error_s5;
       fd_count_s6 <= fd_count_s5;
-      if (fd_run_seen_s5) begin
-        fd_lobe_s6 <= fd_run_class_s5;
+      if (fd_lobe_seen_s5) begin
+        fd_lobe_s6 <= fd_class_s5;
       end
       fd_span_s6 <= fd_span_next_s5;
       fd_gap_s6 <= fd_gap_next_s5;

@@ -5,8 +5,7 @@ module hrx_lf_fd_checker
     parameter logic signed [HRX_FREQ_W-1:0] FD_FREQ_BOUND = {1'b0, {(HRX_FREQ_W - 1) {1'b1}}},
     parameter int RUN_W = 6,
     parameter int PERIOD_W = 8,
-    parameter bit FULL_BLOCK = 1'b1,
-    parameter bit ZONE_RUNS = 1'b0
+    parameter bit FULL_BLOCK = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,7 +16,6 @@ module hrx_lf_fd_checker
     input logic nrz_mode,
     input logic signed [HRX_FREQ_W-1:0] fd_step_next,
     input logic fd_change,
-    input logic fd_zone_end,
     input logic [RUN_W-1:0] fd_gap,
     input logic [RUN_W-1:0] fd_span,
     input logic [RUN_W-1:0] fd_last_gap,
@@ -33,18 +31,13 @@ module hrx_lf_fd_checker
   assign freq_wide = WIDE_W'(freq_s6);
 
   // PAM4 steps follow a slip. The gap must be shorter than the lobe before
-  // it, or shorter than the gap before the last change.
+  // it, and at 26.5625 GBd, or in pam4_53g at 144 symbols, it may instead be
+  // shorter than the gap before the last change.
   a_fast_slip :
   assert property (@(posedge clk) disable iff (!rst_n)
       !slow_mode && fd_step_next != '0 |->
-      fd_change && (fd_gap < fd_span || fd_gap < fd_last_gap))
+      fd_change && (fd_gap < fd_span || (FULL_BLOCK && fd_gap < fd_last_gap)))
   else $error("lf: pam4_53g frequency step without a slip");
-
-  // Below 144 symbols pam4_53g classes its slips once a zone
-  a_zone_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ZONE_RUNS && !slow_mode && fd_step_next != '0 |-> fd_zone_end)
-  else $error("lf: pam4_53g frequency step outside a zone end");
 
   // pam4_53g steps in FREQ, and in PHASE too at 144 symbols
   a_fast_step_gear :
@@ -84,8 +77,7 @@ bind hrx_lf_fd hrx_lf_fd_checker #(
     .FD_FREQ_BOUND(FD_FREQ_BOUND),
     .RUN_W(FD_RUN_W),
     .PERIOD_W(FD_PERIOD_W),
-    .FULL_BLOCK(FD_FULL_BLOCK),
-    .ZONE_RUNS(FD_ZONE_SUMMED)
+    .FULL_BLOCK(FD_FULL_BLOCK)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -96,7 +88,6 @@ bind hrx_lf_fd hrx_lf_fd_checker #(
     .nrz_mode(fd_nrz_s5),
     .fd_step_next(fd_step_next_s5),
     .fd_change(fd_change_s5),
-    .fd_zone_end(fd_zone_end_s5),
     .fd_gap(fd_gap_s6),
     .fd_span(fd_span_s6),
     .fd_last_gap(fd_last_gap_s6),
