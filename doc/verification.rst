@@ -2687,7 +2687,87 @@ No run crashed, and none of the listed faults at 0 ppm or in nrz_26g
 Release range
 ~~~~~~~~~~~~~
 
-The newest ranges ran in full on the RTL of 7921d76, with seeds that no fix
+The 16-symbol range from seed 9100000 ran in full on the RTL of a9548fc,
+which holds the lobes in PHASE below 144 symbols, with seeds that no fix or
+test had used: ``make tb-sweep BUILD_SIZE=reduced BUILD=build
+SWEEP_FIRST=9100000 SWEEP_RUNS=8000 SWEEP_JOBS=4`` (34,107 s of run time),
+side by side with a layout and other builds. No run crashed or hung, and
+none of the 2,065 nrz_26g runs had wrong data, though 128 of them are
+relock_reload runs that end at the phase step. The RTL that ships differs from
+it at 16 symbols only by the tracking lead of the 26.5625 GBd modes, which
+is not built below 144 symbols. The 144-symbol range has not run on the
+RTL that ships, whose tracking lead changes the 26.5625 GBd modes there.
+
+=======  =====  =====  ====  ====  ====  =====  =====
+Size     Runs   Pass   Data  Hang  Late  Other  Crash
+=======  =====  =====  ====  ====  ====  =====  =====
+16       8,000  7,848  7     0     10    135    0
+=======  =====  =====  ====  ====  ====  =====  =====
+
+==============================================  ====  =====  ===================================================
+Failure on a9548fc                              Runs  Class  Example and cause
+==============================================  ====  =====  ===================================================
+``relock_reload_timeout_after_data``, 16        6     data   pam4_53g, short, slicer: 2 to 5 wrong bits in
+                                                             19,200 after the relock that follows the forced
+                                                             timeout from the preset, seed 9100915. Seeds
+                                                             9101629 and 9107299 relock late as well
+                                                             (``preset-short-kicks``)
+``detect_switch`` data checks, 16               1     data   seed 9103682, pam4_26g, long, -19 ppm: 1 wrong bit
+                                                             in 12,032 across the switches to mlse and to dfe1
+                                                             (``detect-switch-26g``)
+``relock_reload_timeout_relock_bound``, 16      9     late   pam4_53g on the short channel, 811,072 to
+                                                             2,199,712 UI against 462,848 UI
+                                                             (``preset-short-kicks``)
+``relock_reload_timeout_relock_bound``, 16      1     late   seed 9101776, pam4_26g, long, 0 ppm, mlse:
+                                                             1,622,144 UI against 925,696 UI. The first climb
+                                                             after the timeout rests near -0.4 UI with freq at
+                                                             the offset, not traced, and no entry names it
+``relock_reload_lol_fall``                      135   other  128 nrz_26g runs and 7 pam4_26g runs on the short
+                                                             channel stay locked after the phase step
+                                                             (``relock-reload-stimulus``), outside the
+                                                             conditions
+==============================================  ====  =====  ===================================================
+
+Every failure is in relock_reload except one detect_switch run. The
+pam4_53g failures are 15 of the 48 relock_reload runs on the short channel,
+8 of the 12 with slicer among them, all in the climb after the forced
+timeout from the preset.
+
+Seed 9101776 repeats line for line on the sweep's binary. A run with
+``VERBOSE=1``, which gives the same result, shows the climb after the
+timeout in PHASE at -0.38 UI with CDR_PPM within 9 ppm of 0, and the phase
+stays at -0.39 to -0.42 UI through the adaptation steps and ``DETECT``,
+which fails every window until the next timeout. The climb after that locks
+at 0.00 UI, so pcs_valid rises 50,692 cycles after the first timeout
+against the bound of 28,928. FREQ of the first climb was not traced. The
+interface specification (Operating conditions) asks for a lock on the
+climb after a timeout on every reach, from the preset as from FFE_TAP.
+
+Against the range on 7921d76, no hang appears. The soak_relock hangs in
+pam4_26g on the long channel (``sweep-26g-relock-steps``) and the
+flap_late_signal hangs in pam4_26g on the mid channel
+(``sweep-26g-flap-false-zero``) are gone, and so are the pam4_26g late
+relocks after a timeout in which freq ran to its rail, 5 of the 11 late
+runs there. Seeds 9001480, 9004630, 9004300, 9004804, 9001731 and 9004461
+of that range, two of those late relocks and the four hangs, pass every
+check on this RTL with their sweep knobs. The lobe hold is the only RTL
+change between the two, but none of the hang cases has been traced, and
+with 2 such runs in 381 before, none in 381 here is weak evidence on its
+own. The soak_valid and soak_eye_schedule failures (46 at 16 symbols) are
+gone too, which comes from the test's placement of the bursts from the
+scan's schedule, not from the RTL. The wrong data and late relocks from the
+preset on the short channel, the detect_switch wrong bits in pam4_26g and
+the phase step that leaves the lane locked remain. The per-run results stay
+in the sweep's build folder outside the repository.
+
+On the testbench that ships, ``detect_switch`` in pam4_26g programs the
+26.5625 GBd trellis design (``detect-switch-26g``), and seed 9103682 passes
+with it. A candidate mend of the preset climbs (zone classes of the slip
+test, ``preset-short-kicks``) relocked 40 of the 48 pam4_53g short-channel
+relock_reload runs of this range within the bound, against 33, but two
+runs then never relocked, so it is not in the RTL.
+
+The ranges before ran in full on the RTL of 7921d76, with seeds that no fix
 or test had used: ``make tb-sweep BUILD_SIZE=reduced SWEEP_FIRST=9000000
 SWEEP_RUNS=8000 SWEEP_JOBS=5`` (30,436 s of run time) and ``make tb-sweep
 BUILD_SIZE=full BUILD=build_full TB_OPT=-O1 SWEEP_FIRST=9500000

@@ -49,6 +49,17 @@ lock_bit_acquire=top_acquire:+SEED=516:+CHANNEL=mid:+PPM=0:+verilator+seed+516
 lock_bit_relock_short=relock_reload:+SEED=7314:+CHANNEL=short:+PPM=0:+verilator+seed+7314
 lock_bit_relock_mid=relock_reload:+SEED=58126:+CHANNEL=mid:+PPM=200:+verilator+seed+58126
 timeout_relock_short=relock_reload:+SEED=902893:+MODE=pam4_53g:+CHANNEL=short:+PPM=-39:+DETECT=mlse:+PRECODE=1:+GRAY=1:+PRBS=1:+verilator+seed+902893
+timeout_relock_preset_1000144=relock_reload:+SEED=1000144:+MODE=pam4_53g:+CHANNEL=short:+PPM=-93:+DETECT=slicer:+PRECODE=0:+GRAY=1:+PRBS=3:+verilator+seed+1000144
+timeout_relock_preset_1005100=relock_reload:+SEED=1005100:+MODE=pam4_53g:+CHANNEL=short:+PPM=-121:+DETECT=dfe1:+PRECODE=1:+GRAY=1:+PRBS=0:+verilator+seed+1005100
+timeout_relock_preset_1005814=relock_reload:+SEED=1005814:+MODE=pam4_53g:+CHANNEL=short:+PPM=-17:+DETECT=mlse:+PRECODE=0:+GRAY=1:+PRBS=3:+verilator+seed+1005814
+timeout_relock_preset_1006213=relock_reload:+SEED=1006213:+MODE=pam4_53g:+CHANNEL=short:+PPM=-200:+DETECT=slicer:+PRECODE=1:+GRAY=0:+PRBS=0:+verilator+seed+1006213
+timeout_relock_preset_1006234=relock_reload:+SEED=1006234:+MODE=pam4_53g:+CHANNEL=short:+PPM=-171:+DETECT=dfe1:+PRECODE=0:+GRAY=1:+PRBS=2:+verilator+seed+1006234
+timeout_relock_preset_1007830=relock_reload:+SEED=1007830:+MODE=pam4_53g:+CHANNEL=short:+PPM=-51:+DETECT=dfe1:+PRECODE=0:+GRAY=0:+PRBS=2:+verilator+seed+1007830
+timeout_relock_preset_9000535=relock_reload:+SEED=9000535:+MODE=pam4_53g:+CHANNEL=short:+PPM=-20:+DETECT=slicer:+PRECODE=1:+GRAY=1:+PRBS=3:+verilator+seed+9000535
+timeout_relock_preset_9004147=relock_reload:+SEED=9004147:+MODE=pam4_53g:+CHANNEL=short:+PPM=22:+DETECT=slicer:+PRECODE=1:+GRAY=1:+PRBS=3:+verilator+seed+9004147
+timeout_relock_preset_9006520=relock_reload:+SEED=9006520:+MODE=pam4_53g:+CHANNEL=short:+PPM=-184:+DETECT=slicer:+PRECODE=0:+GRAY=0:+PRBS=2:+verilator+seed+9006520
+timeout_relock_preset_1006108=relock_reload:+SEED=1006108:+MODE=pam4_53g:+CHANNEL=short:+PPM=-106:+DETECT=slicer:+PRECODE=0:+GRAY=1:+PRBS=0:+verilator+seed+1006108
+timeout_relock_preset_1007578=relock_reload:+SEED=1007578:+MODE=pam4_53g:+CHANNEL=short:+PPM=-183:+DETECT=slicer:+PRECODE=1:+GRAY=1:+PRBS=3:+verilator+seed+1007578
 ppm_readout_walk_26g=commit_ffe_main:+SEED=1000661:+MODE=pam4_26g:+CHANNEL=short:+PPM=-183:+DETECT=dfe1:+PRECODE=1:+GRAY=1:+PRBS=1:+verilator+seed+1000661
 walk_26g_prbs7=top_acquire:+SEED=11:+MODE=pam4_26g:+CHANNEL=short:+PPM=0:+DETECT=dfe1:+PRECODE=1:+GRAY=1:+PRBS=1:+DATA_CYCLES=60000:+verilator+seed+11
 ppm_readout_settle_nrz=reset_lane:+SEED=2000234:+MODE=nrz_26g:+CHANNEL=short:+PPM=200:+DETECT=dfe1:+PRBS=0:+verilator+seed+2000234
@@ -126,6 +137,10 @@ top_reduced="$top_reduced commit_detect_all_pam4_26g commit_detect_all_nrz_26g a
 top_reduced="$top_reduced acquire_hang_0ppm nrz_valid_garbage nrz_valid_garbage_short"
 top_reduced="$top_reduced los_relock_late_pam4 los_relock_late_nrz long_26g_first_climb soak_slicer_lol"
 top_reduced="$top_reduced lock_bit_acquire lock_bit_relock_short lock_bit_relock_mid timeout_relock_short"
+# The relock after a forced timeout from the tap preset on the short reach
+top_reduced="$top_reduced timeout_relock_preset_1000144 timeout_relock_preset_1005100 timeout_relock_preset_1005814 timeout_relock_preset_1006213"
+top_reduced="$top_reduced timeout_relock_preset_1006234 timeout_relock_preset_1007830 timeout_relock_preset_9000535 timeout_relock_preset_9004147"
+top_reduced="$top_reduced timeout_relock_preset_9006520 timeout_relock_preset_1006108 timeout_relock_preset_1007578"
 top_reduced="$top_reduced ppm_readout_walk_26g walk_26g_prbs7"
 top_full="$top_full ppm_readout_settle_nrz"
 top_full="$top_full sj_clean_42db sj_clean_40db sj_clean_40db_minus sj_clean_32db sj_mid_25db"
