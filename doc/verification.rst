@@ -2820,7 +2820,7 @@ Failure on 7921d76                              Runs  Class  Example and cause
 ``relock_reload_lol_fall``                      132   other  ``relock-reload-stimulus``, outside the
                                                              conditions
 ``soak_valid``, ``soak_eye_schedule``           65    other  the test's placement of eye-scan bursts at one or
-                                                             two codes at 16 symbols (``soak-eye-place``), and
+                                                             two codes at 16 symbols, since mended, and
                                                              every 144-symbol soak at +/-200 ppm, not traced
 ==============================================  ====  =====  ===================================================
 
