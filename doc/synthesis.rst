@@ -608,7 +608,8 @@ symbols, it routed with +105.8 and +30.3 ps at WC, +1,174.4 and +7.7 ps at
 BC, 7,958 cells and no DRC violation in 43 min. The RTL of
 ``tiadc`` and ``csr`` has changed since their rows. ``tiadc`` on its RTL
 failed global routing twice (see the table of unfinished layouts), and
-``csr`` has not run again. ``lvl`` on d7c684b routed with -1.2 ps of WC
+``csr`` has not run again. The ``seq`` row ran on 9fa3401 on one core beside
+other runs, and gave the same figures as on d7c684b. ``lvl`` on d7c684b routed with -1.2 ps of WC
 setup slack on its near-count path (45,073 cells, fmax 383.8 MHz, no DRC
 violation), so the configuration now over-repairs its setup by 30 ps, and
 that run had not ended at the end of the session. The monitor's row includes
@@ -621,7 +622,7 @@ Unit               Size          Cells   Area (um2)  WC setup  WC hold  BC setup
 ``lvl``            16 symbols    32,244  3,619.2     +185.9    +60.6    +1,211.2  +24.2    0    e48141b  413.6       35 min     8.6 GB
 ``pd``             16 symbols    1,549   170.4       +1,004.2  +17.2    +1,580.4  +2.8     0    06ed7e5  625.1       7 min      1.9 GB
 ``lf``             16 symbols    7,905   928.5       +59.0     +24.3    +1,151.8  +9.2     0    aa23978  392.9       24 min     2.5 GB
-``seq``            no parameter  3,828   424.9       +994.4    +28.0    +1,597.6  +4.1     0    06ed7e5  621.3       7 min      2.2 GB
+``seq``            no parameter  7,231   804.0       +241.4    +26.4    +1,238.3  +10.8    0    9fa3401  423.3       34 min     1.9 GB
 ``csr``            16 symbols    14,262  1,621.2     +856.8    +74.6    +1,240.0  +25.5    0    06ed7e5  572.4       16 min     5.4 GB
 ``out``            16 symbols    3,650   467.8       +1,316.1  +10.6    +1,450.9  +3.3     0    f4c11cb  776.5       34 min     1.7 GB
 ``adapt``          16 symbols    16,087  1,840.2     +304.1    +64.4    +1,267.4  +16.1    0    06ed7e5  434.8       23 min     5.0 GB

@@ -224,7 +224,7 @@ before its common offset in both attempts (`pnr-partial`).
 | `lvl` | 16 symbols | 32,244 | 3,619.2 | +185.9 | +60.6 | +1,211.2 | +24.2 | 0 | e48141b. On d7c684b it routed with 45,073 cells and -1.2 ps of WC setup (+88.5 hold, BC +1,110.1 / +35.1, no DRC), and a second run with setup over-repair has no result (`pnr-partial`) | `make pnr UNIT=lvl` |
 | `pd` | 16 symbols | 1,549 | 170.4 | +1,004.2 | +17.2 | +1,580.4 | +2.8 | 0 | 06ed7e5 | `make pnr UNIT=pd` |
 | `lf` | 16 symbols | 7,905 | 928.5 | +59.0 | +24.3 | +1,151.8 | +9.2 | 0 | aa23978 | `make pnr UNIT=lf` |
-| `seq` | no parameter | 7,231 | 804.0 | +241.4 | +26.4 | +1,238.3 | +10.8 | 0 | d7c684b | `make pnr UNIT=seq` |
+| `seq` | no parameter | 7,231 | 804.0 | +241.4 | +26.4 | +1,238.3 | +10.8 | 0 | 9fa3401, the same figures as on d7c684b | `make pnr UNIT=seq` |
 | `csr` | 16 symbols | 14,851 | 1,644.3 | +583.0 | +80.5 | +1,356.4 | +23.8 | 0 | 097f4df | `make pnr UNIT=csr` |
 | `out` | 16 symbols | 3,650 | 467.8 | +1,316.1 | +10.6 | +1,450.9 | +3.3 | 0 | f4c11cb | `make pnr UNIT=out` |
 | `adapt` | 16 symbols | 16,087 | 1,840.2 | +304.1 | +64.4 | +1,267.4 | +16.1 | 0 | 06ed7e5 | `make pnr UNIT=adapt` |
@@ -234,7 +234,7 @@ before its common offset in both attempts (`pnr-partial`).
 | `mlse_slicer` | no parameter | 1,759 | 175.5 | +548.0 | +77.8 | +1,100.0 | +38.0 | 0 | 06ed7e5 | `make pnr UNIT=mlse_slicer` |
 | `mlse_dfe_cell` | no parameter | 32 | 4.4 | +1,479.0 | +26.2 | +1,523.7 | +12.6 | 0 | 06ed7e5 | `make pnr UNIT=mlse_dfe_cell` |
 | `mlse_window` | full | failed in 3 of 3 attempts: twice in clock tree synthesis (hold repair left 14,587 cells unplaced), then with the port budgets killed for memory (23.8 GB) at the start of detailed routing | | +1,096.3 after global routing, no overflow | | | | | 296c243, window RTL unchanged since 06ed7e5 | `make pnr UNIT=mlse_window` |
-| `mlse_engine` | full | failed in clock tree synthesis, 2 of 2 attempts on 06ed7e5. On 097f4df with the port budgets it passed hold repair and global routing with no overflow (13,018 cells), and its detailed routing was stopped unfinished to free the machine for the CI rehearsal, so it is not an attempt (`pnr-macro-flow`) | | +446.6 after placement on 06ed7e5, +341.2 after global routing on 097f4df | -346.1 at the resizer's buffer limit on 06ed7e5 | | | | 06ed7e5, 097f4df | `make pnr UNIT=mlse_engine` |
+| `mlse_engine` | full | failed in clock tree synthesis, 2 of 2 attempts on 06ed7e5. On 097f4df with the port budgets it passed hold repair and global routing with no overflow (13,018 cells), and a detailed route resumed from that global route ended its first pass with 9,758 violations (1 h 37 min, 18.1 GB) and was stopped in its second, so it is not an attempt (`pnr-macro-flow`) | | +446.6 after placement on 06ed7e5, +341.2 after global routing on 097f4df | -346.1 at the resizer's buffer limit on 06ed7e5 | | | | 06ed7e5, 097f4df | `make pnr UNIT=mlse_engine` |
 | `ffe` | full | no attempt ended, stopped in clock tree synthesis | | -1,097.5 after placement, -307.7 after the tree | -1,104 when stopped | | | | 06ed7e5 | `make pnr UNIT=ffe` |
 | `mlse_dfe` | full | failed at global routing (pin access), 2 of 2 attempts | | -4,099 after clock tree synthesis | -1,319 | -2,832 | -1,008 | | 06ed7e5 | `make pnr UNIT=mlse_dfe` |
 | `mlse` | full | not run, no abstract of its engine, window or early DFE | | | | | | | | `make pnr UNIT=mlse` |
