@@ -264,7 +264,7 @@ tolerance, and each names its source.
 | --- | --- | --- | --- |
 | Signal detect to lock, pam4_53g, mid channel, +/-200 ppm, seeds 1 to 20, 144 symbols | `make tb-acquire-seeds SEEDS=20 BUILD_SIZE=full TB_OPT=-O1` | 352,944 UI in all 40 runs, each passing its 14 checks with no bit error (RTL of 7921d76) | 400,000 UI |
 | Lock on the long channel from the bring-up writes alone, +/-200 ppm, seeds 1 to 3 | `make tb-long-seeds` at both sizes, and with `PPM=-200` | first climb in all 12 runs, 352,944 UI at 144 symbols and 348,464 UI at 16, no bit error (RTL of d1831f3) | first climb (`long_bringup`, `doc/verification.rst`) |
-| Reach matrix: pam4_53g, pam4_26g and nrz_26g on the short, mid and long channels, +/-200 ppm, bring-up writes alone (FFE_TAP too on the short channel), seed 1, 144 symbols | `make tb-reach-matrix BUILD_SIZE=full TB_OPT=-O1` | 18 of 18 lock on the first climb in 352,944 UI with no bit error and settle within 0.042 UI of the lock point (RTL of 7921d76). This is worse than the 0.036 UI of d661745 and the 0.014 UI of 6d6636a. pam4_53g settles 0.042 and 0.026 UI early of `phi_A` on the mid channel at +200 and -200 ppm and 0.013 UI late on the short channel at -200 ppm | first climb within the mode's bound, mean phase within 0.05 UI of the lock point `phi_A` (`doc/units/cdr.rst`, Lock point) |
+| Reach matrix: pam4_53g, pam4_26g and nrz_26g on the short, mid and long channels, +/-200 ppm, bring-up writes alone (FFE_TAP too on the short channel), seed 1, 144 symbols | `make tb-reach-matrix BUILD_SIZE=full TB_OPT=-O1` | 18 of 18 lock on the first climb in 352,944 UI with no bit error and settle within 0.042 UI of the lock point (RTL of 7921d76). This is worse than the 0.036 UI of d661745 and the 0.014 UI of 6d6636a. pam4_53g settles 0.042 and 0.026 UI early of `phi_A` on the mid channel at +200 and -200 ppm and 0.013 UI late on the short channel at -200 ppm. The RTL that ships differs at 144 symbols only by the tracking lead of the 26.5625 GBd modes, and their 12 cells again with it lock on the first climb in 352,944 UI with no bit error and settle within 0.0026 UI of `phi_A` (`REACH_MODES="pam4_26g nrz_26g"`, RTL of 7530f08, `-O0` build) | first climb within the mode's bound, mean phase within 0.05 UI of the lock point `phi_A` (`doc/units/cdr.rst`, Lock point) |
 | Same, 16 symbols | `make tb-reach-matrix BUILD_SIZE=reduced` | 18 of 18 lock on the first climb in 348,464 UI with no bit error and settle within 0.0353 UI of `phi_A` (the RTL of a9548fc, which is the 16-symbol RTL that ships), against 0.036 UI on 7921d76, 0.034 UI on d661745 and 0.018 UI on 6d6636a, with pam4_53g 0.0353 and 0.0328 UI early on the mid channel | same |
 | Settled phase against the cursor in the 26.5625 GBd modes | same | +0.10 UI on the short, +0.28 UI on the mid and +0.38 UI on the long channel with the bring-up writes alone, where `phi_A` lies with FFE_PRE1 at 0 (`reach`, RTL of d661745 at both sizes); pam4_26g within 0.019 UI on every channel at 144 symbols with the taps files written (`make top_acquire BUILD_SIZE=full TB_OPT=-O1 MODE=pam4_26g CHANNEL=<channel>`) | reported |
 | Frequency steps of 20 to 200 ppm on a locked lane, pam4_53g, mid channel, seed 1, 144 symbols | `make tb-freq-step BUILD_SIZE=full TB_OPT=-O1` | every step up to 60 ppm clean (largest phase error 0.076 UI at 40 ppm). 100 and 200 ppm slip 2 and 3 symbols, 121 and 88 valid blocks carry slipped data before `pcs_valid` falls, and the lane relocks in 350,208 UI with no bit error after | no symbol lost or repeated for steps of at most 40 ppm, the bounds for a slipping lane beyond (`doc/interface.rst`, Operating conditions) |
