@@ -602,8 +602,10 @@ placement below, run on 3 cores beside other layouts. Run on 06ed7e5, the
 flow's synthesis step alone gave the same netlist for ``tiadc``, ``lvl``
 and ``mon`` as on their older RTL, except one input bit of
 ``seq_lane_ctrl`` that they do not read (``cdr_freq_clear``). The ``lf``
-row ran on aa23978, the loop filter that ships, on 2 cores beside other
-runs. On 7921d76, before the lobe hold of phase acquisition below 144
+row ran on 7f8b9ca, the loop filter that ships, on 2 cores beside other
+runs. Its tracking lead is not built at 16 symbols. On aa23978, before the
+lead, it routed with +59.0 and +24.3 ps at WC, +1,151.8 and +9.2 ps at BC
+and 7,905 cells. On 7921d76, before the lobe hold of phase acquisition below 144
 symbols, it routed with +105.8 and +30.3 ps at WC, +1,174.4 and +7.7 ps at
 BC, 7,958 cells and no DRC violation in 43 min. The RTL of
 ``tiadc`` and ``csr`` has changed since their rows. ``tiadc`` on its RTL
@@ -621,7 +623,7 @@ Unit               Size          Cells   Area (um2)  WC setup  WC hold  BC setup
 ``tiadc``          16 symbols    54,808  6,665.9     +527.3    +72.2    +1,421.1  +32.7    0    d70af70  481.5       116 min    14.8 GB
 ``lvl``            16 symbols    32,244  3,619.2     +185.9    +60.6    +1,211.2  +24.2    0    e48141b  413.6       35 min     8.6 GB
 ``pd``             16 symbols    1,549   170.4       +1,004.2  +17.2    +1,580.4  +2.8     0    06ed7e5  625.1       7 min      1.9 GB
-``lf``             16 symbols    7,905   928.5       +59.0     +24.3    +1,151.8  +9.2     0    aa23978  392.9       24 min     2.5 GB
+``lf``             16 symbols    7,870   926.9       +80.0     +35.4    +1,167.7  +9.0     0    7f8b9ca  396.2       20 min     2.5 GB
 ``seq``            no parameter  7,231   804.0       +241.4    +26.4    +1,238.3  +10.8    0    9fa3401  423.3       34 min     1.9 GB
 ``csr``            16 symbols    14,262  1,621.2     +856.8    +74.6    +1,240.0  +25.5    0    06ed7e5  572.4       16 min     5.4 GB
 ``out``            16 symbols    3,650   467.8       +1,316.1  +10.6    +1,450.9  +3.3     0    f4c11cb  776.5       34 min     1.7 GB

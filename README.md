@@ -223,7 +223,7 @@ before its common offset in both attempts (`pnr-partial`).
 | `tiadc` | 16 symbols | 54,808 | 6,665.9 | +527.3 | +72.2 | +1,421.1 | +32.7 | 0 | d70af70, before the offsets were taken against the decisions. On that RTL global routing failed in 2 of 2 attempts, with 1,593 overflows at 50 % utilization (0911789) and 197 at 40 % (17cb330, the best figure) | `make pnr UNIT=tiadc` |
 | `lvl` | 16 symbols | 32,244 | 3,619.2 | +185.9 | +60.6 | +1,211.2 | +24.2 | 0 | e48141b. On d7c684b it routed with 45,073 cells and -1.2 ps of WC setup (+88.5 hold, BC +1,110.1 / +35.1, no DRC), and a second run with setup over-repair has no result (`pnr-partial`) | `make pnr UNIT=lvl` |
 | `pd` | 16 symbols | 1,549 | 170.4 | +1,004.2 | +17.2 | +1,580.4 | +2.8 | 0 | 06ed7e5 | `make pnr UNIT=pd` |
-| `lf` | 16 symbols | 7,905 | 928.5 | +59.0 | +24.3 | +1,151.8 | +9.2 | 0 | aa23978 | `make pnr UNIT=lf` |
+| `lf` | 16 symbols | 7,870 | 926.9 | +80.0 | +35.4 | +1,167.7 | +9.0 | 0 | 7f8b9ca, the loop filter that ships (its tracking lead is not built at 16 symbols) | `make pnr UNIT=lf` |
 | `seq` | no parameter | 7,231 | 804.0 | +241.4 | +26.4 | +1,238.3 | +10.8 | 0 | 9fa3401, the same figures as on d7c684b | `make pnr UNIT=seq` |
 | `csr` | 16 symbols | 14,851 | 1,644.3 | +583.0 | +80.5 | +1,356.4 | +23.8 | 0 | 097f4df | `make pnr UNIT=csr` |
 | `out` | 16 symbols | 3,650 | 467.8 | +1,316.1 | +10.6 | +1,450.9 | +3.3 | 0 | f4c11cb | `make pnr UNIT=out` |
