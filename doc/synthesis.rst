@@ -613,8 +613,11 @@ failed global routing twice (see the table of unfinished layouts), and
 ``csr`` has not run again. The ``seq`` row ran on 9fa3401 on one core beside
 other runs, and gave the same figures as on d7c684b. ``lvl`` on d7c684b routed with -1.2 ps of WC
 setup slack on its near-count path (45,073 cells, fmax 383.8 MHz, no DRC
-violation), so the configuration now over-repairs its setup by 30 ps, and
-that run had not ended at the end of the session. The monitor's row includes
+violation), so the configuration now over-repairs its setup by 30 ps. A
+run with that over-repair on 9fa3401 passed global routing and was killed
+by the kernel for memory at 8.8 GB halfway through the first pass of
+detailed routing, beside a gate-level run, so it is not an attempt and the
+row is still that of e48141b. The monitor's row includes
 its four RAM macros, which are not counted among its cells.
 
 =================  ============  ======  ==========  ========  =======  ========  =======  ===  =======  ==========  =========  ======
