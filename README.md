@@ -156,12 +156,13 @@ before placement, the thinnest being the level unit at +43 ps. Some rows,
 among them `seq` and `csr`, predate the last changes of their RTL
 (Synthesis and timing, Results).
 
-On 7921d76 the seed sweep ran in full at 144 symbols (567 runs, 1 with
-wrong data, 6 hangs) and at 16 symbols (8,000 runs, 7 with wrong data, 4
-hangs, 11 late relocks), so it still finds faults inside the operating
-conditions (`tb-sweep`, Top-level verification, Release range). The lobe
-hold of phase acquisition below 144 symbols came after it, so the 16-symbol
-range has not run on the RTL that ships. Its `detect_switch` failures in
+The 16-symbol release range ran in full on the 16-symbol RTL that ships
+(8,000 runs from seed 9100000, 7 with wrong data, no hang, 10 late relocks,
+no crash), so the sweep still finds faults inside the operating conditions
+(`tb-sweep`, Top-level verification, Release range). The 144-symbol range
+ran on 7921d76 (567 runs, 1 with wrong data, 6 hangs), before the tracking
+lead of the 26.5625 GBd modes, so it has not run on the RTL that ships.
+The `detect_switch` failures in
 pam4_26g came from trellis taps designed for 53.125 GBd, outside the
 conditions, and the test now programs the 26.5625 GBd design there
 (`detect-switch-26g`). The faults
@@ -254,8 +255,11 @@ sizes) ran again on the RTL of 7921d76, with the 144-symbol
 testbench built at `TB_OPT=-O1`, which simulates the same RTL faster than
 CI's `-O0` build. The RTL that ships adds after it the lobe hold of phase
 acquisition below 144 symbols (`doc/units/cdr.rst`, Filter stage), which
-leaves the 144-symbol figures unchanged by construction. The 16-symbol
-figures were not measured again on it. Where the last
+leaves the 144-symbol figures unchanged by construction, and the tracking
+lead of the 26.5625 GBd modes at 144 symbols, which leaves the pam4_53g
+figures unchanged. The 16-symbol reach matrix ran again on the RTL that
+ships, and the other 16-symbol figures and `ts_relock` in the 26.5625 GBd
+modes were not measured again. Where the last
 column gives a target, it is the specification's. Its other entries are
 limits of the interface specification or of a unit document, or a test's
 tolerance, and each names its source.
