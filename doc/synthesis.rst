@@ -617,7 +617,13 @@ violation), so the configuration now over-repairs its setup by 30 ps. A
 run with that over-repair on 9fa3401 passed global routing and was killed
 by the kernel for memory at 8.8 GB halfway through the first pass of
 detailed routing, beside a gate-level run, so it is not an attempt and the
-row is still that of e48141b. The monitor's row includes
+row is still that of e48141b. The early DFE's group macro
+(``mlse_dfe_group``, full size) routed on 9fa3401 with +158.8 and +29.1 ps
+at WC, +905.0 and +7.6 ps at BC, 25,712 cells of 2,894.9 um2, no unrouted
+net and no DRC violation (fmax 409.0 MHz, from the run's reports). Its
+detailed route needed eight passes, from 10,999 violations to none. The
+run was still writing the abstract when the session ended, so
+``syn/pnr.sh`` has not passed it and it has no row below. The monitor's row includes
 its four RAM macros, which are not counted among its cells.
 
 =================  ============  ======  ==========  ========  =======  ========  =======  ===  =======  ==========  =========  ======

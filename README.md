@@ -234,6 +234,7 @@ before its common offset in both attempts (`pnr-partial`).
 | `mlse_step` | full | 11,700 | 1,339.4 | +427.1 | +27.6 | +1,339.0 | +6.8 | 0 | 06ed7e5 | `make pnr UNIT=mlse_step` |
 | `mlse_slicer` | no parameter | 1,759 | 175.5 | +548.0 | +77.8 | +1,100.0 | +38.0 | 0 | 06ed7e5 | `make pnr UNIT=mlse_slicer` |
 | `mlse_dfe_cell` | no parameter | 32 | 4.4 | +1,479.0 | +26.2 | +1,523.7 | +12.6 | 0 | 06ed7e5 | `make pnr UNIT=mlse_dfe_cell` |
+| `mlse_dfe_group` | full | 25,712 | 2,894.9 | +158.8 | +29.1 | +905.0 | +7.6 | 0 | 9fa3401. Routed with no unrouted net and no DRC violation (fmax 409.0 MHz); the run was still writing its abstract at the end of the session, so `syn/pnr.sh` has not passed it | `make pnr UNIT=mlse_dfe_group` |
 | `mlse_window` | full | failed in 3 of 3 attempts: twice in clock tree synthesis (hold repair left 14,587 cells unplaced), then with the port budgets killed for memory (23.8 GB) at the start of detailed routing | | +1,096.3 after global routing, no overflow | | | | | 296c243, window RTL unchanged since 06ed7e5 | `make pnr UNIT=mlse_window` |
 | `mlse_engine` | full | failed in clock tree synthesis, 2 of 2 attempts on 06ed7e5. On 097f4df with the port budgets it passed hold repair and global routing with no overflow (13,018 cells), and a detailed route resumed from that global route ended its first pass with 9,758 violations (1 h 37 min, 18.1 GB) and was stopped in its second, so it is not an attempt (`pnr-macro-flow`) | | +446.6 after placement on 06ed7e5, +341.2 after global routing on 097f4df | -346.1 at the resizer's buffer limit on 06ed7e5 | | | | 06ed7e5, 097f4df | `make pnr UNIT=mlse_engine` |
 | `ffe` | full | no attempt ended, stopped in clock tree synthesis | | -1,097.5 after placement, -307.7 after the tree | -1,104 when stopped | | | | 06ed7e5 | `make pnr UNIT=ffe` |
